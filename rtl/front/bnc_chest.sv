@@ -3,6 +3,7 @@ module bnc_chest
 (
     input  logic i_clk,
     input  logic i_rst_n,
+    input  job_alloc_t [NUM_JOBS-1:0] i_jobs,
     input  logic i_pilot_valid,
     input  logic [ANT_W-1:0] i_pilot_antenna,
     input  sc_t i_pilot_sc,

@@ -256,6 +256,7 @@ module bnc_top
   bnc_chest u_chest (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
+      .i_jobs            (jobs),
       .i_pilot_valid     (pilot_valid),
       .i_pilot_antenna   (pilot_antenna),
       .i_pilot_sc        (pilot_sc),
