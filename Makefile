@@ -1,0 +1,47 @@
+# Bancroft-IDD build and verification targets
+
+SHELL      := /bin/bash
+BUILD      := build
+TOP        := bnc_top
+TOP_F      := rtl/bnc_top.f
+PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+VERILATOR  ?= verilator
+SEED       ?= 1
+
+UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
+TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
+
+.PHONY: all lint test elab model mutants synth pnr clean unit-% top-% model-selftest
+
+all: lint test elab
+
+lint:
+	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module $(TOP) rtl/lint.vlt -f $(TOP_F) 2>&1 | tee $(BUILD)/lint_verilator.log; \
+	  test $${PIPESTATUS[0]} -eq 0
+	! grep -q '^%Warning' $(BUILD)/lint_verilator.log
+	slang --top $(TOP) -f $(TOP_F) --error-limit 20 2>&1 | tee $(BUILD)/lint_slang.log; test $${PIPESTATUS[0]} -eq 0
+	! grep -q 'warning:' $(BUILD)/lint_slang.log
+
+elab:
+	@mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -p "read_slang --top $(TOP) -f $(TOP_F); hierarchy -check -top $(TOP); proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+
+# one unit testbench: build/unit/<name>/result holds PASS or FAIL
+unit-%:
+	@dv/run_unit.sh $* $(SEED)
+
+test: | $(BUILD)
+	@dv/run_tests.sh $(UNIT_TESTS)
+
+model:
+	model/murphi/run.sh
+
+mutants:
+	dv/mutants/run.sh
+
+$(BUILD):
+	mkdir -p $(BUILD)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,65 @@
+#!/bin/bash
+# apply each mutant of dv/mutants/mutants.tsv whose test is enabled to a copy and run that test
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+enabled=dv/mutants/enabled.txt
+waivers=dv/mutants/waivers.txt
+root=$PWD
+work=$root/build/mutants
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$work"
+
+if [ ! -f "$table" ]; then
+  echo "no mutant table: $table"
+  exit 1
+fi
+
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local copy=$work/$id
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  cp -r "$root/rtl" "$root/dv" "$copy/"
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "$id LINE_GONE"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
+  NEW="$indent$new" LINE=$line awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
+    "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+  (cd "$copy" && dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
+  if [ -f "$copy/build/unit/$test/build.log" ] && grep -q "build failed" "$copy/build/unit/$test/build.log"; then
+    echo "$id NO_BUILD"
+  elif [ "$(cat "$copy/build/unit/$test/result" 2>/dev/null)" = PASS ]; then
+    echo "$id SURVIVED"
+  else
+    echo "$id KILLED"
+  fi
+}
+export -f run_one
+export work root
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+  if grep -qx "$test" "$enabled" 2>/dev/null; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 6 -P "$(( (jobs + 3) / 4 ))" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
+
+cat "$work/results.txt"
+total=$(wc -l < "$work/results.txt")
+killed=$(grep -c ' KILLED$' "$work/results.txt")
+survivors=$(grep ' SURVIVED$' "$work/results.txt" | cut -d' ' -f1)
+unwaived=0
+for id in $survivors; do
+  if grep -q "^$id " "$waivers" 2>/dev/null; then
+    echo "waived survivor: $(grep "^$id " "$waivers")"
+  else
+    echo "SURVIVED: $id"
+    unwaived=$((unwaived + 1))
+  fi
+done
+echo "mutants run: $total, killed: $killed, unwaived survivors: $unwaived"
+[ "$unwaived" -eq 0 ] && ! grep -q -e ' NO_BUILD$' -e ' LINE_GONE$' "$work/results.txt"
