@@ -1,0 +1,3 @@
+rtl/lib/bnc_cmul.sv
+dv/unit/lib_cmul/tb_lib_cmul_lane.sv
+dv/unit/lib_cmul/tb_lib_cmul.sv

@@ -1,0 +1,64 @@
+module bnc_ram_1r1w #(
+    parameter int DEPTH   = 64,
+    parameter int WIDTH   = 64,
+    parameter bit OUT_REG = 1'b0
+) (
+    input logic i_clk,
+    input logic i_we,
+    input logic [$clog2(DEPTH)-1:0] i_waddr,
+    input logic [WIDTH-1:0] i_wdata,
+    input logic i_re,
+    input logic [$clog2(DEPTH)-1:0] i_raddr,
+    output logic [WIDTH-1:0] o_rdata
+);
+
+  logic [WIDTH-1:0] array_rdata;
+
+  // the layout build adds tiled fakeregfile macros here under BNC_ASAP7_MACROS
+`ifndef BNC_ASAP7_MACROS
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  // a read of the address being written returns the old word
+  always_ff @(posedge i_clk) begin
+    if (i_we) begin
+      mem[i_waddr] <= i_wdata;
+    end
+    if (i_re) begin
+      array_rdata <= mem[i_raddr];
+    end
+  end
+`endif
+
+  // output register
+  if (OUT_REG) begin : g_out_reg
+    logic read_r;
+    logic [WIDTH-1:0] rdata_r;
+
+    // read_r has no reset because the RAM has no reset port. Before the first
+    // read o_rdata is undefined whatever read_r starts at.
+    always_ff @(posedge i_clk) begin
+      read_r <= i_re;
+      if (read_r) begin
+        rdata_r <= array_rdata;
+      end
+    end
+
+    assign o_rdata = rdata_r;
+  end else begin : g_direct
+    assign o_rdata = array_rdata;
+  end
+
+  // assertions
+  if (DEPTH < 2) begin : g_depth_check
+    $error("bnc_ram_1r1w needs DEPTH of at least 2");
+  end
+
+  if (DEPTH != 2 ** $clog2(DEPTH)) begin : g_addr_check
+    localparam int LAST = DEPTH - 1;
+    localparam logic [$clog2(DEPTH)-1:0] LAST_ADDRESS = LAST[$clog2(DEPTH)-1:0];
+
+    assert property (@(posedge i_clk) !i_we || i_waddr <= LAST_ADDRESS);
+    assert property (@(posedge i_clk) !i_re || i_raddr <= LAST_ADDRESS);
+  end
+
+endmodule
