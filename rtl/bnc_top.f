@@ -1,7 +1,32 @@
 rtl/pkg/bnc_pkg.sv
+rtl/front/bnc_front_pkg.sv
 rtl/weights/bnc_weights_pkg.sv
 rtl/detect/bnc_detect_pkg.sv
 rtl/decode/bnc_decode_pkg.sv
+rtl/lib/bnc_ram_1p.sv
+rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_skid.sv
+rtl/lib/bnc_cmul.sv
+rtl/lib/bnc_recip_seed.sv
+rtl/lib/bnc_recip.sv
+rtl/lib/bnc_lzc.sv
+rtl/lib/bnc_rr_arbiter.sv
+rtl/front/bnc_sincos_table.sv
+rtl/front/bnc_fft_delay.sv
+rtl/front/bnc_fft_twiddle.sv
+rtl/front/bnc_fft_stage.sv
+rtl/front/bnc_fft.sv
+rtl/front/bnc_ingress_antenna.sv
+rtl/front/bnc_ingress_frame.sv
+rtl/front/bnc_ingress_buffer.sv
+rtl/front/bnc_ingress_reader.sv
+rtl/front/bnc_ingress_output.sv
+rtl/front/bnc_chest_zc.sv
+rtl/front/bnc_chest_input.sv
+rtl/front/bnc_chest_taps.sv
+rtl/front/bnc_chest_layers.sv
+rtl/front/bnc_chest_noise.sv
 rtl/front/bnc_ingress.sv
 rtl/front/bnc_symbol_store.sv
 rtl/front/bnc_chest.sv

@@ -1,17 +1,39 @@
 module bnc_channel_ring
   import bnc_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  logic i_wr_valid,
-    input  ring_addr_t i_wr_entry,
-    input  logic [ANT_W-1:0] i_wr_antenna,
-    input  chan_t [NUM_LAYERS-1:0] i_wr_data,
-    input  logic i_rd_valid,
-    input  ring_addr_t i_rd_entry,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_wr_valid,
+    input ring_addr_t i_wr_entry,
+    input logic [ANT_W-1:0] i_wr_antenna,
+    input chan_t [NUM_LAYERS-1:0] i_wr_data,
+    input logic i_rd_valid,
+    input ring_addr_t i_rd_entry,
     output chan_entry_t o_rd_data
 );
 
-  assign o_rd_data = '0;
+  // one bank per antenna and layer; reads and writes meet in any cycle
+  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_antenna
+    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
+      bnc_ram_1r1w #(
+          .DEPTH  (RING_ENTRIES),
+          .WIDTH  (2 * CHAN_W),
+          .OUT_REG(1'b1)
+      ) u_ram (
+          .i_clk  (i_clk),
+          .i_we   (i_wr_valid && i_wr_antenna == ANT_W'(antenna)),
+          .i_waddr(i_wr_entry),
+          .i_wdata(i_wr_data[layer]),
+          .i_re   (i_rd_valid),
+          .i_raddr(i_rd_entry),
+          .o_rdata(o_rd_data[antenna][layer])
+      );
+    end
+  end
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> i_wr_entry < RING_W'(RING_ENTRIES));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_entry < RING_W'(RING_ENTRIES));
 
 endmodule

@@ -1,0 +1,494 @@
+module tb_front_chest;
+  import bnc_pkg::*;
+
+  localparam int WATCHDOG_CYCLES = 400000;
+  localparam int MAX_FRAMES = 8;
+
+  typedef struct {
+    frame_cfg_t cfg;
+    int base;
+    bit lost;
+    longint noise_var;
+    bit hold;
+    int first;
+    int last;
+    int pilot_offset;
+    int expected_offset;
+  } frame_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
+  end
+
+  // device under test
+  job_alloc_t [NUM_JOBS-1:0] jobs;
+  logic pilot_valid;
+  logic [ANT_W-1:0] pilot_antenna;
+  sc_t pilot_sc;
+  iq_t pilot_data;
+  logic pilot_last;
+  frame_cfg_t pilot_cfg;
+  logic wr_valid;
+  ring_addr_t wr_entry;
+  logic [ANT_W-1:0] wr_antenna;
+  chan_t [NUM_LAYERS-1:0] wr_data;
+  chan_frame_t chan_frame;
+  logic release_pulse;
+  logic rd_valid;
+  ring_addr_t rd_entry;
+  chan_entry_t rd_data;
+
+  bnc_chest u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_jobs           (jobs),
+      .i_pilot_valid    (pilot_valid),
+      .i_pilot_antenna  (pilot_antenna),
+      .i_pilot_sc       (pilot_sc),
+      .i_pilot_data     (pilot_data),
+      .i_pilot_last     (pilot_last),
+      .i_pilot_cfg      (pilot_cfg),
+      .o_chan_wr_valid  (wr_valid),
+      .o_chan_wr_entry  (wr_entry),
+      .o_chan_wr_antenna(wr_antenna),
+      .o_chan_wr_data   (wr_data),
+      .o_chan_frame     (chan_frame),
+      .i_chan_release   (release_pulse)
+  );
+
+  bnc_channel_ring u_ring (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_wr_valid  (wr_valid),
+      .i_wr_entry  (wr_entry),
+      .i_wr_antenna(wr_antenna),
+      .i_wr_data   (wr_data),
+      .i_rd_valid  (rd_valid),
+      .i_rd_entry  (rd_entry),
+      .o_rd_data   (rd_data)
+  );
+
+  // expected values
+  string outdir;
+  frame_t frames[$];
+  int pilot_re[$];
+  int pilot_im[$];
+  int expect_re[$];
+  int expect_im[$];
+  real truth_re[$];
+  real truth_im[$];
+  int margin;
+  real interior_limit;
+
+  function automatic void load_phase(input int phase);
+    int file;
+    int f[15];
+    frame_t frame;
+    int re;
+    int im;
+    real tre;
+    real tim;
+    int pilot_offset;
+    int expected_offset;
+    frames.delete();
+    pilot_re.delete();
+    pilot_im.delete();
+    expect_re.delete();
+    expect_im.delete();
+    truth_re.delete();
+    truth_im.delete();
+    file = $fopen($sformatf("%s/frames_p%0d.txt", outdir, phase), "r");
+    if (file == 0) $fatal(1, "no frames file");
+    pilot_offset = 0;
+    expected_offset = 0;
+    while ($fscanf(
+        file,
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        f[0],
+        f[1],
+        f[2],
+        f[3],
+        f[4],
+        f[5],
+        f[6],
+        f[7],
+        f[8],
+        f[9],
+        f[10],
+        f[11],
+        f[12],
+        f[13],
+        f[14]
+    ) == 15) begin
+      frame.cfg = '0;
+      frame.cfg.frame_id = FRAME_ID_W'(f[0]);
+      frame.cfg.fft_size = fft_size_e'(f[1]);
+      frame.cfg.cp_len = 10'(f[2]);
+      frame.cfg.num_symbols = SYMBOL_W'(f[3]);
+      frame.cfg.num_sc = SC_W'(f[4]);
+      frame.cfg.num_layers = 3'(f[5]);
+      frame.cfg.zc_length = SC_W'(f[6]);
+      frame.cfg.zc_root = SC_W'(f[7]);
+      frame.cfg.tap_window = 10'(f[8]);
+      frame.base = f[9];
+      frame.lost = f[10] != 0;
+      frame.noise_var = longint'(unsigned'(f[11]));
+      frame.hold = f[12] != 0;
+      frame.first = f[13];
+      frame.last = f[14];
+      frame.pilot_offset = pilot_offset;
+      frame.expected_offset = expected_offset;
+      pilot_offset += NUM_ANT * f[4];
+      expected_offset += NUM_ANT * NUM_LAYERS * f[4];
+      frames.push_back(frame);
+    end
+    $fclose(file);
+    file = $fopen($sformatf("%s/pilots_p%0d.txt", outdir, phase), "r");
+    while ($fscanf(
+        file, "%d %d\n", re, im
+    ) == 2) begin
+      pilot_re.push_back(re);
+      pilot_im.push_back(im);
+    end
+    $fclose(file);
+    file = $fopen($sformatf("%s/expected_p%0d.txt", outdir, phase), "r");
+    while ($fscanf(
+        file, "%d %d %f %f\n", re, im, tre, tim
+    ) == 4) begin
+      expect_re.push_back(re);
+      expect_im.push_back(im);
+      truth_re.push_back(tre);
+      truth_im.push_back(tim);
+    end
+    $fclose(file);
+  endfunction
+
+  // pilot driver
+  task automatic drive_frame(input frame_t frame, input int extra_gap,
+                             input int stop_after_antennas);
+    int points;
+    int k_count;
+    points  = 512 << int'(frame.cfg.fft_size);
+    k_count = int'(frame.cfg.num_sc);
+    for (int a = 0; a < NUM_ANT; a++) begin
+      if (a == stop_after_antennas) return;
+      for (int k = 0; k < k_count; k++) begin
+        pilot_valid <= 1'b1;
+        pilot_antenna <= ANT_W'(a);
+        pilot_sc <= SC_W'(k);
+        pilot_data.re <= SAMPLE_W'(pilot_re[frame.pilot_offset+a*k_count+k]);
+        pilot_data.im <= SAMPLE_W'(pilot_im[frame.pilot_offset+a*k_count+k]);
+        pilot_last <= k == k_count - 1;
+        pilot_cfg <= frame.cfg;
+        if (a == NUM_ANT - 1 && k == k_count - 1) last_pilot_cycle = cycle + 1;
+        if (a == 0 && k == k_count - 1) first_antenna_cycle = cycle + 1;
+        @(posedge clk);
+      end
+      pilot_valid <= 1'b0;
+      pilot_last  <= 1'b0;
+      repeat (points - k_count + ((a % 2 == 0) ? 0 : extra_gap)) @(posedge clk);
+    end
+  endtask
+
+  // ring writes into a shadow copy, per frame
+  int shadow_re[RING_ENTRIES][NUM_ANT][NUM_LAYERS];
+  int shadow_im[RING_ENTRIES][NUM_ANT][NUM_LAYERS];
+  int shadow_count[RING_ENTRIES][NUM_ANT];
+  int writes;
+  int last_write_cycle;
+  int last_pilot_cycle;
+  int first_antenna_cycle;
+
+  // the ring region is taken when the layer transforms of antenna 0 start
+  always @(posedge clk) begin
+    if (rst_n && u_dut.alloc) begin
+      $display("[%0d] region allocated %0d cycles after the last pilot sample of antenna 0", cycle,
+               cycle - first_antenna_cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      writes = 0;
+    end else if (wr_valid) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        shadow_re[wr_entry][wr_antenna][layer] = wr_data[layer].re;
+        shadow_im[wr_entry][wr_antenna][layer] = wr_data[layer].im;
+      end
+      shadow_count[wr_entry][wr_antenna]++;
+      writes++;
+      last_write_cycle = cycle;
+    end
+  end
+
+  // frame reports: values, region, noise, accuracy
+  bit release_ready[$];
+  bit release_held[$];
+  bit unhold;
+  int reported;
+  int checked_values;
+  int allocated[$];
+  bit held[$];
+  int read_queue[$];
+  int latency_worst;
+  real error_worst_db;
+
+  task automatic check_frame(input frame_t frame);
+    int  k_count;
+    int  entry;
+    int  index;
+    int  errors;
+    real error_sum;
+    real power_sum;
+    real alloc_error;
+    real alloc_power;
+    real dr;
+    real di;
+    bit  interior;
+    k_count = int'(frame.cfg.num_sc);
+    if (chan_frame.cfg.frame_id != frame.cfg.frame_id || chan_frame.lost != frame.lost) begin
+      $fatal(1, "frame report %0d lost %0d, expected frame %0d lost %0d", chan_frame.cfg.frame_id,
+             chan_frame.lost, frame.cfg.frame_id, frame.lost);
+    end
+    if (frame.lost) begin
+      if (writes != 0) $fatal(1, "lost frame %0d wrote %0d entries", frame.cfg.frame_id, writes);
+      return;
+    end
+    if (int'(chan_frame.base) != frame.base)
+      $fatal(
+          1, "frame %0d base %0d, expected %0d", frame.cfg.frame_id, chan_frame.base, frame.base
+      );
+    if (longint'(chan_frame.noise_var) != frame.noise_var) begin
+      $fatal(1, "frame %0d noise_var %0d, expected %0d", frame.cfg.frame_id, chan_frame.noise_var,
+             frame.noise_var);
+    end
+    if (writes != NUM_ANT * k_count)
+      $fatal(
+          1, "frame %0d: %0d writes, expected %0d", frame.cfg.frame_id, writes, NUM_ANT * k_count
+      );
+    errors = 0;
+    error_sum = 0;
+    power_sum = 0;
+    alloc_error = 0;
+    alloc_power = 0;
+    for (int a = 0; a < NUM_ANT; a++) begin
+      for (int k = 0; k < k_count; k++) begin
+        entry = (frame.base + k) % RING_ENTRIES;
+        if (shadow_count[entry][a] != 1)
+          $fatal(
+              1,
+              "frame %0d entry %0d antenna %0d written %0d times",
+              frame.cfg.frame_id,
+              entry,
+              a,
+              shadow_count[entry][a]
+          );
+        shadow_count[entry][a] = 0;
+        interior = k >= margin && k < k_count - margin && (k < k_count / 2 - margin || k >= k_count / 2 + margin);
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          index = frame.expected_offset + (a * NUM_LAYERS + layer) * k_count + k;
+          if (shadow_re[entry][a][layer] != expect_re[index] || shadow_im[entry][a][layer] != expect_im[index]) begin
+            errors++;
+            if (errors < 5)
+              $display(
+                  "frame %0d antenna %0d layer %0d k %0d: got (%0d, %0d) expected (%0d, %0d)",
+                  frame.cfg.frame_id,
+                  a,
+                  layer,
+                  k,
+                  shadow_re[entry][a][layer],
+                  shadow_im[entry][a][layer],
+                  expect_re[index],
+                  expect_im[index]
+              );
+          end
+          checked_values++;
+          if (layer < int'(frame.cfg.num_layers)) begin
+            dr = real'(shadow_re[entry][a][layer]) - truth_re[index];
+            di = real'(shadow_im[entry][a][layer]) - truth_im[index];
+            if (interior) begin
+              error_sum += dr * dr + di * di;
+              power_sum += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
+            end
+            if (k >= frame.first && k <= frame.last) begin
+              alloc_error += dr * dr + di * di;
+              alloc_power += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
+            end
+          end
+        end
+      end
+    end
+    if (errors != 0)
+      $fatal(1, "frame %0d: %0d estimates differ from the model", frame.cfg.frame_id, errors);
+    if (power_sum > 0) begin
+      $display("frame %0d: error against the true channel %.1f dB away from the edges and DC",
+               frame.cfg.frame_id, 10.0 * $log10(error_sum / power_sum));
+      if (10.0 * $log10(error_sum / power_sum) > interior_limit) begin
+        $fatal(1, "frame %0d estimate error above %.1f dB", frame.cfg.frame_id, interior_limit);
+      end
+      if (10.0 * $log10(error_sum / power_sum) > error_worst_db)
+        error_worst_db = 10.0 * $log10(error_sum / power_sum);
+    end
+    if (alloc_power > 0) begin
+      $display("frame %0d: error on the allocation %0d to %0d at the guard band %.1f dB",
+               frame.cfg.frame_id, frame.first, frame.last, 10.0 * $log10(alloc_error / alloc_power
+                                                                             ));
+    end
+  endtask
+
+  // ring read-back of each checked frame through the read port
+  int read_frame_offset[$];
+  int read_pending_k[$];
+  int read_pending_frame[$];
+  frame_t read_frames[$];
+  int read_k;
+  int reads_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rd_valid <= 1'b0;
+      read_k = 0;
+      read_frames.delete();
+      read_pending_k.delete();
+    end else begin
+      rd_valid <= 1'b0;
+      if (read_frames.size() > 0) begin
+        rd_valid <= 1'b1;
+        rd_entry <= RING_W'((read_frames[0].base + read_k) % RING_ENTRIES);
+        read_pending_k.push_back(read_k);
+        read_k++;
+        if (read_k == int'(read_frames[0].cfg.num_sc)) begin
+          read_k = 0;
+          void'(read_frames.pop_front());
+        end
+      end
+    end
+  end
+
+  frame_t read_check_frames[$];
+  int read_check_k;
+
+  always @(posedge clk) begin
+    int k;
+    int index;
+    if (rst_n && read_pending_k.size() > 0 && $past(rd_valid, 2)) begin
+      k = read_pending_k.pop_front();
+      for (int a = 0; a < NUM_ANT; a++) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          index = read_check_frames[0].expected_offset + (a * NUM_LAYERS + layer) * int'(read_check_frames[0].cfg.num_sc) + k;
+          if (rd_data[a][layer].re != expect_re[index] || rd_data[a][layer].im != expect_im[index]) begin
+            $fatal(
+                1,
+                "ring read frame %0d antenna %0d layer %0d k %0d: got (%0d, %0d) expected (%0d, %0d)",
+                read_check_frames[0].cfg.frame_id, a, layer, k, rd_data[a][layer].re,
+                rd_data[a][layer].im, expect_re[index], expect_im[index]);
+          end
+        end
+      end
+      reads_checked++;
+      if (k == int'(read_check_frames[0].cfg.num_sc) - 1) begin
+        void'(read_check_frames.pop_front());
+        // the region is read, release it unless it is held
+        release_ready.push_back(1);
+      end
+    end
+  end
+
+  // releases in allocation order, held frames only once a lost frame has been reported
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      release_pulse <= 1'b0;
+      release_ready.delete();
+      release_held.delete();
+      unhold = 0;
+    end else begin
+      release_pulse <= 1'b0;
+      if (release_ready.size() > 0 && release_held.size() > 0 && (!release_held[0] || unhold)) begin
+        release_pulse <= 1'b1;
+        void'(release_ready.pop_front());
+        void'(release_held.pop_front());
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    frame_t frame;
+    if (rst_n && chan_frame.valid) begin
+      if (reported >= frames.size()) $fatal(1, "unexpected frame report");
+      frame = frames[reported];
+      check_frame(frame);
+      if (!frame.lost) begin
+        release_held.push_back(frame.hold);
+        read_frames.push_back(frame);
+        read_check_frames.push_back(frame);
+        if (last_pilot_cycle > 0 && cycle - last_pilot_cycle > latency_worst)
+          latency_worst = cycle - last_pilot_cycle;
+        $display(
+            "[%0d] frame %0d: last pilot sample to last ring write %0d cycles (%.2f T)", cycle,
+            frame.cfg.frame_id, last_write_cycle - last_pilot_cycle,
+            real'(last_write_cycle - last_pilot_cycle) / (4.0 * real'((512 << int'(frame.cfg.fft_size)) + int'(frame.cfg.cp_len))));
+      end else begin
+        unhold = 1;
+        $display("[%0d] frame %0d lost, no ring room", cycle, frame.cfg.frame_id);
+      end
+      writes = 0;
+      reported++;
+    end
+  end
+
+  initial begin
+    int file;
+    if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "+outdir not given");
+    file = $fopen($sformatf("%s/limits.txt", outdir), "r");
+    if ($fscanf(file, "%d %f\n", margin, interior_limit) != 2) $fatal(1, "no limits");
+    $fclose(file);
+    jobs = '0;
+    pilot_valid = 1'b0;
+    pilot_last = 1'b0;
+    error_worst_db = -1000.0;
+    load_phase(0);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    foreach (frames[i]) begin
+      drive_frame(frames[i], 17 * i, NUM_ANT);
+      repeat (3 * (512 << int'(frames[i].cfg.fft_size))) @(posedge clk);
+    end
+    wait (reported == frames.size());
+    wait (read_check_frames.size() == 0);
+    $display("phase 0: %0d frames reported", reported);
+
+    // reset while a pilot is coming in
+    drive_frame(frames[4], 0, 2);
+    rst_n <= 1'b0;
+    pilot_valid <= 1'b0;
+    repeat (4) @(posedge clk);
+
+    // phase 1, the first pilot sample in the first cycle after reset
+    load_phase(1);
+    reported = 0;
+    last_pilot_cycle = 0;
+    rst_n <= 1'b1;
+    foreach (frames[i]) begin
+      drive_frame(frames[i], 5, NUM_ANT);
+      repeat (3 * (512 << int'(frames[i].cfg.fft_size))) @(posedge clk);
+    end
+    wait (reported == frames.size());
+    wait (read_check_frames.size() == 0);
+    repeat (20) @(posedge clk);
+    $display("%0d estimates checked against the model, %0d ring entries read back", checked_values,
+             reads_checked);
+    $display("worst interior error against the true channel %.1f dB", error_worst_db);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
