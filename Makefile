@@ -25,7 +25,7 @@ lint:
 
 elab:
 	@mkdir -p $(BUILD)
-	yosys -q -l $(BUILD)/elab.log -p "read_slang --top $(TOP) -f $(TOP_F); hierarchy -check -top $(TOP); proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
+	yosys -q -l $(BUILD)/elab.log -p "read_slang --ignore-assertions --top $(TOP) -f $(TOP_F); hierarchy -check -top $(TOP); proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 
 # one unit testbench: build/unit/<name>/result holds PASS or FAIL
 unit-%:
@@ -35,6 +35,7 @@ test: | $(BUILD)
 	@dv/run_tests.sh $(UNIT_TESTS)
 
 model:
+	@command -v rumur > /dev/null || { echo "rumur is missing: apt-get install rumur"; exit 1; }
 	model/murphi/run.sh
 
 mutants:
