@@ -3,6 +3,7 @@ rtl/front/bnc_front_pkg.sv
 rtl/weights/bnc_weights_pkg.sv
 rtl/detect/bnc_detect_pkg.sv
 rtl/decode/bnc_decode_pkg.sv
+rtl/decode/bnc_ldpc_pkg.sv
 rtl/lib/bnc_ram_1p.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv
@@ -40,6 +41,14 @@ rtl/detect/bnc_demapper.sv
 rtl/detect/bnc_remapper.sv
 rtl/detect/bnc_soft_store.sv
 rtl/decode/bnc_rate_recovery.sv
+rtl/decode/bnc_ldpc_code_table.sv
+rtl/decode/bnc_ldpc_shifter.sv
+rtl/decode/bnc_ldpc_banks.sv
+rtl/decode/bnc_ldpc_issue.sv
+rtl/decode/bnc_ldpc_core.sv
+rtl/decode/bnc_ldpc_crc.sv
+rtl/decode/bnc_ldpc_packer.sv
+rtl/decode/bnc_ldpc_drain.sv
 rtl/decode/bnc_ldpc_engine.sv
 rtl/control/bnc_scheduler.sv
 rtl/control/bnc_host.sv

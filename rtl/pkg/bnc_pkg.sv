@@ -222,6 +222,7 @@ package bnc_pkg;
     cw_t                          cw_base;
     logic [NUM_CW_JOB_W-1:0]      num_cw;
     logic [COLUMN_W-1:0]          columns;
+    logic [CODE_W-1:0]            code;
     logic                         stopped;
   } job_alloc_t;
 
@@ -330,6 +331,7 @@ package bnc_pkg;
     job_t  job;
     user_t user;
     logic  is_read;
+    logic [1:0] client;
     logic  error;
     logic  window;
   } dma_done_t;
@@ -346,7 +348,7 @@ package bnc_pkg;
   // code table write port
   typedef struct packed {
     logic        valid;
-    logic [10:0] word;
+    logic [11:0] word;
     logic [31:0] data;
   } code_write_t;
 
@@ -408,6 +410,8 @@ package bnc_pkg;
   // host to scheduler, after validation
   typedef struct packed {
     job_desc_t       desc;
+    logic [5:0]      out_beats;
+    logic [8:0]      harq_beats;
     logic            late;
     invalid_reason_e reason;
   } host_job_t;

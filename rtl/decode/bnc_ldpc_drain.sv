@@ -1,0 +1,484 @@
+module bnc_ldpc_drain
+  import bnc_pkg::*;
+  import bnc_decode_pkg::*;
+  import bnc_ldpc_pkg::*;
+#(
+    parameter int ENGINE = 0
+) (
+    input logic             i_clk,
+    input logic             i_rst_n,
+    input logic [CRC_W-1:0] i_crc_poly,
+
+    input  logic                          i_start_valid,
+    output logic                          o_start_ready,
+    input  logic        [     BANK_W-1:0] i_start_bank,
+    input  decode_cmd_t                   i_start_cmd,
+    input  logic        [     ROWS_W-1:0] i_start_rows,
+    input  logic        [COLUMN_ID_W-1:0] i_start_columns,
+    input  logic        [     LIFT_W-1:0] i_start_lift,
+    input  logic        [     ITER_W-1:0] i_start_iterations,
+    input  logic                          i_start_dropped,
+    input  logic        [      BANKS-1:0] i_bank_aborted,
+
+    output logic                      o_read,
+    output logic    [     BANK_W-1:0] o_read_bank,
+    output logic    [COLUMN_ID_W-1:0] o_read_column,
+    input  column_t                   i_read_app,
+    input  column_t                   i_read_input,
+
+    output logic                         o_wr_req_valid,
+    input  logic                         i_wr_req_ready,
+    output dma_req_t                     o_wr_req,
+    output logic                         o_wr_data_valid,
+    input  logic                         i_wr_data_ready,
+    output dma_wdata_t                   o_wr_data,
+    output logic                         o_writeback_valid,
+    input  logic                         i_writeback_ready,
+    output writeback_beat_t              o_writeback,
+    output logic                         o_extrinsic_valid,
+    input  logic                         i_extrinsic_ready,
+    output extrinsic_beat_t              o_extrinsic,
+    output logic                         o_result_valid,
+    input  logic                         i_result_ready,
+    output decode_result_t               o_result,
+    output logic                         o_done_valid,
+    output engine_done_t                 o_done,
+    output logic                         o_free_valid,
+    output logic            [BANK_W-1:0] o_free_bank
+);
+
+  localparam int BITS_W = NCB_W;
+  localparam int BEAT_BITS = AXI_DATA_W;
+  localparam int BEAT_BYTES = AXI_DATA_W / APP_W;
+  localparam int BEAT_BITS_LOG2 = $clog2(BEAT_BITS);
+  localparam int BEAT_BYTES_LOG2 = $clog2(BEAT_BYTES);
+
+  typedef enum logic [2:0] {
+    STATE_IDLE      = 3'd0,
+    STATE_SIZE      = 3'd1,
+    STATE_REQUEST   = 3'd2,
+    STATE_DATA      = 3'd3,
+    STATE_WRITEBACK = 3'd4,
+    STATE_EXTRINSIC = 3'd5,
+    STATE_RESULT    = 3'd6,
+    STATE_DONE      = 3'd7
+  } state_e;
+
+  state_e state_r;
+  state_e state_nxt;
+  logic [BANK_W-1:0] bank_r;
+  decode_cmd_t cmd_r;
+  logic [ROWS_W-1:0] rows_r;
+  logic [COLUMN_ID_W-1:0] columns_r;
+  logic [LIFT_W-1:0] lift_r;
+  logic [ITER_W-1:0] iterations_r;
+  logic dropped_r;
+  logic crc_ok_r;
+  logic harq_written_r;
+  logic aborted;
+  logic [BITS_W-1:0] info_bits_r;
+  logic [BITS_W-1:0] buffer_bits_r;
+  logic [BEATS_W-1:0] beats_r;
+  logic [BEATS_W-1:0] beat_r;
+  logic started_r;
+  logic aborted_at_result_r;
+  logic [BITS_W-1:0] info_bits;
+
+  // column reader
+  logic [COLUMN_ID_W-1:0] read_column_r;
+  logic [COLUMN_ID_W-1:0] read_end;
+  logic [COLUMN_ID_W-1:0] taken_r;
+  logic reading;
+  logic read_issued_r;
+  logic column_valid_r;
+  logic column_take;
+  logic columns_all_taken;
+
+  // data beats and crc
+  logic [LANES-1:0] hard;
+  logic bit_pack_ready;
+  logic bit_beat_valid;
+  logic bit_beat_take;
+  logic [BEAT_BITS-1:0] bit_beat;
+  logic [AXI_DATA_W-1:0] data_beat_r;
+  logic dma_pending_r;
+  logic crc_pending_r;
+  logic data_last_r;
+  logic [7:0] crc_bits_r;
+  logic crc_ready;
+  logic [CRC_W-1:0] crc_remainder;
+  logic data_done;
+
+  // write-back and extrinsic beats
+  logic byte_pack_ready;
+  logic byte_beat_valid;
+  logic [BEAT_BYTES-1:0][APP_W-1:0] byte_beat;
+  logic extrinsic_valid_r;
+  column_t extrinsic_r;
+  logic [COLUMN_ID_W-1:0] extrinsic_column_r;
+  logic extrinsic_last_r;
+  logic phase_clear;
+  logic [LANES-1:0] mask;
+
+  assign aborted = i_bank_aborted[bank_r];
+  assign mask = lane_mask(lift_r);
+
+  // sequencing
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      STATE_IDLE: begin
+        if (i_start_valid) begin
+          state_nxt = STATE_SIZE;
+        end
+      end
+      STATE_SIZE: begin
+        state_nxt = (dropped_r || aborted) ? STATE_RESULT : STATE_REQUEST;
+      end
+      STATE_REQUEST: begin
+        if (aborted) begin
+          state_nxt = STATE_RESULT;
+        end else if (i_wr_req_ready) begin
+          state_nxt = STATE_DATA;
+        end
+      end
+      STATE_DATA: begin
+        if (data_done) begin
+          if (aborted) begin
+            state_nxt = STATE_RESULT;
+          end else if (crc_remainder != '0) begin
+            state_nxt = STATE_WRITEBACK;
+          end else if (cmd_r.publish) begin
+            state_nxt = STATE_EXTRINSIC;
+          end else begin
+            state_nxt = STATE_RESULT;
+          end
+        end
+      end
+      STATE_WRITEBACK: begin
+        if (aborted && !started_r) begin
+          state_nxt = STATE_RESULT;
+        end else if (o_writeback_valid && i_writeback_ready && beat_r == beats_r - 1'b1) begin
+          state_nxt = cmd_r.publish ? STATE_EXTRINSIC : STATE_RESULT;
+        end
+      end
+      STATE_EXTRINSIC: begin
+        if (aborted && !started_r) begin
+          state_nxt = STATE_RESULT;
+        end else if (o_extrinsic_valid && i_extrinsic_ready && o_extrinsic.last) begin
+          state_nxt = STATE_RESULT;
+        end
+      end
+      STATE_RESULT: begin
+        if (i_result_ready) begin
+          state_nxt = STATE_DONE;
+        end
+      end
+      default: begin
+        state_nxt = STATE_IDLE;
+      end
+    endcase
+  end
+
+  assign o_start_ready = i_rst_n && state_r == STATE_IDLE;
+  assign phase_clear   = state_r != state_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATE_IDLE;
+      started_r <= 1'b0;
+      crc_ok_r <= 1'b0;
+      harq_written_r <= 1'b0;
+      aborted_at_result_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      if (phase_clear) begin
+        started_r <= 1'b0;
+      end else if ((o_writeback_valid && i_writeback_ready) || (o_extrinsic_valid && i_extrinsic_ready)) begin
+        started_r <= 1'b1;
+      end
+      if (state_r == STATE_IDLE) begin
+        crc_ok_r <= 1'b0;
+        harq_written_r <= 1'b0;
+      end
+      if (state_r == STATE_DATA && data_done && !aborted) begin
+        crc_ok_r <= crc_remainder == '0;
+      end
+      if (state_r == STATE_WRITEBACK && state_nxt != STATE_WRITEBACK && started_r) begin
+        harq_written_r <= 1'b1;
+      end
+      if (state_r != STATE_RESULT && state_nxt == STATE_RESULT) begin
+        aborted_at_result_r <= aborted;
+      end
+    end
+  end
+
+  // pass parameters
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      bank_r <= i_start_bank;
+      cmd_r <= i_start_cmd;
+      rows_r <= i_start_rows;
+      columns_r <= i_start_columns;
+      lift_r <= i_start_lift;
+      iterations_r <= i_start_iterations;
+      dropped_r <= i_start_dropped;
+    end
+    if (state_r == STATE_SIZE) begin
+      info_bits_r   <= info_bits;
+      buffer_bits_r <= BITS_W'(columns_r) * BITS_W'(lift_r);
+    end
+  end
+
+  assign info_bits = BITS_W'(columns_r - COLUMN_ID_W'(rows_r)) * BITS_W'(lift_r);
+
+  // beat counts, ceil(K_info / 128) for data and ceil(Ncb / 16) for write-back
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SIZE) begin
+      beats_r <= BEATS_W'((info_bits + BITS_W'(BEAT_BITS - 1)) >> BEAT_BITS_LOG2);
+    end else if (state_r == STATE_DATA && state_nxt == STATE_WRITEBACK) begin
+      beats_r <= BEATS_W'((buffer_bits_r + BITS_W'(BEAT_BYTES - 1)) >> BEAT_BYTES_LOG2);
+    end
+    if (phase_clear) begin
+      beat_r <= '0;
+    end else if ((o_wr_data_valid && i_wr_data_ready) || (o_writeback_valid && i_writeback_ready)) begin
+      beat_r <= beat_r + 1'b1;
+    end
+  end
+
+  // data write request
+  assign o_wr_req_valid = state_r == STATE_REQUEST && !aborted;
+  assign o_wr_req = '{addr: cmd_r.out_addr, beats: beats_r, user: cmd_r.user, job: cmd_r.job};
+
+  // column reader, one column in flight
+  assign reading = state_r == STATE_DATA || state_r == STATE_WRITEBACK ||
+      (state_r == STATE_EXTRINSIC && !(aborted && !started_r));
+  assign read_end = state_r == STATE_DATA ? columns_r - COLUMN_ID_W'(rows_r) : columns_r;
+  assign o_read = reading && !phase_clear && read_column_r < read_end && !read_issued_r &&
+      (!column_valid_r || column_take);
+  assign o_read_bank = bank_r;
+  assign o_read_column = read_column_r;
+  assign columns_all_taken = taken_r == read_end;
+
+  always_comb begin
+    case (state_r)
+      STATE_DATA: column_take = column_valid_r && bit_pack_ready;
+      STATE_WRITEBACK: column_take = column_valid_r && byte_pack_ready;
+      STATE_EXTRINSIC:
+      column_take = column_valid_r && (!extrinsic_valid_r || (o_extrinsic_valid && i_extrinsic_ready));
+      default: column_take = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_issued_r  <= 1'b0;
+      column_valid_r <= 1'b0;
+    end else begin
+      read_issued_r <= o_read;
+      if (phase_clear) begin
+        column_valid_r <= 1'b0;
+      end else if (read_issued_r) begin
+        column_valid_r <= 1'b1;
+      end else if (column_take) begin
+        column_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_clear) begin
+      read_column_r <= '0;
+      taken_r <= '0;
+    end else begin
+      if (o_read) begin
+        read_column_r <= read_column_r + 1'b1;
+      end
+      if (column_take) begin
+        taken_r <= taken_r + 1'b1;
+      end
+    end
+  end
+
+  // hard decisions into data beats
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      hard[lane] = i_read_app[lane][APP_W-1];
+    end
+  end
+
+  bnc_ldpc_packer #(
+      .LANE_W    (1),
+      .BEAT_LANES(BEAT_BITS)
+  ) u_bit_packer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(phase_clear),
+      .i_valid(state_r == STATE_DATA && column_valid_r),
+      .o_ready(bit_pack_ready),
+      .i_data (hard),
+      .i_count(lift_r),
+      .i_flush(columns_all_taken),
+      .o_valid(bit_beat_valid),
+      .i_ready(bit_beat_take),
+      .o_data (bit_beat)
+  );
+
+  assign bit_beat_take = state_r == STATE_DATA && !dma_pending_r && !crc_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dma_pending_r <= 1'b0;
+      crc_pending_r <= 1'b0;
+    end else if (phase_clear) begin
+      dma_pending_r <= 1'b0;
+      crc_pending_r <= 1'b0;
+    end else if (bit_beat_valid && bit_beat_take) begin
+      dma_pending_r <= 1'b1;
+      crc_pending_r <= 1'b1;
+    end else begin
+      if (o_wr_data_valid && i_wr_data_ready) begin
+        dma_pending_r <= 1'b0;
+      end
+      if (crc_pending_r && crc_ready) begin
+        crc_pending_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bit_beat_valid && bit_beat_take) begin
+      data_beat_r <= bit_beat;
+      data_last_r <= beat_r == beats_r - 1'b1;
+      crc_bits_r <= beat_r == beats_r - 1'b1
+          ? 8'(info_bits_r - (BITS_W'(beats_r - 1'b1) << BEAT_BITS_LOG2)) : 8'(BEAT_BITS);
+    end
+  end
+
+  assign o_wr_data_valid = state_r == STATE_DATA && dma_pending_r;
+  assign o_wr_data = '{data: data_beat_r, last: data_last_r};
+
+  bnc_ldpc_crc u_crc (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (state_r == STATE_REQUEST),
+      .i_poly     (i_crc_poly),
+      .i_valid    (state_r == STATE_DATA && crc_pending_r),
+      .o_ready    (crc_ready),
+      .i_data     (data_beat_r),
+      .i_bits     (crc_bits_r),
+      .o_remainder(crc_remainder)
+  );
+
+  assign data_done = beat_r == beats_r && !crc_pending_r && crc_ready;
+
+  // write-back bytes
+  bnc_ldpc_packer #(
+      .LANE_W    (APP_W),
+      .BEAT_LANES(BEAT_BYTES)
+  ) u_byte_packer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(phase_clear),
+      .i_valid(state_r == STATE_WRITEBACK && column_valid_r),
+      .o_ready(byte_pack_ready),
+      .i_data (i_read_input),
+      .i_count(lift_r),
+      .i_flush(columns_all_taken),
+      .o_valid(byte_beat_valid),
+      .i_ready(i_writeback_ready && o_writeback_valid),
+      .o_data (byte_beat)
+  );
+
+  assign o_writeback_valid = state_r == STATE_WRITEBACK && byte_beat_valid &&
+      !(aborted && !started_r);
+  assign o_writeback = '{cmd: cmd_r, last: beat_r == beats_r - 1'b1, data: byte_beat};
+
+  // extrinsic values
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extrinsic_valid_r <= 1'b0;
+    end else if (phase_clear) begin
+      extrinsic_valid_r <= 1'b0;
+    end else if (state_r == STATE_EXTRINSIC && column_take) begin
+      extrinsic_valid_r <= 1'b1;
+    end else if (o_extrinsic_valid && i_extrinsic_ready) begin
+      extrinsic_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_EXTRINSIC && column_take) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        extrinsic_r[lane] <= mask[lane] ? saturate(
+            $signed(
+                {i_read_app[lane][APP_W-1], i_read_app[lane]}
+            ) - $signed(
+                {i_read_input[lane][APP_W-1], i_read_input[lane]})
+        ) : '0;
+      end
+      extrinsic_column_r <= taken_r;
+      extrinsic_last_r   <= taken_r == columns_r - 1'b1;
+    end
+  end
+
+  assign o_extrinsic = '{
+          cw: cmd_r.cw,
+          column: extrinsic_column_r,
+          last: extrinsic_last_r,
+          extrinsic: extrinsic_r
+      };
+  assign o_extrinsic_valid = state_r == STATE_EXTRINSIC && extrinsic_valid_r && !(aborted && !started_r);
+
+  // result and done
+  assign o_result_valid = state_r == STATE_RESULT;
+  assign o_result = '{
+          cw: cmd_r.cw,
+          job: cmd_r.job,
+          engine: 1'(ENGINE),
+          crc_ok: crc_ok_r && !dropped_r && !aborted_at_result_r,
+          dropped: dropped_r || aborted_at_result_r,
+          iterations: (dropped_r || aborted_at_result_r) ? '0 : iterations_r,
+          harq_written: harq_written_r
+      };
+
+  assign o_done_valid = state_r == STATE_DONE;
+  assign o_done = '{cw: cmd_r.cw, job: cmd_r.job, engine: 1'(ENGINE)};
+  assign o_free_valid = state_r == STATE_DONE;
+  assign o_free_bank = bank_r;
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid && !i_wr_req_ready |=> aborted || (o_wr_req_valid && $stable(
+      o_wr_req
+  )));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_data_valid && !i_wr_data_ready |=> o_wr_data_valid && $stable(
+      o_wr_data
+  ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_writeback_valid && !i_writeback_ready |=>
+      (aborted && !started_r) || (o_writeback_valid && $stable(
+      o_writeback
+  )));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_extrinsic_valid && !i_extrinsic_ready |=>
+      (aborted && !started_r) || (o_extrinsic_valid && $stable(
+      o_extrinsic
+  )));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_result_valid && !i_result_ready |=> o_result_valid && $stable(
+      o_result
+  ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_DATA |-> beat_r <= beats_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_data_valid && i_wr_data_ready && o_wr_data.last |-> beat_r == beats_r - 1'b1);
+
+endmodule
