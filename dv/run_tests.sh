@@ -8,8 +8,18 @@ mkdir -p build
 
 printf '%s\n' "$@" | xargs -P "$(( (jobs + 3) / 4 ))" -I{} dv/run_unit.sh {} "${SEED:-1}"
 
+top_tests=()
+if [ -f dv/tests/top/tests.txt ]; then
+  while read -r name rest; do
+    case "$name" in ''|'#'*) continue ;; esac
+    top_tests+=("$name")
+    # shellcheck disable=SC2086
+    dv/run_top.sh "$name" $rest
+  done < dv/tests/top/tests.txt
+fi
+
 results=()
-for name in "$@"; do
+for name in "$@" "${top_tests[@]}"; do
   results+=("$name $(cat build/unit/$name/result 2>/dev/null || echo FAIL)")
 done
 

@@ -1,0 +1,42 @@
+#!/bin/bash
+# run one top-level test: dv/run_top.sh <name> <generator> [generator options] [-- plusargs]
+set -u
+name=$1
+generator=$2
+shift 2
+options=()
+plusargs=()
+while [ $# -gt 0 ] && [ "$1" != "--" ]; do
+  options+=("$1")
+  shift
+done
+[ $# -gt 0 ] && shift
+plusargs=("$@")
+
+python=${PYTHON:-python3}
+obj=build/top/obj
+out=build/top/$name
+mkdir -p "$out"
+rm -f "$out/result"
+status=FAIL
+
+# one build serves every top-level test
+if [ ! -x "$obj/tb_top" ]; then
+  mkdir -p "$obj"
+  flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+    -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > build/top/build.log 2>&1"
+fi
+
+if [ ! -x "$obj/tb_top" ]; then
+  echo "build failed" > "$out/run.log"
+elif ! $python "$generator" "$out" "${options[@]}" > "$out/gen.log" 2>&1; then
+  echo "generator failed" > "$out/run.log"
+elif timeout 3000 "$obj/tb_top" +outdir="$out" "${plusargs[@]}" > "$out/run.log" 2>&1 \
+    && grep -q '^TEST PASSED' "$out/run.log"; then
+  status=PASS
+fi
+
+mkdir -p build/unit/$name
+echo "$status" > "$out/result"
+cp "$out/result" build/unit/$name/result
+echo "$status $name"
