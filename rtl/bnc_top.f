@@ -40,6 +40,15 @@ rtl/detect/bnc_detector.sv
 rtl/detect/bnc_demapper.sv
 rtl/detect/bnc_remapper.sv
 rtl/detect/bnc_soft_store.sv
+rtl/decode/bnc_rr_pkg.sv
+rtl/decode/bnc_rr_code_table.sv
+rtl/decode/bnc_rr_pages.sv
+rtl/decode/bnc_rr_llr_mem.sv
+rtl/decode/bnc_rr_gather.sv
+rtl/decode/bnc_rr_flush.sv
+rtl/decode/bnc_rr_loader.sv
+rtl/decode/bnc_rr_combine.sv
+rtl/decode/bnc_rr_writeback.sv
 rtl/decode/bnc_rate_recovery.sv
 rtl/decode/bnc_ldpc_code_table.sv
 rtl/decode/bnc_ldpc_shifter.sv

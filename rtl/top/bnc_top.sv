@@ -421,6 +421,7 @@ module bnc_top
       .i_clk                (i_clk),
       .i_rst_n              (i_rst_n),
       .i_users              (users),
+      .i_jobs               (jobs),
       .i_code_write         (code_write),
       .i_llr_valid          (llr_valid),
       .o_llr_ready          (llr_ready),

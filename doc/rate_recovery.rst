@@ -1,0 +1,159 @@
+Rate recovery
+=============
+
+Rate recovery (``bnc_rate_recovery``) sits between the demapper and the two LDPC engines. It deinterleaves the demapped LLRs of every codeword into the LLR memory and tells the scheduler when a codeword is complete. For every decode command it builds the decoder input L_in of the datapath specification from the stored LLRs and the HARQ prior, and streams it to the chosen engine. It also turns the engines' HARQ write-back streams into DMA writes.
+
+======================= ==================================================================
+Module                  Function
+======================= ==================================================================
+``bnc_rr_gather``       lane intake, open codewords, quota decision, write-combining buffers
+``bnc_rr_flush``        page assignment, word writes into the LLR memory, codeword reports
+``bnc_rr_pages``        free-page list, page owner tags, quota counters, abort page release
+``bnc_rr_llr_mem``      eight one-port banks of the LLR memory
+``bnc_rr_loader``       decode commands, page walk, HARQ prior read
+``bnc_rr_combine``      combine buffer, accumulation and column output
+``bnc_rr_code_table``   copy of the code table headers
+``bnc_rr_writeback``    HARQ write-back to the DMA
+======================= ==================================================================
+
+Ports
+-----
+
+=========================================== ====== ============================== =========================================================
+Port                                        Dir    Type                           Use
+=========================================== ====== ============================== =========================================================
+``i_users``                                 in     ``user_cfg_t`` x 16            ``quota`` of every user, in pages
+``i_jobs``                                  in     ``job_alloc_t`` x 32           ``valid``, ``stopped`` and ``user`` of every job slot
+``i_code_write``                            in     ``code_write_t``               code table writes, headers 0, 2 and 3 are copied
+``i_llr_*``, ``o_llr_ready``                in     ``llr_beat_t``                 demapped lanes
+``o_cw_ready_valid``, ``o_cw_ready``        out    ``cw_ready_t``                 one report per codeword, no ready
+``i_decode_*``, ``o_decode_ready``          in     ``decode_cmd_t``               decode commands from the scheduler
+``o_load_*``, ``i_load_ready``              out    ``load_beat_t`` x 2            decoder input, one port per engine
+``i_engine_done_*``                         in     ``engine_done_t`` x 2          not used
+``i_writeback_*``, ``o_writeback_ready``    in     ``writeback_beat_t`` x 2       HARQ write-back streams of the engines
+``o_harq_rd_req_*``, ``i_harq_rd_data_*``   out    ``dma_req_t``, ``dma_rdata_t`` HARQ prior reads
+``o_harq_wr_req_*``, ``o_harq_wr_data_*``   out    ``dma_req_t``, ``dma_wdata_t`` HARQ write-back writes
+``i_abort_valid``, ``i_abort_job``          in     ``job_t``                      job ended by abort, watchdog or input error
+=========================================== ====== ============================== =========================================================
+
+Every transfer except the codeword report and the abort uses valid and ready and takes place in a cycle where both are high.
+
+LLR intake
+----------
+
+A lane of ``i_llr`` is one resource element of job ``job``. It is column t (``column``) of codeword ``cw``, which has C = ``columns`` columns, and carries Qm = ``bits`` LLRs, with ``last`` set on column C - 1. LLR j of column t is rate-matched bit f(j C + t), so it belongs to row j of the codeword at position t. Lane 0 of a beat precedes lane 1. The lanes of one job arrive in codeword order, each codeword from column 0 to column C - 1, and a job has at most one codeword open at a time.
+
+A lane is taken only when ``i_jobs[job].valid`` is set, ``stopped`` is clear and the job has not been aborted since its slot was last invalid. Other lanes are discarded without any effect.
+
+The lane at column 0 opens the codeword, which needs
+
+.. math::
+
+   n = \left\lceil \frac{Q_m W}{32} \right\rceil, \qquad W = \left\lceil \frac{C}{16} \right\rceil
+
+pages. Its user u is ``i_jobs[job].user``. The codeword is accepted when the pages already counted against u plus n do not exceed ``i_users[u].quota``, and n does not exceed the pages that are counted against no user. Its n pages then count against u until they are freed. Otherwise the codeword is dropped. Its LLRs are discarded and it takes no page. When both lanes of a beat open codewords, lane 0 is decided first and its pages count for lane 1.
+
+Each job slot has a write-combining buffer of one 16-LLR word per row. A row's word is written to the LLR memory when it is full (t mod 16 = 15) or at the last column, so word w of row j holds positions 16 w to 16 w + 15 of the row. LLR k of a word sits in bits [6 k + 5 : 6 k]. Positions at or past C in the last word of a row hold no data.
+
+``o_llr_ready`` is low only in these cases:
+
+* in reset,
+* while an abort is being entered (one cycle per abort),
+* while the 8-beat queue between the write-combining buffers and the LLR memory is full.
+
+The queue drains one entry per cycle when a free page is at hand and the words of the entry go to different banks, so it stays nearly empty in normal operation. The LLR memory never holds up the queue for a decoder load, because writes win every bank conflict, and an assertion checks that a bank is never read and written in one cycle.
+
+Codeword reports
+----------------
+
+A codeword is reported on ``o_cw_ready`` once its last column has been taken and, for an accepted codeword, every one of its words and page links has been written. Reports follow the order of the last columns, so the codewords of one job are reported in index order. A dropped codeword is reported with ``dropped`` = 1. ``partial`` is set when a lane of the open codeword arrived with a column other than the next one or with another codeword index. Such a codeword is still stored and loaded as received, and an assertion flags the lane.
+
+LLR memory
+----------
+
+The LLR memory holds 512 pages of 32 words of 16 six-bit LLRs. It is built from eight one-port banks of 2048 words (``bnc_ram_1p``, 96 bits, output register), and page p takes words 4 p to 4 p + 3 of every bank. The words of a codeword are numbered a = j W + w. Word a is placed in logical page floor(a / 32) of the codeword, at word 4 p + (a mod 32) / 8 of bank (a + r) mod 8, where p is the physical page. The rotation r is the row of word 8 floor(a / 8) when W is even and at least 8, and 0 otherwise. The Qm words that one group of 16 columns completes therefore fall into different banks, apart from some groups among the first eight of a row, and the loader's reads in increasing a visit the banks in turn.
+
+Pages come from a free list, a FIFO of page numbers that starts with pages 0 to 511 in order. A codeword takes each page when its words first reach it, so the pages that a codeword holds at any time never exceed the n counted at its first column. Logical page q + 1 of a codeword is found from q through a link table. Every page carries an owner tag (its job), which is set when the page is taken and cleared when it is freed, and assertions check the tag on every write and read.
+
+Decoder loading
+---------------
+
+Decode commands are queued (four entries) and served one at a time in order. For a command with code table entry ``cmd.code``, the loader takes nb, Z and k0 = k0[``cmd.rv``] from its copy of the table headers, Ncb = nb Z and Qm = ``cmd.bits``, and C and the first page from the codeword's report. The command's codeword must have been reported and not dropped.
+
+The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. The accumulators therefore hold the exact sums of the datapath specification whenever E <= 66 Ncb, or E <= 61 Ncb with a prior. Beyond that an accumulator can saturate before the final saturation, and the result can differ from the specification.
+
+The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. Beats leave in order and wait for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it.
+
+Pages are freed as the loader passes them. A page stops counting against its user two cycles after the read of its last word.
+
+HARQ prior
+~~~~~~~~~~
+
+When ``cmd.harq_combine`` is set, the loader requests ceil(Ncb / 16) beats from ``cmd.harq_in_addr`` with ``user`` = ``cmd.user`` and ``job`` = ``cmd.job``. Beat b carries positions 16 b to 16 b + 15 in bytes 0 to 15, as in the datapath specification. If any beat of the request arrives with ``error`` set, the whole prior is discarded and the pass uses the channel LLRs alone.
+
+The request is not raised while a write-back stream whose byte range overlaps it is offered by an engine (``i_writeback_valid`` high) or held in the write-back path before the DMA has taken its request. The range of a buffer at address A is [A, A + 16 ceil(Ncb / 16)), and two ranges overlap when each starts below the other's end. From the moment the DMA takes a write request, the DMA holds back overlapping reads itself.
+
+HARQ write-back
+---------------
+
+The write-back path serves one engine stream at a time. When it is idle it takes the first beat of an engine whose ``i_writeback_valid`` is high. When both are, it takes the engine that it did not serve last, and engine 0 first after reset. It then requests a write of ceil(Ncb / 16) beats, with Ncb of ``cmd.code``, at ``cmd.harq_out_addr`` with ``cmd.user`` and ``cmd.job``, and passes the stream's beats through unchanged. No beat is sent before the request is taken. Because the first beat is taken before the request is made, a stream withdrawn by an engine abort never leaves a request without data.
+
+Abort
+-----
+
+``i_abort_valid`` with ``i_abort_job`` J marks J aborted, and lanes of J offered from the next cycle on are discarded until ``i_jobs[J].valid`` has been low for a cycle. The open codeword of J is closed without a report. Its pages, the pages it had not yet taken and the pages of J's reported codewords are freed, one page per cycle. This release waits while the loader is reading a codeword of J, whose pages the load frees itself.
+
+A command of J that starts after the abort still produces its nb beats, because every command that the scheduler issues must reach an engine, but the loader reads neither pages nor prior for it and every lane is zero. A command whose load started before the abort is loaded normally. The engine drops a pass that it holds in the abort cycle. A pass whose first beat reaches the engine later is decoded, so a command issued just before an abort can still produce decoded data.
+
+Reset
+-----
+
+Reset clears every control register, the open codewords, the queues, the owner tags, the quota counters, the abort marks and the code table copy, and restarts the free list with pages 0 to 511. RAM contents are kept and read only after they are written again. While ``i_rst_n`` is low ``o_llr_ready``, ``o_decode_ready``, ``o_writeback_ready``, ``o_harq_rd_data_ready`` and every output valid are low. Every input is taken normally in the first cycle after reset, and the code table must be written again before a command is loaded.
+
+Errors
+------
+
+=============================================== ===============================================================
+Case                                            Outcome
+=============================================== ===============================================================
+quota or free pages short at column 0           codeword dropped, reported with ``dropped`` = 1
+lane out of column order in an open codeword    stored, reported with ``partial`` = 1, assertion
+lane of an aborted, stopped or invalid job      discarded
+command for a codeword not reported             zero load, assertion
+command of an aborted job, started later        zero load, no page or prior read
+HARQ read with an error beat                    prior discarded, channel LLRs alone
+E above 66 Ncb, or 61 Ncb with a prior          accumulators may saturate before the final saturation
+=============================================== ===============================================================
+
+Timing
+------
+
+A load takes about Qm ceil(C / 16) + nb + 15 cycles from the loader taking the command to its last beat, when the engine is ready. A combined load adds the ceil(Ncb / 16) prior beats and the DMA read latency.
+
+Results below are from the unit testbench, with random backpressure on the load ports.
+
+============================================================== ======================
+Figure                                                          Value
+============================================================== ======================
+intake rate                                                     2 lanes per cycle
+sweep stalls, 16 single-layer 256-QAM users at full rate        0 cycles
+load cycles per codeword, target code, E = 3072, no prior       230 to 268, mean 253
+============================================================== ======================
+
+Verification
+------------
+
+The unit testbench (``dv/unit/rate_recovery``) plays a script from ``gen.py``, whose model implements the coding chain and the rules above independently of the RTL. It checks every report, every load beat, every HARQ read request and every write-back request and beat exactly, and it checks that the page pool is whole and no owner tag is left whenever the unit is idle.
+
+============= ====================================================================================
+Phase         What it covers
+============= ====================================================================================
+directed      every Qm and rv, E below, equal to and above Ncb, Ncb = 28, 91, 720, 2560 and 3072
+random        eight jobs at a time interleaved lane by lane, lanes of an invalid and a stopped job
+quota         two users exhaust their quota in mid-frame, one exactly at the limit, others unaffected
+full_rate     two lanes per cycle from 16 users while codewords load behind the sweep
+abort         abort in mid-codeword, late commands of the job load zero, job slot used again
+harq          three combined loads, one read error, one read held back by a write-back
+writeback     six streams from both engines with backpressure and the arbitration order
+reset         reset in the middle of a sweep with a load running, a beat in the first cycle after it
+============= ====================================================================================

@@ -1,0 +1,358 @@
+module bnc_rr_gather
+  import bnc_pkg::*;
+  import bnc_rr_pkg::*;
+#(
+    parameter int RECORD_DEPTH = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input user_cfg_t [NUM_USERS-1:0] i_users,
+    input job_alloc_t [NUM_JOBS-1:0] i_jobs,
+    input logic i_llr_valid,
+    output logic o_llr_ready,
+    input llr_beat_t i_llr,
+    input logic i_abort_valid,
+    input job_t i_abort_job,
+    input logic [NUM_USERS-1:0][PAGE_TOTAL_W-1:0] i_user_pages,
+    input logic [PAGE_TOTAL_W-1:0] i_pool_free,
+    output logic [LLR_LANES-1:0] o_charge_valid,
+    output user_t [LLR_LANES-1:0] o_charge_user,
+    output logic [LLR_LANES-1:0][PAGE_COUNT_W-1:0] o_charge_pages,
+    output logic o_record_valid,
+    output beat_record_t o_record,
+    input logic [$clog2(RECORD_DEPTH+1)-1:0] i_record_count,
+    output logic [NUM_JOBS-1:0] o_dead
+);
+
+  localparam int COUNT_W = $clog2(RECORD_DEPTH + 1);
+
+  typedef logic [WORD_LLRS-1:0][LLR_W-1:0] row_llrs_t;
+
+  typedef struct packed {
+    logic                    open;
+    logic                    dropped;
+    logic                    partial;
+    cw_t                     cw;
+    user_t                   user;
+    logic [3:0]              bits;
+    logic [COLUMN_W-1:0]     columns;
+    logic [WORDS_W-1:0]      words;
+    logic [PAGE_COUNT_W-1:0] pages;
+    logic [COLUMN_W-1:0]     next;
+  } open_t;
+
+  // input register with the page need of each lane
+  llr_beat_t beat_r;
+  logic beat_valid_r;
+  logic [LLR_LANES-1:0][WORDS_W-1:0] words_r;
+  logic [LLR_LANES-1:0][PAGE_COUNT_W-1:0] pages_r;
+  logic accept;
+
+  open_t [NUM_JOBS-1:0] open_r;
+  logic [NUM_JOBS-1:0] dead_r;
+  logic [NUM_JOBS-1:0] abort_pending_r;
+
+  logic [LLR_LANES-1:0] take;
+  logic [LLR_LANES-1:0] opening;
+  logic [LLR_LANES-1:0] accepted;
+  logic [LLR_LANES-1:0] store;
+  logic [LLR_LANES-1:0] group_done;
+  open_t [LLR_LANES-1:0] state_in;
+  open_t [LLR_LANES-1:0] state_out;
+  logic [LLR_LANES-1:0][POSITION_W-1:0] position;
+  row_llrs_t [LLR_LANES-1:0][ROWS_MAX-1:0] gathered;
+  beat_record_t beat_record;
+  logic beat_push;
+
+  logic abort_push;
+  job_t abort_pick;
+  group_record_t abort_record;
+  logic push;
+  logic room;
+
+  // input stage
+  assign room = COUNT_W'(i_record_count) + COUNT_W'(push) < COUNT_W'(RECORD_DEPTH);
+  assign o_llr_ready = i_rst_n && abort_pending_r == '0 && room;
+  assign accept = i_llr_valid && o_llr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= accept;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      beat_r <= i_llr;
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        words_r[lane] <= WORDS_W'((i_llr[lane].columns + COLUMN_W'(WORD_LLRS - 1)) >> POSITION_W);
+        pages_r[lane] <= PAGE_COUNT_W'(((CW_WORD_W)'(i_llr[lane].bits) *
+            CW_WORD_W'((i_llr[lane].columns + COLUMN_W'(WORD_LLRS - 1)) >> POSITION_W) +
+            CW_WORD_W'(PAGE_WORDS - 1)) >> $clog2(
+            PAGE_WORDS
+        ));
+      end
+    end
+  end
+
+  typedef struct packed {
+    logic  take;
+    logic  opening;
+    logic  accepted;
+    open_t state;
+  } lane_step_t;
+
+  // one lane against the state its job is in, with the pages lane 0 already took
+  typedef struct packed {
+    logic                valid;
+    cw_t                 cw;
+    logic [3:0]          bits;
+    logic [COLUMN_W-1:0] column;
+    logic [COLUMN_W-1:0] columns;
+    logic                last;
+  } lane_head_t;
+
+  function automatic lane_step_t lane_step(
+      lane_head_t lane, logic present, open_t state, logic live, user_t user,
+      logic [QUOTA_W-1:0] quota, logic [PAGE_TOTAL_W:0] user_need, logic [PAGE_TOTAL_W:0] pool_left,
+      logic [WORDS_W-1:0] words, logic [PAGE_COUNT_W-1:0] pages);
+    lane_step_t step;
+    step.take = present && lane.valid && live;
+    step.opening = step.take && !state.open;
+    step.accepted = !step.opening ? !state.dropped :
+        user_need <= (PAGE_TOTAL_W + 1)'(quota) && (PAGE_TOTAL_W + 1)'(pages) <= pool_left;
+    step.state = state;
+    if (step.opening) begin
+      step.state.open = 1'b1;
+      step.state.dropped = !step.accepted;
+      step.state.partial = lane.column != '0;
+      step.state.cw = lane.cw;
+      step.state.user = user;
+      step.state.bits = lane.bits;
+      step.state.columns = lane.columns;
+      step.state.words = words;
+      step.state.pages = pages;
+    end else if (step.take && (lane.column != state.next || lane.cw != state.cw)) begin
+      step.state.partial = 1'b1;
+    end
+    step.state.next = lane.column + 1'b1;
+    if (step.take && lane.last) begin
+      step.state.open = 1'b0;
+    end
+    return step;
+  endfunction
+
+  lane_head_t [LLR_LANES-1:0] heads;
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      heads[lane] = '{
+          valid: beat_r[lane].valid,
+          cw: beat_r[lane].cw,
+          bits: beat_r[lane].bits,
+          column: beat_r[lane].column,
+          columns: beat_r[lane].columns,
+          last: beat_r[lane].last
+      };
+    end
+  end
+
+  lane_step_t step0;
+  lane_step_t step1;
+  job_t job0;
+  job_t job1;
+  user_t user0;
+  user_t user1;
+  logic same_job;
+  open_t state1;
+  logic [PAGE_TOTAL_W:0] need0;
+  logic [PAGE_TOTAL_W:0] need1;
+  logic [PAGE_TOTAL_W:0] pool1;
+
+  assign job0 = beat_r[0].job;
+  assign job1 = beat_r[1].job;
+  assign user0 = i_jobs[job0].user;
+  assign user1 = i_jobs[job1].user;
+
+  // lane 0
+  assign need0 = (PAGE_TOTAL_W + 1)'(i_user_pages[user0]) + (PAGE_TOTAL_W + 1)'(pages_r[0]);
+  assign step0 = lane_step(
+      heads[0],
+      beat_valid_r,
+      open_r[job0],
+      i_jobs[job0].valid && !i_jobs[job0].stopped && !dead_r[job0],
+      user0,
+      i_users[user0].quota,
+      need0,
+      (PAGE_TOTAL_W + 1)'(i_pool_free),
+      words_r[0],
+      pages_r[0]
+  );
+
+  // lane 1, after lane 0
+  assign same_job = step0.take && job0 == job1;
+  assign state1 = same_job ? step0.state : open_r[job1];
+  assign need1 = (PAGE_TOTAL_W + 1)'(i_user_pages[user1]) + (PAGE_TOTAL_W + 1)'(pages_r[1]) +
+      ((o_charge_valid[0] && user0 == user1) ? (PAGE_TOTAL_W + 1)'(pages_r[0]) : '0);
+  assign pool1 = (PAGE_TOTAL_W + 1)'(i_pool_free) -
+      (o_charge_valid[0] ? (PAGE_TOTAL_W + 1)'(pages_r[0]) : '0);
+  assign step1 = lane_step(
+      heads[1],
+      beat_valid_r,
+      state1,
+      i_jobs[job1].valid && !i_jobs[job1].stopped && !dead_r[job1],
+      user1,
+      i_users[user1].quota,
+      need1,
+      pool1,
+      words_r[1],
+      pages_r[1]
+  );
+
+  always_comb begin
+    take = {step1.take, step0.take};
+    opening = {step1.opening, step0.opening};
+    accepted = {step1.accepted, step0.accepted};
+    state_in = {state1, open_r[job0]};
+    state_out = {step1.state, step0.state};
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      position[lane] = beat_r[lane].column[POSITION_W-1:0];
+      store[lane] = take[lane] && accepted[lane];
+      group_done[lane] = position[lane] == '1 || beat_r[lane].last;
+    end
+  end
+
+  // Write-combining buffers, one array per row. They stay in flops because both lanes
+  // write and a completed group reads whole rows in the same cycle.
+  for (genvar row = 0; row < ROWS_MAX; row++) begin : g_row
+    row_llrs_t [NUM_JOBS-1:0] wcb_r;
+
+    always_ff @(posedge i_clk) begin
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        if (store[lane]) begin
+          wcb_r[beat_r[lane].job][position[lane]] <= beat_r[lane].llr[row];
+        end
+      end
+    end
+
+    // words of a completed group, with this beat's own columns merged in
+    always_comb begin
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        gathered[lane][row] = wcb_r[beat_r[lane].job];
+        if (lane == 1 && store[0] && beat_r[0].job == beat_r[1].job) begin
+          gathered[lane][row][position[0]] = beat_r[0].llr[row];
+        end
+        gathered[lane][row][position[lane]] = beat_r[lane].llr[row];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      beat_record[lane].valid = take[lane] && (store[lane] ? group_done[lane] : beat_r[lane].last);
+      beat_record[lane].kind = store[lane] ? RECORD_GROUP : RECORD_DROPPED;
+      beat_record[lane].job = beat_r[lane].job;
+      beat_record[lane].user = state_out[lane].user;
+      beat_record[lane].cw = state_out[lane].cw;
+      beat_record[lane].bits = state_out[lane].bits;
+      beat_record[lane].columns = state_out[lane].columns;
+      beat_record[lane].words = state_out[lane].words;
+      beat_record[lane].pages = state_out[lane].pages;
+      beat_record[lane].group = beat_r[lane].column[COLUMN_W-1:POSITION_W];
+      beat_record[lane].final_group = beat_r[lane].last;
+      beat_record[lane].partial = state_out[lane].partial;
+      beat_record[lane].open = 1'b0;
+      for (int row = 0; row < ROWS_MAX; row++) begin
+        beat_record[lane].rows[row] = gathered[lane][row];
+      end
+    end
+  end
+
+  assign beat_push = beat_record[0].valid || beat_record[1].valid;
+
+  // abort markers go in when no beat is in the stage
+  always_comb begin
+    abort_pick = '0;
+    for (int job = NUM_JOBS - 1; job >= 0; job--) begin
+      if (abort_pending_r[job]) begin
+        abort_pick = job_t'(job);
+      end
+    end
+  end
+
+  assign abort_push = !beat_valid_r && abort_pending_r != '0 &&
+      COUNT_W'(i_record_count) < COUNT_W'(RECORD_DEPTH);
+
+  always_comb begin
+    abort_record = '0;
+    abort_record.valid = 1'b1;
+    abort_record.kind = RECORD_ABORT;
+    abort_record.job = abort_pick;
+    abort_record.user = open_r[abort_pick].user;
+    abort_record.cw = open_r[abort_pick].cw;
+    abort_record.pages = open_r[abort_pick].pages;
+    abort_record.open = open_r[abort_pick].open && !open_r[abort_pick].dropped;
+  end
+
+  assign push = beat_push || abort_push;
+  assign o_record_valid = push;
+  assign o_record = abort_push ? {group_record_t'('0), abort_record} : beat_record;
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      o_charge_valid[lane] = opening[lane] && accepted[lane];
+      o_charge_user[lane]  = lane == 0 ? user0 : user1;
+      o_charge_pages[lane] = pages_r[lane];
+    end
+  end
+
+  // state registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      dead_r <= '0;
+      abort_pending_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        if (take[lane]) begin
+          open_r[beat_r[lane].job] <= state_out[lane];
+        end
+      end
+      if (abort_push) begin
+        open_r[abort_pick].open <= 1'b0;
+        abort_pending_r[abort_pick] <= 1'b0;
+      end
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (!i_jobs[job].valid) begin
+          dead_r[job] <= 1'b0;
+        end
+      end
+      if (i_abort_valid) begin
+        dead_r[i_abort_job] <= 1'b1;
+        abort_pending_r[i_abort_job] <= 1'b1;
+      end
+    end
+  end
+
+  assign o_dead = dead_r;
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_push && abort_push));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !push || COUNT_W'(i_record_count) < COUNT_W'(RECORD_DEPTH));
+
+  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take[lane] && !opening[lane] |-> beat_r[lane].column == state_in[lane].next &&
+        beat_r[lane].cw == state_in[lane].cw);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        opening[lane] |-> beat_r[lane].column == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take[lane] |-> beat_r[lane].columns != '0 && beat_r[lane].column < beat_r[lane].columns);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take[lane] |-> beat_r[lane].last == (beat_r[lane].column == beat_r[lane].columns - 1'b1));
+  end
+
+endmodule
