@@ -71,12 +71,12 @@ Port                        Dir  Type                    Meaning
 ``i_abort_job``             in   ``job_t``
 =========================== ==== ======================= ==========================================================
 
-Every transfer except ``o_done`` and the abort uses valid and ready and takes place in a cycle where both are high. Once a valid is high it stays high, with its data unchanged, until the transfer, except for the withdrawal after an abort described below. ``o_done_valid`` has no ready. The decode group structures (``load_beat_t``, ``writeback_beat_t``, ``engine_done_t``) keep their first definition. Of the pass's ``decode_cmd_t`` the engine uses ``cw``, ``job``, ``user``, ``code``, ``out_addr`` and ``publish``, and it returns the whole command unchanged on every write-back beat.
+Every transfer except ``o_done`` and the abort uses valid and ready and takes place in a cycle where both are high. Once a valid is high it stays high, with its data unchanged, until the transfer, except for the withdrawal after an abort described below. ``o_done_valid`` has no ready. The decode group structures (``load_beat_t``, ``writeback_beat_t``, ``engine_done_t``) are defined in ``bnc_decode_pkg``. Of the pass's ``decode_cmd_t`` the engine uses ``cw``, ``job``, ``user``, ``code``, ``out_addr`` and ``publish``, and it returns the whole command unchanged on every write-back beat.
 
 Loading
 -------
 
-A pass arrives as nb beats, columns 0 to nb - 1 in order, with ``first`` set on column 0 and ``last`` on column nb - 1. Every beat carries the pass's command, which must be the same on all beats of the pass, and the code table entry is ``cmd.code``. Lane i of a beat is L_in of circular-buffer position column x Z + i, a signed byte in [-127, 127]. Lanes Z and above are ignored.
+A pass arrives as nb beats, columns 0 to nb - 1 in order, with ``first`` set on column 0 and ``last`` on column nb - 1. Every beat carries the pass's command, which must be the same on all beats of the pass, and the code table entry is ``cmd.code``. Lane i of a beat is L_in of circular-buffer position column x Z + i, a signed byte in [-127, 127]. Lanes Z and above are ignored. Rate recovery sets ``drop`` on every beat of a pass that belongs to a dead job (see Abort). The engine reads ``drop`` from the first beat only, and every beat of a pass must carry the same value.
 
 The engine has four banks, each holding the a-posteriori values and the input L_in of one pass. One bank is typically loading, two decoding and one draining, and a pass holds its bank from its first load beat to its ``o_done``. ``o_load_ready`` is high while a load is in progress or a bank is free, so once a pass has started every beat is taken in the cycle it is offered. The beats of a pass need not be contiguous, but the first beat of the next pass must follow the ``last`` beat of the one before.
 
@@ -109,6 +109,8 @@ Abort
 The engine registers ``i_abort_valid`` and ``i_abort_job``, so an abort acts in the cycle after the one in which it is offered, called the abort cycle below. It drops every pass of that job that the engine holds in the abort cycle, whether it is loading, waiting for a context, decoding or draining, including a pass whose first beat is accepted in the abort cycle. A loading pass must still receive all its beats, and the engine takes and discards them. A dropped pass sends no output that has not started by the abort cycle, then its result with ``dropped`` = 1, ``crc_ok`` = 0 and ``iterations`` = 0, and then ``o_done``.
 
 An output has started when its first transfer has taken place, before the abort cycle: the request for the data write, and the first beat for the write-back and extrinsic streams. A started output finishes, so a pass whose data write request was accepted sends all its data beats, and ``harq_written`` reports a write-back that finished. A request or first beat that is presented but has not been taken is withdrawn, and its valid is low from the abort cycle on. A result that is valid in the abort cycle is not changed. Passes of other jobs are not affected.
+
+A pass whose first beat carries ``drop`` = 1 is handled exactly like a pass aborted in the cycle its first beat is accepted, whatever ``i_abort_valid`` and ``i_abort_job`` do. Its beats are taken and discarded, it sends no data write, write-back or extrinsic values, and its result has ``dropped`` = 1, ``crc_ok`` = 0, ``iterations`` = 0 and ``harq_written`` = 0. Like any other pass it holds a bank until its ``o_done`` and goes through a decoding context and the drain queue, so its result can come before those of passes loaded ahead of it.
 
 Reset
 -----

@@ -82,7 +82,7 @@ Decode commands are queued (four entries) and served one at a time in order. For
 
 The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. The accumulators therefore hold the exact sums of the datapath specification whenever E <= 66 Ncb, or E <= 61 Ncb with a prior. Beyond that an accumulator can saturate before the final saturation, and the result can differ from the specification.
 
-The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. Beats leave in order and wait for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it.
+The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. ``drop`` is clear on every beat of a normal load and set on every beat of a zero load (see Abort). Beats leave in order and wait for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it.
 
 Pages are freed as the loader passes them. A page stops counting against its user two cycles after the read of its last word.
 
@@ -103,7 +103,9 @@ Abort
 
 ``i_abort_valid`` with ``i_abort_job`` J marks J aborted, and lanes of J offered from the next cycle on are discarded until ``i_jobs[J].valid`` has been low for a cycle. The open codeword of J is closed without a report. Its pages, the pages it had not yet taken and the pages of J's reported codewords are freed, one page per cycle. This release waits while the loader is reading a codeword of J, whose pages the load frees itself.
 
-A command of J that starts after the abort still produces its nb beats, because every command that the scheduler issues must reach an engine, but the loader reads neither pages nor prior for it and every lane is zero. A command whose load started before the abort is loaded normally. The engine drops a pass that it holds in the abort cycle. A pass whose first beat reaches the engine later is decoded, so a command issued just before an abort can still produce decoded data.
+A command of J that starts after the abort still produces its nb beats, because every command that the scheduler issues must reach an engine. The loader reads neither pages nor prior for it, every lane is zero and ``drop`` is set on every beat, so the engine returns a dropped result without decoding it. A command starts when the loader takes it from its queue. A command for a codeword that was dropped, has not been reported or was reported for another job is loaded the same way, and an assertion flags it.
+
+A command whose load started before the abort is loaded normally with ``drop`` clear. The engine drops such a pass when it holds it in its own abort cycle. A pass whose first beat reaches the engine after that cycle is decoded, so a command that the loader took just before an abort can still produce decoded data.
 
 Reset
 -----
@@ -119,8 +121,8 @@ Case                                            Outcome
 quota or free pages short at column 0           codeword dropped, reported with ``dropped`` = 1
 lane out of column order in an open codeword    stored, reported with ``partial`` = 1, assertion
 lane of an aborted, stopped or invalid job      discarded
-command for a codeword not reported             zero load, assertion
-command of an aborted job, started later        zero load, no page or prior read
+command for a codeword not reported or dropped  zero load with ``drop`` set, assertion
+command of an aborted job, started later        zero load with ``drop`` set, no page or prior read
 HARQ read with an error beat                    prior discarded, channel LLRs alone
 E above 66 Ncb, or 61 Ncb with a prior          accumulators may saturate before the final saturation
 =============================================== ===============================================================
@@ -152,7 +154,7 @@ directed      every Qm and rv, E below, equal to and above Ncb, Ncb = 28, 91, 72
 random        eight jobs at a time interleaved lane by lane, lanes of an invalid and a stopped job
 quota         two users exhaust their quota in mid-frame, one exactly at the limit, others unaffected
 full_rate     two lanes per cycle from 16 users while codewords load behind the sweep
-abort         abort in mid-codeword, late commands of the job load zero, job slot used again
+abort         abort in mid-codeword, late commands of the job load zero with ``drop`` set, job slot used again
 harq          three combined loads, one read error, one read held back by a write-back
 writeback     six streams from both engines with backpressure and the arbitration order
 reset         reset in the middle of a sweep with a load running, a beat in the first cycle after it

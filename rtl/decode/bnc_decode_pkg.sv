@@ -6,6 +6,7 @@ package bnc_decode_pkg;
 
   typedef struct packed {
     decode_cmd_t                        cmd;
+    logic                               drop;
     logic                               first;
     logic                               last;
     logic [COL_W-1:0]                   column;

@@ -161,7 +161,7 @@ module bnc_ldpc_engine
       end
       if (load_first) begin
         busy_r[free_bank] <= 1'b1;
-        aborted_r[free_bank] <= abort_valid_r && i_load.cmd.job == abort_job_r;
+        aborted_r[free_bank] <= i_load.drop || (abort_valid_r && i_load.cmd.job == abort_job_r);
       end
       if (load) begin
         load_open_r <= !i_load.last;

@@ -112,6 +112,7 @@ module bnc_rate_recovery
   logic fill_idle;
   logic emit_start;
   decode_cmd_t emit_cmd;
+  logic emit_drop;
   logic [5:0] emit_columns;
   logic [LIFT_W-1:0] emit_lift;
   logic emit_busy;
@@ -280,6 +281,7 @@ module bnc_rate_recovery
       .i_fill_idle         (fill_idle),
       .o_emit_start        (emit_start),
       .o_emit_cmd          (emit_cmd),
+      .o_emit_drop         (emit_drop),
       .o_emit_columns      (emit_columns),
       .o_emit_lift         (emit_lift),
       .i_emit_busy         (emit_busy),
@@ -303,6 +305,7 @@ module bnc_rate_recovery
       .o_fill_idle     (fill_idle),
       .i_emit_start    (emit_start),
       .i_emit_cmd      (emit_cmd),
+      .i_emit_drop     (emit_drop),
       .i_emit_columns  (emit_columns),
       .i_emit_lift     (emit_lift),
       .o_emit_busy     (emit_busy),

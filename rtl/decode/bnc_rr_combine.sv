@@ -20,6 +20,7 @@ module bnc_rr_combine
     output logic o_fill_idle,
     input logic i_emit_start,
     input decode_cmd_t i_emit_cmd,
+    input logic i_emit_drop,
     input logic [5:0] i_emit_columns,
     input logic [LIFT_W-1:0] i_emit_lift,
     output logic o_emit_busy,
@@ -84,6 +85,7 @@ module bnc_rr_combine
   // column output
   logic emit_active_r;
   decode_cmd_t emit_cmd_r;
+  logic emit_drop_r;
   logic [5:0] emit_columns_r;
   logic [LIFT_W-1:0] emit_lift_r;
   logic [5:0] emit_column_r;
@@ -334,6 +336,7 @@ module bnc_rr_combine
   always_ff @(posedge i_clk) begin
     if (i_emit_start) begin
       emit_cmd_r <= i_emit_cmd;
+      emit_drop_r <= i_emit_drop;
       emit_columns_r <= i_emit_columns;
       emit_lift_r <= i_emit_lift;
       emit_column_r <= '0;
@@ -393,6 +396,7 @@ module bnc_rr_combine
 
   assign out_push = emit_stage_valid_r[EMIT_STAGES-1];
   assign out_beat.cmd = emit_cmd_r;
+  assign out_beat.drop = emit_drop_r;
   assign out_beat.first = app_first_r;
   assign out_beat.last = app_last_r;
   assign out_beat.column = app_column_r;

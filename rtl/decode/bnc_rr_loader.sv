@@ -49,6 +49,7 @@ module bnc_rr_loader
     input logic i_fill_idle,
     output logic o_emit_start,
     output decode_cmd_t o_emit_cmd,
+    output logic o_emit_drop,
     output logic [5:0] o_emit_columns,
     output logic [LIFT_W-1:0] o_emit_lift,
     input logic i_emit_busy,
@@ -266,6 +267,7 @@ module bnc_rr_loader
       (prior_take && prior_last && (prior_error_r || i_harq_rd_data.error));
   assign o_emit_start = state_r == LOAD_EMIT;
   assign o_emit_cmd = cmd_r;
+  assign o_emit_drop = zero_r;
   assign o_emit_columns = header_r.columns;
   assign o_emit_lift = header_r.lift;
   assign o_ncb = header_r.ncb;

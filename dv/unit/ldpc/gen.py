@@ -42,8 +42,9 @@ PHASE_THROUGHPUT = 1
 PHASE_RANDOM = 2
 PHASE_CRC = 3
 PHASE_ABORT = 4
-PHASE_RESET = 5
-PHASE_AFTER_RESET = 6
+PHASE_DROP = 5
+PHASE_RESET = 6
+PHASE_AFTER_RESET = 7
 
 
 class Code:
@@ -259,7 +260,7 @@ class Generator:
 
     def add(self, phase, entry, sigma, publish=0, poly=CRC_POLY_RESET, check_poly=None, job=None,
             rv=0, e_scale=1.0, prior_sigma=0.0, gap=0, abort_mode=ABORT_NONE, abort_parameter=0,
-            dropped=False, wait=False, garbage=False, l_in=None):
+            dropped=False, drop=False, wait=False, garbage=False, l_in=None):
         code = self.codes[entry]
         index = len(self.passes)
         payload = self.rng.integers(0, 2, code.k_info - CRC_W)
@@ -292,6 +293,7 @@ class Generator:
             "crc_ok": int(crc_ok),
             "abort_mode": abort_mode,
             "abort_parameter": abort_parameter,
+            "drop": int(drop),
             "columns": [column_word(l_in[c * code.z:(c + 1) * code.z], garbage_lanes) for c in range(code.nb)],
             "data": data_beats(hard[:code.k_info]),
             "writeback": byte_beats(l_in),
@@ -314,7 +316,7 @@ class Generator:
         elif abort_mode == ABORT_HELD_EXTRINSIC:
             assert publish
             outcome = (1, 1, fails, 0)
-        elif abort_mode != ABORT_NONE or dropped:
+        elif abort_mode != ABORT_NONE or dropped or drop:
             outcome = (1, 0, 0, 0)
         else:
             outcome = (0, 1, fails, publish)
@@ -415,6 +417,18 @@ def main():
     gen.add(PHASE_ABORT, 2, sigma_clean[2], job=29, publish=1, abort_mode=ABORT_HELD_EXTRINSIC, wait=True)
     gen.add(PHASE_ABORT, 3, sigma_clean[3], job=30, publish=1, abort_mode=ABORT_FIRST_BEAT, wait=True)
 
+    # drop loads back to back with normal passes, one in each context
+    # an all-zero input, as rate recovery sends for a dead job, would decode with a passing crc
+    zero = np.zeros(target.ncb, dtype=np.int64)
+    gen.add(PHASE_DROP, 0, sigma_fail[0], job=15, publish=1, wait=True)
+    gen.add(PHASE_DROP, 0, 0.0, job=31, publish=1, drop=True, l_in=zero)
+    gen.add(PHASE_DROP, 0, 0.0, job=31, publish=1, drop=True, l_in=zero, wait=True)
+    gen.add(PHASE_DROP, 0, sigma_edge[0], job=16, publish=1)
+    gen.add(PHASE_DROP, 2, sigma_fail[2], job=17, publish=1, wait=True)
+    gen.add(PHASE_DROP, 2, sigma_fail[2], job=31, publish=1, drop=True)
+    gen.add(PHASE_DROP, 1, sigma_clean[1], job=31, drop=True)
+    gen.add(PHASE_DROP, 2, sigma_clean[2], job=18, publish=1)
+
     # reset in mid-decode, then a load in the first cycle after reset
     for number, entry in enumerate((0, 1, 0)):
         gen.add(PHASE_RESET, entry, sigma_fail[entry], job=14, wait=number == 0)
@@ -430,7 +444,7 @@ def write_outputs(outdir, gen, entries):
             f.write(f"{word:x} {data:08x}\n")
     fields = ["phase", "entry", "cw", "job", "user", "publish", "rv", "e_len", "nb", "gap", "wait", "iterations",
               "crc_ok", "dropped", "expect_data", "expect_writeback", "expect_extrinsic", "harq_written",
-              "abort_mode", "abort_parameter"]
+              "abort_mode", "abort_parameter", "drop"]
     with open(outdir / "passes.txt", "w") as f:
         for record in gen.passes:
             values = [str(record[name]) for name in fields]

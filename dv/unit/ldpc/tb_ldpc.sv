@@ -22,8 +22,9 @@ module tb_ldpc;
   localparam int PHASE_RANDOM = 2;
   localparam int PHASE_CRC = 3;
   localparam int PHASE_ABORT = 4;
-  localparam int PHASE_RESET = 5;
-  localparam int PHASE_AFTER_RESET = 6;
+  localparam int PHASE_DROP = 5;
+  localparam int PHASE_RESET = 6;
+  localparam int PHASE_AFTER_RESET = 7;
   localparam int ABORT_NONE = 0;
   localparam int ABORT_LOAD_BEAT = 1;
   localparam int ABORT_AFTER_LOAD = 2;
@@ -56,6 +57,7 @@ module tb_ldpc;
     int harq_written;
     int abort_mode;
     int abort_parameter;
+    int drop;
     int data_beats;
     int writeback_beats;
     logic [ADDR_W-1:0] out_addr;
@@ -120,6 +122,7 @@ module tb_ldpc;
   logic [AXI_DATA_W-1:0] writeback_mem[MAX_WRITEBACK_BEATS];
   int circulants[NUM_CODES];
   int pass_count = 0;
+  bit [1:0] drop_contexts = '0;
   int cycle = 0;
   int data_pass = -1;
   int abort_cycle = -1;
@@ -245,7 +248,7 @@ module tb_ldpc;
       pass_t record;
       count = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h\n",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %h %h\n",
           record.phase,
           record.entry,
           record.cw,
@@ -266,12 +269,13 @@ module tb_ldpc;
           record.harq_written,
           record.abort_mode,
           record.abort_parameter,
+          record.drop,
           record.data_beats,
           record.writeback_beats,
           record.out_addr,
           record.harq_out_addr
       );
-      if (count != 24) break;
+      if (count != 25) break;
       record.column_base = column_base;
       record.data_base = data_base;
       record.writeback_base = writeback_base;
@@ -314,6 +318,7 @@ module tb_ldpc;
       end
       load_valid = 1'b1;
       load_beat.cmd = cmd;
+      load_beat.drop = 1'(passes[index].drop);
       load_beat.first = column == 0;
       load_beat.last = column == passes[index].columns - 1;
       load_beat.column = COL_W'(column);
@@ -570,6 +575,13 @@ module tb_ldpc;
         checked_results++;
       end
 
+      // decoding context a dropped pass was given
+      if (u_dut.u_core.u_issue.start) begin
+        int index;
+        index = pass_of_cw(u_dut.bank_cmd_r[u_dut.ready_bank].cw);
+        if (passes[index].drop != 0) drop_contexts[u_dut.u_core.u_issue.start_context] = 1'b1;
+      end
+
       if (done_valid) begin
         int index;
         index = pass_of_cw(done.cw);
@@ -690,6 +702,12 @@ module tb_ldpc;
     wait_idle(GROUP_CYCLES);
     if (abort_cycle > cycle) $fatal(1, "abort never issued");
 
+    ready_percent = 80;
+    run_phase(PHASE_DROP, 1'b0);
+    wait_idle(GROUP_CYCLES);
+    if (drop_contexts != 2'b11)
+      $fatal(1, "dropped loads reached decoding contexts %b, both expected", drop_contexts);
+
     // reset with three passes in the engine and every output held
     in_reset_check = 1'b1;
     run_phase(PHASE_RESET, 1'b0);
@@ -706,6 +724,7 @@ module tb_ldpc;
       if (passes[index].phase == PHASE_AFTER_RESET) begin
         load_valid = 1'b1;
         load_beat.cmd = command(index);
+        load_beat.drop = 1'b0;
         load_beat.first = 1'b1;
         load_beat.last = 1'b0;
         load_beat.column = '0;

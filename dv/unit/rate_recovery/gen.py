@@ -255,7 +255,7 @@ class Builder:
             lanes = [0] * LANES
             lanes[:code.lift] = values[column * code.lift:(column + 1) * code.lift]
             self.loads.append(f"{self.epoch} {engine} {column} {int(column == 0)} "
-                              f"{int(column == code.nb - 1)} {beat_hex(lanes)}")
+                              f"{int(column == code.nb - 1)} {int(zero)} {beat_hex(lanes)}")
         self.load_count += 1
 
     def wait_idle(self):

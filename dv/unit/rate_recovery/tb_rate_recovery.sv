@@ -104,6 +104,7 @@ module tb_rate_recovery;
   int overlap_wait_cycles = 0;
   int dropped_seen = 0;
   int zero_loads = 0;
+  int drop_loads = 0;
   int reports_total = 0;
   int loads_total = 0;
   bit load_all_zero = 1'b1;
@@ -267,16 +268,25 @@ module tb_rate_recovery;
     int column;
     int first;
     int last;
+    int drop;
     logic [LIFT_MAX*APP_W-1:0] app;
     do begin
       if ($fscanf(
-              loads_fd, "%d %d %d %d %d %h", line_epoch, expected_engine, column, first, last, app
-          ) != 6) begin
+              loads_fd,
+              "%d %d %d %d %d %d %h",
+              line_epoch,
+              expected_engine,
+              column,
+              first,
+              last,
+              drop,
+              app
+          ) != 7) begin
         fail("unexpected load beat");
       end
     end while (line_epoch < epoch);
     if (line_epoch != epoch || engine != expected_engine || beat.column != 6'(column) ||
-        beat.first != first[0] || beat.last != last[0] || beat.app != app) begin
+        beat.first != first[0] || beat.last != last[0] || beat.drop != drop[0] || beat.app != app) begin
       for (int lane = 0; lane < LIFT_MAX; lane++) begin
         if (beat.app[lane*8+:8] != app[lane*8+:8]) begin
           $display("  lane %0d: got %0d, expected %0d", lane, $signed(beat.app[lane*8+:8]),
@@ -284,12 +294,14 @@ module tb_rate_recovery;
         end
       end
       fail($sformatf(
-           "load beat engine %0d column %0d of cw %0d, expected engine %0d column %0d",
+           "load beat engine %0d column %0d drop %0d of cw %0d, expected engine %0d column %0d drop %0d",
            engine,
            beat.column,
+           beat.drop,
            beat.cmd.cw,
            expected_engine,
-           column
+           column,
+           drop
            ));
     end
     if (beat.cmd.engine != 1'(engine)) begin
@@ -310,6 +322,9 @@ module tb_rate_recovery;
       void'(accept_target.pop_front());
       if (load_all_zero && beat.app == '0) begin
         zero_loads++;
+      end
+      if (beat.drop) begin
+        drop_loads++;
       end
       load_all_zero = 1'b1;
       loads_done++;
@@ -838,9 +853,12 @@ module tb_rate_recovery;
     if (commands.size() != 0 || start_time.size() != 0 || expected_writes.size() != 0) begin
       fail("work left at the end");
     end
-    $display("reports %0d (dropped %0d), loads %0d (all zero %0d), load beats %0d",
+    $display("reports %0d (dropped %0d), loads %0d (all zero %0d, drop set %0d), load beats %0d",
              reports_total + reports_seen, dropped_seen, loads_total + loads_done, zero_loads,
-             load_beats_seen);
+             drop_loads, load_beats_seen);
+    if (drop_loads == 0) begin
+      fail("no load with drop set was seen");
+    end
     $display("HARQ reads %0d, HARQ writes %0d, reads held by overlap %0d cycles", reads_seen,
              writes_done, overlap_wait_cycles);
     $display("sweep stalls in the full-rate phase: %0d cycles", stall_cycles);
