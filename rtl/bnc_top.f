@@ -59,7 +59,17 @@ rtl/decode/bnc_ldpc_crc.sv
 rtl/decode/bnc_ldpc_packer.sv
 rtl/decode/bnc_ldpc_drain.sv
 rtl/decode/bnc_ldpc_engine.sv
+rtl/control/bnc_control_pkg.sv
+rtl/control/bnc_frame_table.sv
+rtl/control/bnc_edf_select.sv
+rtl/control/bnc_dispatch.sv
 rtl/control/bnc_scheduler.sv
+rtl/control/bnc_host_frame.sv
+rtl/control/bnc_code_shadow.sv
+rtl/control/bnc_user_table.sv
+rtl/control/bnc_job_check.sv
 rtl/control/bnc_host.sv
+rtl/control/bnc_dma_write.sv
+rtl/control/bnc_dma_read.sv
 rtl/control/bnc_dma.sv
 rtl/top/bnc_top.sv

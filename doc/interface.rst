@@ -1,0 +1,852 @@
+Interface specification
+=======================
+
+Bancroft-IDD (module ``bnc_top``) takes four antenna sample streams, one frame at a time, and writes decoded data and HARQ soft bits to memory through an AXI4 master. Software programs it through an AXI4-Lite slave. It commits a frame configuration before each frame, pushes one job descriptor per user and frame, and collects one completion record per job. This document gives everything that is seen at the ports and registers. The bit-level signal, coding chain and memory layouts are fixed in the datapath section (doc/datapath.rst).
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 8 12 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``i_clk``
+     - in
+     - 1
+     - 384 MHz clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_ant_tvalid``
+     - in
+     - 4
+     - antenna stream valid, one bit per antenna
+   * - ``i_ant_tdata``
+     - in
+     - 4 x 32
+     - sample, I in [15:0] and Q in [31:16], two's complement
+   * - ``i_ant_tuser``
+     - in
+     - 4
+     - frame start, with the first cyclic-prefix sample of the pilot
+   * - ``o_ant_tready``
+     - out
+     - 4
+     - stream ready (ignored by the source)
+   * - ``i_s_axil_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - 
+     - AXI4-Lite slave, 16-bit address, 32-bit data (``awprot`` and ``arprot`` are ignored)
+   * - ``o_m_axi_aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - 
+     - 
+     - AXI4 master, 40-bit address, 128-bit data, 4-bit ID
+   * - ``o_irq_completion``
+     - out
+     - 1
+     - completion interrupt, level
+   * - ``o_irq_error``
+     - out
+     - 1
+     - error interrupt, level
+   * - ``o_irq_frame``
+     - out
+     - 1
+     - frame interrupt, level
+
+Clock and reset
+---------------
+
+There is one clock and one reset. ``i_rst_n`` is sampled on the rising edge of ``i_clk``. Reset clears every register of the register map to its reset value, empties the job queue and the completion ring, clears the armed configuration, the job table, the codeword table, every counter and every code table valid bit. RAM contents (symbol, channel, weight, soft and LLR stores, queue storage) are not cleared, and nothing reads them before it has been written again.
+
+While ``i_rst_n`` is low no port accepts a transfer. ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, and the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low. The interrupt outputs are low. A transfer may be offered in the first cycle after ``i_rst_n`` rises and is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards.
+
+Antenna streams
+---------------
+
+Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's symbols lost because the buffer was full is counted as an input overflow.
+
+TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one.
+
+Host port
+---------
+
+The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together, in a cycle in which both ``awvalid`` and ``wvalid`` are high and no earlier write is still in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
+
+Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes.
+
+Register map
+------------
+
+The access types are RW (read and write), RO (read only), WO (write only, reads return zero), W1C (write 1 to clear) and WC (any write clears). IRQ_STATUS mixes RO and W1C bits as stated per field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x424E4301
+     - block identifier
+   * - 0x0004
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, antenna inputs accepted
+   * - 0x0008
+     - STATUS
+     - RO
+     - 0
+     - [0] ARMED, [1] STARTED (a frame has started since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (the head job is being bound, validated or handed on), [4] JOB_WAIT (the head job waits for its frame or for room in the job or codeword table), [5] COMPL_FULL
+   * - 0x000C
+     - IRQ_STATUS
+     - RO, W1C
+     - 0
+     - [0] COMPLETION (RO, 1 while COMPL_LEVEL >= COMPL_THRESH), [1] ERROR (W1C), [2] FRAME_START (W1C), [3] FRAME_END (W1C)
+   * - 0x0010
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [3:0] enables, one per IRQ_STATUS bit
+   * - 0x0014
+     - ERR_STATUS
+     - W1C
+     - 0
+     - sticky error bits, see below
+   * - 0x0018
+     - CYCLE
+     - RO
+     - 0
+     - free-running cycle counter, 32 bits, wraps
+   * - 0x0020
+     - FRAME_CFG0
+     - RW
+     - 0
+     - [7:0] FRAME_ID, [9:8] FFT_SIZE (0 = 512, 1 = 1024, 2 = 2048), [25:16] CP_LEN
+   * - 0x0024
+     - FRAME_CFG1
+     - RW
+     - 0
+     - [3:0] NUM_SYMBOLS, [18:8] NUM_SC, [26:24] NUM_LAYERS
+   * - 0x0028
+     - FRAME_CFG2
+     - RW
+     - 0
+     - [10:0] ZC_LENGTH, [26:16] ZC_ROOT
+   * - 0x002C
+     - FRAME_CFG3
+     - RW
+     - 0
+     - [9:0] TAP_WINDOW
+   * - 0x0030
+     - FRAME_COMMIT
+     - WO
+     - 
+     - any write validates the pending configuration and arms it
+   * - 0x0034
+     - FRAME_ARMED
+     - RO
+     - 0
+     - [7:0] FRAME_ID of the armed configuration, [31] VALID
+   * - 0x0038
+     - FRAME_CURRENT
+     - RO
+     - 0
+     - [7:0] FRAME_ID of the last frame started, [31] VALID
+   * - 0x0040
+     - WATCHDOG
+     - RW
+     - 0x00040000
+     - per-job cycle limit counted from admission, 0 disables
+   * - 0x0044
+     - LATENCY
+     - RW
+     - 0x00008400
+     - deadline offset in cycles after the end of the frame's last data symbol
+   * - 0x0048
+     - CRC_POLY
+     - RW
+     - 0x00864CFB
+     - [23:0] CRC-24 polynomial P
+   * - 0x004C
+     - JOB_ABORT
+     - WO
+     - 
+     - [15:0] TAG of the job to abort
+   * - 0x0050
+     - COMPL_THRESH
+     - RW
+     - 1
+     - [5:0] completion interrupt threshold (0 acts as 1)
+   * - 0x0054
+     - NOISE_FLOOR
+     - RW
+     - 0x0004
+     - [15:0] floor on sigma^2, passed to the Gram unit
+   * - 0x0058
+     - CODE_CTRL
+     - WO
+     - 
+     - [2:0] ENTRY, [9:8] COMMAND (1 = mark valid, 2 = invalidate)
+   * - 0x005C
+     - CODE_STATUS
+     - RO
+     - 0
+     - [7:0] VALID per entry, [15:8] IN_USE per entry, [19:16] RESULT of the last CODE_CTRL command
+   * - 0x0060
+     - FRAME_DROPS
+     - RO
+     - 0
+     - frames dropped because nothing was armed, saturating
+   * - 0x0064
+     - OVERFLOWS
+     - RO
+     - 0
+     - input overflow samples over all frames, saturating
+   * - 0x0200 to 0x0230
+     - JOB_DESC0 to JOB_DESC12
+     - RW
+     - 0
+     - job descriptor words 0 to 12
+   * - 0x0234 to 0x023C
+     - JOB_DESC13 to JOB_DESC15
+     - RO
+     - 0
+     - reserved descriptor words, writes are ignored
+   * - 0x0240
+     - JOB_PUSH
+     - WO
+     - 
+     - any write pushes JOB_DESC0 to JOB_DESC15 into the job queue
+   * - 0x0244
+     - JOB_LEVEL
+     - RO
+     - 0
+     - [4:0] descriptors in the job queue, including the one at the head (0 to 16)
+   * - 0x0300 to 0x031C
+     - COMPL_ENTRY0 to COMPL_ENTRY7
+     - RO
+     - 0
+     - words 0 to 7 of the completion at the head of the ring, zero when empty
+   * - 0x0320
+     - COMPL_POP
+     - WO
+     - 
+     - any write removes the head completion
+   * - 0x0324
+     - COMPL_LEVEL
+     - RO
+     - 0
+     - [5:0] completions in the ring (0 to 32)
+   * - 0x0400 to 0x05FC
+     - user table
+     - 
+     - 
+     - 16 users of 0x20 bytes, see below
+   * - 0x4000 to 0x7FFC
+     - code table
+     - 
+     - 
+     - 8 entries of 0x800 bytes, see below
+
+ERR_STATUS bits are set by the events below and stay set until software writes 1 to them. A bit that is set by an event in the same cycle as software clears it stays set. Any bit that goes from 0 to 1 sets IRQ_STATUS.ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - COMMIT_INVALID
+     - a FRAME_COMMIT found the pending configuration invalid
+   * - 1
+     - COMMIT_REFUSED
+     - a FRAME_COMMIT named a FRAME_ID that jobs still held in the job table were bound to
+   * - 2
+     - JOB_OVERFLOW
+     - a JOB_PUSH found the job queue full
+   * - 3
+     - COMPL_UNDERFLOW
+     - a COMPL_POP found the completion ring empty
+   * - 4
+     - ABORT_MISS
+     - a JOB_ABORT tag matched no admitted job whose outcome was still open
+   * - 5
+     - CODE_WRITE_DROPPED
+     - a code table write addressed an entry that is valid
+   * - 6
+     - CODE_REFUSED
+     - a CODE_CTRL command failed (CODE_STATUS.RESULT gives the reason)
+   * - 7
+     - FRAME_DROP
+     - a frame start found nothing armed
+   * - 8
+     - FRAME_CUT
+     - a frame start arrived inside a frame
+   * - 9
+     - OVERFLOW
+     - a frame ended with at least one input overflow sample
+   * - 10
+     - CHANNEL_LOST
+     - a frame was lost because the channel ring had no room
+
+User table
+----------
+
+User u (0 to 15) occupies 0x0400 + u x 0x20. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The error counters accumulate the counts of every completion of the user as it enters the completion ring, saturate at 0xFFFF, and are cleared by any write to their word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 14 46
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - +0x00
+     - USER_CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [25:16] QUOTA in LLR memory pages
+   * - +0x04
+     - WINDOW_BASE_LO
+     - RW
+     - 0
+     - window base bits [31:0]
+   * - +0x08
+     - WINDOW_BASE_HI
+     - RW
+     - 0
+     - [7:0] window base bits [39:32]
+   * - +0x0C
+     - WINDOW_LIMIT_LO
+     - RW
+     - 0
+     - window limit bits [31:0]
+   * - +0x10
+     - WINDOW_LIMIT_HI
+     - RW
+     - 0
+     - [7:0] window limit bits [39:32]
+   * - +0x14
+     - DECODE_BUDGET
+     - RW
+     - 0xFFFFFF
+     - [23:0] circulant operations per data symbol, 0xFFFFFF disables the check
+   * - +0x18
+     - USER_ERRORS0
+     - WC
+     - 0
+     - [15:0] decode failures, [31:16] quota drops
+   * - +0x1C
+     - USER_ERRORS1
+     - WC
+     - 0
+     - [15:0] window violations, [31:16] AXI response errors (reads and writes)
+
+User table registers may be written at any time, and each new value applies from the next check that reads it. Software should not change a window while a job of that user is admitted, because DMA requests of the job already checked are not checked again. A completion that reaches the ring in the same cycle as a write that clears its user's counters is counted after the clear.
+
+Frame configuration
+-------------------
+
+FRAME_CFG0 to FRAME_CFG3 are the pending configuration. A write to FRAME_COMMIT validates the pending registers as they stand after every earlier write. If they are valid they become the armed configuration one cycle later and FRAME_ARMED.VALID reads 1. If they are invalid nothing is armed, any configuration already armed stays armed, and ERR_STATUS.COMMIT_INVALID is set. The pending registers are never changed by the hardware.
+
+A configuration is valid when every rule below holds. The host does not test whether ZC_LENGTH is prime, and software must ensure it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Rule
+   * - FFT_SIZE
+     - 0, 1 or 2 (N = 512, 1024, 2048)
+   * - CP_LEN
+     - N/32 <= CP_LEN <= N/4
+   * - NUM_SYMBOLS (D)
+     - 1 to 13
+   * - NUM_SC (K)
+     - even, 2 <= K <= 1600 and K <= N - N/8
+   * - NUM_LAYERS
+     - 1 to 4
+   * - ZC_LENGTH
+     - 2 to 2047
+   * - ZC_ROOT
+     - 1 <= ZC_ROOT < ZC_LENGTH
+   * - TAP_WINDOW
+     - 1 to N/4
+
+The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
+
+When a commit is accepted in the same cycle as a frame start, the frame takes the configuration that was armed before the commit and the committed configuration stays armed for the following frame.
+
+Job descriptors
+---------------
+
+Software writes the words of a descriptor to JOB_DESC0 to JOB_DESC12 and then writes JOB_PUSH, which copies them into the job queue. The queue holds 16 descriptors, counting the one at its head that is being bound or validated. The JOB_DESC registers keep their contents, so words that do not change need not be written again. A push into a full queue is dropped and sets ERR_STATUS.JOB_OVERFLOW. Addresses are byte addresses and must be 16-byte aligned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - TAG, returned in the completion
+   * - 0
+     - [19:16]
+     - USER
+   * - 0
+     - [27:20]
+     - FRAME_ID of the frame that carries the job
+   * - 1
+     - [1:0]
+     - MODULATION (0 = QPSK, 1 = 16-QAM, 2 = 64-QAM, 3 = 256-QAM, Qm = 2, 4, 6, 8)
+   * - 1
+     - [4:2]
+     - CODE, code table entry
+   * - 1
+     - [6:5]
+     - RV, redundancy version
+   * - 1
+     - [7]
+     - NEW_DATA (0 = retransmission, combine with the HARQ input buffer)
+   * - 1
+     - [11:8]
+     - LAYER_MASK
+   * - 1
+     - [13:12]
+     - LAST_RANGE, number of subcarrier ranges minus 1
+   * - 1
+     - [19:16]
+     - PASS_WEIGHT
+   * - 1
+     - [23:20]
+     - MAX_PASSES
+   * - 2
+     - [8:0]
+     - NUM_CW (C)
+   * - 2
+     - [31:16]
+     - E, rate-matched bits per codeword
+   * - 3 to 6
+     - [10:0]
+     - range r (word 3 + r): FIRST subcarrier
+   * - 3 to 6
+     - [26:16]
+     - range r: LAST subcarrier, inclusive
+   * - 7, 8
+     - [31:0], [7:0]
+     - HARQ input buffer address, bits [31:0] and [39:32]
+   * - 9, 10
+     - [31:0], [7:0]
+     - HARQ output buffer address, bits [31:0] and [39:32]
+   * - 11, 12
+     - [31:0], [7:0]
+     - decoded-data output buffer address, bits [31:0] and [39:32]
+   * - 13 to 15
+     - 
+     - reserved, written as zero and ignored
+
+Ranges above LAST_RANGE are ignored.
+
+Frame binding
+~~~~~~~~~~~~~
+
+The job at the head of the queue is bound to a frame by its FRAME_ID. Frame identifiers are compared as 8-bit serial numbers, so F is newer than G when (F - G) mod 256 lies between 1 and 127. The head job is treated by the first rule that applies.
+
+1. If a configuration is armed and its FRAME_ID equals the job's, the job is validated against that configuration and, if valid, admitted.
+2. If no frame has started since reset, or the job's FRAME_ID is newer than the last frame started, the job waits at the head of the queue.
+3. Otherwise its frame has already started or is older, and the job completes at once with status LATE.
+
+Admission for a frame closes at its frame start. A job that has not been admitted when its frame starts, because its validation had not finished or it was waiting for room, is treated again by the rules above and completes with status LATE. A job being validated when the armed configuration is replaced is also treated again. A valid job waits at the head while the job table (32 jobs) or the codeword table (512 codeword indices, allocated per job as one block) lacks room. Jobs behind the head wait in order.
+
+Validation
+~~~~~~~~~~
+
+A job is checked against the armed configuration (D, K and the number of layers), its user's table entry, its code table entry and every job already admitted. A job that fails a check completes at once with status INVALID and the reason below. When several reasons apply, the one listed first in the table is reported. Validation of one job takes at most 40 cycles from the cycle in which it is at the head of the queue and its frame is armed. It is then handed to the job table as soon as there is room.
+
+In the table, Qm is the modulation's bits per symbol, L is popcount(LAYER_MASK), S is the sum over the active ranges of LAST - FIRST + 1, and for the job's code entry (mb rows, nb columns, lifting Z, nnz circulants, maximum iterations I) K_info = (nb - mb) Z and Ncb = nb Z.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Code
+     - Reason
+     - Condition
+   * - 1
+     - USER
+     - the user's USER_CTRL.ENABLE is 0
+   * - 2
+     - CODE
+     - the code table entry is not valid
+   * - 3
+     - LAYERS
+     - LAYER_MASK is 0 or has a bit at or above NUM_LAYERS
+   * - 4
+     - RANGES
+     - an active range has FIRST > LAST or LAST >= K, or range r > 0 has FIRST <= LAST of range r - 1
+   * - 5
+     - OVERLAP
+     - an admitted job of the same FRAME_ID shares a layer and a subcarrier with this job
+   * - 12
+     - DUPLICATE
+     - an admitted job of the same FRAME_ID has the same USER
+   * - 13
+     - COUNT
+     - C is 0
+   * - 7
+     - LENGTH
+     - E is 0, E is not a multiple of Qm, or E / Qm >= 2^14
+   * - 6
+     - CAPACITY
+     - C x E differs from D x S x L x Qm
+   * - 10
+     - PASSES
+     - MAX_PASSES is 0
+   * - 8
+     - WINDOW
+     - a buffer is not 16-byte aligned or lies partly outside the user's window: the output buffer of C x ceil(K_info / 128) x 16 bytes, the HARQ output buffer of C x ceil(Ncb / 16) x 16 bytes, and the HARQ input buffer of the same size when NEW_DATA is 0
+   * - 9
+     - HARQ
+     - NEW_DATA is 0 and the HARQ input and output buffers overlap
+   * - 11
+     - BUDGET
+     - DECODE_BUDGET is not 0xFFFFFF and C x nnz x I > DECODE_BUDGET x D
+
+An admitted job counts for OVERLAP and DUPLICATE until its frame is released, whatever its outcome. The decoding budget bounds how much decoder time one user's job can claim. Software must choose the budgets so that, for every frame, the sum over its users of DECODE_BUDGET x D stays within the decoders' capacity for the frame, about 2 x 8448 x (D + 4) / 1.1 circulant operations at full load. The budget check is then what guarantees every other user's first passes.
+
+Completion records
+------------------
+
+Every job pushed into the queue produces exactly one completion, in the ring of 32 entries. COMPL_ENTRY0 to COMPL_ENTRY7 read the head record and read zero when the ring is empty. A write to COMPL_POP removes the head, and a pop of an empty ring changes nothing and sets ERR_STATUS.COMPL_UNDERFLOW. When the ring is full, completions are held back inside the block and never dropped. Completions of different jobs appear in the order in which their outcome was decided, which need not be the order of the jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [15:0]
+     - TAG
+   * - 0
+     - [19:16]
+     - USER
+   * - 0
+     - [23:20]
+     - STATUS
+   * - 0
+     - [31:24]
+     - FRAME_ID
+   * - 1
+     - [8:0]
+     - NUM_CW, C from the descriptor
+   * - 1
+     - [24:16]
+     - CRC_PASS, codewords whose CRC passed
+   * - 2
+     - [8:0]
+     - DECODE_FAIL, C - CRC_PASS for an admitted job, 0 for INVALID and LATE
+   * - 2
+     - [31:16]
+     - PASSES, decoder passes that produced a result, over all codewords
+   * - 3
+     - [15:0]
+     - OVERFLOW_COUNT, input overflow samples in the job's frame
+   * - 3
+     - [31:16]
+     - DROP_COUNT, codewords whose LLRs were dropped for lack of quota
+   * - 4
+     - [7:0]
+     - WINDOW_COUNT, DMA requests refused by the window check
+   * - 4
+     - [15:8]
+     - READ_ERROR_COUNT, HARQ read requests with a response error
+   * - 4
+     - [23:16]
+     - WRITE_ERROR_COUNT, write requests (decoded data and HARQ) with a response error
+   * - 4
+     - [27:24]
+     - INVALID_REASON (0 unless STATUS is INVALID)
+   * - 4
+     - [28]
+     - HARQ_VALID, the HARQ output buffer holds the decoder input of every codeword that failed its CRC
+   * - 4
+     - [29]
+     - DATA_VALID, every codeword had its decoded data written without an error
+   * - 4
+     - [30]
+     - INPUT_ERROR, the job's frame was cut, lost, never arrived or had an input overflow
+   * - 5
+     - [31:0]
+     - FIRST_PASS_TIME, CYCLE when the job's decoded-data writes that have ended (with a response, or refused by the window check) first numbered C, and 0 if they never did
+   * - 6
+     - [31:0]
+     - DONE_TIME, CYCLE when the outcome was decided
+   * - 7
+     - [15:0]
+     - EXTRA_PASSES, passes beyond the first per codeword
+
+The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count is reported whatever the status. For INVALID and LATE jobs every field other than TAG, USER, STATUS, FRAME_ID, NUM_CW, INVALID_REASON and DONE_TIME is zero. A job that ends early reports the counts of the work done before its completion was formed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Code
+     - STATUS
+     - Meaning
+   * - 0
+     - OK
+     - every codeword passed its CRC and nothing below applies
+   * - 1
+     - DECODE_FAIL
+     - DECODE_FAIL is nonzero
+   * - 2
+     - INVALID
+     - the descriptor failed validation
+   * - 3
+     - LATE
+     - the job's frame had started or was older when it reached the head
+   * - 4
+     - INPUT_ERROR
+     - INPUT_ERROR is 1
+   * - 5
+     - QUOTA
+     - DROP_COUNT is nonzero
+   * - 6
+     - WINDOW
+     - WINDOW_COUNT is nonzero
+   * - 7
+     - AXI_ERROR
+     - READ_ERROR_COUNT or WRITE_ERROR_COUNT is nonzero
+   * - 8
+     - WATCHDOG
+     - the job ran longer than WATCHDOG cycles after admission
+   * - 9
+     - ABORT
+     - software aborted the job
+
+When several apply the status is the first of ABORT, WATCHDOG, INVALID, LATE, INPUT_ERROR, WINDOW, AXI_ERROR, QUOTA, DECODE_FAIL, OK.
+
+Job lifetime, abort and watchdog
+--------------------------------
+
+An admitted job ends normally when every codeword is final and every write of the job has its response. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
+
+Code table
+----------
+
+Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return the header words 0 to 3 as last written and zero for every other word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Word
+     - Bits
+     - Field
+   * - header 0
+     - [4:0], [13:8], [23:16]
+     - ROWS (mb), COLUMNS (nb), LIFT (Z)
+   * - header 1
+     - [8:0], [19:16]
+     - NNZ (circulant count), MAX_ITER
+   * - header 2
+     - [12:0], [28:16]
+     - K0 for RV 0 and RV 1
+   * - header 3
+     - [12:0], [28:16]
+     - K0 for RV 2 and RV 3
+   * - header 4 to 7
+     - 
+     - reserved
+   * - circulant n
+     - [5:0], [11:8], [22:16]
+     - COLUMN, ROW, SHIFT
+
+Circulant words are written in order from word 0, in ascending row and, within a row, ascending column. A write to circulant word 0 starts a new list, and every later circulant write counts towards it. CODE_CTRL with COMMAND 1 marks the entry valid when its header and list pass the checks below, and CODE_STATUS.RESULT then reads 0. While an entry is valid, writes to any of its words are dropped and set ERR_STATUS.CODE_WRITE_DROPPED. COMMAND 2 invalidates the entry unless an admitted job that has not completed uses it. A refused command sets ERR_STATUS.CODE_REFUSED, leaves the entry as it was and records its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - RESULT
+     - Reason
+   * - 0
+     - command carried out
+   * - 1
+     - header out of range: ROWS not 1 to 16, COLUMNS not ROWS + 1 to 40, LIFT not 2 to 128, NNZ not 1 to 256, MAX_ITER 0, (COLUMNS - ROWS) x LIFT not above 24, or a K0 not below COLUMNS x LIFT
+   * - 2
+     - the number of circulant writes since the last write to word 0 differs from NNZ
+   * - 3
+     - circulant words not written in order (a write to any word but the next one, or row and column not ascending)
+   * - 4
+     - a circulant word has ROW >= ROWS, COLUMN >= COLUMNS or SHIFT >= LIFT
+   * - 5
+     - invalidate refused, the entry is in use
+   * - 6
+     - COMMAND not 1 or 2
+
+When several reasons apply the lowest RESULT is recorded. A command never meets a code table write, because the host port takes one write at a time and a command completes before the next write takes effect.
+
+Interrupts
+----------
+
+Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame starts with an armed configuration, and FRAME_END when a frame's last data symbol has been received or the frame is cut.
+
+Memory master
+-------------
+
+The AXI4 master carries three write streams and one read stream. Every burst is INCR with AxSIZE 4 (16 bytes), 1 to 16 beats, and never crosses a 4 KB boundary. AxCACHE is 0b0011 and AxPROT is 0. Every write beat has all 16 strobes set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Stream
+     - ID
+     - Content
+   * - engine 0 writes
+     - 0
+     - decoded data of decoder 0
+   * - engine 1 writes
+     - 1
+     - decoded data of decoder 1
+   * - HARQ writes
+     - 2
+     - HARQ output buffers
+   * - HARQ reads
+     - 0
+     - HARQ input buffers
+
+A request of a stream is split into bursts of 16 beats, with a shorter burst at a 4 KB boundary and at the end. Bursts of one stream are issued in request order, so with one ID per stream memory sees each stream's writes in order. The order between streams is free. W beats follow their AW in AW order and never precede it. At most 8 write bursts per stream and 8 read bursts are outstanding.
+
+Before any burst of a request is issued, the whole request (its address and length in bytes) is checked against its user's window. A request outside the window is never issued. Its write data is taken from the stream and discarded, and it is counted in the job's WINDOW_COUNT. A HARQ read is held back while a HARQ write whose range overlaps it, accepted before the read, has not yet had every response. A write accepted within two cycles of the read may be ordered either way.
+
+A BRESP of SLVERR or DECERR on any burst of a decoded-data write marks the job's DATA_VALID 0 and counts once per request in WRITE_ERROR_COUNT. On a HARQ write it marks HARQ_VALID 0 and counts likewise. An RRESP of SLVERR or DECERR on a HARQ read discards the whole prior for that codeword (the pass decodes without it), marks HARQ_VALID 0 and counts once per request in READ_ERROR_COUNT. A request refused by the window check has the same effect as one with an error, and is counted in WINDOW_COUNT instead. The other bursts of a request with an error are still issued.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - abort and normal completion of one job
+     - the first event decides, the other is discarded, and in one cycle the abort wins
+   * - job admission and its frame start
+     - a job handed to the job table no later than the cycle in which the frame start takes the armed configuration belongs to that frame, and a later one completes as LATE
+   * - abort after the outcome was decided
+     - no effect on the job, ERR_STATUS.ABORT_MISS set
+   * - HARQ read against an outstanding HARQ write-back to an overlapping range
+     - the read waits until every response of the write has arrived
+   * - two jobs naming one output or HARQ buffer
+     - not checked across jobs, the order of their writes is free and software must avoid it
+   * - register write during a frame commit
+     - writes are taken one at a time, so a commit sees every earlier write and no later one
+   * - commit and frame start in one cycle
+     - the frame takes the old armed configuration, the new one stays armed
+   * - commit while a configuration is armed
+     - replaces it, unless the job table holds jobs bound to the same FRAME_ID (refused)
+   * - early frame start
+     - the current frame is cut, its jobs report INPUT_ERROR, the new frame starts with the armed configuration or is dropped if nothing is armed
+   * - frame start with nothing armed
+     - the frame is dropped and counted in FRAME_DROPS, ERR_STATUS.FRAME_DROP set
+   * - job push into a full queue
+     - push dropped, ERR_STATUS.JOB_OVERFLOW set
+   * - completion pop from an empty ring
+     - nothing removed, ERR_STATUS.COMPL_UNDERFLOW set
+   * - code table write to a valid entry (which includes every entry in use)
+     - write dropped and not forwarded, ERR_STATUS.CODE_WRITE_DROPPED set
+   * - invalidate of an entry in use
+     - refused, ERR_STATUS.CODE_REFUSED set, RESULT 5
+   * - job validation against a job that completes at the same time
+     - an admitted job counts for OVERLAP and DUPLICATE until its frame is released, so the order does not matter
+   * - jobs and the job or codeword table
+     - the head job waits until the release of an older frame frees room
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Error
+     - Detected by
+     - Effect
+   * - input overflow
+     - ingress
+     - sample dropped, counted in OVERFLOWS and in OVERFLOW_COUNT of every job of the frame, INPUT_ERROR, ERR_STATUS.OVERFLOW
+   * - early frame start
+     - ingress
+     - frame cut, its missing symbols are not detected, its jobs report INPUT_ERROR, ERR_STATUS.FRAME_CUT
+   * - frame start with nothing armed
+     - ingress
+     - frame dropped, FRAME_DROPS counted, ERR_STATUS.FRAME_DROP
+   * - no channel-ring room
+     - channel estimator
+     - frame lost, its jobs complete with INPUT_ERROR, ERR_STATUS.CHANNEL_LOST
+   * - invalid configuration
+     - host, at commit
+     - nothing armed, ERR_STATUS.COMMIT_INVALID
+   * - invalid descriptor
+     - host, at the head of the queue
+     - completion with status INVALID and its reason
+   * - late job
+     - host, at the head of the queue
+     - completion with status LATE
+   * - LLR quota exhausted
+     - rate recovery
+     - the codeword's LLRs are dropped and counted in DROP_COUNT, the codeword gets no decoded data
+   * - window violation
+     - DMA, before issue
+     - request not issued, WINDOW_COUNT, DATA_VALID or HARQ_VALID 0
+   * - AXI write response error
+     - DMA
+     - WRITE_ERROR_COUNT, DATA_VALID or HARQ_VALID 0
+   * - AXI read response error
+     - DMA
+     - READ_ERROR_COUNT, prior discarded, HARQ_VALID 0
+   * - decode failure
+     - decoder, when the codeword is final
+     - DECODE_FAIL, HARQ output written
+   * - watchdog
+     - scheduler
+     - job ended with status WATCHDOG
+   * - abort
+     - scheduler
+     - job ended with status ABORT
+
+The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_COUNT and the two AXI error counts of every completion.
+
+Pass scheduling
+---------------
+
+Every codeword gets one first pass. First-pass decodes are issued in earliest-deadline order, where the deadline of a job is the end of its frame's last data symbol plus LATENCY. The end of the last data symbol is taken as frame start + 4 (D + 1)(N + CP_LEN) cycles, whatever the samples' actual arrival, and LATENCY is read at the frame start. Among codewords with one deadline the order is free.
+
+Further passes (interference-cancellation passes) are shared among users by deficit round robin. Users are visited in turn. At each visit a backlogged user's deficit grows by its job's PASS_WEIGHT, a pass costs 16, and one pass is granted, and its cost deducted, only when the deficit covers it. A user with weight 0 gets no further passes, and a user with no eligible codeword has its deficit set to zero. A codeword is eligible when its previous pass has been published, no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES and its frame is not due for release. A pass is granted only when a decoder has room for it (at most one detected but undecoded extra pass per decoder), when its detection can finish before its frame's release and when the user's quota leaves room for the pages its sweep needs next. Among a user's eligible codewords the oldest is taken. Passes beyond the first are not yet implemented, so every codeword currently gets exactly one pass and EXTRA_PASSES is 0.

@@ -1,0 +1,9 @@
+rtl/pkg/bnc_pkg.sv
+rtl/lib/bnc_ram_1r1w.sv
+rtl/control/bnc_frame_table.sv
+rtl/control/bnc_control_pkg.sv
+rtl/control/bnc_edf_select.sv
+rtl/control/bnc_dispatch.sv
+rtl/control/bnc_scheduler.sv
+dv/bfm/bnc_watchdog.sv
+dv/unit/scheduler/tb_scheduler.sv

@@ -1,0 +1,189 @@
+module bnc_dispatch
+  import bnc_pkg::*;
+  import bnc_control_pkg::*;
+(
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic        [NUM_JOBS-1:0]                   i_candidate,
+    input  cycle_t      [NUM_JOBS-1:0]                   i_deadline,
+    input  logic        [NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] i_next,
+    input  cw_t         [NUM_JOBS-1:0]                   i_cw_base,
+    input  user_t       [NUM_JOBS-1:0]                   i_user,
+    input  logic        [NUM_JOBS-1:0][      CODE_W-1:0] i_code,
+    input  modulation_e [NUM_JOBS-1:0]                   i_modulation,
+    input  logic                                         i_admit,
+    input  job_t                                         i_admit_slot,
+    input  job_param_t                                   i_admit_param,
+    input  logic                                         i_mark,
+    input  cw_t                                          i_mark_cw,
+    input  logic                                         i_mark_dropped,
+    output logic        [NUM_JOBS-1:0]                   o_reserve,
+    output logic        [NUM_JOBS-1:0]                   o_skip,
+    output logic                                         o_decode_valid,
+    input  logic                                         i_decode_ready,
+    output decode_cmd_t                                  o_decode,
+    input  logic                                         i_result_take,
+    input  logic                                         i_result_engine
+);
+
+  localparam int ENGINE_LOAD_W = 8;
+  localparam int OFFSET_W = 18;
+
+  typedef enum logic [1:0] {
+    DISPATCH_IDLE,
+    DISPATCH_READ,
+    DISPATCH_ADDRESS,
+    DISPATCH_OFFER
+  } dispatch_state_e;
+
+  logic [NUM_CW-1:0] dropped_r;
+  logic select_valid;
+  job_t select_job;
+  cw_t select_cw;
+  dispatch_state_e state_r;
+  job_t job_r;
+  logic [NUM_CW_JOB_W-1:0] number_r;
+  cw_t cw_r;
+  job_param_t param_read;
+  job_param_t param_r;
+  logic [OFFSET_W-1:0] out_offset_r;
+  logic [OFFSET_W-1:0] harq_offset_r;
+  logic decode_valid_r;
+  decode_cmd_t decode_r;
+  logic [NUM_ENGINES-1:0][ENGINE_LOAD_W-1:0] engine_load_r;
+  logic engine_toggle_r;
+  logic engine_choice;
+
+  // codewords whose LLRs were dropped are passed over, one per cycle
+  always_ff @(posedge i_clk) begin
+    if (i_mark) begin
+      dropped_r[i_mark_cw] <= i_mark_dropped;
+    end
+  end
+
+  bnc_edf_select #(
+      .ENTRIES(NUM_JOBS)
+  ) u_edf_select (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (i_candidate),
+      .i_deadline(i_deadline),
+      .o_valid   (select_valid),
+      .o_index   (select_job)
+  );
+
+  // The choice is a few cycles old, so the job is checked again here.
+  assign select_cw = i_cw_base[select_job] + CW_W'(i_next[select_job]);
+
+  always_comb begin
+    o_reserve = '0;
+    o_skip = '0;
+    if (state_r == DISPATCH_IDLE && select_valid && i_candidate[select_job]) begin
+      if (dropped_r[select_cw]) begin
+        o_skip[select_job] = 1'b1;
+      end else begin
+        o_reserve[select_job] = 1'b1;
+      end
+    end
+  end
+
+  bnc_ram_1r1w #(
+      .DEPTH(NUM_JOBS),
+      .WIDTH($bits(job_param_t))
+  ) u_params (
+      .i_clk  (i_clk),
+      .i_we   (i_admit),
+      .i_waddr(i_admit_slot),
+      .i_wdata(i_admit_param),
+      .i_re   (state_r == DISPATCH_IDLE),
+      .i_raddr(select_job),
+      .o_rdata(param_read)
+  );
+
+  // the less loaded engine, alternating on a tie
+  assign engine_choice = (engine_load_r[1] < engine_load_r[0]) ||
+      (engine_load_r[1] == engine_load_r[0] && engine_toggle_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= DISPATCH_IDLE;
+      decode_valid_r <= 1'b0;
+      engine_load_r <= '0;
+      engine_toggle_r <= 1'b0;
+    end else begin
+      case (state_r)
+        DISPATCH_IDLE: begin
+          if (o_reserve != '0) begin
+            state_r <= DISPATCH_READ;
+          end
+        end
+        DISPATCH_READ: state_r <= DISPATCH_ADDRESS;
+        DISPATCH_ADDRESS: begin
+          state_r <= DISPATCH_OFFER;
+          decode_valid_r <= 1'b1;
+          engine_toggle_r <= !engine_toggle_r;
+        end
+        default: begin
+          if (i_decode_ready) begin
+            state_r <= DISPATCH_IDLE;
+            decode_valid_r <= 1'b0;
+          end
+        end
+      endcase
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        engine_load_r[engine] <= engine_load_r[engine] +
+            ENGINE_LOAD_W'(decode_valid_r && i_decode_ready && decode_r.engine == 1'(engine)) -
+            ENGINE_LOAD_W'(i_result_take && i_result_engine == 1'(engine));
+      end
+    end
+  end
+
+  // command, with the codeword's own buffer addresses
+  always_ff @(posedge i_clk) begin
+    if (state_r == DISPATCH_IDLE && o_reserve != '0) begin
+      job_r <= select_job;
+      number_r <= i_next[select_job];
+      cw_r <= select_cw;
+    end
+    if (state_r == DISPATCH_READ) begin
+      param_r <= param_read;
+      out_offset_r <= OFFSET_W'(number_r) * OFFSET_W'(param_read.out_beats);
+      harq_offset_r <= OFFSET_W'(number_r) * OFFSET_W'(param_read.harq_beats);
+    end
+    if (state_r == DISPATCH_ADDRESS) begin
+      decode_r.cw <= cw_r;
+      decode_r.job <= job_r;
+      decode_r.user <= i_user[job_r];
+      decode_r.engine <= engine_choice;
+      decode_r.code <= i_code[job_r];
+      decode_r.rv <= param_r.rv;
+      decode_r.e_len <= param_r.e_len;
+      decode_r.bits <= bits_per_symbol(i_modulation[job_r]);
+      decode_r.pass <= '0;
+      decode_r.harq_combine <= !param_r.new_data;
+      decode_r.harq_in_addr <= param_r.harq_in_addr + addr_t'({harq_offset_r, 4'b0});
+      decode_r.harq_out_addr <= param_r.harq_out_addr + addr_t'({harq_offset_r, 4'b0});
+      decode_r.out_addr <= param_r.out_addr + addr_t'({out_offset_r, 4'b0});
+      decode_r.publish <= 1'b1;
+    end
+  end
+
+  assign o_decode_valid = decode_valid_r && i_rst_n;
+  assign o_decode = decode_r;
+
+  logic unused_param;
+
+  assign unused_param = ^{param_r.out_beats, param_r.harq_beats};
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_reserve | o_skip));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decode_valid && !i_decode_ready |=> o_decode_valid && $stable(
+      o_decode
+  ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_take |-> engine_load_r[i_result_engine] != '0);
+
+endmodule

@@ -1,0 +1,508 @@
+module bnc_dma_write
+  import bnc_pkg::*;
+#(
+    parameter int CLIENTS = DMA_WRITERS,
+    parameter int HAZARD_CLIENT = DMA_WRITER_HARQ,
+    parameter int HAZARD_DEPTH = 4,
+    parameter int OUTSTANDING = 8
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  user_cfg_t  [   NUM_USERS-1:0]           i_users,
+    input  logic       [     CLIENTS-1:0]           i_req_valid,
+    output logic       [     CLIENTS-1:0]           o_req_ready,
+    input  dma_req_t   [     CLIENTS-1:0]           i_req,
+    input  logic       [     CLIENTS-1:0]           i_data_valid,
+    output logic       [     CLIENTS-1:0]           o_data_ready,
+    input  dma_wdata_t [     CLIENTS-1:0]           i_data,
+    output logic       [     CLIENTS-1:0]           o_done_valid,
+    input  logic       [     CLIENTS-1:0]           i_done_grant,
+    output dma_done_t  [     CLIENTS-1:0]           o_done,
+    output logic       [HAZARD_DEPTH-1:0]           o_hazard_valid,
+    output addr_t      [HAZARD_DEPTH-1:0]           o_hazard_start,
+    output logic       [HAZARD_DEPTH-1:0][ADDR_W:0] o_hazard_end,
+    output logic                                    o_awvalid,
+    input  logic                                    i_awready,
+    output logic       [    AXI_ID_W-1:0]           o_awid,
+    output addr_t                                   o_awaddr,
+    output logic       [             7:0]           o_awlen,
+    output logic                                    o_wvalid,
+    input  logic                                    i_wready,
+    output logic       [  AXI_DATA_W-1:0]           o_wdata,
+    output logic                                    o_wlast,
+    input  logic                                    i_bvalid,
+    output logic                                    o_bready,
+    input  logic       [    AXI_ID_W-1:0]           i_bid,
+    input  logic       [             1:0]           i_bresp
+);
+
+  localparam int CLIENT_W = $clog2(CLIENTS);
+  localparam int LEN_W = 5;
+  localparam int BURST_MAX = 16;
+  localparam int END_W = ADDR_W + 1;
+  localparam int ORDER_DEPTH = 4;
+  localparam int PENDING_W = $clog2(ORDER_DEPTH + 1);
+  localparam int HAZARD_INDEX_W = $clog2(HAZARD_DEPTH);
+  localparam int HAZARD_COUNT_W = $clog2(HAZARD_DEPTH + 1);
+  localparam int RECORD_COUNT_W = $clog2(OUTSTANDING + 1);
+
+  typedef enum logic [2:0] {
+    CLIENT_IDLE,
+    CLIENT_END,
+    CLIENT_CHECK,
+    CLIENT_ISSUE,
+    CLIENT_DISCARD
+  } client_state_e;
+
+  typedef struct packed {
+    logic [CLIENT_W-1:0] client;
+    logic [LEN_W-1:0]    len;
+    logic                last;
+  } order_t;
+
+  // one per burst, or one per refused request
+  typedef struct packed {
+    logic  window;
+    logic  last;
+    job_t  job;
+    user_t user;
+  } record_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } bresp_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+  } wbeat_t;
+
+  function automatic logic [LEN_W-1:0] burst_length(logic [7:0] page_beat,
+                                                    logic [BEATS_W-1:0] remaining);
+    logic [8:0] to_boundary;
+    logic [BEATS_W-1:0] length;
+    to_boundary = 9'd256 - {1'b0, page_beat};
+    length = (remaining < BEATS_W'(BURST_MAX)) ? remaining : BEATS_W'(BURST_MAX);
+    if (BEATS_W'(to_boundary) < length) begin
+      length = BEATS_W'(to_boundary);
+    end
+    return LEN_W'(length);
+  endfunction
+
+  client_state_e [CLIENTS-1:0] state_r;
+  addr_t [CLIENTS-1:0] addr_r;
+  logic [CLIENTS-1:0][END_W-1:0] end_r;
+  logic [CLIENTS-1:0][BEATS_W-1:0] remaining_r;
+  user_t [CLIENTS-1:0] user_r;
+  job_t [CLIENTS-1:0] job_r;
+  addr_t [CLIENTS-1:0] base_r;
+  logic [CLIENTS-1:0][END_W-1:0] limit_r;
+  logic [CLIENTS-1:0][PENDING_W-1:0] pending_r;
+  logic [CLIENTS-1:0] error_r;
+  logic [CLIENTS-1:0][LEN_W-1:0] length;
+  logic [CLIENTS-1:0] request;
+  logic [CLIENTS-1:0] discard_take;
+  logic [CLIENTS-1:0] grant;
+  logic [CLIENT_W-1:0] grant_index;
+  logic issue;
+
+  // records
+  logic [CLIENTS-1:0] record_push;
+  record_t [CLIENTS-1:0] record_in;
+  logic [CLIENTS-1:0] record_ready;
+  logic [CLIENTS-1:0] record_valid;
+  logic [CLIENTS-1:0] record_pop;
+  record_t [CLIENTS-1:0] record_head;
+  logic [CLIENTS-1:0][RECORD_COUNT_W-1:0] unused_record_count;
+
+  // aw register
+  logic awvalid_r;
+  logic [AXI_ID_W-1:0] awid_r;
+  addr_t awaddr_r;
+  logic [7:0] awlen_r;
+  logic aw_free;
+
+  // w order
+  logic order_push;
+  order_t order_in;
+  logic order_ready;
+  logic order_valid;
+  logic order_pop;
+  order_t order_head;
+  logic [PENDING_W-1:0] unused_order_count;
+  logic [LEN_W-1:0] beat_r;
+  logic w_in_valid;
+  logic w_in_ready;
+  wbeat_t w_in;
+  wbeat_t w_out;
+  logic w_take;
+
+  // b path
+  logic b_valid;
+  logic b_ready;
+  bresp_t b_in;
+  bresp_t b_head;
+  logic b_error;
+
+  // hazard ranges of the hazard client
+  logic [HAZARD_DEPTH-1:0] hazard_valid_r;
+  addr_t [HAZARD_DEPTH-1:0] hazard_start_r;
+  logic [HAZARD_DEPTH-1:0][END_W-1:0] hazard_end_r;
+  logic [HAZARD_INDEX_W-1:0] hazard_head_r;
+  logic [HAZARD_INDEX_W-1:0] hazard_tail_r;
+  logic [HAZARD_COUNT_W-1:0] hazard_count_r;
+  logic hazard_push;
+  logic hazard_pop;
+
+  // client front ends
+  always_comb begin
+    for (int client = 0; client < CLIENTS; client++) begin
+      length[client] = burst_length(addr_r[client][11:4], remaining_r[client]);
+      request[client] = state_r[client] == CLIENT_ISSUE && record_ready[client];
+      o_req_ready[client] = i_rst_n && state_r[client] == CLIENT_IDLE &&
+          (client != HAZARD_CLIENT || hazard_count_r != HAZARD_COUNT_W'(HAZARD_DEPTH));
+    end
+  end
+
+  assign aw_free = !awvalid_r || i_awready;
+  assign issue   = aw_free && order_ready && request != '0;
+
+  bnc_rr_arbiter #(
+      .N(CLIENTS)
+  ) u_arbiter (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_request    (request),
+      .i_advance    (issue),
+      .o_grant      (grant),
+      .o_grant_index(grant_index)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        state_r[client] <= CLIENT_IDLE;
+      end
+      remaining_r <= '0;
+    end else begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        case (state_r[client])
+          CLIENT_IDLE: begin
+            if (i_req_valid[client] && o_req_ready[client]) begin
+              state_r[client] <= CLIENT_END;
+              remaining_r[client] <= i_req[client].beats;
+            end
+          end
+          CLIENT_END: state_r[client] <= CLIENT_CHECK;
+          CLIENT_CHECK: begin
+            if (addr_r[client] >= base_r[client] && end_r[client] <= limit_r[client]) begin
+              state_r[client] <= CLIENT_ISSUE;
+            end else begin
+              state_r[client] <= CLIENT_DISCARD;
+            end
+          end
+          CLIENT_ISSUE: begin
+            if (issue && grant[client]) begin
+              remaining_r[client] <= remaining_r[client] - BEATS_W'(length[client]);
+              if (remaining_r[client] == BEATS_W'(length[client])) begin
+                state_r[client] <= CLIENT_IDLE;
+              end
+            end
+          end
+          default: begin
+            if (discard_take[client]) begin
+              remaining_r[client] <= remaining_r[client] - 1'b1;
+              if (remaining_r[client] == BEATS_W'(1)) begin
+                state_r[client] <= CLIENT_IDLE;
+              end
+            end
+          end
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int client = 0; client < CLIENTS; client++) begin
+      if (state_r[client] == CLIENT_IDLE && i_req_valid[client] && o_req_ready[client]) begin
+        addr_r[client] <= {i_req[client].addr[ADDR_W-1:4], 4'b0};
+        user_r[client] <= i_req[client].user;
+        job_r[client]  <= i_req[client].job;
+      end else if (state_r[client] == CLIENT_ISSUE && issue && grant[client]) begin
+        addr_r[client] <= addr_r[client] + ADDR_W'({length[client], 4'b0});
+      end
+      if (state_r[client] == CLIENT_END) begin
+        end_r[client]   <= END_W'(addr_r[client]) + END_W'({remaining_r[client], 4'b0});
+        base_r[client]  <= i_users[user_r[client]].window_base;
+        limit_r[client] <= END_W'(i_users[user_r[client]].window_limit);
+      end
+    end
+  end
+
+  // burst and refusal records
+  always_comb begin
+    for (int client = 0; client < CLIENTS; client++) begin
+      record_push[client] = 1'b0;
+      record_in[client].job = job_r[client];
+      record_in[client].user = user_r[client];
+      record_in[client].window = state_r[client] == CLIENT_DISCARD;
+      record_in[client].last = 1'b1;
+      if (state_r[client] == CLIENT_ISSUE) begin
+        record_push[client] = issue && grant[client];
+        record_in[client].last = remaining_r[client] == BEATS_W'(length[client]);
+      end else if (state_r[client] == CLIENT_DISCARD) begin
+        record_push[client] = discard_take[client] && remaining_r[client] == BEATS_W'(1);
+      end
+    end
+  end
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_record
+    bnc_fifo #(
+        .WIDTH($bits(record_t)),
+        .DEPTH(OUTSTANDING)
+    ) u_record (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(record_push[client]),
+        .o_push_ready(record_ready[client]),
+        .i_push_data (record_in[client]),
+        .o_pop_valid (record_valid[client]),
+        .i_pop_ready (record_pop[client]),
+        .o_pop_data  (record_head[client]),
+        .o_count     (unused_record_count[client])
+    );
+  end
+
+  // address channel
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      awvalid_r <= 1'b0;
+    end else if (aw_free) begin
+      awvalid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      awid_r   <= AXI_ID_W'(grant_index);
+      awaddr_r <= addr_r[grant_index];
+      awlen_r  <= 8'(length[grant_index] - 1'b1);
+    end
+  end
+
+  assign o_awvalid = awvalid_r && i_rst_n;
+  assign o_awid = awid_r;
+  assign o_awaddr = awaddr_r;
+  assign o_awlen = awlen_r;
+
+  // write data in address order
+  assign order_push = issue;
+  assign order_in.client = grant_index;
+  assign order_in.len = length[grant_index];
+  assign order_in.last = remaining_r[grant_index] == BEATS_W'(length[grant_index]);
+
+  bnc_fifo #(
+      .WIDTH($bits(order_t)),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(order_push),
+      .o_push_ready(order_ready),
+      .i_push_data (order_in),
+      .o_pop_valid (order_valid),
+      .i_pop_ready (order_pop),
+      .o_pop_data  (order_head),
+      .o_count     (unused_order_count)
+  );
+
+  assign w_in_valid = order_valid && i_data_valid[order_head.client];
+  assign w_in.data = i_data[order_head.client].data;
+  assign w_in.last = beat_r == order_head.len - 1'b1;
+  assign w_take = w_in_valid && w_in_ready;
+  assign order_pop = w_take && w_in.last;
+
+  // A refused request drains its beats only after the client's earlier
+  // bursts have taken theirs, because they share the client's data stream.
+  always_comb begin
+    for (int client = 0; client < CLIENTS; client++) begin
+      discard_take[client] = i_rst_n && state_r[client] == CLIENT_DISCARD &&
+          pending_r[client] == '0 && record_ready[client] && i_data_valid[client];
+      o_data_ready[client] = i_rst_n && ((order_valid && w_in_ready &&
+          order_head.client == CLIENT_W'(client)) || (state_r[client] == CLIENT_DISCARD &&
+          pending_r[client] == '0 && record_ready[client]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_r <= '0;
+      pending_r <= '0;
+    end else begin
+      if (w_take) begin
+        beat_r <= w_in.last ? '0 : beat_r + 1'b1;
+      end
+      for (int client = 0; client < CLIENTS; client++) begin
+        case ({
+          order_push && grant_index == CLIENT_W'(client),
+          order_pop && order_head.client == CLIENT_W'(client)
+        })
+          2'b10:   pending_r[client] <= pending_r[client] + 1'b1;
+          2'b01:   pending_r[client] <= pending_r[client] - 1'b1;
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  bnc_skid #(
+      .WIDTH($bits(wbeat_t))
+  ) u_w_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(w_in_valid),
+      .o_ready(w_in_ready),
+      .i_data (w_in),
+      .o_valid(o_wvalid),
+      .i_ready(i_wready),
+      .o_data (w_out)
+  );
+
+  assign o_wdata = w_out.data;
+  assign o_wlast = w_out.last;
+
+  // responses
+  bnc_skid #(
+      .WIDTH($bits(bresp_t))
+  ) u_b_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(i_bvalid),
+      .o_ready(o_bready),
+      .i_data (b_in),
+      .o_valid(b_valid),
+      .i_ready(b_ready),
+      .o_data (b_head)
+  );
+
+  assign b_in.id   = i_bid;
+  assign b_in.resp = i_bresp;
+  assign b_error   = b_head.resp[1];
+
+  // A refused request completes from its record without a response. A burst
+  // record waits for its response, and only the last one of a request
+  // reports, in the cycle the done arbiter grants it.
+  always_comb begin
+    b_ready = 1'b0;
+    for (int client = 0; client < CLIENTS; client++) begin
+      o_done[client].job = record_head[client].job;
+      o_done[client].user = record_head[client].user;
+      o_done[client].is_read = 1'b0;
+      o_done[client].client = 2'(client);
+      o_done[client].window = record_head[client].window;
+      o_done[client].error = !record_head[client].window && (error_r[client] || b_error);
+      o_done_valid[client] = 1'b0;
+      record_pop[client] = 1'b0;
+      if (record_valid[client]) begin
+        if (record_head[client].window) begin
+          o_done_valid[client] = 1'b1;
+          record_pop[client]   = i_done_grant[client];
+        end else if (b_valid && b_head.id == AXI_ID_W'(client)) begin
+          o_done_valid[client] = record_head[client].last;
+          record_pop[client] = !record_head[client].last || i_done_grant[client];
+          b_ready = record_pop[client];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      error_r <= '0;
+    end else begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        if (record_pop[client] && !record_head[client].window) begin
+          error_r[client] <= !record_head[client].last && (error_r[client] || b_error);
+        end
+      end
+    end
+  end
+
+  // outstanding ranges of the hazard client
+  assign hazard_push = i_req_valid[HAZARD_CLIENT] && o_req_ready[HAZARD_CLIENT];
+  assign hazard_pop  = record_pop[HAZARD_CLIENT] && record_head[HAZARD_CLIENT].last;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hazard_valid_r <= '0;
+      hazard_head_r  <= '0;
+      hazard_tail_r  <= '0;
+      hazard_count_r <= '0;
+    end else begin
+      if (hazard_push) begin
+        hazard_valid_r[hazard_tail_r] <= 1'b1;
+        hazard_tail_r <= hazard_tail_r + 1'b1;
+      end
+      if (hazard_pop) begin
+        hazard_valid_r[hazard_head_r] <= 1'b0;
+        hazard_head_r <= hazard_head_r + 1'b1;
+      end
+      case ({
+        hazard_push, hazard_pop
+      })
+        2'b10:   hazard_count_r <= hazard_count_r + 1'b1;
+        2'b01:   hazard_count_r <= hazard_count_r - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hazard_push) begin
+      hazard_start_r[hazard_tail_r] <= {i_req[HAZARD_CLIENT].addr[ADDR_W-1:4], 4'b0};
+      hazard_end_r[hazard_tail_r] <= END_W'({i_req[HAZARD_CLIENT].addr[ADDR_W-1:4], 4'b0}) +
+          END_W'({i_req[HAZARD_CLIENT].beats, 4'b0});
+    end
+  end
+
+  assign o_hazard_valid = hazard_valid_r;
+  assign o_hazard_start = hazard_start_r;
+  assign o_hazard_end   = hazard_end_r;
+
+  // assertions
+  if (HAZARD_DEPTH != 2 ** HAZARD_INDEX_W) begin : g_hazard_check
+    $error("bnc_dma_write needs a power-of-two HAZARD_DEPTH");
+  end
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_req_valid[client] && o_req_ready[client] |-> i_req[client].beats != '0);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        discard_take[client] |-> i_data[client].last == (remaining_r[client] == BEATS_W'(1)));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        discard_take[client] |-> !(order_valid && order_head.client == CLIENT_W'(client)));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_done_grant[client] |-> o_done_valid[client]);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_take |-> i_data[order_head.client].last == (w_in.last && order_head.last));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      b_valid |-> b_head.id < AXI_ID_W'(CLIENTS) && record_valid[b_head.id[CLIENT_W-1:0]]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid && !i_awready |=> o_awvalid && $stable(
+      {o_awid, o_awaddr, o_awlen}
+  ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_awvalid |-> {1'b0, o_awaddr[11:4]} + {1'b0, o_awlen} <= 9'd255);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hazard_pop && hazard_count_r == '0));
+
+endmodule

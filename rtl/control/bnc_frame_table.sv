@@ -1,0 +1,293 @@
+module bnc_frame_table
+  import bnc_pkg::*;
+#(
+    parameter  int RECORDS  = 16,
+    localparam int RECORD_W = $clog2(RECORDS)
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  cycle_t                                i_cycle,
+    input  cycle_t                                i_latency,
+    input  frame_event_t                          i_event,
+    input  chan_frame_t                           i_chan_frame,
+    input  logic                                  i_sweep_done_valid,
+    input  sweep_done_t                           i_sweep_done,
+    input  logic                                  i_admit,
+    input  frame_id_t                             i_admit_frame,
+    input  logic         [NUM_CW_JOB_W-1:0]       i_admit_cw,
+    output logic                                  o_admit_room,
+    output logic         [    RECORD_W-1:0]       o_admit_record,
+    input  logic         [     RECORDS-1:0]       i_busy,
+    output logic                                  o_start,
+    output logic         [    RECORD_W-1:0]       o_start_record,
+    output logic         [     RECORDS-1:0]       o_orphan,
+    output logic         [     RECORDS-1:0]       o_end,
+    output logic                                  o_deadline_valid,
+    output logic         [    RECORD_W-1:0]       o_deadline_record,
+    output cycle_t                                o_deadline,
+    output logic         [     RECORDS-1:0]       o_input_error,
+    output logic         [     RECORDS-1:0][15:0] o_overflow,
+    output logic                                  o_retire,
+    output logic         [    RECORD_W-1:0]       o_retire_record,
+    output logic         [          CW_W:0]       o_retire_cw,
+    output logic                                  o_weight_release,
+    output logic                                  o_full
+);
+
+  localparam int COUNT_W = $clog2(RECORDS + 1);
+  localparam int SPAN_W = 18;
+
+  typedef logic [RECORD_W-1:0] record_t;
+
+  typedef struct packed {
+    logic                started;
+    logic                orphan;
+    frame_id_t           frame_id;
+    logic                chan_done;
+    logic                lost;
+    logic                input_error;
+    logic [SYMBOL_W-1:0] expected;
+    logic [SYMBOL_W-1:0] swept;
+    logic [CW_W:0]       cw_total;
+    logic [15:0]         overflow;
+  } frame_record_t;
+
+  logic [RECORDS-1:0] valid_r;
+  frame_record_t [RECORDS-1:0] records_r;
+  record_t head_r;
+  record_t tail_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [RECORDS-1:0] event_hit;
+  logic [16:0] overflow_sum;
+  record_t newest;
+  logic joinable;
+  logic admit_new;
+  logic start_event;
+  logic symbol_event;
+  logic cut_event;
+  logic start_match;
+  record_t start_index;
+  logic start_new;
+  logic retire;
+  logic [RECORDS-1:0] chan_hit;
+  logic [RECORDS-1:0] sweep_hit;
+
+  // deadline pipeline
+  logic span_valid_r;
+  record_t span_record_r;
+  cycle_t span_start_r;
+  logic [SPAN_W-1:0] span_r;
+  logic [11:0] symbol_samples;
+
+  assign newest = tail_r - 1'b1;
+  assign joinable = count_r != '0 && valid_r[newest] && !records_r[newest].started &&
+      !records_r[newest].orphan && records_r[newest].frame_id == i_admit_frame;
+  assign o_admit_room = joinable || count_r < COUNT_W'(RECORDS - 1);
+  assign o_admit_record = joinable ? newest : tail_r;
+  assign admit_new = i_admit && !joinable;
+
+  // frame start binds the unstarted record of the same frame
+  assign start_event = i_event.valid && i_event.kind == EVENT_FRAME_START;
+  assign symbol_event = i_event.valid &&
+      (i_event.kind == EVENT_PILOT_DONE || i_event.kind == EVENT_SYMBOL_DONE);
+  assign cut_event = i_event.valid && i_event.kind == EVENT_FRAME_CUT;
+
+  always_comb begin
+    start_match = 1'b0;
+    start_index = tail_r;
+    o_orphan = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (start_event && valid_r[index] && !records_r[index].started &&
+          !records_r[index].orphan) begin
+        if (records_r[index].frame_id == i_event.cfg.frame_id) begin
+          start_match = 1'b1;
+          start_index = record_t'(index);
+        end else begin
+          o_orphan[index] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign start_new = start_event && !start_match;
+
+  // reports matched by frame identifier among started records
+  always_comb begin
+    overflow_sum = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      event_hit[index] = valid_r[index] && records_r[index].started &&
+          !records_r[index].orphan && records_r[index].frame_id == i_event.cfg.frame_id;
+      if (event_hit[index]) begin
+        overflow_sum = 17'(records_r[index].overflow) + 17'(i_event.overflow_count);
+      end
+      chan_hit[index] = i_chan_frame.valid && valid_r[index] && records_r[index].started &&
+          !records_r[index].chan_done && records_r[index].frame_id == i_chan_frame.cfg.frame_id;
+      sweep_hit[index] = i_sweep_done_valid && valid_r[index] && records_r[index].started &&
+          records_r[index].swept < records_r[index].expected &&
+          records_r[index].frame_id == i_sweep_done.frame_id;
+    end
+  end
+
+  always_comb begin
+    o_end = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (chan_hit[index] && i_chan_frame.lost) begin
+        o_end[index] = 1'b1;
+      end
+    end
+    if (cut_event) begin
+      o_end = o_end | event_hit;
+    end
+  end
+
+  // oldest record leaves once its jobs and its use of the weights are over
+  assign retire = valid_r[head_r] && !i_busy[head_r] && (records_r[head_r].orphan ||
+      (records_r[head_r].started && records_r[head_r].chan_done &&
+      (records_r[head_r].lost || records_r[head_r].swept >= records_r[head_r].expected)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      records_r <= '0;
+      head_r <= '0;
+      tail_r <= '0;
+      count_r <= '0;
+    end else begin
+      // admission
+      if (admit_new) begin
+        valid_r[tail_r] <= 1'b1;
+        records_r[tail_r] <= '0;
+        records_r[tail_r].frame_id <= i_admit_frame;
+        records_r[tail_r].cw_total <= (CW_W + 1)'(i_admit_cw);
+      end else if (i_admit) begin
+        records_r[newest].cw_total <= records_r[newest].cw_total + (CW_W + 1)'(i_admit_cw);
+      end
+
+      // start
+      for (int index = 0; index < RECORDS; index++) begin
+        if (o_orphan[index]) begin
+          records_r[index].orphan <= 1'b1;
+          records_r[index].input_error <= 1'b1;
+        end
+      end
+      if (start_event) begin
+        valid_r[start_index] <= 1'b1;
+        if (start_new) begin
+          records_r[start_index] <= '0;
+          records_r[start_index].frame_id <= i_event.cfg.frame_id;
+        end
+        records_r[start_index].started  <= 1'b1;
+        records_r[start_index].expected <= i_event.cfg.num_symbols;
+      end
+
+      // Symbol and cut events of a frame can arrive after the next frame
+      // started, so they find their record by frame identifier.
+      for (int index = 0; index < RECORDS; index++) begin
+        if (event_hit[index] && symbol_event && i_event.overflow_count != '0) begin
+          records_r[index].overflow <= overflow_sum[16] ? '1 : overflow_sum[15:0];
+          records_r[index].input_error <= 1'b1;
+        end
+        if (event_hit[index] && cut_event) begin
+          records_r[index].input_error <= 1'b1;
+          records_r[index].expected <= i_event.symbol;
+        end
+      end
+
+      // channel estimate stored or lost, and sweep progress
+      for (int index = 0; index < RECORDS; index++) begin
+        if (chan_hit[index]) begin
+          records_r[index].chan_done <= 1'b1;
+          if (i_chan_frame.lost) begin
+            records_r[index].lost <= 1'b1;
+            records_r[index].input_error <= 1'b1;
+          end
+        end
+        if (sweep_hit[index]) begin
+          records_r[index].swept <= records_r[index].swept + 1'b1;
+        end
+      end
+
+      // retire
+      if (retire) begin
+        valid_r[head_r] <= 1'b0;
+        head_r <= head_r + 1'b1;
+      end
+      if (admit_new || start_new) begin
+        tail_r <= tail_r + 1'b1;
+      end
+      count_r <= count_r + COUNT_W'(admit_new || start_new) - COUNT_W'(retire);
+    end
+  end
+
+  // deadline, end of the last data symbol plus the latency budget
+  always_comb begin
+    case (i_event.cfg.fft_size)
+      FFT_512:  symbol_samples = 12'd512 + 12'(i_event.cfg.cp_len);
+      FFT_1024: symbol_samples = 12'd1024 + 12'(i_event.cfg.cp_len);
+      default:  symbol_samples = 12'd2048 + 12'(i_event.cfg.cp_len);
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      span_valid_r <= 1'b0;
+    end else begin
+      span_valid_r <= start_event;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start_event) begin
+      span_record_r <= start_index;
+      span_start_r <= i_cycle;
+      span_r <= {SPAN_W'(symbol_samples) * SPAN_W'(i_event.cfg.num_symbols + 1'b1)} << 2;
+    end
+  end
+
+  assign o_deadline_valid = span_valid_r;
+  assign o_deadline_record = span_record_r;
+  assign o_deadline = span_start_r + cycle_t'(span_r) + i_latency;
+
+  always_comb begin
+    for (int index = 0; index < RECORDS; index++) begin
+      o_input_error[index] = records_r[index].input_error;
+      o_overflow[index] = records_r[index].overflow;
+    end
+  end
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_event.slot, i_event.overflow, i_chan_frame.base,
+                           i_chan_frame.noise_var, i_chan_frame.cfg, i_sweep_done.symbol,
+                           i_sweep_done.slot};
+  assign o_start = start_event;
+  assign o_start_record = start_index;
+  assign o_retire = retire;
+  assign o_retire_record = head_r;
+  assign o_retire_cw = records_r[head_r].cw_total;
+  assign o_weight_release = retire && records_r[head_r].started && !records_r[head_r].lost;
+  assign o_full = count_r == COUNT_W'(RECORDS);
+
+  // assertions
+  if (RECORDS != 2 ** RECORD_W) begin : g_records_check
+    $error("bnc_frame_table needs a power-of-two RECORDS");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_admit && start_event));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_admit_room);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_new |-> !o_full);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chan_hit));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sweep_hit));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chan_frame.valid |-> chan_hit != '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(event_hit));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (symbol_event || cut_event) |-> event_hit != '0);
+
+endmodule
