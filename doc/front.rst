@@ -168,18 +168,50 @@ so z(k) = C(alpha) - j S(alpha) stands for exp(-j pi u m (m + 1) / Nzc). The des
 Inverse transform
 ~~~~~~~~~~~~~~~~~
 
-The inverse FFT input u(m), m = 0 to N-1, is D(0) to D(K/2 - 1), then one zero, then D(K/2) to D(K - 1), then zeros. This is the used band rotated down by N - K/2 bins, with DC at m = K/2. The transform is the FFT above with re and im swapped at its input and output, 21-bit values and mode S at every stage, so the taps are t(n) = (1/N) sum over m of u(m) exp(+j 2 pi m n / N), with 4 fraction bits. Output position p holds tap n = bitreverse(p).
+The inverse FFT input u(m), m = 0 to N-1, is D(0) to D(K/2 - 1), then the DC fill, then D(K/2) to D(K - 1), then the guard fill (below). This is the used band rotated down by N - K/2 bins, with DC at m = K/2 and the guard bins at m = K + 1 to N - 1. The transform is the FFT above with re and im swapped at its input and output, 21-bit values and mode S at every stage, so the taps are t(n) = (1/N) sum over m of u(m) exp(+j 2 pi m n / N), with 4 fraction bits. Output position p holds tap n = bitreverse(p).
+
+Band-edge and DC fill
+~~~~~~~~~~~~~~~~~~~~~
+
+An empty DC bin and empty guard bins would make the spectrum step to zero, and the inverse transform would spread channel energy over every tap. The estimator fills them with a smooth continuation of the despread spectrum instead. D(k) = sum over l of H_l(b) (-j)^(l b) is smooth in b only within one residue class, so each class c = m mod 4 is filled from its own values. Real and imaginary parts are filled alike and separately. For K < 16 there is no fill, and the DC position and the guard are zero.
+
+The DC position takes the rounded mean of its class neighbours:
+
+   u(K/2) = (u(K/2 - 4) + u(K/2 + 4) + 1) >> 1
+
+The guard of class c runs cyclically from its last used position e_c = K - ((K - c) mod 4) to its first used position c + N. It has S_c steps, S_c = N/4 - floor(K/4) for c <= (K mod 4) and N/4 - floor(K/4) + 1 otherwise, and positions e_c + 4j for j = 1 to S_c - 1 are filled. The fill is the cubic Hermite curve from p0 = u(e_c) to p1 = u(c) whose end slopes continue the neighbouring steps of the class. With F = 20 fraction bits:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Quantity
+     - Rule
+   * - end slopes
+     - m0 = (u(e_c) - u(e_c - 4)) S_c, m1 = (u(c + 4) - u(c)) S_c
+   * - step fraction
+     - R_c = floor(2^20 / S_c), t = j R_c
+   * - powers
+     - t2 = (t t + 2^19) >> 20, t3 = (t2 t + 2^19) >> 20
+   * - basis
+     - h01 = 3 t2 - 2 t3, h10 = t - 2 t2 + t3, h11 = t3 - t2
+   * - fill
+     - u(e_c + 4j) = p0 + ((h01 (p1 - p0) + h10 m0 + h11 m1 + 2^19) >> 20), saturated to 21 bits
+
+Every value on the right-hand side is a despread value D(k), because K >= 16 keeps positions 0 to 7 and e_c - 4 inside the used band and away from DC. The hardware forms both R_c values with a 21-step division at the start of each antenna and accumulates t per class.
 
 Windows and noise
 ~~~~~~~~~~~~~~~~~
 
-Each layer l < L (L = num_layers) has a window of W = tap_window taps that starts lead = floor(W / 8) taps before l N / 4. Tap n belongs to layer l when r = (n + lead) mod N has floor(r / (N/4)) = l and r mod (N/4) < W. Every other tap is a noise tap. The lead keeps the part of a layer's response that a small negative timing offset moves ahead of its nominal start.
+Each layer l < L (L = num_layers) has a window of W = tap_window taps that starts lead = floor(W / 8) taps before l N / 4. Tap n belongs to layer l when r = (n + lead) mod N has floor(r / (N/4)) = l and r mod (N/4) < W. The lead keeps the part of a layer's response that a small negative timing offset moves ahead of its nominal start.
 
-The noise energy of an antenna is E_a, the sum over its noise taps of t_re^2 + t_im^2, in units of 2^-8 LSB^2. With M = N - L W noise taps per antenna,
+Tap n is a noise tap when o = r mod (N/4) satisfies W <= o < floor((N/4 + W) / 2), in each of the four quarters whatever L is. These are the first halves of the gaps after each window position. The second half of a gap is skipped because it holds the leading edge of the next response, where the residual leakage of the fill is largest. Unused quarters follow the same rule because the fill errors, which differ between classes, leave aliases of the used layers at the start of every quarter.
+
+The noise energy of an antenna is E_a, the sum over its noise taps of t_re^2 + t_im^2, in units of 2^-8 LSB^2. With M = 4 floor((N/4 - W) / 2) noise taps per antenna (0 when W >= N/4),
 
    noise_var = min(floor(N^2 (E_0 + E_1 + E_2 + E_3) / (4 M K)), 2^32 - 1)
 
-which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits, for white noise. noise_var is 0 when M = 0.
+which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits, for white noise. noise_var is 0 when M = 0. The fill adds no independent noise, and the noise that it carries over from the edge values is smooth in frequency and lands in the windows, so every noise tap keeps the white-noise variance K / N^2 of the K used bins and the scaling needs no further term.
 
 Layer transforms
 ~~~~~~~~~~~~~~~~
@@ -191,29 +223,53 @@ The estimate is H_l = V_l(m) W_N^(-m lead) (-j)^(l K/2 mod 4), formed as one twi
 Channel ring regions
 ~~~~~~~~~~~~~~~~~~~~
 
-A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated N - K + 2108 cycles after the last pilot sample of antenna 0, when the layer transforms of antenna 0 start. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
+A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated N - K + 2120 cycles after the last pilot sample of antenna 0, when the layer transforms of antenna 0 start. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
 
 Outputs and timing
 ~~~~~~~~~~~~~~~~~~
 
 ``o_chan_wr_*`` writes the four layers of one antenna and one entry in a cycle, in the order of the layer transform outputs. ``o_chan_frame`` is valid for one cycle, the cycle after the last write of antenna 3, with the frame's cfg, base, noise_var and lost. Frames are reported in order.
 
-The last ring write of antenna 3 comes 2N - K + 2662 cycles after its last pilot sample: 5158 cycles at N = 2048, K = 1600 (0.61 T at the minimum cyclic prefix), 3814 at N = 1024, K = 896, and 3238 at N = 512, K = 448. Because the transforms keep the delays of the largest size, small frames take longer in units of T.
+The last ring write of antenna 3 comes 2N - K + 2674 cycles after its last pilot sample: 5170 cycles at N = 2048, K = 1600 (0.61 T at the minimum cyclic prefix), 3826 at N = 1024, K = 896, and 3250 at N = 512, K = 448. Because the transforms keep the delays of the largest size, small frames take longer in units of T.
 
-Allocation boundaries, band edges and DC
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Allocation boundaries
+~~~~~~~~~~~~~~~~~~~~~
 
-The estimator transforms the whole band and keeps one window per layer, so each estimate is the despread spectrum smoothed over about N / W subcarriers. It does not use the job allocations. Wherever the despread spectrum jumps, the estimate is smoothed across the jump:
+The estimator transforms the whole band and keeps one window per layer, so each estimate is the despread spectrum smoothed over about N / W subcarriers. It does not use the job allocations. The fill removes the jumps at the band edges and at DC, but where two users with different channels meet on one layer the spectrum still jumps, and the estimate passes smoothly from one channel to the other and is near their mean at the boundary.
 
-- at the band edges and at DC, where the spectrum is empty, the estimate is pulled towards zero;
-- where two users with different channels meet on one layer, the estimate passes smoothly from one channel to the other, and is near their mean at the boundary.
-
-For flat channels on either side of a jump, with N = 2048 and W = 256, the error relative to the true channel is about 0 dB at the jump, -10 dB at 4 subcarriers, -14 dB at 16, -19 dB at 32, -24 dB at 64 and -30 dB at 128 subcarriers from it. W = 512 gains about 5 dB at each distance. A model of this algorithm agrees with the hardware bit for bit, so tests in which every user has the same channel do not show the error.
+For flat channels on either side of such a jump, with N = 2048 and W = 256, the error relative to the true channel is about 0 dB at the jump, -10 dB at 4 subcarriers, -14 dB at 16, -19 dB at 32, -24 dB at 64 and -30 dB at 128 subcarriers from it. W = 512 gains about 5 dB at each distance. A model of this algorithm agrees with the hardware bit for bit, so tests in which every user has the same channel do not show the error.
 
 Noise estimate
 ~~~~~~~~~~~~~~
 
-The spectrum's edges and DC spread signal energy over every tap, so the noise taps hold signal as well as noise. For the test channels (taps at 0, 3, 7 and 12 samples) noise_var exceeds the true noise variance about 4 times at 20 dB SNR, 15 to 45 times at 30 dB and 170 to 480 times at 40 dB.
+The fill is continuous in value and slope but not beyond, so some signal still leaks into the noise taps, and the leak grows with SNR and with the channel's delay spread relative to N. The table gives noise_var against the noise variance of the stimulus for the test channels (Kronecker, taps at 0, 3, 7 and 12 samples), with four layers and W = N/8 (K = 1600, 800 and 400). The estimates come from the hardware and agree with the model bit for bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - N
+     - 10 dB
+     - 20 dB
+     - 30 dB
+     - 40 dB
+   * - 2048
+     - -0.23 dB
+     - -0.15 dB
+     - +0.08 dB
+     - +0.23 dB
+   * - 1024
+     - +0.13 dB
+     - -0.15 dB
+     - -0.21 dB
+     - +0.03 dB
+   * - 512
+     - +0.00 dB
+     - -0.45 dB
+     - +0.15 dB
+     - +1.56 dB
+
+Narrow gaps leave few noise taps close to the windows. At 40 dB SNR, N = 512, K = 400 and W = 100 (a gap of 14 noise taps per quarter) read +3.3 dB, and N = 1024, W = 200 read +0.1 dB.
 
 Channel ring
 ------------
@@ -238,20 +294,22 @@ Measured results
    * - last pilot sample in to ``o_pilot_last`` of antenna 3, N = 2048, K = 1600, Ncp = 64
      - 11,884 cycles (1.41 T)
    * - ``o_pilot_last`` of antenna 3 to last channel entry stored, same frame
-     - 5158 cycles (0.61 T)
+     - 5170 cycles (0.61 T)
    * - last pilot sample in to last channel entry stored, same frame
-     - 17,042 cycles (2.02 T)
+     - 17,054 cycles (2.02 T)
    * - estimate error against the true channel, Kronecker channels (exponential correlation 0.5 receive, 0.3 transmit), 40 dB SNR, 48 subcarriers or more from the band edges and DC
-     - -35 to -41 dB
+     - -39 to -48 dB
+   * - same, within 16 subcarriers of the band edges and DC
+     - -30 to -48 dB (-30 at N = 512)
    * - same, on 100-subcarrier allocations at a band edge
-     - -22 dB
+     - -47 dB
    * - two users meeting on one layer, flat +1 and -1, error at the boundary
      - 0.6 dB
 
 Known issues
 ------------
 
-- Allocation boundaries, band edges and DC are smoothed over, as described above. The directed test ``front_chest_boundary`` checks every estimate against its own user's true channel and fails (444 of 6400 estimates are worse than -25 dB). A fix would estimate each interval between allocation boundaries separately, with edge correction at its ends, at DC and at the band edges.
-- noise_var is biased upwards by the same leakage, by a factor that grows with SNR.
+- Allocation boundaries between users with different channels are smoothed over, as described above. The directed test ``front_chest_boundary`` checks every estimate against its own user's true channel and fails (217 of 6400 estimates are worse than -25 dB). A fix would estimate each interval between allocation boundaries separately, with a fill at its ends.
+- noise_var still reads high at high SNR when N is small or the gaps between windows are narrow. The test ``front_chest_noise`` holds noise_var within 1 dB of the stimulus and fails at N = 512, 40 dB SNR (+1.56 dB).
 - From the last pilot sample to the last stored channel entry takes 2.02 T at N = 2048, against about 1.7 T in the budget, because of the FFT latency, the pilot reorder and the 0.61 T of the estimator.
 - Frames of 512 and 1024 points take the latency of the 2048-point pipelines (1.5 T for the estimator at N = 512).

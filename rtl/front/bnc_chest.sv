@@ -68,7 +68,8 @@ module bnc_chest
   logic [NOISE_W-1:0] noise_total;
   logic noise_start;
   logic [11:0] noise_taps;
-  logic [11:0] window_taps;
+  logic [11:0] quarter;
+  logic [11:0] gap_taps;
   logic noise_valid;
   logic [NOISE_VAR_W-1:0] noise_var;
   logic noise_ready_r;
@@ -209,15 +210,11 @@ module bnc_chest
   assign noise_total = (taps_tag.antenna == '0) ? taps_noise : noise_sum_r + taps_noise;
   assign noise_start = taps_done && taps_tag.antenna == ANT_W'(NUM_ANT - 1);
 
-  always_comb begin
-    window_taps = '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      if (3'(layer) < taps_tag.cfg.num_layers) begin
-        window_taps = window_taps + 12'(taps_tag.cfg.tap_window);
-      end
-    end
-    noise_taps = fft_points(taps_tag.cfg.fft_size) - window_taps;
-  end
+  // noise taps: the first half of the gap in each of the four quarters
+  assign quarter = 12'(fft_points(taps_tag.cfg.fft_size) >> 2);
+  assign gap_taps = (12'(taps_tag.cfg.tap_window) < quarter) ?
+      (quarter - 12'(taps_tag.cfg.tap_window)) >> 1 : '0;
+  assign noise_taps = gap_taps << 2;
 
   always_ff @(posedge i_clk) begin
     if (taps_done) begin

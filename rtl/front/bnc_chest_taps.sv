@@ -41,6 +41,7 @@ module bnc_chest_taps
   logic s2_valid_r;
   logic s2_end_r;
   logic s2_window_r;
+  logic s2_noise_r;
   logic [LAYER_W-1:0] s2_layer_r;
   logic [WINDOW_ADDR_W-1:0] s2_offset_r;
   tap_iq_t s2_data_r;
@@ -63,6 +64,7 @@ module bnc_chest_taps
   logic [10:0] offset;
   logic [10:0] quarter_mask;
   logic window;
+  logic [10:0] noise_limit;
 
   // tap index of each output position
   assign o_tag_pop = i_fft_valid && i_fft_first;
@@ -107,6 +109,12 @@ module bnc_chest_taps
   assign offset = relative & quarter_mask;
   assign window = {1'b0, layer} < tag_r.cfg.num_layers && offset < 11'(tag_r.cfg.tap_window);
 
+  // Noise taps are the first half of each gap after a window position, in
+  // unused quarters too. The second half holds the leading edge of the next
+  // response, and the start of an unused quarter holds aliases of the used
+  // layers that the guard fill leaves, so neither counts as noise.
+  assign noise_limit = (11'(points[11:2]) + 11'(tag_r.cfg.tap_window)) >> 1;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
@@ -119,6 +127,7 @@ module bnc_chest_taps
 
   always_ff @(posedge i_clk) begin
     s2_window_r <= window;
+    s2_noise_r  <= offset >= 11'(tag_r.cfg.tap_window) && offset < noise_limit;
     s2_layer_r  <= layer;
     s2_offset_r <= WINDOW_ADDR_W'(offset);
     s2_data_r   <= s1_data_r;
@@ -139,7 +148,7 @@ module bnc_chest_taps
       bank_r <= 1'b0;
       done_r <= 1'b0;
     end else begin
-      s3_noise_r <= s2_valid_r && !s2_window_r;
+      s3_noise_r <= s2_valid_r && s2_noise_r;
       s3_end_r <= s2_end_r;
       done_r <= s3_end_r;
       if (s3_end_r) begin

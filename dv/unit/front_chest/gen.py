@@ -18,6 +18,9 @@ SNR_DB = 40.0
 # away from the band edges and DC the estimate must be this close to the true channel
 INTERIOR_MARGIN = 48
 INTERIOR_LIMIT_DB = -24.0
+# the subcarriers next to the band edges and DC, where the guard and DC fill matter
+EDGE_MARGIN = 16
+EDGE_LIMIT_DB = -25.0
 
 # frames of each phase; 'hold' frames stay in the ring until a lost frame is reported
 PHASES = [
@@ -35,15 +38,28 @@ PHASES = [
     [
         dict(frame_id=37, points=512, num_sc=400, num_layers=4, tap_window=100, zc_length=397, zc_root=396),
         dict(frame_id=38, points=1024, num_sc=800, num_layers=4, tap_window=200, zc_length=797, zc_root=2),
+        # below 16 subcarriers DC and the guard stay empty, so the edges are only bounded loosely
+        dict(frame_id=39, points=512, num_sc=12, num_layers=1, tap_window=16, zc_length=11, zc_root=4,
+             edge_limit_db=3.0),
     ],
 ]
 
 
-def main():
-    outdir = pathlib.Path(sys.argv[1])
+def edge_mask(k):
+    index = np.arange(k)
+    return (index < EDGE_MARGIN) | (index >= k - EDGE_MARGIN) | \
+        ((index >= k // 2 - EDGE_MARGIN) & (index < k // 2 + EDGE_MARGIN))
+
+
+def tenths(value_db):
+    return int(round(10 * value_db))
+
+
+def write_case(outdir, phases, seed, noise_tolerance_db):
+    """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit."""
     outdir.mkdir(parents=True, exist_ok=True)
-    rng = np.random.default_rng(SEED)
-    for phase, frames in enumerate(PHASES):
+    rng = np.random.default_rng(seed)
+    for phase, frames in enumerate(phases):
         pilots = []
         frame_lines = []
         expected = []
@@ -55,7 +71,8 @@ def main():
             points, k = frame["points"], frame["num_sc"]
             channel = stim.kronecker_taps(rng, (0, 3, 7, 12), (0, -3, -6, -10))
             spectra, h = stim.frame_spectra(rng, frame, channel)
-            sigma = AMPLITUDE * 10 ** (-SNR_DB / 20)
+            snr_db = frame.get("snr_db", SNR_DB)
+            sigma = AMPLITUDE * 10 ** (-snr_db / 20)
             pilot = spectra[0] * AMPLITUDE
             pilot += sigma * (rng.standard_normal(pilot.shape) + 1j * rng.standard_normal(pilot.shape)) / np.sqrt(2)
             pilot = np.clip(np.round(pilot.real), -32768, 32767) + 1j * np.clip(np.round(pilot.imag), -32768, 32767)
@@ -76,10 +93,15 @@ def main():
             if not lost:
                 head = (head + k) % ref.RING_ENTRIES
             allocation = frame.get("allocation", (-1, -1))
+            # stimulus noise variance in noise_var units
+            noise_true = int(round(sigma ** 2 * (1 << ref.NOISE_FRAC)))
+            interior_limit = frame.get("interior_limit_db", INTERIOR_LIMIT_DB)
+            edge_limit = frame.get("edge_limit_db", EDGE_LIMIT_DB)
             frame_lines.append(
                 f"{frame['frame_id']} {SIZE_CODE[points]} {frame['cp_len']} {frame['num_symbols']} {k} "
                 f"{frame['num_layers']} {frame['zc_length']} {frame['zc_root']} {frame['tap_window']} "
-                f"{base} {int(lost)} {noise_var} {int(frame.get('hold', False))} {allocation[0]} {allocation[1]}")
+                f"{base} {int(lost)} {noise_var} {int(frame.get('hold', False))} {allocation[0]} {allocation[1]} "
+                f"{noise_true} {tenths(interior_limit)} {tenths(edge_limit)} {tenths(noise_tolerance_db)}")
             expected.append(estimates)
             truth.append(np.transpose(h, (1, 2, 0)) * AMPLITUDE)
             # model error against the true channel, in the interior and in the allocation
@@ -88,9 +110,14 @@ def main():
             index = np.arange(k)
             interior = (index >= INTERIOR_MARGIN) & (index < k - INTERIOR_MARGIN) & \
                 (np.abs(index - (k // 2 - 0.5)) > INTERIOR_MARGIN)
-            if interior.any():
+            if interior.any() and not lost:
                 value = 10 * np.log10(np.mean(np.abs(error[..., interior]) ** 2) / np.mean(power[..., interior]))
-                print(f"frame {frame['frame_id']}: model interior error {value:.1f} dB, noise_var {noise_var}")
+                edge = edge_mask(k)
+                edge_value = 10 * np.log10(np.mean(np.abs(error[..., edge]) ** 2) / np.mean(power[..., edge]))
+                ratio = 10 * np.log10(noise_var / noise_true) if noise_var else float("nan")
+                print(f"frame {frame['frame_id']}: N {points} K {k} L {frame['num_layers']} W {frame['tap_window']} "
+                      f"SNR {snr_db:.0f} dB: model interior error {value:.1f} dB, edge error {edge_value:.1f} dB, "
+                      f"noise_var {noise_var} against {noise_true} ({ratio:+.2f} dB)")
         with open(outdir / f"pilots_p{phase}.txt", "w") as handle:
             for pilot in pilots:
                 for a in range(stim.NUM_ANT):
@@ -104,7 +131,11 @@ def main():
                             handle.write(f"{int(value.real)} {int(value.imag)} "
                                          f"{exact.real:.3f} {exact.imag:.3f}\n")
         (outdir / f"frames_p{phase}.txt").write_text("\n".join(frame_lines) + "\n")
-    (outdir / "limits.txt").write_text(f"{INTERIOR_MARGIN} {INTERIOR_LIMIT_DB}\n")
+    (outdir / "limits.txt").write_text(f"{INTERIOR_MARGIN} {EDGE_MARGIN}\n")
+
+
+def main():
+    write_case(pathlib.Path(sys.argv[1]), PHASES, SEED, 0.0)
 
 
 if __name__ == "__main__":

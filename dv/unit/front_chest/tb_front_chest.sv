@@ -12,6 +12,10 @@ module tb_front_chest;
     bit hold;
     int first;
     int last;
+    longint noise_true;
+    real interior_limit;
+    real edge_limit;
+    real noise_tolerance;
     int pilot_offset;
     int expected_offset;
   } frame_t;
@@ -85,11 +89,13 @@ module tb_front_chest;
   real truth_re[$];
   real truth_im[$];
   int margin;
-  real interior_limit;
+  int edge_margin;
+  int noise_failures;
+  real noise_worst_db;
 
   function automatic void load_phase(input int phase);
     int file;
-    int f[15];
+    int f[19];
     frame_t frame;
     int re;
     int im;
@@ -110,7 +116,7 @@ module tb_front_chest;
     expected_offset = 0;
     while ($fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         f[0],
         f[1],
         f[2],
@@ -125,8 +131,12 @@ module tb_front_chest;
         f[11],
         f[12],
         f[13],
-        f[14]
-    ) == 15) begin
+        f[14],
+        f[15],
+        f[16],
+        f[17],
+        f[18]
+    ) == 19) begin
       frame.cfg = '0;
       frame.cfg.frame_id = FRAME_ID_W'(f[0]);
       frame.cfg.fft_size = fft_size_e'(f[1]);
@@ -143,6 +153,10 @@ module tb_front_chest;
       frame.hold = f[12] != 0;
       frame.first = f[13];
       frame.last = f[14];
+      frame.noise_true = longint'(f[15]);
+      frame.interior_limit = real'(f[16]) / 10.0;
+      frame.edge_limit = real'(f[17]) / 10.0;
+      frame.noise_tolerance = real'(f[18]) / 10.0;
       frame.pilot_offset = pilot_offset;
       frame.expected_offset = expected_offset;
       pilot_offset += NUM_ANT * f[4];
@@ -169,6 +183,9 @@ module tb_front_chest;
     end
     $fclose(file);
   endfunction
+
+  int last_pilot_cycle;
+  int first_antenna_cycle;
 
   // pilot driver
   task automatic drive_frame(input frame_t frame, input int extra_gap,
@@ -203,8 +220,6 @@ module tb_front_chest;
   int shadow_count[RING_ENTRIES][NUM_ANT];
   int writes;
   int last_write_cycle;
-  int last_pilot_cycle;
-  int first_antenna_cycle;
 
   // the ring region is taken when the layer transforms of antenna 0 start
   always @(posedge clk) begin
@@ -249,9 +264,13 @@ module tb_front_chest;
     real power_sum;
     real alloc_error;
     real alloc_power;
+    real edge_error;
+    real edge_power;
+    real noise_db;
     real dr;
     real di;
     bit  interior;
+    bit  near_edge;
     k_count = int'(frame.cfg.num_sc);
     if (chan_frame.cfg.frame_id != frame.cfg.frame_id || chan_frame.lost != frame.lost) begin
       $fatal(1, "frame report %0d lost %0d, expected frame %0d lost %0d", chan_frame.cfg.frame_id,
@@ -278,6 +297,8 @@ module tb_front_chest;
     power_sum = 0;
     alloc_error = 0;
     alloc_power = 0;
+    edge_error = 0;
+    edge_power = 0;
     for (int a = 0; a < NUM_ANT; a++) begin
       for (int k = 0; k < k_count; k++) begin
         entry = (frame.base + k) % RING_ENTRIES;
@@ -292,6 +313,8 @@ module tb_front_chest;
           );
         shadow_count[entry][a] = 0;
         interior = k >= margin && k < k_count - margin && (k < k_count / 2 - margin || k >= k_count / 2 + margin);
+        near_edge = k < edge_margin || k >= k_count - edge_margin ||
+            (k >= k_count / 2 - edge_margin && k < k_count / 2 + edge_margin);
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           index = frame.expected_offset + (a * NUM_LAYERS + layer) * k_count + k;
           if (shadow_re[entry][a][layer] != expect_re[index] || shadow_im[entry][a][layer] != expect_im[index]) begin
@@ -317,6 +340,10 @@ module tb_front_chest;
               error_sum += dr * dr + di * di;
               power_sum += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
             end
+            if (near_edge) begin
+              edge_error += dr * dr + di * di;
+              edge_power += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
+            end
             if (k >= frame.first && k <= frame.last) begin
               alloc_error += dr * dr + di * di;
               alloc_power += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
@@ -330,11 +357,33 @@ module tb_front_chest;
     if (power_sum > 0) begin
       $display("frame %0d: error against the true channel %.1f dB away from the edges and DC",
                frame.cfg.frame_id, 10.0 * $log10(error_sum / power_sum));
-      if (10.0 * $log10(error_sum / power_sum) > interior_limit) begin
-        $fatal(1, "frame %0d estimate error above %.1f dB", frame.cfg.frame_id, interior_limit);
+      if (10.0 * $log10(error_sum / power_sum) > frame.interior_limit) begin
+        $fatal(1, "frame %0d estimate error above %.1f dB", frame.cfg.frame_id,
+               frame.interior_limit);
       end
       if (10.0 * $log10(error_sum / power_sum) > error_worst_db)
         error_worst_db = 10.0 * $log10(error_sum / power_sum);
+    end
+    if (edge_power > 0) begin
+      $display("frame %0d: error within %0d subcarriers of the band edges and DC %.1f dB",
+               frame.cfg.frame_id, edge_margin, 10.0 * $log10(edge_error / edge_power));
+      if (10.0 * $log10(edge_error / edge_power) > frame.edge_limit) begin
+        $fatal(1, "frame %0d edge error above %.1f dB", frame.cfg.frame_id, frame.edge_limit);
+      end
+    end
+    // noise_var against the variance that made the stimulus; no noise taps give 0
+    if (chan_frame.noise_var != 0) begin
+      noise_db = 10.0 * $log10(real'(chan_frame.noise_var) / real'(frame.noise_true));
+      $display("frame %0d: noise_var %0d against %0d from the stimulus, %.2f dB",
+               frame.cfg.frame_id, chan_frame.noise_var, frame.noise_true, noise_db);
+      if ((noise_db < 0 ? -noise_db : noise_db) > noise_worst_db)
+        noise_worst_db = noise_db < 0 ? -noise_db : noise_db;
+      if (frame.noise_tolerance > 0 && (noise_db > frame.noise_tolerance ||
+                                        noise_db < -frame.noise_tolerance)) begin
+        $display("frame %0d: noise_var off by more than %.1f dB", frame.cfg.frame_id,
+                 frame.noise_tolerance);
+        noise_failures++;
+      end
     end
     if (alloc_power > 0) begin
       $display("frame %0d: error on the allocation %0d to %0d at the guard band %.1f dB",
@@ -448,12 +497,14 @@ module tb_front_chest;
     int file;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "+outdir not given");
     file = $fopen($sformatf("%s/limits.txt", outdir), "r");
-    if ($fscanf(file, "%d %f\n", margin, interior_limit) != 2) $fatal(1, "no limits");
+    if ($fscanf(file, "%d %d\n", margin, edge_margin) != 2) $fatal(1, "no limits");
     $fclose(file);
     jobs = '0;
     pilot_valid = 1'b0;
     pilot_last = 1'b0;
     error_worst_db = -1000.0;
+    noise_worst_db = 0.0;
+    noise_failures = 0;
     load_phase(0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -487,6 +538,9 @@ module tb_front_chest;
     $display("%0d estimates checked against the model, %0d ring entries read back", checked_values,
              reads_checked);
     $display("worst interior error against the true channel %.1f dB", error_worst_db);
+    $display("worst noise_var deviation from the stimulus %.2f dB", noise_worst_db);
+    if (noise_failures != 0)
+      $fatal(1, "%0d frames with noise_var outside its tolerance", noise_failures);
     $display("TEST PASSED");
     $finish;
   end

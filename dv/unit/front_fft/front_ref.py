@@ -20,6 +20,8 @@ LAYER_DATA_W = 24
 RING_ENTRIES = 3200
 NOISE_FRAC = 8
 NOISE_MAX = (1 << 32) - 1
+SLOPE_FRAC = 20
+EXTEND_MIN_SC = 16
 
 
 def octant_table():
@@ -169,6 +171,11 @@ def zc_alpha(nzc, root, k):
     return ((ANGLES * phase + nzc // 2) // nzc) % ANGLES
 
 
+def noise_limit(points, tap_window):
+    """Noise taps lie below this offset in each quarter, clear of the next window's leading edge."""
+    return (points // 4 + tap_window) >> 1
+
+
 def window_start(tap_window):
     return tap_window >> 3
 
@@ -185,16 +192,49 @@ def despread(spectrum, nzc, root):
     return d_re, d_im
 
 
+def slope_steps(points, k):
+    """Guard steps S_c of the four residue classes c = m mod 4."""
+    low = k - ((k - np.arange(4)) % 4)
+    return (points + np.arange(4) - low) // 4, low
+
+
+def extend(u, points, k):
+    """Fill DC and the guard of one component of the ifft input in place, a Hermite curve per residue class."""
+    half = k // 2
+    u[half] = (u[half - 4] + u[half + 4] + 1) >> 1
+    steps, low = slope_steps(points, k)
+    one = 1 << SLOPE_FRAC
+    rounding = 1 << (SLOPE_FRAC - 1)
+    for c in range(4):
+        reciprocal = one // int(steps[c])
+        start = int(u[low[c]])
+        end = int(u[c])
+        start_slope = (start - int(u[low[c] - 4])) * int(steps[c])
+        end_slope = (int(u[c + 4]) - end) * int(steps[c])
+        for step in range(1, int(steps[c])):
+            t = step * reciprocal
+            t2 = (t * t + rounding) >> SLOPE_FRAC
+            t3 = (t2 * t + rounding) >> SLOPE_FRAC
+            h01 = 3 * t2 - 2 * t3
+            h10 = t - 2 * t2 + t3
+            h11 = t3 - t2
+            total = h01 * (end - start) + h10 * start_slope + h11 * end_slope
+            u[low[c] + 4 * step] = saturate(start + ((total + rounding) >> SLOPE_FRAC), TAP_W)
+
+
 def chest_antenna(spectrum, points, k, nzc, root, layers, tap_window):
     """Estimate of one antenna: (h[layer, k] complex int, noise energy, noise taps)."""
     log2_points = int(points).bit_length() - 1
     d_re, d_im = despread(spectrum, nzc, root)
-    # ifft input: negative half, dc, positive half, zeros
+    # ifft input: negative half, dc, positive half, guard
     u_re = np.zeros(points, dtype=np.int64)
     u_im = np.zeros(points, dtype=np.int64)
     position = np.concatenate([np.arange(k // 2), np.arange(k // 2 + 1, k + 1)])
     u_re[position] = d_re
     u_im[position] = d_im
+    if k >= EXTEND_MIN_SC:
+        extend(u_re, points, k)
+        extend(u_im, points, k)
     # inverse transform as a forward one on swapped parts
     t_im, t_re, _ = fft_sdf(u_im, u_re, log2_points, 11, TAP_W, "S" * 11)
     taps_re = np.zeros(points, dtype=np.int64)
@@ -209,8 +249,9 @@ def chest_antenna(spectrum, points, k, nzc, root, layers, tap_window):
     layer_of = relative // quarter
     offset = relative % quarter
     in_window = (layer_of < layers) & (offset < tap_window)
-    noise = int(np.sum(taps_re[~in_window] ** 2 + taps_im[~in_window] ** 2))
-    noise_taps = int(np.count_nonzero(~in_window))
+    is_noise = (offset >= tap_window) & (offset < noise_limit(points, tap_window))
+    noise = int(np.sum(taps_re[is_noise] ** 2 + taps_im[is_noise] ** 2))
+    noise_taps = int(np.count_nonzero(is_noise))
     estimate = np.zeros((4, k), dtype=complex)
     q = np.arange(quarter)
     block = np.repeat(np.arange(4), quarter)
