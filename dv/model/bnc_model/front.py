@@ -150,6 +150,59 @@ def window_mask(size, layers, tap_window):
     return inside, pre
 
 
+def noise_mask(size, tap_window):
+    # first half of the gap after every window position, in all four quarters
+    quarter = size // 4
+    offset = (np.arange(size) + tap_window // 8) % size % quarter
+    return (offset >= tap_window) & (offset < (quarter + tap_window) // 2)
+
+
+FILL_MIN_K = 16
+FILL_FRAC = 20
+FILL_STEP_BITS = 21
+
+
+def guard_steps(size, k):
+    """Steps S_c from the last used position of class c to its first one, a full period on."""
+    return [size // 4 - k // 4 + (0 if c <= k % 4 else 1) for c in range(4)]
+
+
+def band_input(d_re, d_im, size, k):
+    """Inverse transform input u(m): the used band rotated down by N - K/2, DC and guard filled."""
+    shape = d_re.shape[:-1] + (size,)
+    u_re = np.zeros(shape, dtype=np.int64)
+    u_im = np.zeros(shape, dtype=np.int64)
+    half = k // 2
+    u_re[..., :half] = d_re[..., :half]
+    u_im[..., :half] = d_im[..., :half]
+    u_re[..., half + 1:k + 1] = d_re[..., half:]
+    u_im[..., half + 1:k + 1] = d_im[..., half:]
+    if k < FILL_MIN_K:
+        return u_re, u_im
+
+    for u in (u_re, u_im):
+        u[..., half] = (u[..., half - 4] + u[..., half + 4] + 1) >> 1
+
+        for c, steps in enumerate(guard_steps(size, k)):
+            last = k - (k - c) % 4
+            ratio = (1 << FILL_FRAC) // steps
+            p0 = u[..., last, None]
+            p1 = u[..., c, None]
+            m0 = (p0 - u[..., last - 4, None]) * steps
+            m1 = (u[..., c + 4, None] - p1) * steps
+
+            t = np.arange(1, steps, dtype=np.int64) * ratio
+            round_half = 1 << FILL_FRAC - 1
+            t2 = (t * t + round_half) >> FILL_FRAC
+            t3 = (t2 * t + round_half) >> FILL_FRAC
+            h01 = 3 * t2 - 2 * t3
+            h10 = t - 2 * t2 + t3
+            h11 = t3 - t2
+            curve = (h01 * (p1 - p0) + h10 * m0 + h11 * m1 + round_half) >> FILL_FRAC
+            u[..., last + 4 * np.arange(1, steps)] = saturate(p0 + curve, DESPREAD_WIDTH)
+    return u_re, u_im
+
+
 @dataclass
 class FixedEstimate:
     channel: np.ndarray
@@ -167,20 +220,15 @@ def estimate(pilot, n, k, layers, nzc, root, tap_window):
     antennas = pilot.shape[0]
     d_re, d_im = despread(pilot.real.astype(np.int64), pilot.imag.astype(np.int64), nzc, root)
 
-    u_re = np.zeros((antennas, n), dtype=np.int64)
-    u_im = np.zeros((antennas, n), dtype=np.int64)
-    u_re[:, :k // 2] = d_re[:, :k // 2]
-    u_im[:, :k // 2] = d_im[:, :k // 2]
-    u_re[:, k // 2 + 1:k + 1] = d_re[:, k // 2:]
-    u_im[:, k // 2 + 1:k + 1] = d_im[:, k // 2:]
+    u_re, u_im = band_input(d_re, d_im, n, k)
     t_re, t_im = fixed_inverse(u_re, u_im, n)
 
-    inside, pre = window_mask(n, layers, tap_window)
-    noise_taps = n - layers * tap_window
-    if noise_taps == 0:
-        noise_var = 0
-    else:
-        energy = int(np.sum(t_re[:, ~inside] ** 2 + t_im[:, ~inside] ** 2))
+    _, pre = window_mask(n, layers, tap_window)
+    noise = noise_mask(n, tap_window)
+    noise_taps = 4 * (max(n // 4 - tap_window, 0) // 2)
+    noise_var = 0
+    if noise_taps:
+        energy = int(np.sum(t_re[:, noise] ** 2 + t_im[:, noise] ** 2))
         noise_var = min(n * n * energy // (4 * noise_taps * k), (1 << 32) - 1)
 
     quarter = n // 4

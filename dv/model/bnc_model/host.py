@@ -70,7 +70,7 @@ AXI_ERROR = 7
 WATCHDOG_STATUS = 8
 ABORT = 9
 
-# invalid reasons, lowest reported
+# invalid reasons
 REASON_NONE = 0
 REASON_USER = 1
 REASON_CODE = 2
@@ -85,6 +85,11 @@ REASON_PASSES = 10
 REASON_BUDGET = 11
 REASON_DUPLICATE = 12
 REASON_COUNT = 13
+
+# the first reason in this order is reported, which is not numeric order
+REASON_ORDER = (REASON_USER, REASON_CODE, REASON_LAYERS, REASON_RANGES, REASON_OVERLAP, REASON_DUPLICATE,
+                REASON_COUNT, REASON_LENGTH, REASON_CAPACITY, REASON_PASSES, REASON_WINDOW, REASON_HARQ,
+                REASON_BUDGET)
 
 ADDRESS_MASK = (1 << 40) - 1
 
@@ -324,7 +329,7 @@ def validate(descriptor, config, users, codes, admitted):
         reasons.append(REASON_DUPLICATE)
     if descriptor.num_cw == 0:
         reasons.append(REASON_COUNT)
-    return min(reasons) if reasons else REASON_NONE
+    return min(reasons, key=REASON_ORDER.index) if reasons else REASON_NONE
 
 
 # frame binding of the job at the head of the queue

@@ -33,12 +33,40 @@ class Estimate:
     taps: np.ndarray
 
 
-def estimate_channel(config, pilot_spectrum, tap_window=DEFAULT_TAP_WINDOW, window=True):
+def filled_band(config, despread_values, fill=True):
+    """Despread values in inverse-transform order, DC at K/2, with DC and guard filled per class mod 4."""
+    n, k = config.n, config.k
+    band = np.zeros((n,) + despread_values.shape[1:], dtype=complex)
+    band[:k // 2] = despread_values[:k // 2]
+    band[k // 2 + 1:k + 1] = despread_values[k // 2:]
+    if not fill or k < 16:
+        return band
+
+    band[k // 2] = (band[k // 2 - 4] + band[k // 2 + 4]) / 2
+    for c in range(4):
+        steps = (n + c - (k - (k - c) % 4)) // 4
+        last = k - (k - c) % 4
+        t = (np.arange(1, steps) / steps)[:, None]
+        slope_end = (band[last] - band[last - 4]) * steps
+        slope_start = (band[c + 4] - band[c]) * steps
+        curve = ((2 * t ** 3 - 3 * t ** 2 + 1) * band[last] + (-2 * t ** 3 + 3 * t ** 2) * band[c]
+                 + (t ** 3 - 2 * t ** 2 + t) * slope_end + (t ** 3 - t ** 2) * slope_start)
+
+        # a wide guard with steep end slopes overshoots, and the hardware saturates the fill
+        # to its 21-bit despread range (2^16 LSB with 4 fraction bits)
+        limit = 2.0 ** 16
+        band[last + 4 * np.arange(1, steps)] = (np.clip(curve.real, -limit, limit)
+                                                + 1j * np.clip(curve.imag, -limit, limit))
+    return band
+
+
+def estimate_channel(config, pilot_spectrum, tap_window=DEFAULT_TAP_WINDOW, window=True, fill=True):
     """Least-squares estimate per used subcarrier, shape (K, antennas, 4 layers).
 
     With window, each layer keeps tap_window taps starting tap_window // 8 before
-    l N / 4 and the noise comes from every other tap. Without it the despread
-    spectrum is the estimate, which separates nothing and suits one layer only.
+    l N / 4, and the noise comes from the first half of every gap after a window
+    position. Without it the despread spectrum is the estimate, which separates
+    nothing and suits one layer only. fill=False leaves DC and the guard at zero.
     """
     bins = used_bins(config.k, config.n)
     despread_values = despread(config, pilot_spectrum)
@@ -49,8 +77,8 @@ def estimate_channel(config, pilot_spectrum, tap_window=DEFAULT_TAP_WINDOW, wind
             channel[:, :, layer] = despread_values * (1j ** ((layer * bins) % 4))[:, None]
         return Estimate(channel, float("nan"), None)
 
-    spectrum = np.zeros((config.n, antennas), dtype=complex)
-    spectrum[bins] = despread_values
+    # back to natural bin order, where bin b sits at position b + K/2
+    spectrum = np.roll(filled_band(config, despread_values, fill), -(config.k // 2), axis=0)
     taps = np.fft.ifft(spectrum, axis=0)
     pre = tap_window // 8
     quarter = config.n // 4
@@ -62,8 +90,9 @@ def estimate_channel(config, pilot_spectrum, tap_window=DEFAULT_TAP_WINDOW, wind
         channel[:, :, layer] = np.fft.fft(rotated, axis=0)[bins]
 
     # noise taps of a unit-variance bin carry K / N^2 each
-    outside = ~inside
-    noise = np.mean(np.abs(taps[outside]) ** 2) * config.n ** 2 / config.k if outside.any() else 0.0
+    offset = shifted % quarter
+    gap = (offset >= tap_window) & (offset < (quarter + tap_window) // 2)
+    noise = np.mean(np.abs(taps[gap]) ** 2) * config.n ** 2 / config.k if gap.any() else 0.0
     return Estimate(channel, float(noise), taps)
 
 

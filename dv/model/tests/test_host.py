@@ -70,7 +70,7 @@ def test_valid_descriptor():
     (host.REASON_RANGES, base_descriptor(ranges=[(10, 59), (59, 108)]), {}),
     (host.REASON_RANGES, base_descriptor(ranges=[(1550, 1600), (0, 49)]), {}),
     (host.REASON_CAPACITY, base_descriptor(ranges=[(10, 59), (100, 150)]), {}),
-    (host.REASON_CAPACITY, base_descriptor(num_cw=0), {}),
+    (host.REASON_COUNT, base_descriptor(num_cw=0), {}),
     (host.REASON_WINDOW, base_descriptor(out_addr=WINDOW[0] + 8), {}),
     (host.REASON_WINDOW, base_descriptor(harq_out=WINDOW[1] - 0x100), {}),
     (host.REASON_WINDOW, base_descriptor(new_data=0, harq_in=WINDOW[0] - 0x400), {}),
@@ -114,6 +114,26 @@ def test_lowest_reason_wins():
     descriptor = base_descriptor(code=5, max_passes=0, layer_mask=0)
     assert check(descriptor, users(enable=0)) == host.REASON_USER
     assert check(descriptor) == host.REASON_CODE
+
+
+def test_reason_order_is_table_order():
+    table = users()
+    table[4] = host.User(enable=1, quota=8, window_base=WINDOW[0], window_limit=WINDOW[1])
+    other_layers = base_descriptor(user=4, layer_mask=0b1001, tag=2)
+
+    # DUPLICATE and COUNT are listed ahead of lower codes
+    duplicate = base_descriptor(user=4, out_addr=WINDOW[1], max_passes=0)
+    assert check(duplicate, table, [other_layers]) == host.REASON_DUPLICATE
+    assert check(base_descriptor(num_cw=0, length=0, max_passes=0)) == host.REASON_COUNT
+
+    # LENGTH ahead of CAPACITY, PASSES ahead of WINDOW, WINDOW ahead of HARQ and BUDGET
+    assert check(base_descriptor(qm=6, length=3201, max_passes=0)) == host.REASON_LENGTH
+    assert check(base_descriptor(out_addr=WINDOW[1], max_passes=0), users(decode_budget=1)) \
+        == host.REASON_PASSES
+    overlapping_harq = base_descriptor(new_data=0, harq_in=WINDOW[0] + 0x4100)
+    assert check(overlapping_harq, users(decode_budget=1)) == host.REASON_HARQ
+    overlapping_harq.out_addr += 8
+    assert check(overlapping_harq, users(decode_budget=1)) == host.REASON_WINDOW
 
 
 def test_completion_status_priority():
