@@ -36,7 +36,13 @@ rtl/weights/bnc_gram.sv
 rtl/weights/bnc_qr.sv
 rtl/weights/bnc_backsub.sv
 rtl/weights/bnc_weight_ring.sv
+rtl/detect/bnc_detect_frames.sv
+rtl/detect/bnc_detect_sequencer.sv
+rtl/detect/bnc_detect_datapath.sv
+rtl/detect/bnc_owner_map.sv
+rtl/detect/bnc_cw_start.sv
 rtl/detect/bnc_detector.sv
+rtl/detect/bnc_demap_lane.sv
 rtl/detect/bnc_demapper.sv
 rtl/detect/bnc_remapper.sv
 rtl/detect/bnc_soft_store.sv

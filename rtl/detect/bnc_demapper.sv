@@ -2,18 +2,73 @@ module bnc_demapper
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  logic i_valid,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
     output logic o_ready,
-    input  det_beat_t i_data,
+    input det_beat_t i_data,
     output logic o_valid,
-    input  logic i_ready,
+    input logic i_ready,
     output llr_beat_t o_data
 );
 
-  assign o_ready = '0;
-  assign o_valid = '0;
-  assign o_data = '0;
+  localparam int OUT_DEPTH = 16;
+  localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // The lane pipelines cannot stall, so a beat is accepted only while the
+  // output FIFO has room for it and for every beat already in flight.
+  logic accept;
+  logic [COUNT_W-1:0] in_flight_r;
+  logic [COUNT_W-1:0] out_count;
+  logic [LLR_LANES-1:0] lane_valid;
+  llr_beat_t result;
+  logic push_ready;
+
+  assign o_ready = i_rst_n && (COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) <
+      (COUNT_W + 1)'(OUT_DEPTH);
+  assign accept = i_valid && o_ready;
+
+  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
+    bnc_demap_lane u_lane (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(accept),
+        .i_lane (i_data[lane]),
+        .o_valid(lane_valid[lane]),
+        .o_lane (result[lane])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else begin
+      in_flight_r <= in_flight_r + COUNT_W'(accept) - COUNT_W'(lane_valid[0]);
+    end
+  end
+
+  bnc_fifo #(
+      .WIDTH  ($bits(llr_beat_t)),
+      .DEPTH  (OUT_DEPTH),
+      .USE_RAM(1'b0)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(lane_valid[0]),
+      .o_push_ready(push_ready),
+      .i_push_data (result),
+      .o_pop_valid (o_valid),
+      .i_pop_ready (i_ready),
+      .o_pop_data  (o_data),
+      .o_count     (out_count)
+  );
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] == lane_valid[1]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_data
+  ));
 
 endmodule

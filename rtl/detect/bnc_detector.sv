@@ -2,47 +2,265 @@ module bnc_detector
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  frame_event_t i_event,
-    input  weight_progress_t i_weight_progress,
-    input  job_alloc_t [NUM_JOBS-1:0] i_jobs,
-    input  cw_soft_t [NUM_CW-1:0] i_cw_soft,
-    input  logic i_pass_valid,
+    input logic i_clk,
+    input logic i_rst_n,
+    input frame_event_t i_event,
+    input weight_progress_t i_weight_progress,
+    input job_alloc_t [NUM_JOBS-1:0] i_jobs,
+    input cw_soft_t [NUM_CW-1:0] i_cw_soft,
+    input logic i_pass_valid,
     output logic o_pass_ready,
-    input  pass_cmd_t i_pass,
+    input pass_cmd_t i_pass,
     output logic o_sym_rd_valid,
     output slot_t o_sym_rd_slot,
     output sc_t o_sym_rd_sc,
-    input  iq_t [NUM_ANT-1:0] i_sym_rd_data,
+    input iq_t [NUM_ANT-1:0] i_sym_rd_data,
     output logic o_weight_rd_valid,
     output ring_addr_t o_weight_rd_entry,
-    input  weight_entry_t i_weight_rd_data,
+    input weight_entry_t i_weight_rd_data,
     output logic o_soft_rd_valid,
     output slot_t o_soft_rd_slot,
     output sc_t o_soft_rd_sc,
     output logic [NUM_LAYERS-1:0] o_soft_rd_version,
-    input  soft_value_t [NUM_LAYERS-1:0] i_soft_rd_data,
+    input soft_value_t [NUM_LAYERS-1:0] i_soft_rd_data,
     output logic o_det_valid,
-    input  logic i_det_ready,
+    input logic i_det_ready,
     output det_beat_t o_det_data,
     output logic o_sweep_done_valid,
     output sweep_done_t o_sweep_done
 );
 
-  assign o_pass_ready = '0;
-  assign o_sym_rd_valid = '0;
-  assign o_sym_rd_slot = '0;
-  assign o_sym_rd_sc = '0;
-  assign o_weight_rd_valid = '0;
-  assign o_weight_rd_entry = '0;
-  assign o_soft_rd_valid = '0;
+  localparam int OUT_DEPTH = 32;
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int BEATS_PER_SC = 2;
+  localparam int RESERVE_W = OUT_COUNT_W + 1;
+
+  // extra passes are not built yet
+  assign o_pass_ready = 1'b0;
+  assign o_soft_rd_valid = 1'b0;
   assign o_soft_rd_slot = '0;
   assign o_soft_rd_sc = '0;
   assign o_soft_rd_version = '0;
-  assign o_det_valid = '0;
-  assign o_det_data = '0;
-  assign o_sweep_done_valid = '0;
-  assign o_sweep_done = '0;
+
+  // symbol queue and weight progress
+  logic head_valid;
+  slot_t head_slot;
+  logic [SYMBOL_W-1:0] head_symbol;
+  frame_id_t head_frame;
+  sc_t head_num_sc;
+  logic [2:0] head_layers;
+  logic head_pop;
+  logic weight_known;
+  logic weight_complete;
+  ring_addr_t weight_base;
+  sc_t weight_written;
+
+  bnc_detect_frames u_frames (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_event          (i_event),
+      .i_weight_progress(i_weight_progress),
+      .o_head_valid     (head_valid),
+      .o_head_slot      (head_slot),
+      .o_head_symbol    (head_symbol),
+      .o_head_frame     (head_frame),
+      .o_head_num_sc    (head_num_sc),
+      .o_head_layers    (head_layers),
+      .i_head_pop       (head_pop),
+      .o_weight_known   (weight_known),
+      .o_weight_complete(weight_complete),
+      .o_weight_base    (weight_base),
+      .o_weight_written (weight_written)
+  );
+
+  // sweep
+  logic sym_rd_valid;
+  logic weight_rd_valid;
+  logic sweep_done_valid;
+  logic room;
+  logic issue;
+  logic half_valid;
+  logic half;
+  logic [2:0] half_layers;
+  det_route_t [LLR_LANES-1:0] half_routes;
+  logic owner_wr_valid;
+  slot_t owner_wr_slot;
+  sc_t owner_wr_sc;
+  owner_word_t owner_wr_data;
+  logic [LLR_LANES-1:0] start_wr_valid;
+  cw_t [LLR_LANES-1:0] start_wr_cw;
+  cw_start_t [LLR_LANES-1:0] start_wr_data;
+
+  bnc_detect_sequencer u_sequencer (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_jobs            (i_jobs),
+      .i_head_valid      (head_valid),
+      .i_head_slot       (head_slot),
+      .i_head_symbol     (head_symbol),
+      .i_head_frame      (head_frame),
+      .i_head_num_sc     (head_num_sc),
+      .i_head_layers     (head_layers),
+      .o_head_pop        (head_pop),
+      .i_weight_known    (weight_known),
+      .i_weight_complete (weight_complete),
+      .i_weight_base     (weight_base),
+      .i_weight_written  (weight_written),
+      .i_room            (room),
+      .o_issue           (issue),
+      .o_sym_rd_valid    (sym_rd_valid),
+      .o_sym_rd_slot     (o_sym_rd_slot),
+      .o_sym_rd_sc       (o_sym_rd_sc),
+      .o_weight_rd_valid (weight_rd_valid),
+      .o_weight_rd_entry (o_weight_rd_entry),
+      .o_half_valid      (half_valid),
+      .o_half            (half),
+      .o_half_layers     (half_layers),
+      .o_half_routes     (half_routes),
+      .o_owner_wr_valid  (owner_wr_valid),
+      .o_owner_wr_slot   (owner_wr_slot),
+      .o_owner_wr_sc     (owner_wr_sc),
+      .o_owner_wr_data   (owner_wr_data),
+      .o_start_wr_valid  (start_wr_valid),
+      .o_start_wr_cw     (start_wr_cw),
+      .o_start_wr_data   (start_wr_data),
+      .o_sweep_done_valid(sweep_done_valid),
+      .o_sweep_done      (o_sweep_done)
+  );
+
+  // requests are held low while reset is asserted
+  assign o_sym_rd_valid = sym_rd_valid & i_rst_n;
+  assign o_weight_rd_valid = weight_rd_valid & i_rst_n;
+  assign o_sweep_done_valid = sweep_done_valid & i_rst_n;
+
+  bnc_owner_map u_owner_map (
+      .i_clk     (i_clk),
+      .i_wr_valid(owner_wr_valid),
+      .i_wr_slot (owner_wr_slot),
+      .i_wr_sc   (owner_wr_sc),
+      .i_wr_data (owner_wr_data)
+  );
+
+  bnc_cw_start u_cw_start (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(start_wr_valid),
+      .i_wr_cw   (start_wr_cw),
+      .i_wr_data (start_wr_data)
+  );
+
+  // s = W y, bias and effective noise
+  logic lanes_valid;
+  logic lanes_half;
+  det_lane_t [LLR_LANES-1:0] lanes;
+
+  bnc_detect_datapath u_datapath (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_read_valid (o_sym_rd_valid),
+      .i_sym_data   (i_sym_rd_data),
+      .i_weight_data(i_weight_rd_data),
+      .i_half_valid (half_valid),
+      .i_half       (half),
+      .i_half_layers(half_layers),
+      .i_half_routes(half_routes),
+      .o_valid      (lanes_valid),
+      .o_half       (lanes_half),
+      .o_lanes      (lanes)
+  );
+
+  // pack the owned layers of a subcarrier into one or two beats
+  det_lane_t [LLR_LANES-1:0] first_lanes_r;
+  det_lane_t [NUM_LAYERS-1:0] layer_lanes;
+  det_lane_t [NUM_LAYERS-1:0] packed_lanes;
+  logic [2:0] packed_count;
+  logic subcarrier_end;
+  logic second_valid_r;
+  det_beat_t second_beat_r;
+  logic release_r;
+  logic push_valid;
+  logic push_ready;
+  det_beat_t push_beat;
+  logic [OUT_COUNT_W-1:0] out_count;
+
+  always_ff @(posedge i_clk) begin
+    if (lanes_valid && !lanes_half) begin
+      first_lanes_r <= lanes;
+    end
+  end
+
+  assign subcarrier_end = lanes_valid && lanes_half;
+  assign layer_lanes = {lanes, first_lanes_r};
+
+  always_comb begin
+    packed_lanes = '0;
+    packed_count = '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (layer_lanes[layer].valid) begin
+        packed_lanes[packed_count[1:0]] = layer_lanes[layer];
+        packed_count = packed_count + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      second_valid_r <= 1'b0;
+      release_r <= 1'b0;
+    end else begin
+      second_valid_r <= subcarrier_end && packed_count > 3'd2;
+      release_r <= subcarrier_end;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    second_beat_r <= packed_lanes[NUM_LAYERS-1:LLR_LANES];
+  end
+
+  assign push_valid = (subcarrier_end && packed_count != '0) || second_valid_r;
+  assign push_beat  = second_valid_r ? second_beat_r : packed_lanes[LLR_LANES-1:0];
+
+  bnc_fifo #(
+      .WIDTH  ($bits(det_beat_t)),
+      .DEPTH  (OUT_DEPTH),
+      .USE_RAM(1'b1)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(push_valid),
+      .o_push_ready(push_ready),
+      .i_push_data (push_beat),
+      .o_pop_valid (o_det_valid),
+      .i_pop_ready (i_det_ready),
+      .o_pop_data  (o_det_data),
+      .o_count     (out_count)
+  );
+
+  // two beats are reserved for every issued subcarrier until it has been packed
+  logic [RESERVE_W-1:0] reserved_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      reserved_r <= '0;
+    end else begin
+      reserved_r <= reserved_r + (issue ? RESERVE_W'(BEATS_PER_SC) : '0) -
+          (release_r ? RESERVE_W'(BEATS_PER_SC) : '0);
+    end
+  end
+
+  assign room = RESERVE_W'(out_count) + reserved_r + RESERVE_W'(BEATS_PER_SC) <=
+      RESERVE_W'(OUT_DEPTH);
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_valid |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(subcarrier_end && packed_count != '0 && second_valid_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_r |-> reserved_r >= RESERVE_W'(BEATS_PER_SC));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_det_valid && !i_det_ready |=> o_det_valid && $stable(
+      o_det_data
+  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_valid |-> o_det_data[0].valid);
 
 endmodule

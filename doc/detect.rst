@@ -1,0 +1,189 @@
+Detection
+=========
+
+The detector (``bnc_detector``) runs the pass-1 sweep. It detects every data symbol once, over all allocated subcarriers in increasing order, with s = W y from the frame's MMSE weights, and hands each resource element to the demapper together with its bias, its effective noise and the codeword position that it fills. The demapper (``bnc_demapper``) turns each resource element into Qm max-log LLRs for rate recovery.
+
+The interference-cancellation passes are not built yet. ``o_pass_ready``, ``o_soft_rd_valid`` and the other soft-store read outputs stay low, and ``i_pass``, ``i_cw_soft`` and ``i_soft_rd_data`` are ignored. The remapper (``bnc_remapper``) and the soft store (``bnc_soft_store``) are port shells with every output tied to zero.
+
+Detector
+--------
+
+Symbols and weights
+~~~~~~~~~~~~~~~~~~~
+
+The detector follows three inputs:
+
+* ``i_event``. Every EVENT_SYMBOL_DONE queues its data symbol (slot, symbol index j, and the frame's ``frame_id``, ``num_sc`` K and ``num_layers`` L from the event's ``cfg``). Symbols are swept in the order of their events. The queue holds 16 symbols, one per ring slot, and an assertion fails if a seventeenth arrives. EVENT_FRAME_START forgets any weight record of the same ``frame_id``, so that an identifier can be reused. Other events are ignored.
+* ``i_weight_progress``. The detector registers the progress report and keeps a record (``frame_id``, ``base``, ``complete``) for each of the last 16 frames whose first weight entry it has seen. A new frame is recognised when ``valid`` rises, when ``frame_id`` or ``base`` changes, or when ``written`` becomes 1.
+* ``i_jobs``. A job takes part in the sweep of subcarrier k of a data symbol of frame F when ``valid`` is set, its ``frame_id`` is F and ``stopped`` is clear. These conditions, and the ranges and layer masks, are sampled once per subcarrier, at most three cycles before its reads are issued, so a job that stops drops out within a subcarrier.
+
+Frame identifiers must be distinct among the frames that have symbols or weights in flight.
+
+Weight entry (base + k) mod 3200 of frame F is read only after the detector has seen F's first entry, and then only while F's record shows ``complete`` or the report shows F with ``written`` greater than k. The detector acts on the report as it stood two cycles earlier, which is safe because ``written`` only grows within a frame. A subcarrier therefore never reads an entry before it is written, and the sweep chases a weight path that is still writing the frame. A subcarrier that no job owns reads nothing and never waits for weights, so a symbol whose frame has no active job is swept without weights. This covers a frame lost for lack of channel-ring room, once the scheduler has stopped its jobs.
+
+Sweep order
+~~~~~~~~~~~
+
+A symbol is swept over k = 0 to K-1 in increasing order, two cycles per subcarrier whether or not it is owned, after two cycles of preparation. When the symbol index j is 1, every job's position counter is cleared at the start of the symbol.
+
+The owner of resource element (k, l) is the lowest-numbered job that takes part, has bit l of ``layer_mask`` set, has some range r at or below ``last_range`` with ``first`` <= k <= ``last``, and has l < L. Validation forbids two owners, and an assertion checks it. A subcarrier is owned when at least one of its layers has an owner. For an owned subcarrier the detector waits until the weight entry is readable and the output buffer has room for two beats, and then issues one read of the data-symbol ring (``o_sym_rd_slot``, ``o_sym_rd_sc`` = k) and one read of the weight ring in the same cycle. Consecutive reads are at least two cycles apart.
+
+Routing
+~~~~~~~
+
+Each job slot has a position counter (codeword n and column t). The owned resource elements of a subcarrier are routed in increasing layer order, and each resource element of job J
+
+* goes to codeword ``cw_base`` + n (modulo 512) at column t, with ``last`` set when t = ``columns`` - 1,
+* is then counted, so t advances by one and, past ``columns`` - 1, returns to 0 while n advances by one.
+
+This is the resource mapping of the datapath specification, with C = ``num_cw`` and E/Qm = ``columns``. A resource element that would land at n >= ``num_cw`` is treated as unowned (no lane, owner none), which a validated job never produces, and an assertion checks it. ``columns`` must be at least 1.
+
+Owner map and codeword starts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner.
+
+When a resource element lands at column 0, the codeword's start position is recorded for later passes: the slot, the symbol index j, the subcarrier k and the layer l (21 bits, ``{slot, j, k, l}``).
+
+Both tables sit in RAMs behind the library wrappers and are read by nothing yet.
+
+Arithmetic
+~~~~~~~~~~
+
+For resource element (k, l = n) with the 16-bit antenna samples y_a of the symbol ring and the weight entry of the subcarrier:
+
+1. acc = sum over a of w[n][a] y_a, computed exactly (36-bit signed real and imaginary parts).
+2. With e = ``exponent`` + 12, the symbol is s = sat16(floor(acc 2^e + 1/2)), separately for the real and imaginary parts. For e >= 0 the product is exact, and sat16 clips to [-32768, 32767]. s is in ``SYM_FRAC`` = 12 fraction bits, so 4096 is one unit of symbol amplitude.
+3. The bias is b = max(Re g[n][n], 0), an unsigned 17-bit value with ``BIAS_FRAC`` = 16 fraction bits.
+4. The effective noise is the nonnegative sum
+
+   .. math::
+
+      v = \nu_n + \sum_{m \ne n,\ m < L} |g_{nm}|^2
+
+   formed exactly with 32 fraction bits (``noise_gain`` shifted left by 12 plus the squares of the 18-bit gains), then rounded up to ``NOISE_FRAC`` = 24 fraction bits and saturated to 2^24 - 1. Rounding up keeps a positive sum positive, and an assertion checks that every lane carries a nonzero noise. The prior variance of every interfering layer is 1 on the first pass.
+
+Outputs
+~~~~~~~
+
+The owned layers of one subcarrier leave as one or two beats of ``det_beat_t``. The first beat carries the first two owned layers in increasing layer order and the second carries the others, so lane 0 of a beat is always valid and lane 1 is valid when a second resource element is present. The beats of a subcarrier follow each other and keep the sweep order. The fields of an invalid lane are zero.
+
+============= ====== ==============================================================
+Field         Width  Meaning
+============= ====== ==============================================================
+``valid``     1      lane carries a resource element
+``cw``        9      codeword index
+``job``       5      job slot
+``bits``      4      Qm of the job's modulation
+``column``    14     column t within the codeword, 0 to ``columns`` - 1
+``columns``   14     E/Qm of the job
+``last``      1      t = ``columns`` - 1
+``s_re``      16     real part of s, signed, 12 fraction bits
+``s_im``      16     imaginary part of s
+``bias``      17     b, unsigned, 16 fraction bits
+``noise``     24     v, unsigned, 24 fraction bits
+============= ====== ==============================================================
+
+Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcarrier reserves two beats until it has been packed, and the sweep issues a subcarrier only when the FIFO occupancy and the reservations leave room for two more beats. The sweep therefore stalls and never drops. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid`` and ``o_sweep_done_valid`` are low while reset is asserted.
+
+``o_sweep_done_valid`` is asserted for one cycle, with the symbol's ``frame_id``, symbol index and slot, once every read of the symbol has been issued and its data has returned. Sweep-done reports follow the symbol order, and a symbol with nothing owned still gets one after its walk.
+
+Reset
+~~~~~
+
+Reset empties the symbol queue, the weight records, the job position counters, the datapath pipeline and the output FIFO. A symbol queued before reset is not swept. An event in the first cycle after reset is taken normally. The owner map and the start records are not cleared.
+
+Demapper
+--------
+
+Each lane of a beat is one resource element, and its LLRs are computed from ``s_re``, ``s_im``, ``bias``, ``noise`` and ``bits`` alone. The method is max-log with the min approximation of the "Hardware implementation of MIMO transceiver" dissertation (section 4.3, "Sym2bits and Bit2sym block", equation (20)), for the Gray mapping of the datapath specification. Each axis is demapped on its own. With k = Qm/2 axis bits, bits c0 to c(k-1) of an axis are b0, b2, b4, b6 for the real part and b1, b3, b5, b7 for the imaginary part. A ``bits`` value other than 2, 4 or 6 is taken as 8. Every step below is exact integer arithmetic, and floor(x / 2^n) is a right shift.
+
+1. Level spacing. a = floor((b C + 2^17) / 2^18), where b is ``bias`` and C is 185364, 82897, 40450 or 20106 for Qm = 2, 4, 6 or 8 (2^18 / sqrt(2), sqrt(10), sqrt(42) and sqrt(170), rounded). a has 16 fraction bits.
+2. Products. For each axis with component r (``s_re`` or ``s_im``), p = abs(r) a and q = a^2, with 28 and 32 fraction bits.
+3. Distances. For the magnitudes m = 1, 3, ..., 15, f(m) = q m^2 - 32 p m. This is the squared distance from abs(r) to the level m a, less r^2, in units of 2^-32.
+4. Differences. For axis bit j >= 1, D_j = min over S(Qm, j, 1) of f - min over S(Qm, j, 0) of f, with the sets in the table below. For the sign bit, D_0 = q + 32 p - min of f over the magnitudes of the modulation (1 to 2^k - 1), negated when r < 0.
+5. Scaling. ``bnc_recip`` returns the mantissa M and shift s of 1/v for the 24-bit ``noise`` value v. With A = min(floor(abs(D) / 2^(s - 14)), 511), the LLR is sign(D) min(floor((A M + 2^20) / 2^21), 31). When v = 0 the LLR is 31 sign(D), or 0 when D = 0.
+
+== === ============================ ============================
+Qm j   S(Qm, j, 0)                  S(Qm, j, 1)
+== === ============================ ============================
+4  1   1                            3
+6  1   1, 3                         5, 7
+6  2   3, 5                         1, 7
+8  1   1, 3, 5, 7                   9, 11, 13, 15
+8  2   5, 7, 9, 11                  1, 3, 13, 15
+8  3   3, 5, 11, 13                 1, 7, 9, 15
+== === ============================ ============================
+
+The LLR of c_j on the real axis is ``llr[2j]`` and on the imaginary axis ``llr[2j+1]``, so bit b_i of the symbol is in ``llr[i]``, and ``llr[i]`` for i >= Qm is zero. The LLR unit is 1/2, so the output approximates (d1 - d0) / v in 6 bits, where d0 and d1 are the smallest squared distances from s to the scaled constellation points (bias times the Gray levels) whose bit is 0 and 1. A positive value favours 0. Against exact max-log arithmetic on the same inputs the output is within 0.61 of a step wherever the exact value is below 30 in magnitude.
+
+``valid`` follows the input lane, the other fields (``cw``, ``job``, ``bits``, ``column``, ``columns``, ``last``) pass through, and an invalid lane leaves as all zeros. Beats leave in the order they came in.
+
+The lane pipelines cannot stall, because the reciprocal cannot. ``o_ready`` is therefore high while the 16-beat output FIFO and the beats in the pipeline leave room for one more beat, and it depends only on internal state. A consumer that is always ready sees one beat (16 LLRs) per cycle. ``o_ready`` and ``o_valid`` are low while reset is asserted, and reset discards every beat in the pipeline and the FIFO.
+
+Ports
+-----
+
+Detector:
+
+======================== ====== ===============================================================
+Port                     Dir    Use
+======================== ====== ===============================================================
+``i_event``              in     SYMBOL_DONE queues a symbol, FRAME_START clears a weight record
+``i_weight_progress``    in     weight path progress, as specified for the weight ring
+``i_jobs``               in     admitted jobs
+``o_sym_rd_*``           out    data-symbol ring read, data ``SYMBOL_RD_LATENCY`` = 2 cycles later
+``o_weight_rd_*``        out    weight ring read, data ``WEIGHT_RD_LATENCY`` = 2 cycles later
+``o_det_*``, ``i_det_*`` out/in beats to the demapper, valid/ready
+``o_sweep_done*``        out    one pulse per swept data symbol
+``i_pass*``, ``o_pass*`` in/out extra passes, not built (``o_pass_ready`` low)
+``o_soft_rd_*``          out    soft-store reads, not built (low)
+``i_cw_soft``            in     not used yet
+======================== ====== ===============================================================
+
+Demapper:
+
+================== ====== ==================================================
+Port               Dir    Use
+================== ====== ==================================================
+``i_valid``        in     beat offered
+``o_ready``        out    beat accepted when both are high
+``i_data``         in     ``det_beat_t``
+``o_valid``        out    result beat offered
+``i_ready``        in     result beat taken when both are high
+``o_data``         out    ``llr_beat_t``
+================== ====== ==================================================
+
+Timing
+------
+
+The figures below were measured in the unit testbenches with the consumer always ready. A beat is counted from the cycle in which it is offered.
+
+=================================================== ==================================
+Figure                                              Value
+=================================================== ==================================
+Sweep rate with weights and room available          2 cycles per subcarrier
+Overhead between symbols                            2 cycles
+Read on ``o_sym_rd_*`` to its first beat            11 cycles
+Demapper, accepted beat to ``o_valid``              14 cycles
+Demapper rate                                       1 beat (16 LLRs) per cycle
+=================================================== ==================================
+
+Both units were synthesized alone at the slow corner with the unit synthesis script and timed before placement, after the high-fanout nets were buffered. The RAM wrappers were left out of the netlists, so the owner map, the start records and the detector's output FIFO storage are not in these figures.
+
+============== ========= ================== ========================
+Unit           Cells     Area (um^2)        Worst setup slack
+============== ========= ================== ========================
+Detector       114,225   12,701             +0.91 ns
+Demapper       105,350   12,362             +1.24 ns
+============== ========= ================== ========================
+
+Verification
+------------
+
+==================== =======================================================================================================
+Testbench            Checks and results
+==================== =======================================================================================================
+``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
+``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
+==================== =======================================================================================================
