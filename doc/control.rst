@@ -144,7 +144,7 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - ``i_cw_ready``
      - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped and ``partial`` when some were lost, and none after the job's stop notice
    * - ``o_decode``
-     - per-codeword buffer addresses, ``pass`` 0 for the first pass, ``publish`` 1, ``harq_combine`` set when NEW_DATA is 0
+     - per-codeword buffer addresses, ``pass`` 0 for the first pass, ``publish`` 0 (no extrinsic output while the remapper is not built), ``harq_combine`` set when NEW_DATA is 0
    * - ``i_result``
      - exactly one result per decode command, after every HARQ read of that pass has ended. A result marked ``dropped`` issued no write
    * - ``i_dma_done``

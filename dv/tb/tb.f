@@ -3,4 +3,5 @@ dv/bfm/bnc_axil_host.sv
 dv/bfm/bnc_axi_mem.sv
 dv/bfm/bnc_watchdog.sv
 dv/bfm/bnc_irq_monitor.sv
+dv/tb/bnc_top_monitor.sv
 dv/tb/tb_top.sv

@@ -534,3 +534,5 @@ module tb_top;
   else $fatal(1, "read data later than two cycles");
 
 endmodule
+
+bind bnc_top bnc_top_monitor u_monitor (.*);

@@ -164,7 +164,8 @@ module bnc_dispatch
       decode_r.harq_in_addr <= param_r.harq_in_addr + addr_t'({harq_offset_r, 4'b0});
       decode_r.harq_out_addr <= param_r.harq_out_addr + addr_t'({harq_offset_r, 4'b0});
       decode_r.out_addr <= param_r.out_addr + addr_t'({out_offset_r, 4'b0});
-      decode_r.publish <= 1'b1;
+      // no extrinsic output until the remapper consumes it, or the engine would wait for it
+      decode_r.publish <= 1'b0;
     end
   end
 

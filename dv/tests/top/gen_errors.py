@@ -1,0 +1,636 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from dataclasses import dataclass, field
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from bnc_model import channel, coding, detect, frame, front, host, receiver, scenario  # noqa: E402
+from bnc_model.codes import project_code, table_writes  # noqa: E402
+
+CODE_ENTRY = 0
+CODE = project_code("bg_4x24_z30")
+WINDOW_STRIDE = 0x100_0000
+WINDOW_SIZE = 0x10_0000
+QUOTA = 16
+SNR_DB = 25.0
+TAP_WINDOW = 32
+LEAD = 64
+SETUP_TIMEOUT = 20000
+POLL_TIMEOUT = 150000
+
+# empty sample slots ahead of a second frame, which keep the first frame's completions ahead of the second's
+FRAME_GAP = 3000
+
+CHECKED = [name for name in host.COMPLETION_FIELDS if name not in ("first_pass_time", "done_time")]
+IMMEDIATE = CHECKED + ["first_pass_time"]
+
+
+def small_config(layers):
+    return frame.FrameConfig(n=512, ncp=32, k=384, symbols=2, num_layers=layers, nzc=389, root=5)
+
+
+def window(user):
+    base = 0x03_0000_0000 + user * WINDOW_STRIDE
+    return base, base + WINDOW_SIZE
+
+
+def range_word(first, last):
+    return first & 0x7FF | (last & 0x7FF) << 16
+
+
+@dataclass
+class Planned:
+    descriptor: host.Descriptor
+    job: frame.Job
+    note: str
+    on_air: bool = True
+    stale: dict = field(default_factory=dict)
+    reason: int = host.REASON_NONE
+    late: bool = False
+    codewords: list = field(default_factory=list)
+    completion: host.Completion = None
+
+    @property
+    def admitted(self):
+        return not self.late and self.reason == host.REASON_NONE
+
+    @property
+    def output_size(self):
+        return self.descriptor.num_cw * coding.decoded_stride(CODE)
+
+    @property
+    def harq_size(self):
+        return self.descriptor.num_cw * coding.harq_stride(CODE)
+
+
+def plan(note, user, frame_id, tag, ranges, layer_mask, qm, codewords, length, on_air=True, **addresses):
+    base, _ = window(user)
+    values = dict(out_addr=base, harq_out=base + 0x4_0000, harq_in=base + 0x8_0000)
+    values.update(addresses)
+    descriptor = host.Descriptor(
+        tag=tag, user=user, frame_id=frame_id, qm=qm, code=CODE_ENTRY, rv=0, new_data=1, layer_mask=layer_mask,
+        ranges=ranges, pass_weight=4, max_passes=1, num_cw=codewords, length=length, **values)
+    job = frame.Job(user, ranges, layer_mask, qm, CODE, codewords, length) if on_air else None
+    return Planned(descriptor, job, note, on_air)
+
+
+@dataclass
+class FramePlan:
+    frame_id: int
+    config: frame.FrameConfig
+    jobs: list
+    gap: int = 0
+    signal: frame.FrameSignal = None
+    detected: tuple = None
+
+
+class Case:
+    def __init__(self, users, seed):
+        self.users = {user: host.User(enable=1, quota=QUOTA, window_base=window(user)[0],
+                                      window_limit=window(user)[1], decode_budget=budget)
+                      for user, budget in users.items()}
+        self.rng = np.random.default_rng(seed)
+        self.frames = []
+        self.jobs = []
+        self.errors = []
+        self.setup = host.Script()
+        self.run = host.Script()
+        self.stream = None
+
+    # model
+
+    def transmit(self, frames):
+        self.frames = frames
+        signals = []
+        for plan_entry in frames:
+            on_air = [job.job for job in plan_entry.jobs if job.on_air]
+            grid, transmissions = frame.data_grid(plan_entry.config, on_air, self.rng)
+            taps = channel.kronecker_taps(self.rng)
+            plan_entry.signal = frame.FrameSignal(plan_entry.config, taps, grid, transmissions)
+            signals.append(plan_entry.signal)
+        self.stream = frame.build_stream(signals, 10 ** (-SNR_DB / 10), self.rng, lead=LEAD)
+        for plan_entry in frames:
+            config = plan_entry.config
+            spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
+            estimate = front.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc, config.root,
+                                      TAP_WINDOW)
+            sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, host.NOISE_FLOOR_RESET)
+            entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
+            outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
+            plan_entry.detected = (np.stack([output.s for output in outputs]), outputs[0].bias, outputs[0].noise)
+
+    def frame_of(self, frame_id):
+        return next(plan_entry for plan_entry in self.frames if plan_entry.frame_id == frame_id)
+
+    def validate(self, job, config):
+        users = [self.users.get(user, host.User()) for user in range(16)]
+        admitted = [other.descriptor for other in self.jobs
+                    if other.admitted and other.descriptor.frame_id == job.descriptor.frame_id]
+        job.reason = host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, admitted)
+        self.jobs.append(job)
+        if job.admitted:
+            self.decode(job)
+        else:
+            job.completion = host.Completion(
+                tag=job.descriptor.tag, user=job.descriptor.user, frame_id=job.descriptor.frame_id,
+                num_cw=job.descriptor.num_cw, invalid_reason=job.reason, status=host.INVALID)
+        return job.reason
+
+    def late(self, job):
+        job.late = True
+        self.jobs.append(job)
+        job.completion = host.Completion(tag=job.descriptor.tag, user=job.descriptor.user,
+                                         frame_id=job.descriptor.frame_id, num_cw=job.descriptor.num_cw,
+                                         status=host.LATE)
+
+    def decode(self, job):
+        plan_entry = self.frame_of(job.descriptor.frame_id)
+        if not job.on_air:
+            raise ValueError(f"{job.note}: an admitted job must be on air")
+        setup = scenario.Scenario(config=plan_entry.config, frame_id=plan_entry.frame_id, tap_window=TAP_WINDOW,
+                                  codes={CODE_ENTRY: CODE}, users=self.users, jobs=[], taps=None, snr_db=SNR_DB,
+                                  seed=0)
+        entry = scenario.UserJob(job.descriptor, job.job)
+        symbols, bias, noise = plan_entry.detected
+        job.codewords = scenario.decode_job(setup, entry, symbols, bias, noise, self.rng, 3.0)
+        sent = next(item for item in plan_entry.signal.transmissions if item.job is job.job)
+        for result, codeword in zip(job.codewords, sent.codewords):
+            result.sent = codeword
+        completion = scenario.expected_completion(entry, job.codewords, host.REASON_NONE)
+        failed = [index for index in range(job.descriptor.num_cw) if self.request_error(job, index)]
+        completion.write_error_count = min(len(failed), 255)
+        if failed:
+            completion.data_valid = 0
+        completion.status = host.completion_status(completion)
+        job.completion = completion
+
+    def request_error(self, job, index):
+        stride = coding.decoded_stride(CODE)
+        first = job.descriptor.out_addr + index * stride
+        return any(low <= first + stride - 1 and first <= high for low, high in self.errors)
+
+    def in_error_range(self, address):
+        return any(low <= address + coding.BEAT_BYTES - 1 and address <= high for low, high in self.errors)
+
+    def fragile(self):
+        return [f"{job.note}: codeword {index} does not decode with margin"
+                for job in self.jobs for index, codeword in enumerate(job.codewords) if not codeword.robust]
+
+    # register scripts
+
+    def base_setup(self):
+        script = self.setup
+        script.comment("identity and global registers")
+        script.read(host.ID, host.ID_VALUE)
+        script.write(host.CRC_POLY, coding.CRC_POLY_RESET)
+        script.write(host.NOISE_FLOOR, host.NOISE_FLOOR_RESET)
+        for user, entry in sorted(self.users.items()):
+            script.comment(f"user {user}")
+            script.writes(entry.writes(user))
+        script.comment(f"code table entry {CODE_ENTRY}, {CODE.name}")
+        script.writes(table_writes(CODE, CODE_ENTRY))
+        script.write(host.CODE_CTRL, CODE_ENTRY | host.CODE_VALIDATE << 8)
+        script.poll(host.CODE_STATUS, 1 << CODE_ENTRY | 0xF << 16, 1 << CODE_ENTRY, 1000)
+
+    def commit(self, script, plan_entry):
+        script.comment(f"frame {plan_entry.frame_id} configuration")
+        for index, word in enumerate(host.frame_words(plan_entry.config, plan_entry.frame_id, TAP_WINDOW)):
+            script.write(host.FRAME_CFG0 + 4 * index, word)
+        script.write(host.FRAME_COMMIT, 1)
+        script.read(host.FRAME_ARMED, host.FRAME_VALID | plan_entry.frame_id, host.FRAME_VALID | 0xFF)
+
+    @staticmethod
+    def push(script, job):
+        descriptor = job.descriptor
+        script.comment(f"{job.note}: user {descriptor.user}, frame {descriptor.frame_id}, tag {descriptor.tag:04x}")
+        words = descriptor.pack()
+        for index, word in job.stale.items():
+            words[index] = word
+        for index in range(13):
+            script.write(host.JOB_DESC + 4 * index, words[index])
+        script.write(host.JOB_PUSH, 1)
+
+    @staticmethod
+    def wait_queue(script):
+        script.poll(host.JOB_LEVEL, 0x1F, 0, SETUP_TIMEOUT)
+        script.poll(host.STATUS, 0x18, 0, SETUP_TIMEOUT)
+
+    @staticmethod
+    def check(script, completion, checked, timeout=None):
+        script.comment(f"completion of tag {completion.tag:04x}")
+        if timeout:
+            script.poll(host.COMPL_LEVEL, 0x3F, 1, timeout)
+        words = completion.pack()
+        masks = host.Completion.masks(checked)
+        for index in range(8):
+            if masks[index]:
+                script.read(host.COMPL_ENTRY + 4 * index, words[index], masks[index])
+        script.write(host.COMPL_POP, 1)
+
+    def check_immediate(self, script, jobs):
+        script.comment("rejected and late jobs complete at once, in push order")
+        script.read(host.COMPL_LEVEL, len(jobs), 0x3F)
+        for job in jobs:
+            self.check(script, job.completion, IMMEDIATE)
+        script.read(host.COMPL_LEVEL, 0, 0x3F)
+
+    def check_any_order(self, script, jobs, timeout):
+        """Completions whose order is free, checked on the bits that all of them share."""
+        script.comment("order among these completions is free, so only their common bits are checked")
+        script.poll(host.COMPL_LEVEL, 0x3F, len(jobs), timeout)
+        words = [job.completion.pack() for job in jobs]
+        masks = host.Completion.masks(CHECKED)
+        for other in words[1:]:
+            masks = [mask & ~(first ^ second) for mask, first, second in zip(masks, words[0], other)]
+        for _ in jobs:
+            for index in range(8):
+                if masks[index]:
+                    script.read(host.COMPL_ENTRY + 4 * index, words[0][index], masks[index])
+            script.write(host.COMPL_POP, 1)
+
+    def check_counters(self, script, jobs=None):
+        script.comment("per-user error counters")
+        jobs = self.jobs if jobs is None else jobs
+        for user in sorted(self.users):
+            mine = [job.completion for job in jobs if job.descriptor.user == user]
+            decode_fail = sum(item.decode_fail for item in mine)
+            drops = sum(item.drop_count for item in mine)
+            windows = sum(item.window_count for item in mine)
+            axi = sum(item.read_error_count + item.write_error_count for item in mine)
+            script.read(host.user_register(user, host.USER_ERRORS0), decode_fail | drops << 16)
+            script.read(host.user_register(user, host.USER_ERRORS1), windows | axi << 16)
+
+    def finish(self):
+        script = self.run
+        script.comment("nothing left over")
+        script.read(host.COMPL_LEVEL, 0, 0x3F)
+        script.read(host.JOB_LEVEL, 0, 0x1F)
+        script.read(host.STATUS, 0, 0x38)
+        script.read(host.ERR_STATUS, 0)
+        self.check_counters(script)
+
+    def check_pushes(self):
+        """Replay the descriptor writes of both scripts and compare every push with the job the model saw."""
+        registers = [0] * 16
+        pushed = []
+        for line in self.setup.lines + self.run.lines:
+            fields = line.split()
+            if fields[0] != "W":
+                continue
+            address = int(fields[1], 16)
+            if host.JOB_DESC <= address < host.JOB_DESC + 13 * 4:
+                registers[(address - host.JOB_DESC) // 4] = int(fields[2], 16)
+            elif address == host.JOB_PUSH:
+                pushed.append(host.Descriptor.unpack(registers))
+        expected = [job.descriptor for job in self.jobs]
+        if sorted(pushed, key=lambda item: item.tag) != sorted(expected, key=lambda item: item.tag):
+            raise ValueError("the pushed descriptors differ from the modelled ones")
+
+    # files
+
+    def memory(self):
+        preload = {}
+        expected = {}
+
+        def place(address, data, mask, label):
+            for offset in range(0, len(data), coding.BEAT_BYTES):
+                key = address + offset
+                entry = (data[offset:offset + coding.BEAT_BYTES], mask[offset:offset + coding.BEAT_BYTES], label)
+                if key in expected and expected[key][:2] != entry[:2]:
+                    raise ValueError(f"{label}: word {key:010x} also belongs to {expected[key][2]}")
+                expected.setdefault(key, entry)
+
+        for job in self.jobs:
+            descriptor = job.descriptor
+            buffers = [(descriptor.out_addr, job.output_size, "output"),
+                       (descriptor.harq_out, job.harq_size, "HARQ output")]
+            for address, size, name in buffers:
+                first = address & ~0xF
+                size = (address + size + 15 & ~0xF) - first
+                pattern = scenario.fill_pattern(first, size)
+                for offset in range(0, size, coding.BEAT_BYTES):
+                    preload[first + offset] = pattern[offset:offset + coding.BEAT_BYTES]
+                if job.admitted and name == "output":
+                    continue
+                place(first, pattern, b"\xff" * size, f"tag {descriptor.tag:04x} {name} untouched")
+            if not job.admitted:
+                continue
+            stride = coding.decoded_stride(CODE)
+            for index, codeword in enumerate(job.codewords):
+                address = descriptor.out_addr + index * stride
+                image = bytearray(coding.decoded_image(codeword.sent.info))
+                for offset in range(0, stride, coding.BEAT_BYTES):
+                    # beats in an error range are never stored
+                    if self.in_error_range(address + offset):
+                        image[offset:offset + coding.BEAT_BYTES] = preload[address + offset]
+                place(address, bytes(image), b"\xff" * stride, f"tag {descriptor.tag:04x} codeword {index}")
+
+        def line(address, data, mask=None):
+            text = f"{address:010x} {int.from_bytes(data, 'little'):032x}"
+            return text if mask is None else text + f" {int.from_bytes(mask, 'little'):032x}"
+
+        preload_lines = ["# every buffer a job names"]
+        preload_lines += [line(address, preload[address]) for address in sorted(preload)]
+        expect_lines = ["# decoded data of admitted jobs, every other buffer untouched"]
+        label = None
+        for address in sorted(expected):
+            data, mask, name = expected[address]
+            if name != label:
+                expect_lines.append(f"# {name}")
+                label = name
+            expect_lines.append(line(address, data, mask))
+        return preload_lines, expect_lines
+
+    def antenna_files(self, outdir):
+        starts = {plan_entry.signal.start: plan_entry.gap for plan_entry in self.frames}
+        for antenna in range(channel.NUM_ANT):
+            lines = []
+            for index, value in enumerate(self.stream.samples[antenna]):
+                word = frame.pack_sample(value)
+                if index in starts:
+                    if starts[index]:
+                        lines.append(f"G {starts[index]}")
+                    lines.append(f"F {word:08x}")
+                else:
+                    lines.append(f"{word:08x}")
+            (outdir / f"ant{antenna}.hex").write_text("\n".join(lines) + "\n")
+
+    def write(self, outdir):
+        self.check_pushes()
+        outdir = Path(outdir)
+        outdir.mkdir(parents=True, exist_ok=True)
+        self.antenna_files(outdir)
+        self.setup.save(outdir / "setup.regs")
+        self.run.save(outdir / "run.regs")
+        preload, expected = self.memory()
+        (outdir / "mem_preload.hex").write_text("\n".join(preload) + "\n")
+        (outdir / "mem_expect.hex").write_text("\n".join(expected) + "\n")
+        errors = ["# decoded-data ranges that answer SLVERR"]
+        errors += [f"{low:010x} {high:010x} W" for low, high in self.errors]
+        (outdir / "errors.txt").write_text("\n".join(errors) + "\n")
+        lines = ["# tag word0 mask0 ... word7 mask7"]
+        for job in self.jobs:
+            masks = host.Completion.masks(CHECKED if job.admitted else IMMEDIATE)
+            words = job.completion.pack()
+            lines.append(f"{job.descriptor.tag:04x} "
+                         + " ".join(f"{word & mask:08x} {mask:08x}" for word, mask in zip(words, masks)))
+        (outdir / "completions.txt").write_text("\n".join(lines) + "\n")
+        decoded = ["# decoded data as the model decodes it, for reference only"]
+        for job in self.jobs:
+            stride = coding.decoded_stride(CODE)
+            for index, codeword in enumerate(job.codewords):
+                decoded.append(f"# tag {job.descriptor.tag:04x} codeword {index}")
+                decoded += scenario.memory_lines(job.descriptor.out_addr + index * stride,
+                                                 coding.decoded_image(codeword.received.info))
+        (outdir / "model_decoded.hex").write_text("\n".join(decoded) + "\n")
+
+    def summary(self):
+        for job in self.jobs:
+            completion = job.completion
+            outcome = "late" if job.late else f"reason {job.reason}" if job.reason else \
+                f"{completion.crc_pass} of {job.descriptor.num_cw} codewords pass"
+            print(f"tag {job.descriptor.tag:04x} user {job.descriptor.user} frame {job.descriptor.frame_id} "
+                  f"({job.note}): status {completion.status}, {outcome}")
+
+
+def expect_reason(case, job, config, reason):
+    got = case.validate(job, config)
+    if got != reason:
+        raise ValueError(f"{job.note}: the model gives reason {got}, the case needs {reason}")
+
+
+def single_frame(case, config, pushes, reasons):
+    """One frame, every push in setup, the admitted job checked alone after the frame."""
+    frame_plan = FramePlan(1, config, pushes)
+    case.transmit([frame_plan])
+    for job, reason in zip(pushes, reasons):
+        expect_reason(case, job, config, reason)
+    case.base_setup()
+    case.commit(case.setup, frame_plan)
+    for job in pushes:
+        case.push(case.setup, job)
+    case.wait_queue(case.setup)
+    case.check_immediate(case.setup, [job for job in pushes if not job.admitted])
+    case.setup.read(host.ERR_STATUS, 0)
+    case.setup.write(host.CTRL, 1)
+    for job in pushes:
+        if job.admitted:
+            case.check(case.run, job.completion, CHECKED, POLL_TIMEOUT)
+    case.finish()
+
+
+def case_ranges(seed):
+    case = Case({5: host.BUDGET_OFF, 6: host.BUDGET_OFF, 7: host.BUDGET_OFF, 8: host.BUDGET_OFF,
+                 9: host.BUDGET_OFF}, seed)
+    valid = plan("valid, stale words past LAST_RANGE", 5, 1, 0x0500, [(0, 191)], 0b1, 2, 1, 768)
+    valid.stale = {4: range_word(150, 20), 5: range_word(0, 383), 6: range_word(100, 50)}
+    pushes = [
+        valid,
+        plan("ranges in descending order", 6, 1, 0x0601, [(288, 383), (192, 287)], 0b1, 2, 1, 768, False),
+        plan("range with FIRST above LAST", 7, 1, 0x0702, [(383, 192)], 0b1, 2, 1, 768, False),
+        plan("self-overlapping ranges", 8, 1, 0x0803, [(192, 300), (290, 383)], 0b1, 2, 1, 812, False),
+        plan("touching ranges", 9, 1, 0x0904, [(192, 287), (287, 383)], 0b1, 2, 1, 772, False),
+    ]
+    single_frame(case, small_config(1), pushes, [0] + [host.REASON_RANGES] * 4)
+    return case
+
+
+def case_budget(seed):
+    cost = 1 * CODE.circulants * CODE.max_iterations
+    symbols = small_config(1).symbols
+    exact = -(-cost // symbols)
+    case = Case({3: exact - 1, 4: exact}, seed)
+    pushes = [
+        plan("one below its budget", 3, 1, 0x0310, [(0, 191)], 0b1, 2, 1, 768),
+        plan("exactly at its budget", 4, 1, 0x0411, [(192, 383)], 0b1, 2, 1, 768),
+    ]
+    single_frame(case, small_config(1), pushes, [host.REASON_BUDGET, host.REASON_NONE])
+    return case
+
+
+def case_overlap(seed):
+    case = Case({2: host.BUDGET_OFF, 3: host.BUDGET_OFF, 4: host.BUDGET_OFF}, seed)
+    pushes = [
+        plan("valid on both layers", 2, 1, 0x0220, [(0, 191)], 0b11, 2, 2, 768),
+        plan("same subcarriers, layer 0", 4, 1, 0x0421, [(0, 191)], 0b01, 2, 2, 384, False),
+        plan("one shared subcarrier on layer 1", 3, 1, 0x0322, [(191, 290)], 0b10, 2, 1, 400, False),
+        plan("second job of user 2", 2, 1, 0x0223, [(300, 383)], 0b01, 2, 1, 336, False,
+             out_addr=window(2)[0] + 0x1000, harq_out=window(2)[0] + 0x5_0000),
+    ]
+    reasons = [0, host.REASON_OVERLAP, host.REASON_OVERLAP, host.REASON_DUPLICATE]
+    single_frame(case, small_config(2), pushes, reasons)
+    return case
+
+
+def case_window(seed):
+    case = Case({6: host.BUDGET_OFF, 7: host.BUDGET_OFF}, seed)
+    base6, limit6 = window(6)
+    base7, limit7 = window(7)
+    output = coding.decoded_stride(CODE)
+    harq = coding.harq_stride(CODE)
+    pushes = [
+        plan("output ends at the window limit", 6, 1, 0x0630, [(0, 191)], 0b1, 2, 1, 768,
+             out_addr=limit6 - output, harq_out=base6),
+        plan("output 16 bytes past the limit", 7, 1, 0x0731, [(192, 383)], 0b1, 2, 1, 768,
+             out_addr=limit7 - output + 16),
+        plan("output 16 bytes below the base", 7, 1, 0x0732, [(192, 383)], 0b1, 2, 1, 768, False,
+             out_addr=base7 - 16),
+        plan("output not aligned", 7, 1, 0x0733, [(192, 383)], 0b1, 2, 1, 768, False, out_addr=base7 + 8),
+        plan("HARQ output 16 bytes past the limit", 7, 1, 0x0734, [(192, 383)], 0b1, 2, 1, 768, False,
+             harq_out=limit7 - harq + 16),
+        plan("second job of user 6, output outside", 6, 1, 0x0635, [(192, 383)], 0b1, 2, 1, 768, False,
+             out_addr=limit6),
+    ]
+    reasons = [0] + [host.REASON_WINDOW] * 4 + [host.REASON_DUPLICATE]
+    single_frame(case, small_config(1), pushes, reasons)
+    return case
+
+
+def case_binding(seed):
+    case = Case({5: host.BUDGET_OFF, 6: host.BUDGET_OFF, 7: host.BUDGET_OFF, 8: host.BUDGET_OFF}, seed)
+    config = small_config(1)
+    base5, _ = window(5)
+    first = plan("frame 1", 5, 1, 0x0540, [(0, 191)], 0b1, 2, 1, 768)
+    late_on_air = plan("frame 1 after its start", 6, 1, 0x0641, [(192, 383)], 0b1, 2, 1, 768)
+    waiting = plan("frame 2, pushed before frame 1", 5, 2, 0x0542, [(0, 383)], 0b1, 2, 2, 768,
+                   out_addr=base5 + 0x1000, harq_out=base5 + 0x5_0000)
+    older = plan("frame 0, never configured", 7, 0, 0x0743, [(0, 191)], 0b1, 2, 1, 768, False)
+    wrapped = plan("frame 129, 128 ahead", 8, 129, 0x0844, [(0, 191)], 0b1, 2, 1, 768, False)
+    started = plan("frame 2 after its start", 6, 2, 0x0645, [(0, 191)], 0b1, 2, 1, 768, False)
+    frames = [FramePlan(1, config, [first, late_on_air]), FramePlan(2, config, [waiting], gap=FRAME_GAP)]
+    case.transmit(frames)
+
+    def bind(job, armed, last_started, outcome):
+        got = host.bind(job.descriptor.frame_id, armed, last_started)
+        if got != outcome:
+            raise ValueError(f"{job.note}: the model binds it as {got}, the case needs {outcome}")
+
+    # setup: frame 1 armed, its job admitted, the frame 2 job waits at the head
+    setup = case.setup
+    case.base_setup()
+    case.commit(setup, frames[0])
+    bind(first, 1, None, host.BIND_VALIDATE)
+    expect_reason(case, first, config, host.REASON_NONE)
+    case.push(setup, first)
+    case.wait_queue(setup)
+    bind(waiting, 1, None, host.BIND_WAIT)
+    case.push(setup, waiting)
+    setup.idle(200)
+    setup.comment("waits for its frame while no frame has started")
+    setup.read(host.JOB_LEVEL, 1, 0x1F)
+    setup.read(host.STATUS, 0x11, 0x17)
+    setup.read(host.COMPL_LEVEL, 0, 0x3F)
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+
+    # frame 1 runs: the waiting job is admitted to frame 2, late pushes complete at once
+    run = case.run
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 1, SETUP_TIMEOUT)
+    run.comment("still waits after frame 1 has started")
+    bind(waiting, None, 1, host.BIND_WAIT)
+    run.read(host.STATUS, 0x12, 0x17)
+    run.read(host.JOB_LEVEL, 1, 0x1F)
+    case.commit(run, frames[1])
+    bind(waiting, 2, 1, host.BIND_VALIDATE)
+    expect_reason(case, waiting, config, host.REASON_NONE)
+    case.wait_queue(run)
+    run.read(host.COMPL_LEVEL, 0, 0x3F)
+    for job in (late_on_air, older, wrapped):
+        bind(job, 2, 1, host.BIND_LATE)
+        case.late(job)
+        case.push(run, job)
+    case.wait_queue(run)
+    case.check_immediate(run, [late_on_air, older, wrapped])
+    case.check(run, first.completion, CHECKED, POLL_TIMEOUT)
+
+    # frame 2
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 2, POLL_TIMEOUT)
+    run.read(host.FRAME_ARMED, 0, host.FRAME_VALID)
+    bind(started, None, 2, host.BIND_LATE)
+    case.late(started)
+    case.push(run, started)
+    case.wait_queue(run)
+    case.check_immediate(run, [started])
+    case.check(run, waiting.completion, CHECKED, POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
+def case_axi_write(seed):
+    case = Case({6: host.BUDGET_OFF, 7: host.BUDGET_OFF}, seed)
+    config = small_config(1)
+    base6, _ = window(6)
+    output = coding.decoded_stride(CODE)
+
+    # frame 1: the request of user 6 crosses a 4 KB boundary and only its second burst errs
+    page = base6 + 0x2000
+    errored = plan("output write partly refused", 6, 1, 0x0650, [(0, 191)], 0b1, 2, 1, 768, out_addr=page - 32)
+    clean = plan("other user, same frame", 7, 1, 0x0651, [(192, 383)], 0b1, 2, 1, 768)
+    case.errors.append((page, page - 32 + output - 1))
+
+    # frame 2: codeword 1 crosses a 4 KB boundary and both of its bursts err
+    page = base6 + 0x4000
+    alone = plan("second codeword refused", 6, 2, 0x0652, [(0, 383)], 0b1, 2, 2, 768,
+                 out_addr=page - 32 - output, harq_out=base6 + 0x5_0000)
+    case.errors.append((page - 32, page - 32 + output - 1))
+
+    frames = [FramePlan(1, config, [errored, clean]), FramePlan(2, config, [alone], gap=FRAME_GAP)]
+    case.transmit(frames)
+    for job in (errored, clean):
+        expect_reason(case, job, config, host.REASON_NONE)
+
+    case.base_setup()
+    case.commit(case.setup, frames[0])
+    case.push(case.setup, errored)
+    case.push(case.setup, clean)
+    case.wait_queue(case.setup)
+    case.setup.read(host.COMPL_LEVEL, 0, 0x3F)
+    case.setup.read(host.ERR_STATUS, 0)
+    case.setup.write(host.CTRL, 1)
+
+    run = case.run
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 1, SETUP_TIMEOUT)
+    case.commit(run, frames[1])
+    expect_reason(case, alone, config, host.REASON_NONE)
+    case.push(run, alone)
+    case.wait_queue(run)
+    case.check_any_order(run, [errored, clean], POLL_TIMEOUT)
+    case.check_counters(run, [errored, clean])
+    case.check(run, alone.completion, CHECKED, POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
+CASES = {
+    "ranges": case_ranges,
+    "binding": case_binding,
+    "budget": case_budget,
+    "axi_write": case_axi_write,
+    "overlap": case_overlap,
+    "window": case_window,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="top-level validation and error cases")
+    parser.add_argument("outdir")
+    parser.add_argument("--case", choices=sorted(CASES), required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    case = CASES[args.case](args.seed)
+    case.summary()
+    problems = case.fragile()
+    if problems:
+        print("\n".join(problems), file=sys.stderr)
+        return 1
+    case.write(args.outdir)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
