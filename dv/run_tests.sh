@@ -6,7 +6,7 @@ jobs=${JOBS:-$(nproc)}
 known=dv/known_failures.txt
 mkdir -p build
 
-printf '%s\n' "$@" | xargs -P "$(( (jobs + 3) / 4 ))" -I{} dv/run_unit.sh {} "${SEED:-1}"
+printf '%s\n' "$@" | xargs -P "$(( (jobs + 1) / 2 ))" -I{} dv/run_unit.sh {} "${SEED:-1}"
 
 top_tests=()
 if [ -f dv/tests/top/tests.txt ]; then

@@ -1,5 +1,5 @@
 #!/bin/bash
-# draw mutant lines once: dv/mutants/draw.sh <count> <seed> <unit>=<test> ...
+# draw mutant lines once: dv/mutants/draw.sh <count> <seed> '<file glob>=<test>' ...
 # appends rows to dv/mutants/mutants.tsv; earlier rows are never redrawn
 set -euo pipefail
 count=$1
@@ -14,9 +14,9 @@ operators=(' == / != ' ' != / == ' ' && / || ' ' || / && ' ' + / - ' ' - / + ' '
 
 candidates=$(mktemp)
 for pair in "$@"; do
-  unit=${pair%%=*}
+  pattern=${pair%%=*}
   test=${pair#*=}
-  for file in $(grep -l '' rtl/"$unit"/*.sv | grep -v '_pkg.sv'); do
+  for file in $(ls $pattern | grep -v '_pkg.sv'); do
     # skip assertions, declarations and comments; keep statements
     awk -v f="$file" -v t="$test" '
       /^[[:space:]]*\/\// { next }

@@ -46,7 +46,7 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   if grep -qx "$test" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 6 -P "$(( (jobs + 3) / 4 ))" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
+done | xargs -0 -n 6 -P "$(( (jobs + 1) / 2 ))" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
 
 cat "$work/results.txt"
 total=$(wc -l < "$work/results.txt")
