@@ -32,6 +32,12 @@ rtl/front/bnc_ingress.sv
 rtl/front/bnc_symbol_store.sv
 rtl/front/bnc_chest.sv
 rtl/front/bnc_channel_ring.sv
+rtl/weights/bnc_cordic.sv
+rtl/weights/bnc_qr_sub.sv
+rtl/weights/bnc_qr_rot.sv
+rtl/weights/bnc_backsub_boundary.sv
+rtl/weights/bnc_backsub_cell.sv
+rtl/weights/bnc_backsub_post.sv
 rtl/weights/bnc_gram.sv
 rtl/weights/bnc_qr.sv
 rtl/weights/bnc_backsub.sv

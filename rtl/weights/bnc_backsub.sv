@@ -2,24 +2,372 @@ module bnc_backsub
   import bnc_pkg::*;
   import bnc_weights_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  logic i_qr_valid,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_qr_valid,
     output logic o_qr_ready,
-    input  qr_out_t i_qr_data,
-    input  logic i_h_valid,
+    input qr_out_t i_qr_data,
+    input logic i_h_valid,
     output logic o_h_ready,
-    input  h_pass_t i_h_data,
+    input h_pass_t i_h_data,
     output logic o_wr_valid,
-    input  logic i_wr_ready,
+    input logic i_wr_ready,
     output weight_tag_t o_wr_tag,
     output weight_entry_t o_wr_data
 );
 
-  assign o_qr_ready = '0;
-  assign o_h_ready = '0;
-  assign o_wr_valid = '0;
-  assign o_wr_tag = '0;
-  assign o_wr_data = '0;
+  localparam int POST_START = 28;
+  localparam int OUT_DEPTH = 8;
+  localparam int OUT_W = $bits(weight_tag_t) + $bits(weight_entry_t);
+  localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int Z_SHIFT = MANT_FRAC - X_FRAC;
+
+  // tick phases relative to acceptance at phase 0
+  localparam logic [2:0] PHASE_COLUMNS = 3'd6;
+  localparam logic [2:0] PHASE_R3 = 3'd6;
+  localparam logic [2:0] PHASE_R2 = 3'd7;
+  localparam logic [2:0] PHASE_R1 = 3'd0;
+  localparam logic [2:0] PHASE_R0 = 3'd1;
+  localparam logic [2:0] PHASE_LOAD_R2 = 3'd5;
+  localparam logic [2:0] PHASE_LOAD_R1 = 3'd2;
+
+  typedef struct packed {
+    logic [RECIP_W-1:0]       mantissa;
+    logic [RECIP_SHIFT_W-1:0] shift;
+    logic                     zero;
+  } recip_t;
+
+  // z from 21 to 18 fraction bits, rounded half up
+  function automatic partial_t to_partial(cplx_t value);
+    partial_t result;
+    logic signed [P_W-1:0] re;
+    logic signed [P_W-1:0] im;
+    re = P_W'(value.re);
+    im = P_W'(value.im);
+    result.re = (re + (1 <<< (Z_SHIFT - 1))) >>> Z_SHIFT;
+    result.im = (im + (1 <<< (Z_SHIFT - 1))) >>> Z_SHIFT;
+    return result;
+  endfunction
+
+  // phase counter and admission
+  logic [2:0] phase_r;
+  logic accept;
+  logic credit;
+  logic [COUNT_W-1:0] in_flight_r;
+  logic [COUNT_W-1:0] out_count;
+  logic out_push;
+  logic out_push_ready;
+  logic [POST_START:0] pipe_r;
+
+  assign credit = 32'(in_flight_r) + 32'(out_count) < OUT_DEPTH;
+  assign accept = i_rst_n && phase_r == '0 && i_qr_valid && i_h_valid && credit;
+  assign o_qr_ready = accept;
+  assign o_h_ready = accept;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      in_flight_r <= '0;
+      pipe_r <= '0;
+    end else begin
+      phase_r <= phase_r + 1'b1;
+      pipe_r  <= {pipe_r[POST_START-1:0], accept};
+      if (accept && !out_push) begin
+        in_flight_r <= in_flight_r + 1'b1;
+      end else if (out_push && !accept) begin
+        in_flight_r <= in_flight_r - 1'b1;
+      end
+    end
+  end
+
+  // inputs and the stages that keep them for the later cells
+  qr_out_t in_r;
+  logic unused_in;
+  h_pass_t h_stage_r[3];
+  h_pass_t h_in_r;
+  cplx_t r01_stage_r[2];
+  cplx_t r02_stage_r;
+  cplx_t r12_stage_r;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      in_r   <= i_qr_data;
+      h_in_r <= i_h_data;
+    end
+    if (phase_r == '0) begin
+      h_stage_r[0] <= h_in_r;
+      h_stage_r[1] <= h_stage_r[0];
+      h_stage_r[2] <= h_stage_r[1];
+      r01_stage_r[0] <= in_r.r_offdiag[offdiag_index(0, 1)];
+      r01_stage_r[1] <= r01_stage_r[0];
+      r02_stage_r <= in_r.r_offdiag[offdiag_index(0, 2)];
+      r12_stage_r <= in_r.r_offdiag[offdiag_index(1, 2)];
+    end
+  end
+
+  assign unused_in = ^{in_r.tag, in_r.exponent, in_r.pivot_error, pipe_r[POST_START]};
+
+  // reciprocals of the diagonal, r44 first
+  logic recip_in_valid;
+  logic [MANT_W-1:0] recip_in;
+  logic recip_out_valid;
+  recip_t recip_out;
+  recip_t rinv_r[NUM_LAYERS];
+  recip_t rinv1_local_r;
+  recip_t rinv0_local_r;
+
+  always_comb begin
+    recip_in_valid = pipe_r[0] | pipe_r[1] | pipe_r[2] | pipe_r[3];
+    case (phase_r)
+      3'd1: recip_in = in_r.r_diag[3];
+      3'd2: recip_in = in_r.r_diag[2];
+      3'd3: recip_in = in_r.r_diag[1];
+      default: recip_in = in_r.r_diag[0];
+    endcase
+  end
+
+  bnc_recip #(
+      .IN_WIDTH (MANT_W),
+      .OUT_WIDTH(RECIP_W),
+      .SEED_BITS(8)
+  ) u_recip (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_valid   (recip_in_valid),
+      .i_value   (recip_in),
+      .o_valid   (recip_out_valid),
+      .o_mantissa(recip_out.mantissa),
+      .o_shift   (recip_out.shift),
+      .o_zero    (recip_out.zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    case (phase_r)
+      PHASE_R3: rinv_r[3] <= recip_out;
+      PHASE_R2: rinv_r[2] <= recip_out;
+      PHASE_R1: rinv_r[1] <= recip_out;
+      PHASE_R0: rinv_r[0] <= recip_out;
+      default:  ;
+    endcase
+    if (phase_r == PHASE_R1) begin
+      rinv1_local_r <= rinv_r[1];
+    end
+    if (phase_r == PHASE_R0) begin
+      rinv0_local_r <= rinv_r[0];
+    end
+  end
+
+  // columns of z, one per tick
+  cplx_t [NUM_LAYERS-1:0][NUM_ANT-1:0] column_hold_r;
+  logic [1:0] column_b3;
+  logic [1:0] column_c3;
+  cplx_t r_col3_r[3];
+  cplx_t r_col2_r[2];
+  cplx_t r_col1_r;
+
+  assign column_b3 = 2'(phase_r + 3'd1);
+  assign column_c3 = 2'(phase_r - 3'd1);
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == PHASE_COLUMNS) begin
+      column_hold_r <= in_r.z;
+    end
+    if (phase_r == '0) begin
+      r_col3_r[0] <= in_r.r_offdiag[offdiag_index(0, 3)];
+      r_col3_r[1] <= in_r.r_offdiag[offdiag_index(1, 3)];
+      r_col3_r[2] <= in_r.r_offdiag[offdiag_index(2, 3)];
+    end
+    if (phase_r == PHASE_LOAD_R2) begin
+      r_col2_r[0] <= r02_stage_r;
+      r_col2_r[1] <= r12_stage_r;
+    end
+    if (phase_r == PHASE_LOAD_R1) begin
+      r_col1_r <= r01_stage_r[1];
+    end
+  end
+
+  // systolic array, boundary cells b0..b3 and internal cells c(i,j)
+  x_t x3;
+  x_t x2;
+  x_t x1;
+  x_t x0;
+  partial_t p23;
+  partial_t p13;
+  partial_t p03;
+  partial_t p12;
+  partial_t p02;
+  partial_t p01;
+  partial_t p13_r[2];
+  partial_t p03_r[2];
+  partial_t p02_r[2];
+
+  bnc_backsub_boundary u_b3 (
+      .i_clk     (i_clk),
+      .i_p       (to_partial(column_hold_r[3][column_b3])),
+      .i_mantissa(rinv_r[3].mantissa),
+      .i_shift   (rinv_r[3].shift),
+      .i_zero    (rinv_r[3].zero),
+      .o_x       (x3)
+  );
+
+  bnc_backsub_cell u_c23 (
+      .i_clk(i_clk),
+      .i_p  (to_partial(column_hold_r[2][column_c3])),
+      .i_x  (x3),
+      .i_r  (r_col3_r[2]),
+      .o_p  (p23)
+  );
+
+  bnc_backsub_cell u_c13 (
+      .i_clk(i_clk),
+      .i_p  (to_partial(column_hold_r[1][column_c3])),
+      .i_x  (x3),
+      .i_r  (r_col3_r[1]),
+      .o_p  (p13)
+  );
+
+  bnc_backsub_cell u_c03 (
+      .i_clk(i_clk),
+      .i_p  (to_partial(column_hold_r[0][column_c3])),
+      .i_x  (x3),
+      .i_r  (r_col3_r[0]),
+      .o_p  (p03)
+  );
+
+  bnc_backsub_boundary u_b2 (
+      .i_clk     (i_clk),
+      .i_p       (p23),
+      .i_mantissa(rinv_r[2].mantissa),
+      .i_shift   (rinv_r[2].shift),
+      .i_zero    (rinv_r[2].zero),
+      .o_x       (x2)
+  );
+
+  always_ff @(posedge i_clk) begin
+    p13_r[0] <= p13;
+    p13_r[1] <= p13_r[0];
+    p03_r[0] <= p03;
+    p03_r[1] <= p03_r[0];
+    p02_r[0] <= p02;
+    p02_r[1] <= p02_r[0];
+  end
+
+  bnc_backsub_cell u_c12 (
+      .i_clk(i_clk),
+      .i_p  (p13_r[1]),
+      .i_x  (x2),
+      .i_r  (r_col2_r[1]),
+      .o_p  (p12)
+  );
+
+  bnc_backsub_cell u_c02 (
+      .i_clk(i_clk),
+      .i_p  (p03_r[1]),
+      .i_x  (x2),
+      .i_r  (r_col2_r[0]),
+      .o_p  (p02)
+  );
+
+  bnc_backsub_boundary u_b1 (
+      .i_clk     (i_clk),
+      .i_p       (p12),
+      .i_mantissa(rinv1_local_r.mantissa),
+      .i_shift   (rinv1_local_r.shift),
+      .i_zero    (rinv1_local_r.zero),
+      .o_x       (x1)
+  );
+
+  bnc_backsub_cell u_c01 (
+      .i_clk(i_clk),
+      .i_p  (p02_r[1]),
+      .i_x  (x1),
+      .i_r  (r_col1_r),
+      .o_p  (p01)
+  );
+
+  bnc_backsub_boundary u_b0 (
+      .i_clk     (i_clk),
+      .i_p       (p01),
+      .i_mantissa(rinv0_local_r.mantissa),
+      .i_shift   (rinv0_local_r.shift),
+      .i_zero    (rinv0_local_r.zero),
+      .o_x       (x0)
+  );
+
+  // align the rows of each column and collect w
+  localparam int DELAY3 = 15;
+  localparam int DELAY2 = 10;
+  localparam int DELAY1 = 5;
+
+  x_t x3_delay_r[DELAY3];
+  x_t x2_delay_r[DELAY2];
+  x_t x1_delay_r[DELAY1];
+  x_t [NUM_LAYERS-1:0][NUM_ANT-1:0] w_col_r;
+
+  always_ff @(posedge i_clk) begin
+    x3_delay_r[0] <= x3;
+    x2_delay_r[0] <= x2;
+    x1_delay_r[0] <= x1;
+    for (int stage = 1; stage < DELAY3; stage++) begin
+      x3_delay_r[stage] <= x3_delay_r[stage-1];
+    end
+    for (int stage = 1; stage < DELAY2; stage++) begin
+      x2_delay_r[stage] <= x2_delay_r[stage-1];
+    end
+    for (int stage = 1; stage < DELAY1; stage++) begin
+      x1_delay_r[stage] <= x1_delay_r[stage-1];
+    end
+    if (phase_r[2] == 1'b0) begin
+      w_col_r[3][phase_r[1:0]] <= x3_delay_r[DELAY3-1];
+      w_col_r[2][phase_r[1:0]] <= x2_delay_r[DELAY2-1];
+      w_col_r[1][phase_r[1:0]] <= x1_delay_r[DELAY1-1];
+      w_col_r[0][phase_r[1:0]] <= x0;
+    end
+  end
+
+  // g, noise gains and the block exponent
+  logic post_valid;
+  weight_tag_t post_tag;
+  weight_entry_t post_entry;
+
+  bnc_backsub_post u_post (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (pipe_r[POST_START-1]),
+      .i_w        (w_col_r),
+      .i_h        (h_stage_r[2].h),
+      .i_noise_var(h_stage_r[2].noise_var),
+      .i_exponent (h_stage_r[2].exponent),
+      .i_tag      (h_stage_r[2].tag),
+      .o_valid    (post_valid),
+      .o_tag      (post_tag),
+      .o_entry    (post_entry)
+  );
+
+  assign out_push = post_valid;
+
+  bnc_fifo #(
+      .WIDTH  (OUT_W),
+      .DEPTH  (OUT_DEPTH),
+      .USE_RAM(1'b1)
+  ) u_out_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(out_push),
+      .o_push_ready(out_push_ready),
+      .i_push_data ({post_tag, post_entry}),
+      .o_pop_valid (o_wr_valid),
+      .i_pop_ready (i_wr_ready),
+      .o_pop_data  ({o_wr_tag, o_wr_data}),
+      .o_count     (out_count)
+  );
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !accept || (i_qr_data.tag == i_h_data.tag && i_qr_data.exponent == i_h_data.exponent));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pipe_r[5] || recip_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(in_flight_r) + 32'(out_count) <= OUT_DEPTH);
 
 endmodule

@@ -2,28 +2,507 @@ module bnc_gram
   import bnc_pkg::*;
   import bnc_weights_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  chan_frame_t i_chan_frame,
+    input logic i_clk,
+    input logic i_rst_n,
+    input chan_frame_t i_chan_frame,
     output logic o_chan_rd_valid,
     output ring_addr_t o_chan_rd_entry,
-    input  chan_entry_t i_chan_rd_data,
+    input chan_entry_t i_chan_rd_data,
     output logic o_chan_release,
-    input  logic [15:0] i_noise_floor,
+    input logic [15:0] i_noise_floor,
     output logic o_qr_valid,
-    input  logic i_qr_ready,
+    input logic i_qr_ready,
     output qr_in_t o_qr_data,
     output logic o_h_valid,
-    input  logic i_h_ready,
+    input logic i_h_ready,
     output h_pass_t o_h_data
 );
 
-  assign o_chan_rd_valid = '0;
-  assign o_chan_rd_entry = '0;
-  assign o_chan_release = '0;
-  assign o_qr_valid = '0;
-  assign o_qr_data = '0;
-  assign o_h_valid = '0;
-  assign o_h_data = '0;
+  localparam int FRAME_DEPTH = 8;
+  localparam int QR_DEPTH = 3;
+  localparam int H_DEPTH = 2;
+  localparam int PENDING_DEPTH = 128;
+  localparam int LANES = 5;
+  localparam int ENTRIES = 10;
+  localparam int PRODUCT_W = 2 * CHAN_W;
+  localparam int TOTAL_W = DIAG_RAW_W + NOISE_VAR_FRAC + 1;
+  localparam int POSITION_W = $clog2(TOTAL_W + 1);
+  localparam int WIDE_W = 64;
+
+  // phases of the read port, a-path reads at 0 and h-path reads at 4
+  localparam logic [2:0] A_DECIDE = 3'd7;
+  localparam logic [2:0] A_CAPTURE = 3'd2;
+  localparam logic [2:0] H_DECIDE = 3'd3;
+  localparam logic [2:0] H_CAPTURE = 3'd6;
+  localparam int A_PIPE = 16;
+
+  // gram entries in lane order, two per lane
+  localparam int ROW_OF[ENTRIES] = '{0, 1, 2, 3, 0, 0, 0, 1, 1, 2};
+  localparam int COLUMN_OF[ENTRIES] = '{0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [GRAM_W-1:0] gram_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [MANT_W-1:0] mant_t;
+
+  typedef struct packed {
+    frame_id_t              frame_id;
+    ring_addr_t             base;
+    sc_t                    num_sc;
+    logic [2:0]             num_layers;
+    logic [NOISE_VAR_W-1:0] noise_var;
+  } frame_t;
+
+  typedef struct packed {
+    weight_tag_t            tag;
+    ring_addr_t             entry;
+    logic [2:0]             num_layers;
+    logic [NOISE_VAR_W-1:0] noise_var;
+  } a_meta_t;
+
+  typedef struct packed {
+    weight_tag_t             tag;
+    ring_addr_t              entry;
+    logic [2:0]              num_layers;
+    logic signed [EXP_W-1:0] exponent;
+    logic [MANT_W-1:0]       noise_var;
+  } pending_t;
+
+  function automatic ring_addr_t ring_add(ring_addr_t base, sc_t offset);
+    logic [RING_W:0] sum;
+    sum = {1'b0, base} + (RING_W + 1)'(offset);
+    if (sum >= (RING_W + 1)'(RING_ENTRIES)) begin
+      sum = sum - (RING_W + 1)'(RING_ENTRIES);
+    end
+    return sum[RING_W-1:0];
+  endfunction
+
+  // value 2^shift, rounded half up, saturated to a signed mantissa
+  function automatic mant_t scale_saturate(wide_t value, int shift);
+    wide_t scaled;
+    wide_t limit;
+    wide_t half;
+    limit = WIDE_W'({1'b0, {(MANT_W - 1) {1'b1}}});
+    if (shift >= 0) begin
+      scaled = value <<< shift;
+      if ((scaled >>> shift) != value) begin
+        scaled = value < 0 ? -limit - 1 : limit;
+      end
+    end else begin
+      half = '0;
+      half[-shift-1] = 1'b1;
+      scaled = (value + half) >>> (-shift);
+    end
+    if (scaled > limit) begin
+      return limit[MANT_W-1:0];
+    end else if (scaled < -limit - 1) begin
+      return {1'b1, {(MANT_W - 1) {1'b0}}};
+    end
+    return scaled[MANT_W-1:0];
+  endfunction
+
+  // phase counter
+  logic [2:0] phase_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phase_r <= '0;
+    end else begin
+      phase_r <= phase_r + 1'b1;
+    end
+  end
+
+  // frame queue
+  frame_t frame_in;
+  frame_t frame_head;
+  logic frame_push;
+  logic frame_push_ready;
+  logic frame_pop;
+  logic frame_valid;
+  logic [$clog2(FRAME_DEPTH+1)-1:0] frame_count;
+
+  assign frame_in.frame_id = i_chan_frame.cfg.frame_id;
+  assign frame_in.base = i_chan_frame.base;
+  assign frame_in.num_sc = i_chan_frame.cfg.num_sc;
+  assign frame_in.num_layers = i_chan_frame.cfg.num_layers;
+  assign frame_in.noise_var = i_chan_frame.noise_var;
+  assign frame_push = i_chan_frame.valid && !i_chan_frame.lost && i_chan_frame.cfg.num_sc != '0;
+
+  bnc_fifo #(
+      .WIDTH  ($bits(frame_t)),
+      .DEPTH  (FRAME_DEPTH),
+      .USE_RAM(1'b0)
+  ) u_frame_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(frame_push),
+      .o_push_ready(frame_push_ready),
+      .i_push_data (frame_in),
+      .o_pop_valid (frame_valid),
+      .i_pop_ready (frame_pop),
+      .o_pop_data  (frame_head),
+      .o_count     (frame_count)
+  );
+
+  // a-path read issue
+  logic a_active_r;
+  frame_t a_frame_r;
+  sc_t a_sc_r;
+  logic a_read_r;
+  logic [A_PIPE-1:0] a_pipe_r;
+  logic [$clog2(QR_DEPTH+1)-1:0] qr_count;
+  logic [$clog2(PENDING_DEPTH+1)-1:0] pending_count;
+  logic [1:0] a_in_flight;
+  logic a_issue;
+  a_meta_t a_meta_r;
+  logic h_read_r;
+  logic h_issue;
+  pending_t pending_head;
+  pending_t h_meta_r;
+  logic unused_h_entry;
+  ring_addr_t read_entry_r;
+
+  assign a_in_flight = 2'(a_pipe_r[7:0] != '0) + 2'(a_pipe_r[A_PIPE-2:8] != '0);
+  assign a_issue = phase_r == A_DECIDE && a_active_r
+      && (32'(qr_count) + 32'(a_in_flight) < QR_DEPTH)
+      && (32'(pending_count) + 32'(a_in_flight) < PENDING_DEPTH);
+  assign frame_pop = frame_valid && !a_active_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_active_r <= 1'b0;
+      a_sc_r <= '0;
+      a_read_r <= 1'b0;
+      h_read_r <= 1'b0;
+      a_pipe_r <= '0;
+    end else begin
+      a_read_r <= a_issue;
+      h_read_r <= h_issue;
+      a_pipe_r <= {a_pipe_r[A_PIPE-2:0], a_read_r};
+      if (frame_pop) begin
+        a_active_r <= 1'b1;
+        a_sc_r <= '0;
+      end else if (a_issue) begin
+        a_sc_r <= a_sc_r + 1'b1;
+        if (a_sc_r == a_frame_r.num_sc - 1'b1) begin
+          a_active_r <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (frame_pop) begin
+      a_frame_r <= frame_head;
+    end
+    if (a_issue) begin
+      a_meta_r.tag.frame_id <= a_frame_r.frame_id;
+      a_meta_r.tag.sc <= a_sc_r;
+      a_meta_r.tag.first <= a_sc_r == '0;
+      a_meta_r.tag.last <= a_sc_r == a_frame_r.num_sc - 1'b1;
+      a_meta_r.entry <= ring_add(a_frame_r.base, a_sc_r);
+      a_meta_r.num_layers <= a_frame_r.num_layers;
+      a_meta_r.noise_var <= a_frame_r.noise_var;
+      read_entry_r <= ring_add(a_frame_r.base, a_sc_r);
+    end else if (h_issue) begin
+      read_entry_r <= pending_head.entry;
+    end
+    if (h_issue) begin
+      h_meta_r <= pending_head;
+    end
+  end
+
+  assign unused_h_entry  = ^h_meta_r.entry;
+  assign o_chan_rd_valid = a_read_r | h_read_r;
+  assign o_chan_rd_entry = read_entry_r;
+
+  // channel capture with unused layers zeroed, metadata kept for two periods
+  chan_entry_t h_r;
+  chan_entry_t h_copy_r;
+  a_meta_t meta_capture_r;
+  a_meta_t meta_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == A_CAPTURE) begin
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          h_r[ant][layer] <= layer < int'(a_meta_r.num_layers) ? i_chan_rd_data[ant][layer] : '0;
+        end
+      end
+    end
+    if (phase_r == A_CAPTURE) begin
+      h_copy_r <= h_r;
+      meta_capture_r <= a_meta_r;
+      meta_n_r <= meta_capture_r;
+    end
+  end
+
+  // five multiply-accumulate lanes, one antenna per step
+  logic [2:0] step;
+  product_t product_re_a_r[LANES];
+  product_t product_re_b_r[LANES];
+  product_t product_im_a_r[LANES];
+  product_t product_im_b_r[LANES];
+  logic [2:0] product_step_r;
+  gram_t acc_re_r[ENTRIES];
+  gram_t acc_im_r[ENTRIES];
+
+  assign step = phase_r - 3'd3;
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      chan_t x;
+      chan_t y;
+      x = h_r[step[1:0]][ROW_OF[lane+LANES*int'(step[2])]];
+      y = h_r[step[1:0]][COLUMN_OF[lane+LANES*int'(step[2])]];
+      product_re_a_r[lane] <= x.re * y.re;
+      product_re_b_r[lane] <= x.im * y.im;
+      product_im_a_r[lane] <= x.re * y.im;
+      product_im_b_r[lane] <= x.im * y.re;
+    end
+    product_step_r <= step;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [3:0] index;
+      gram_t base_re;
+      gram_t base_im;
+      index   = 4'(lane + LANES * int'(product_step_r[2]));
+      base_re = product_step_r[1:0] == 2'd0 ? '0 : acc_re_r[index];
+      base_im = product_step_r[1:0] == 2'd0 ? '0 : acc_im_r[index];
+      acc_re_r[index] <= base_re + gram_t'(product_re_a_r[lane]) + gram_t'(product_re_b_r[lane]);
+      acc_im_r[index] <= base_im + gram_t'(product_im_a_r[lane]) - gram_t'(product_im_b_r[lane]);
+    end
+  end
+
+  // largest diagonal element plus the noise
+  localparam logic [2:0] N1 = 3'd4;
+
+  gram_t gram_re_r[ENTRIES];
+  gram_t gram_im_r[ENTRIES];
+  logic [TOTAL_W-1:0] total_r;
+  logic [DIAG_RAW_W-1:0] diag_max;
+
+  always_comb begin
+    diag_max = '0;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (DIAG_RAW_W'(acc_re_r[layer]) > diag_max) begin
+        diag_max = DIAG_RAW_W'(acc_re_r[layer]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == N1) begin
+      gram_re_r <= acc_re_r;
+      gram_im_r <= acc_im_r;
+      total_r   <= (TOTAL_W'(diag_max) << NOISE_VAR_FRAC) + TOTAL_W'(meta_n_r.noise_var);
+    end
+  end
+
+  // scale exponent m = floor((p - 7) / 2)
+  logic [POSITION_W-1:0] leading_zeros;
+  logic total_zero;
+  logic signed [EXP_W-1:0] exponent_r;
+
+  bnc_lzc #(
+      .WIDTH(TOTAL_W)
+  ) u_lzc (
+      .i_value   (total_r),
+      .o_count   (leading_zeros),
+      .o_all_zero(total_zero)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == N1 + 3'd1) begin
+      if (total_zero || leading_zeros >= POSITION_W'(TOTAL_W - 1)) begin
+        exponent_r <= EXP_W'(-4);
+      end else begin
+        exponent_r <= EXP_W'((TOTAL_W - 1 - int'(leading_zeros) - 7) >>> 1);
+      end
+    end
+  end
+
+  // normalized a and sigma^2
+  logic [MANT_W-1:0] diag_n_r[NUM_LAYERS];
+  cplx_t offdiag_n_r[OFFDIAG];
+  logic [MANT_W-1:0] sigma_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == N1 + 3'd2) begin
+      int shift_a;
+      mant_t sigma;
+      shift_a = MANT_FRAC - 2 * int'(exponent_r);
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        diag_n_r[layer] <= scale_saturate(wide_t'(gram_re_r[layer]), shift_a);
+      end
+      for (int k = 0; k < OFFDIAG; k++) begin
+        offdiag_n_r[k].re <= scale_saturate(wide_t'(gram_re_r[NUM_LAYERS+k]), shift_a);
+        offdiag_n_r[k].im <= scale_saturate(wide_t'(gram_im_r[NUM_LAYERS+k]), shift_a);
+      end
+      sigma = scale_saturate(wide_t'({1'b0, meta_n_r.noise_var}), shift_a - NOISE_VAR_FRAC);
+      sigma_n_r <= MANT_W'(sigma) < MANT_W'(i_noise_floor) ? MANT_W'(i_noise_floor) : sigma;
+    end
+  end
+
+  // qr input with sigma^2 on the diagonal and h^h
+  qr_in_t   qr_out_r;
+  pending_t pending_out_r;
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == N1 + 3'd3) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        logic [MANT_W:0] sum;
+        sum = {1'b0, diag_n_r[layer]} + {1'b0, sigma_n_r};
+        if (sum[MANT_W:MANT_W-1] != '0) begin
+          qr_out_r.diag[layer] <= {1'b0, {(MANT_W - 1) {1'b1}}};
+        end else begin
+          qr_out_r.diag[layer] <= sum[MANT_W-1:0];
+        end
+        for (int ant = 0; ant < NUM_ANT; ant++) begin
+          cplx_t value;
+          value.re = scale_saturate(wide_t'(h_copy_r[ant][layer].re), MANT_FRAC - int'(exponent_r));
+          value.im = scale_saturate(wide_t'(h_copy_r[ant][layer].im), MANT_FRAC - int'(exponent_r));
+          qr_out_r.hh[layer][ant] <= conjugate(value);
+        end
+      end
+      qr_out_r.offdiag <= {
+        offdiag_n_r[5],
+        offdiag_n_r[4],
+        offdiag_n_r[3],
+        offdiag_n_r[2],
+        offdiag_n_r[1],
+        offdiag_n_r[0]
+      };
+      qr_out_r.tag <= meta_n_r.tag;
+      qr_out_r.exponent <= exponent_r;
+      pending_out_r.tag <= meta_n_r.tag;
+      pending_out_r.entry <= meta_n_r.entry;
+      pending_out_r.num_layers <= meta_n_r.num_layers;
+      pending_out_r.exponent <= exponent_r;
+      pending_out_r.noise_var <= sigma_n_r;
+    end
+  end
+
+  // qr input buffer and the queue of h passes still to be read
+  logic a_push;
+  logic qr_push_ready;
+  logic pending_push_ready;
+  logic pending_valid;
+  logic [$clog2(H_DEPTH+1)-1:0] h_count;
+  logic [1:0] h_in_flight;
+
+  assign a_push = a_pipe_r[A_PIPE-1];
+
+  bnc_fifo #(
+      .WIDTH  ($bits(qr_in_t)),
+      .DEPTH  (QR_DEPTH),
+      .USE_RAM(1'b0)
+  ) u_qr_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(a_push),
+      .o_push_ready(qr_push_ready),
+      .i_push_data (qr_out_r),
+      .o_pop_valid (o_qr_valid),
+      .i_pop_ready (i_qr_ready),
+      .o_pop_data  (o_qr_data),
+      .o_count     (qr_count)
+  );
+
+  bnc_fifo #(
+      .WIDTH  ($bits(pending_t)),
+      .DEPTH  (PENDING_DEPTH),
+      .USE_RAM(1'b1)
+  ) u_pending_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(a_push),
+      .o_push_ready(pending_push_ready),
+      .i_push_data (pending_out_r),
+      .o_pop_valid (pending_valid),
+      .i_pop_ready (h_issue),
+      .o_pop_data  (pending_head),
+      .o_count     (pending_count)
+  );
+
+  // h-path, second read of the entry. H is read again rather than buffered
+  // across the qr latency, which would hold about sixty entries.
+  logic [3:0] h_pipe_r;
+  h_pass_t h_out_r;
+  chan_entry_t h_raw_r;
+  logic release_r;
+
+  assign h_in_flight = 2'(h_pipe_r != '0);
+  assign h_issue = phase_r == H_DECIDE && pending_valid
+      && (32'(h_count) + 32'(h_in_flight) < H_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      h_pipe_r  <= '0;
+      release_r <= 1'b0;
+    end else begin
+      h_pipe_r  <= {h_pipe_r[2:0], h_read_r};
+      release_r <= h_pipe_r[1] && h_meta_r.tag.last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (phase_r == H_CAPTURE) begin
+      h_raw_r <= i_chan_rd_data;
+    end
+    if (phase_r == H_CAPTURE + 3'd1) begin
+      for (int ant = 0; ant < NUM_ANT; ant++) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          if (layer < int'(h_meta_r.num_layers)) begin
+            h_out_r.h[ant][layer].re <= scale_saturate(
+                wide_t'(h_raw_r[ant][layer].re), MANT_FRAC - int'(h_meta_r.exponent)
+            );
+            h_out_r.h[ant][layer].im <= scale_saturate(
+                wide_t'(h_raw_r[ant][layer].im), MANT_FRAC - int'(h_meta_r.exponent)
+            );
+          end else begin
+            h_out_r.h[ant][layer] <= '0;
+          end
+        end
+      end
+      h_out_r.tag <= h_meta_r.tag;
+      h_out_r.exponent <= h_meta_r.exponent;
+      h_out_r.noise_var <= h_meta_r.noise_var;
+    end
+  end
+
+  assign o_chan_release = release_r;
+
+  logic h_push_ready;
+
+  bnc_fifo #(
+      .WIDTH  ($bits(h_pass_t)),
+      .DEPTH  (H_DEPTH),
+      .USE_RAM(1'b0)
+  ) u_h_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(h_pipe_r[3]),
+      .o_push_ready(h_push_ready),
+      .i_push_data (h_out_r),
+      .o_pop_valid (o_h_valid),
+      .i_pop_ready (i_h_ready),
+      .o_pop_data  (o_h_data),
+      .o_count     (h_count)
+  );
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_push || frame_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(frame_count) <= FRAME_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !a_push || (qr_push_ready && pending_push_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !h_pipe_r[3] || h_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(a_read_r && h_read_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !a_read_r || (phase_r == 3'd0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !h_read_r || (phase_r == 3'd4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_chan_frame.valid && !i_chan_frame.lost) || (i_chan_frame.cfg.num_sc != '0));
 
 endmodule

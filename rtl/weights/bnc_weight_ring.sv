@@ -2,21 +2,179 @@ module bnc_weight_ring
   import bnc_pkg::*;
   import bnc_weights_pkg::*;
 (
-    input  logic i_clk,
-    input  logic i_rst_n,
-    input  logic i_wr_valid,
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_wr_valid,
     output logic o_wr_ready,
-    input  weight_tag_t i_wr_tag,
-    input  weight_entry_t i_wr_data,
-    input  logic i_rd_valid,
-    input  ring_addr_t i_rd_entry,
+    input weight_tag_t i_wr_tag,
+    input weight_entry_t i_wr_data,
+    input logic i_rd_valid,
+    input ring_addr_t i_rd_entry,
     output weight_entry_t o_rd_data,
     output weight_progress_t o_progress,
-    input  logic i_release
+    input logic i_release
 );
 
-  assign o_wr_ready = '0;
-  assign o_rd_data = '0;
-  assign o_progress = '0;
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = RING_ENTRIES / BANKS;
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
+  localparam int ENTRY_W = $bits(weight_entry_t);
+  localparam int FRAMES = 16;
+  localparam int FRAME_COUNT_W = $clog2(FRAMES + 1);
+  localparam int USED_W = $clog2(RING_ENTRIES + 1);
+
+  function automatic ring_addr_t ring_next(ring_addr_t entry);
+    return entry == ring_addr_t'(RING_ENTRIES - 1) ? '0 : entry + 1'b1;
+  endfunction
+
+  // write acceptance
+  logic pending_r;
+  weight_tag_t pending_tag_r;
+  weight_entry_t pending_data_r;
+  ring_addr_t pending_entry_r;
+  ring_addr_t write_ptr_r;
+  logic [USED_W-1:0] used_r;
+  logic [FRAME_COUNT_W-1:0] frame_count;
+  logic frames_full;
+  logic accept;
+  logic commit;
+
+  assign frames_full = frame_count == FRAME_COUNT_W'(FRAMES);
+  assign o_wr_ready = i_rst_n && !pending_r && used_r < USED_W'(RING_ENTRIES)
+      && !(i_wr_tag.first && frames_full);
+  assign accept = i_wr_valid && o_wr_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      pending_tag_r   <= i_wr_tag;
+      pending_data_r  <= i_wr_data;
+      pending_entry_r <= write_ptr_r;
+    end
+  end
+
+  // two banks by entry parity, reads first
+  logic read_bank;
+  logic [1:0] read_bank_r;
+  logic [BANKS-1:0] bank_en;
+  logic [BANKS-1:0] bank_we;
+  logic [BANK_ADDR_W-1:0] bank_addr[BANKS];
+  logic [ENTRY_W-1:0] bank_rdata[BANKS];
+
+  assign read_bank = i_rd_entry[0];
+  assign commit = pending_r && !(i_rd_valid && read_bank == pending_entry_r[0]);
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      bank_en[bank]   = 1'b0;
+      bank_we[bank]   = 1'b0;
+      bank_addr[bank] = BANK_ADDR_W'(pending_entry_r >> 1);
+      if (i_rd_valid && read_bank == 1'(bank)) begin
+        bank_en[bank]   = 1'b1;
+        bank_addr[bank] = BANK_ADDR_W'(i_rd_entry >> 1);
+      end else if (commit && pending_entry_r[0] == 1'(bank)) begin
+        bank_en[bank] = 1'b1;
+        bank_we[bank] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    bnc_ram_1p #(
+        .DEPTH  (BANK_DEPTH),
+        .WIDTH  (ENTRY_W),
+        .OUT_REG(1'b1)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[bank]),
+        .i_we   (bank_we[bank]),
+        .i_addr (bank_addr[bank]),
+        .i_wdata(pending_data_r),
+        .o_rdata(bank_rdata[bank])
+    );
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_bank_r <= {read_bank_r[0], read_bank};
+  end
+
+  assign o_rd_data = bank_rdata[read_bank_r[1]];
+
+  // frames resident, oldest first
+  logic frame_push;
+  logic frame_push_ready;
+  logic frame_valid;
+  logic [SC_W-1:0] frame_size;
+  logic frame_pop;
+  logic [FRAME_COUNT_W-1:0] release_owed_r;
+
+  assign frame_push = commit && pending_tag_r.last;
+  assign frame_pop  = frame_valid && (release_owed_r != '0 || i_release);
+
+  bnc_fifo #(
+      .WIDTH  (SC_W),
+      .DEPTH  (FRAMES),
+      .USE_RAM(1'b0)
+  ) u_frames (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(frame_push),
+      .o_push_ready(frame_push_ready),
+      .i_push_data (pending_tag_r.sc + 1'b1),
+      .o_pop_valid (frame_valid),
+      .i_pop_ready (frame_pop),
+      .o_pop_data  (frame_size),
+      .o_count     (frame_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pending_r <= 1'b0;
+      write_ptr_r <= '0;
+      used_r <= '0;
+      release_owed_r <= '0;
+    end else begin
+      if (accept) begin
+        pending_r   <= 1'b1;
+        write_ptr_r <= ring_next(write_ptr_r);
+      end else if (commit) begin
+        pending_r <= 1'b0;
+      end
+      used_r <= used_r + USED_W'(accept) - (frame_pop ? USED_W'(frame_size) : '0);
+      release_owed_r <= release_owed_r + FRAME_COUNT_W'(i_release) - FRAME_COUNT_W'(frame_pop);
+    end
+  end
+
+  // progress of the frame being written
+  weight_progress_t progress_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      progress_r <= '0;
+    end else if (commit) begin
+      progress_r.valid <= 1'b1;
+      progress_r.complete <= pending_tag_r.last;
+      if (pending_tag_r.first) begin
+        progress_r.frame_id <= pending_tag_r.frame_id;
+        progress_r.base <= pending_entry_r;
+        progress_r.written <= sc_t'(1);
+      end else begin
+        progress_r.written <= progress_r.written + 1'b1;
+      end
+    end
+  end
+
+  assign o_progress = progress_r;
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_push || frame_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(commit && !pending_tag_r.first) || (pending_tag_r.sc == progress_r.written));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(commit && pending_tag_r.first) || (progress_r.complete || !progress_r.valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(commit && pending_tag_r.first) || (pending_tag_r.sc == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(RING_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_owed_r <= FRAME_COUNT_W'(FRAMES));
 
 endmodule

@@ -1,0 +1,332 @@
+module tb_weights_backsub;
+  import bnc_pkg::*;
+  import bnc_weights_pkg::*;
+
+  localparam int CASES = 64;
+  localparam longint WATCHDOG_CYCLES = 20000;
+  localparam real LSB = 1.0 / real'(1 << MANT_FRAC);
+  localparam real X_LIMIT = real'((1 << (X_W - 1)) - 1) / real'(1 << X_FRAC);
+  localparam real W_TOLERANCE = 2.0e-4;
+  localparam int KIND_RANDOM = 0;
+  localparam int KIND_ZERO = 1;
+  localparam int KIND_LARGE = 2;
+  localparam int KIND_SINGULAR = 3;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  logic qr_valid;
+  logic qr_ready;
+  qr_out_t qr_data;
+  logic h_valid;
+  logic h_ready;
+  h_pass_t h_data;
+  logic wr_valid;
+  logic wr_ready;
+  logic ring_ready;
+  logic allow;
+  weight_tag_t wr_tag;
+  weight_entry_t wr_data;
+  logic rd_valid;
+  ring_addr_t rd_entry;
+  weight_entry_t rd_data;
+  weight_progress_t progress;
+
+  assign wr_ready = ring_ready & allow;
+
+  bnc_backsub dut (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_qr_valid(qr_valid),
+      .o_qr_ready(qr_ready),
+      .i_qr_data (qr_data),
+      .i_h_valid (h_valid),
+      .o_h_ready (h_ready),
+      .i_h_data  (h_data),
+      .o_wr_valid(wr_valid),
+      .i_wr_ready(wr_ready),
+      .o_wr_tag  (wr_tag),
+      .o_wr_data (wr_data)
+  );
+
+  bnc_weight_ring u_ring (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_wr_valid(wr_valid & allow),
+      .o_wr_ready(ring_ready),
+      .i_wr_tag  (wr_tag),
+      .i_wr_data (wr_data),
+      .i_rd_valid(rd_valid),
+      .i_rd_entry(rd_entry),
+      .o_rd_data (rd_data),
+      .o_progress(progress),
+      .i_release (1'b0)
+  );
+
+  // directed inputs: upper triangular r, z, h_n and sigma_n^2 in Q3.21
+  qr_out_t case_qr[CASES];
+  h_pass_t case_h[CASES];
+  int case_kind[CASES];
+
+  function automatic logic signed [MANT_W-1:0] q21(real value);
+    return MANT_W'($rtoi(value * real'(1 << MANT_FRAC) + (value < 0.0 ? -0.5 : 0.5)));
+  endfunction
+
+  function automatic real uniform(real low, real high);
+    return low + (high - low) * real'($urandom_range(1000000)) / 1000000.0;
+  endfunction
+
+  task automatic build_cases();
+    for (int n = 0; n < CASES; n++) begin
+      int kind;
+      kind = n < 4 ? n : KIND_RANDOM;
+      case_kind[n] = kind;
+      case_qr[n] = '0;
+      case_h[n] = '0;
+      for (int i = 0; i < 4; i++) begin
+        case_qr[n].r_diag[i] = q21(uniform(0.2, 1.5));
+        for (int ant = 0; ant < 4; ant++) begin
+          case_qr[n].z[i][ant].re = q21(uniform(-1.0, 1.0));
+          case_qr[n].z[i][ant].im = q21(uniform(-1.0, 1.0));
+          case_h[n].h[ant][i].re  = q21(uniform(-1.0, 1.0));
+          case_h[n].h[ant][i].im  = q21(uniform(-1.0, 1.0));
+        end
+      end
+      for (int k = 0; k < OFFDIAG; k++) begin
+        case_qr[n].r_offdiag[k].re = q21(uniform(-0.5, 0.5));
+        case_qr[n].r_offdiag[k].im = q21(uniform(-0.5, 0.5));
+      end
+      case_h[n].noise_var = q21(uniform(0.0, 0.01));
+      case (kind)
+        KIND_ZERO: case_qr[n].z = '0;
+        KIND_LARGE: begin
+          // small pivots and a large variance: every gain and noise gain saturates
+          for (int i = 0; i < 4; i++) begin
+            case_qr[n].r_diag[i] = q21(1.0 / 128.0);
+            for (int ant = 0; ant < 4; ant++) begin
+              case_qr[n].z[i][ant].re = i == ant ? q21(0.5) : '0;
+              case_qr[n].z[i][ant].im = '0;
+              case_h[n].h[ant][i].re  = i == ant ? q21(0.5) : '0;
+              case_h[n].h[ant][i].im  = '0;
+            end
+          end
+          case_qr[n].r_offdiag = '0;
+          case_h[n].noise_var  = q21(1.0);
+        end
+        KIND_SINGULAR: case_qr[n].r_diag[3] = '0;
+        default: ;
+      endcase
+      case_qr[n].tag.frame_id = 8'd7;
+      case_qr[n].tag.sc = sc_t'(n);
+      case_qr[n].tag.first = n == 0;
+      case_qr[n].tag.last = n == CASES - 1;
+      case_qr[n].exponent = EXP_W'(n % 9 - 3);
+      case_h[n].tag = case_qr[n].tag;
+      case_h[n].exponent = case_qr[n].exponent;
+    end
+  endtask
+
+  function automatic real saturate(real value, real low, real high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  // x = r^-1 z in double precision, rows saturated as the format does
+  task automatic solve_rows(int n, output real x_re[4][4], output real x_im[4][4]);
+    for (int ant = 0; ant < 4; ant++) begin
+      for (int i = 3; i >= 0; i--) begin
+        real acc_re;
+        real acc_im;
+        real r;
+        acc_re = real'(case_qr[n].z[i][ant].re) * LSB;
+        acc_im = real'(case_qr[n].z[i][ant].im) * LSB;
+        for (int j = i + 1; j < 4; j++) begin
+          real r_re;
+          real r_im;
+          r_re = real'(case_qr[n].r_offdiag[offdiag_index(2'(i), 2'(j))].re) * LSB;
+          r_im = real'(case_qr[n].r_offdiag[offdiag_index(2'(i), 2'(j))].im) * LSB;
+          acc_re -= r_re * x_re[j][ant] - r_im * x_im[j][ant];
+          acc_im -= r_re * x_im[j][ant] + r_im * x_re[j][ant];
+        end
+        r = real'(case_qr[n].r_diag[i]) * LSB;
+        if (r == 0.0) begin
+          x_re[i][ant] = acc_re > 0.0 ? X_LIMIT : (acc_re < 0.0 ? -X_LIMIT : 0.0);
+          x_im[i][ant] = acc_im > 0.0 ? X_LIMIT : (acc_im < 0.0 ? -X_LIMIT : 0.0);
+        end else begin
+          x_re[i][ant] = saturate(acc_re / r, -X_LIMIT, X_LIMIT);
+          x_im[i][ant] = saturate(acc_im / r, -X_LIMIT, X_LIMIT);
+        end
+      end
+    end
+  endtask
+
+  function automatic real pow2(int exponent);
+    real value;
+    value = 1.0;
+    for (int k = 0; k < (exponent < 0 ? -exponent : exponent); k++) begin
+      value = exponent < 0 ? value / 2.0 : value * 2.0;
+    end
+    return value;
+  endfunction
+
+  function automatic real abs_real(real value);
+    return value < 0.0 ? -value : value;
+  endfunction
+
+
+  int checked;
+  int saturated_ngain;
+  int saturated_gain;
+
+  task automatic check(int n, weight_entry_t entry);
+    real x_re[4][4];
+    real x_im[4][4];
+    real scale;
+    real sigma;
+    real largest;
+    solve_rows(n, x_re, x_im);
+    scale   = pow2(int'(entry.exponent) + int'(case_qr[n].exponent));
+    sigma   = real'(case_h[n].noise_var) * LSB;
+    largest = 0.0;
+    for (int i = 0; i < 4; i++) begin
+      for (int ant = 0; ant < 4; ant++) begin
+        if (abs_real(x_re[i][ant]) > largest) largest = abs_real(x_re[i][ant]);
+        if (abs_real(x_im[i][ant]) > largest) largest = abs_real(x_im[i][ant]);
+      end
+    end
+    if (case_kind[n] == KIND_ZERO) begin
+      if (entry.w != '0 || entry.g != '0 || entry.noise_gain != '0)
+        $fatal(1, "case %0d: zero z", n);
+      if (int'(entry.exponent) != -34 - int'(case_qr[n].exponent)) begin
+        $fatal(1, "case %0d: exponent %0d for zero weights", n, entry.exponent);
+      end
+    end
+    for (int i = 0; i < 4; i++) begin
+      real norm;
+      real ngain;
+      norm = 0.0;
+      for (int ant = 0; ant < 4; ant++) begin
+        real hw_re;
+        real hw_im;
+        hw_re = real'(entry.w[i][ant].re) * scale;
+        hw_im = real'(entry.w[i][ant].im) * scale;
+        if (abs_real(
+                hw_re - x_re[i][ant]
+            ) > W_TOLERANCE * (1.0 + largest) || abs_real(
+                hw_im - x_im[i][ant]
+            ) > W_TOLERANCE * (1.0 + largest)) begin
+          $fatal(1, "case %0d: w(%0d,%0d) is (%f, %f), expected (%f, %f)", n, i, ant, hw_re, hw_im,
+                 x_re[i][ant], x_im[i][ant]);
+        end
+        norm += x_re[i][ant] ** 2 + x_im[i][ant] ** 2;
+      end
+      ngain = saturate(sigma * norm, 0.0, real'((1 << NGAIN_W) - 1) / real'(1 << NGAIN_FRAC));
+      if (abs_real(
+              real'(entry.noise_gain[i]) / real'(1 << NGAIN_FRAC) - ngain
+          ) > 1.0e-4 * (1.0 + ngain)) begin
+        $fatal(1, "case %0d: noise gain %0d is %0d, expected %f", n, i, entry.noise_gain[i], ngain);
+      end
+      if (entry.noise_gain[i] == {NGAIN_W{1'b1}}) saturated_ngain++;
+      for (int l = 0; l < 4; l++) begin
+        real g_re;
+        real g_im;
+        real limit;
+        g_re = 0.0;
+        g_im = 0.0;
+        for (int ant = 0; ant < 4; ant++) begin
+          real h_re;
+          real h_im;
+          h_re = real'(case_h[n].h[ant][l].re) * LSB;
+          h_im = real'(case_h[n].h[ant][l].im) * LSB;
+          g_re += x_re[i][ant] * h_re - x_im[i][ant] * h_im;
+          g_im += x_re[i][ant] * h_im + x_im[i][ant] * h_re;
+        end
+        limit = real'((1 << (GAIN_W - 1)) - 1) / real'(1 << GAIN_FRAC);
+        g_re  = saturate(g_re, -limit - 1.0 / real'(1 << GAIN_FRAC), limit);
+        g_im  = saturate(g_im, -limit - 1.0 / real'(1 << GAIN_FRAC), limit);
+        if (abs_real(
+                real'(entry.g[i][l].re) / real'(1 << GAIN_FRAC) - g_re
+            ) > 1.0e-3 * (1.0 + largest) || abs_real(
+                real'(entry.g[i][l].im) / real'(1 << GAIN_FRAC) - g_im
+            ) > 1.0e-3 * (1.0 + largest)) begin
+          $fatal(1, "case %0d: g(%0d,%0d) is (%0d, %0d), expected (%f, %f)", n, i, l,
+                 entry.g[i][l].re, entry.g[i][l].im, g_re, g_im);
+        end
+        if (entry.g[i][l].re == 18'sh1ffff || entry.g[i][l].re == -18'sh20000) saturated_gain++;
+      end
+    end
+    checked++;
+  endtask
+
+  // driver with gaps, ring link with random stalls
+  int send_qr;
+  int send_h;
+  longint cycle;
+  int gap_percent;
+  int stall_percent;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: cycle limit");
+    if (rst_n && qr_valid && qr_ready) send_qr <= send_qr + 1;
+    if (rst_n && h_valid && h_ready) send_h <= send_h + 1;
+    if (qr_ready != h_ready) $fatal(1, "the two inputs were not taken together");
+  end
+
+  always @(negedge clk) begin
+    qr_valid <= send_qr < CASES && $urandom_range(99) >= gap_percent;
+    h_valid <= send_h < CASES && $urandom_range(99) >= gap_percent;
+    qr_data <= case_qr[send_qr<CASES?send_qr : 0];
+    h_data <= case_h[send_h<CASES?send_h : 0];
+    allow <= $urandom_range(99) >= stall_percent;
+  end
+
+  // reader chasing the progress report
+  int read_next;
+  int read_pipe[WEIGHT_RD_LATENCY];
+  bit read_valid_pipe[WEIGHT_RD_LATENCY];
+
+  always @(negedge clk) begin
+    rd_valid <= 1'b0;
+    if (rst_n && progress.valid && read_next < int'(progress.written)) begin
+      rd_valid  <= 1'b1;
+      rd_entry  <= ring_addr_t'(int'(progress.base) + read_next);
+      read_next <= read_next + 1;
+    end
+  end
+
+  always @(posedge clk) begin
+    read_valid_pipe[0] <= rd_valid;
+    read_pipe[0] <= read_next - 1;
+    for (int stage = 1; stage < WEIGHT_RD_LATENCY; stage++) begin
+      read_valid_pipe[stage] <= read_valid_pipe[stage-1];
+      read_pipe[stage] <= read_pipe[stage-1];
+    end
+    if (read_valid_pipe[WEIGHT_RD_LATENCY-1]) check(read_pipe[WEIGHT_RD_LATENCY-1], rd_data);
+  end
+
+  initial begin
+    process::self().srandom(20263);
+    build_cases();
+    cycle = 0;
+    send_qr = 0;
+    send_h = 0;
+    read_next = 0;
+    gap_percent = 30;
+    stall_percent = 50;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    while (checked < CASES) @(posedge clk);
+    if (saturated_ngain == 0 || saturated_gain == 0) $fatal(1, "saturation was not reached");
+    $display("%0d cases checked, %0d noise gains and %0d gains saturated", checked,
+             saturated_ngain, saturated_gain);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
