@@ -1,0 +1,103 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 6 34 30 24
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test or run
+   * - DR-1
+     - high
+     - An extra pass admitted just before its frame expires finishes decoding after the codeword was made final, the job completed and the indices freed. Its remap then writes soft-store entries of the next frame's users, flips a reused index's version bit, and data lands after the completion.
+     - A codeword is never final while a pass is in flight. Release only stops admissions. A pass that ends after release writes data and HARQ output but skips the remap and flip. Indices are freed only when every job of the frame has completed.
+     - Murphi lifetime model (``make model``), including release with a pass in flight. The top-level test with a pass still decoding at release needs extra passes, which are not built.
+   * - DR-2
+     - high
+     - Pages freed when each pass's result was known left nothing to write back for a codeword made final later, and a watchdog in mid-sweep wrote back pages that held another user's stale LLRs.
+     - Write back after every pass that fails CRC, to a HARQ output buffer distinct from the input buffer. Never write back a partly received codeword, and flag it in the completion.
+     - ``ldpc`` (write-back of L_in after a failing pass) and ``rate_recovery`` (harq and writeback phases). The two-frame retransmission test and the watchdog in mid-sweep at the top level are not built.
+   * - DR-3
+     - high
+     - A 2048-point frame with D = 1 followed by three 512-point frames with D = 1: the small frames' estimates overwrite a channel buffer before Gram reads it, so weights are built from the wrong frame.
+     - Channel and weight stores are rings of 3200 entries allocated by each frame's K. The estimator never writes an unread region, a frame with no room is lost and reported, and back substitution waits for room.
+     - ``front_ingress`` (2048-point frame then three 512-point frames at minimum CP, every frame's channel checked) and ``front_chest`` (a frame lost for lack of ring room).
+   * - DR-4
+     - high
+     - A frame start in the middle of a D = 13 frame was dropped as an overflow, so the next frame's symbols were taken as the current frame's and its jobs hung or bound to the wrong frame.
+     - An early frame start ends the current frame (missing symbols marked, jobs counted as input errors) and starts the new frame with the armed configuration. Each job's watchdog runs from admission.
+     - ``front_ingress`` (a D = 13 frame cut in symbol 5, the next frame started) and ``scheduler`` (frames that are cut or never arrive end their jobs with one completion each).
+   * - DR-5
+     - high
+     - On a third pass with tiny sigma^2 the effective noise formed as a difference goes negative and flips every LLR. With a dead antenna, sigma^2 below the 24-bit LSB made A singular.
+     - The effective noise is the nonnegative sum sigma^2 ||w_n||^2 + sum |g_nm|^2 v_m with the noise gain stored beside W. Gram floors sigma^2.
+     - ``weights_chain`` and ``weights_qr`` (dead antenna with tiny sigma^2, the floor) and ``detect_sweep`` (the nonnegative noise sum, with an assertion that it is positive). The third-pass case needs extra passes, which are not built.
+   * - DR-6
+     - medium
+     - A job with ranges [1000, 1095] then [0, 95], or with overlapping ranges, passed validation, so its codewords got the wrong bits or never filled.
+     - Validation requires strictly ascending, disjoint ranges.
+     - ``host`` (descending, touching and self-overlapping ranges) and the top-level ``top_err_ranges``.
+   * - DR-7
+     - medium
+     - LLR memory banked by interleaver row takes two LLRs per row bank per cycle at 256-QAM, often for two users' pages, which one-port macros cannot accept.
+     - Write-combining buffers per codeword and row write whole words, each row starts on a word boundary, and the banks give the sweep and the loader one access per bank per cycle.
+     - ``rate_recovery`` (full_rate phase: 16 single-layer 256-QAM users at two lanes per cycle, zero stall cycles, with an assertion against stalls).
+   * - DR-8
+     - medium
+     - Read literally, isolation fails when an aborted user's layers enter another user's cancellation as zero prior, although no memory was touched.
+     - The invariant is stated precisely, with a stated SNR margin, and a fault found at validation must leave the others bit-identical.
+     - Not built (isolation test per fault type). The top-level error tests check that an invalid or failing job leaves the other job's data and completion as the model expects.
+   * - DR-9
+     - high
+     - Extra-pass detection was granted far faster than the decoders could take it, waiting passes filled every quota, and the sweep dropped first-pass LLRs.
+     - An extra pass needs engine room (at most one detected but undecoded extra pass per engine) and must leave quota for the sweep's next pages.
+     - Not built (needs extra passes).
+   * - DR-10
+     - high
+     - Deficit round robin with a quantum equal to the weight grants up to 15 passes per visit, and shares missed the 10% target by up to 22%.
+     - Replaced by the R2-3 rule below.
+     - Not built (needs extra passes).
+   * - DR-11
+     - medium
+     - The four-row target code shares most columns between consecutive layers, so one codeword at a time costs about 1.36 cycles per circulant.
+     - Each engine interleaves the layers of two codewords.
+     - ``ldpc`` measures 1.016 cycles per circulant on the target code with two codewords interleaved.
+   * - DR-12
+     - low
+     - The per-frame budget added the channel estimate and the Gram chain (2.9 T) and claimed it fit 2 T.
+     - Each takes under 2 T and they overlap on different frames.
+     - Not built (the D = 1 back-to-back runs). ``top_full`` measures one D = 2 frame at N = 2048.
+   * - R2-1
+     - high
+     - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.
+     - Not fixed. The guard band and DC are now filled before the inverse transform, which removed the band-edge and DC error, but boundaries between users remain. A frequency-domain fit that solved the boundary case was not taken, because it drops the IFFT/FFT truncation and the out-of-window noise estimate that the requirements name.
+     - ``front_chest_boundary`` fails and is a listed known issue.
+   * - R2-2
+     - high
+     - A descriptor without a frame number binds late jobs of frame 5 to frame 6, and nothing separates jobs queued for two frames.
+     - Every descriptor and frame configuration carries frame_id. A job is admitted only to the armed frame of its id, waits for a newer frame, and completes LATE once its frame has started.
+     - ``host`` (late and waiting jobs across the identifier wrap) and the top-level ``top_err_binding``.
+   * - R2-3
+     - high
+     - With one grant per visit every saturated user gets the same share whatever its weight, and with rounds that run until deficits are spent the tail of each round goes to the heavy users (14% error).
+     - At each visit a backlogged user's deficit grows by its weight, a pass costs 16, and a pass is granted only when the deficit covers it.
+     - The rule is in the interface specification and in the reference model, whose self-test checks shares within 10% of the weights. The scheduler's extra passes are not built.
+   * - R2-4
+     - high
+     - One valid job with short codewords (Z = 32) needs more decoder time than its share, and EDF cannot protect the other users of the same frame.
+     - Validation rejects a job whose first-pass decoding cost exceeds its user's budget. Software keeps the budgets within the decoders' capacity.
+     - ``host`` (budget at and one below its limit) and the top-level ``top_err_budget``.
+   * - R2-5
+     - high
+     - AXI error responses were ignored, so a failed decoded-data write reported success and a failed HARQ read corrupted the combined prior.
+     - Read and write response errors are counted per user, reported in the completion, a failed prior is discarded, and the data or HARQ output is marked not valid.
+     - ``dma`` (SLVERR on reads and writes), ``rate_recovery`` (a HARQ read error discards the prior) and the top-level ``top_err_axi_write`` (data_valid 0 and the write error counted for one user, the other user unchanged).
+
+A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
+
+The protocol models of the soft-symbol versions found further cases (codeword made final at release, abort in flight, index freed at codeword final, remap or flip after release, slot reuse before a granted pass starts, admission out of order, flip timing and the write gap). They are listed with their event order in the protocol-model section. Each becomes a directed test when the interference-cancellation loop is built.

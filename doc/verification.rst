@@ -1,0 +1,58 @@
+Verification
+============
+
+Every unit has its own self-checking testbench in ``dv/unit/``, and the whole block is tested at the top level through its ports in ``dv/tb/tb_top.sv`` with bus-functional models (antenna drivers that ignore TREADY, an AXI4-Lite host task library, and an AXI4 memory model with seeded random latency, backpressure and error ranges). Expected values come from the NumPy reference model in ``dv/model/bnc_model``, which is written from the specification, or from an independent NumPy implementation in the testbench's ``gen.py``. NumPy's FFT and linear solver are the independent checks of demodulation and of W. Test channels come from the Kronecker model with exponential correlation (0.5 at the receiver and 0.3 at the transmitter, and 0.9 and 0.7 for ill-conditioned sets). Every testbench has a cycle watchdog, runs with assertions on, and uses fixed seeds.
+
+Unit tests
+----------
+
+==================== ======================================================================================================
+Test                 What it checks
+==================== ======================================================================================================
+lib_ram              RAM wrappers against a shadow array, including same-address read and write
+lib_fifo             FIFO and skid buffer against a scoreboard with random push, pop and mid-traffic reset
+lib_cmul             complex multiplier against exact integers, ties and saturation
+lib_recip            reciprocal bit-exact against the documented algorithm over every input, and its error bound
+lib_arbiter          round-robin fairness
+bfm                  the bus-functional models against each other, with planted protocol errors
+front_fft            the shared FFT bit-exact and within its bound against numpy.fft at every size
+front_ingress        frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
+                     overflow at one sample every 3 cycles, reset in mid-frame
+front_chest          the channel estimate and noise variance bit-exact, a lost frame, reset in a pilot
+front_chest_noise    the noise variance within 1 dB of the true noise from 10 to 40 dB SNR (known failure)
+front_chest_boundary two users with different channels on one layer, each against its own channel (known failure)
+weights_qr           the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
+weights_backsub      back substitution against the model
+weights_chain        Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
+detect_sweep         routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
+detect_demap         demapper bit-exact for every modulation and edge value
+rate_recovery        deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort
+ldpc                 decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
+host                 registers, commit, every validation reason, completion ring, interrupts, reset mid-traffic
+scheduler            deadline order, one completion per job after its write responses, watchdog, abort, frame release
+dma                  data and order against the memory model, 4 KB splits, window refusals, response errors
+==================== ======================================================================================================
+
+Top-level tests
+---------------
+
+The generators in ``dv/tests/top/`` produce the antenna streams, register scripts and expected memory for each case, and ``dv/tests/top/tests.txt`` lists them.
+
+==================== =================================================================================================
+Test                 Case
+==================== =================================================================================================
+top_small            one user, one pass, N = 512, one layer, QPSK, decoded data and every completion field
+top_multi            four users, disjoint subcarriers and shared subcarriers on different layers
+top_full             N = 2048, K = 1600, four layers, 256-QAM, the target code, 32 codewords
+top_err_ranges       descending and overlapping ranges rejected beside a valid job
+top_err_binding      late jobs and a job that waits for its frame
+top_err_budget       a job over its user's decoding budget
+top_err_axi_write    SLVERR on one user's decoded-data writes
+top_err_overlap      overlapping allocations and a second job of one user
+top_err_window       buffers outside the user's window
+==================== =================================================================================================
+
+Requirements not yet covered
+----------------------------
+
+The following have no test yet, because the logic they need is not built or the run has not been written: interference-cancellation passes and versioned soft symbols (with the Murphi counterexamples as directed tests), deficit round robin and the fairness measurement, the isolation test per fault type, HARQ retransmission over two frames, a watchdog in mid-sweep, a quota exhausted mid-frame at the top level, the eight-frame full-load throughput and latency runs, reset under traffic at the top level, coverage measurement, and the scheduler's formal proofs in CI.
