@@ -56,3 +56,8 @@ Requirements not yet covered
 ----------------------------
 
 The following have no test yet, because the logic they need is not built or the run has not been written: interference-cancellation passes and versioned soft symbols (with the Murphi counterexamples as directed tests), deficit round robin and the fairness measurement, the isolation test per fault type, HARQ retransmission over two frames, a watchdog in mid-sweep, a quota exhausted mid-frame at the top level, the eight-frame full-load throughput and latency runs, reset under traffic at the top level, coverage measurement, and the scheduler's formal proofs in CI.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs: one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test. A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason.
