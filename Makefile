@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test elab model mutants synth pnr clean unit-% top-% model-selftest
+.PHONY: all lint test elab model formal mutants clean unit-%
 
 all: lint test elab
 
@@ -37,6 +37,9 @@ test: | $(BUILD)
 model:
 	@command -v rumur > /dev/null || { echo "rumur is missing: apt-get install rumur"; exit 1; }
 	model/murphi/run.sh
+
+formal:
+	formal/run.sh
 
 mutants:
 	dv/mutants/run.sh

@@ -811,4 +811,60 @@ module bnc_scheduler
     ));
   end
 
+`ifndef SYNTHESIS
+  // completion and progress, proved at the ports by formal/bnc_scheduler_fv.sv
+  localparam int WATCHDOG_SLACK = 40;
+
+  logic [NUM_JOBS-1:0] ever_admitted_r;
+  logic [NUM_JOBS-1:0] formed_r;
+  cycle_t limit_r;
+  cycle_t limit_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ever_admitted_r <= '0;
+      formed_r <= '0;
+      limit_r <= i_watchdog_limit;
+      limit_cycle_r <= i_cycle;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (admit && slot == job_t'(job)) begin
+          ever_admitted_r[job] <= 1'b1;
+          formed_r[job] <= 1'b0;
+        end else if (pushed[job]) begin
+          formed_r[job] <= 1'b1;
+        end
+      end
+      limit_r <= i_watchdog_limit;
+      if (i_watchdog_limit != limit_r) begin
+        limit_cycle_r <= i_cycle;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decode_valid |-> valid_r[o_decode.job] && phase_r[o_decode.job] != PHASE_STOPPED &&
+      issued_r[o_decode.job] != results_r[o_decode.job]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decode_valid |-> count_t'(o_decode.cw - cw_base_r[o_decode.job]) < num_cw_r[o_decode.job]);
+
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_progress_checks
+    cycle_t elapsed;
+
+    // The watchdog limit can change under a live job, so the bound also
+    // restarts at the last change.
+    assign elapsed = (i_cycle - time_r[job]) < (i_cycle - limit_cycle_r) ?
+        i_cycle - time_r[job] : i_cycle - limit_cycle_r;
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pushed[job] |-> ever_admitted_r[job] && !formed_r[job]);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[job] && (phase_r[job] == PHASE_WAIT || phase_r[job] == PHASE_RUN) &&
+        i_watchdog_limit != '0 && i_watchdog_limit == limit_r |->
+        elapsed <= i_watchdog_limit + cycle_t'(WATCHDOG_SLACK));
+  end
+`endif
+
 endmodule

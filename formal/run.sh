@@ -1,0 +1,39 @@
+#!/bin/bash
+# scheduler proofs, then the same properties in Verilator: formal/run.sh [task ...]
+set -u
+out=build/formal
+tasks=${*:-bmc bmc_one cover}
+status=0
+mkdir -p "$out"
+
+for task in $tasks; do
+  if ! timeout 600 sby -f -d "$out/$task" formal/bnc_scheduler.sby "$task" > "$out/$task.log" 2>&1 ||
+      ! grep -q 'DONE (PASS' "$out/$task.log"; then
+    status=1
+  fi
+  echo "$(grep -o 'DONE ([A-Z]*' "$out/$task.log" | tail -1 | cut -c7-) $task"
+done
+
+# random stimulus within the proof's assumptions, more frames than the proof
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+    rtl/pkg/bnc_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/control/bnc_control_pkg.sv \
+    rtl/control/bnc_frame_table.sv rtl/control/bnc_edf_select.sv rtl/control/bnc_dispatch.sv \
+    rtl/control/bnc_scheduler.sv formal/bnc_scheduler_fv.sv formal/tb_scheduler_fv.sv \
+    --top-module tb_scheduler_fv -Mdir "$out/sim" -o tb_scheduler_fv > "$out/sim.log" 2>&1; then
+  echo "FAIL sim build"
+  exit 1
+fi
+failed=0
+for seed in $(seq 1 50); do
+  if ! "$out/sim/tb_scheduler_fv" +seed="$seed" > "$out/sim_$seed.log" 2>&1 ||
+      ! grep -q '^TEST PASSED' "$out/sim_$seed.log"; then
+    failed=$((failed + 1))
+  fi
+done
+if [ "$failed" -ne 0 ]; then
+  status=1
+  echo "FAIL sim ($failed of 50 seeds)"
+else
+  echo "PASS sim (50 seeds)"
+fi
+exit $status
