@@ -36,12 +36,12 @@ Ingress             Frame alignment and CP removal per antenna, a circular time 
 Channel estimator   Least-squares despreading by the conjugate Zadoff-Chu sequence, one IFFT  four output points per cycle
                     per antenna, one tap window per layer, four FFTs, the noise variance from
                     the taps outside every window, writes the channel ring
-Gram                A = H^H H + sigma^2 I with a floored sigma^2, a per-subcarrier power-of-   8 cycles per subcarrier
+Gram                A = H^H H + sigma^2 I with a floored sigma^2, a per-subcarrier power of   8 cycles per subcarrier
                     two normalization, H passed on for G
 CORDIC QR           The four-CORDIC Givens scheme with seven complex row multipliers that     8 cycles per matrix
                     rotate the rows of A and H^H, about 64 matrices in flight
-Back substitution   2-D systolic array, W = R^-1 Z, G = W H, noise gains sigma^2 ||w_n||^2,  8 cycles per subcarrier
-                    writes the weight ring
+Back substitution   2-D systolic array, W = R^-1 Z, G = W H, noise gains                      8 cycles per subcarrier
+                    sigma^2 ``||w_n||^2``, writes the weight ring
 MMSE-IC detector    Pass-1 sweep (s = W y) and per-codeword passes with cancellation, bias    one 4-layer subcarrier every 2 cycles
                     and effective noise per layer
 Demapper            Max-log LLRs for QPSK to 256-QAM                                          16 LLRs per cycle
@@ -137,7 +137,7 @@ Numeric formats
 
 The datapath from Gram to back substitution carries 24-bit mantissas with a per-subcarrier exponent. The CORDICs run 24 iterations with gain compensation. W, G and the noise gains are stored as 18-bit values with the exponent. Because every rotation has unit determinant, each diagonal element is real and positive at the moment it becomes a pivot, but a33 and a44 are complex in between and are stored and rotated as complex values. The hardware checks that each pivot's imaginary part is within the rounding bound before discarding it, and that every produced diagonal element of R is real and nonnegative. Reciprocals of the diagonal, and of the effective noise in the demapper, come from a lookup seed and one Newton step, never from a divider. Saturation is used everywhere a value can exceed its format, including the near-singular A of a dead antenna, where the sigma^2 floor keeps A positive definite in fixed point.
 
-The effective noise of layer n is the nonnegative sum sigma^2 ||w_n||^2 + sum over m != n of |g_nm|^2 v_m, where v_m is the prior variance (1 with no prior). On the first pass it equals g_nn(1 - g_nn). It is never formed as a difference, because at tiny sigma^2 a difference of 18-bit values can go negative and flip every LLR.
+The effective noise of layer n is the nonnegative sum sigma^2 ||w_n||^2 + sum over m != n of ``|g_nm|^2 v_m``, where v_m is the prior variance (1 with no prior). On the first pass it equals g_nn(1 - g_nn). It is never formed as a difference, because at tiny sigma^2 a difference of 18-bit values can go negative and flip every LLR.
 
 Errors and isolation
 --------------------

@@ -73,8 +73,8 @@ Layered min-sum
    The decoder keeps an a-posteriori value L(v) (8-bit, saturated to [-127, 127]) per bit and a check-to-variable message R per nonzero circulant and lane, all zero at the start. One iteration processes the base-matrix rows r = 0 to mb-1 in order. For row r, every check i (0 to Z-1) reads the variables of its circulants, v = c Z + ((i + s) mod Z), and computes
 
    * Q(v) = sat(L(v) - R_old(v)), saturated to [-127, 127]
-   * min1, the smallest |Q| in the check, and idx, its first position in column order
-   * min2, the smallest |Q| over the other positions (equal to min1 when two positions tie)
+   * min1, the smallest ``|Q|`` in the check, and idx, its first position in column order
+   * min2, the smallest ``|Q|`` over the other positions (equal to min1 when two positions tie)
    * the sign product of all Q in the check, counting Q = 0 as positive
 
    Then for every position, R_new = sign x floor(3 m / 4), where m is min2 at idx and min1 elsewhere, and sign is the product of the signs of the other positions. The new a-posteriori value is L(v) = sat(Q(v) + R_new(v)).

@@ -35,7 +35,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-5
      - high
      - On a third pass with tiny sigma^2 the effective noise formed as a difference goes negative and flips every LLR. With a dead antenna, sigma^2 below the 24-bit LSB made A singular.
-     - The effective noise is the nonnegative sum sigma^2 ||w_n||^2 + sum |g_nm|^2 v_m with the noise gain stored beside W. Gram floors sigma^2.
+     - The effective noise is the nonnegative sum sigma^2 ||w_n||^2 + sum of ``|g_nm|^2 v_m`` with the noise gain stored beside W. Gram floors sigma^2.
      - ``weights_chain`` and ``weights_qr`` (dead antenna with tiny sigma^2, the floor) and ``detect_sweep`` (the nonnegative noise sum, with an assertion that it is positive). The third-pass case needs extra passes, which are not built.
    * - DR-6
      - medium

@@ -10,7 +10,7 @@ The filter of a subcarrier is
    W = (H^H H + \sigma^2 I)^{-1} H^H, \qquad G = W H, \qquad
    \nu_n = \sigma^2 \lVert w_n \rVert^2
 
-where H is the 4 x 4 channel (rows are receive antennas, columns are layers), sigma^2 is the floored noise variance defined below and w_n is row n of W. For a received vector y the detector forms s = W y. Because G = I - sigma^2 A^-1, the first-pass effective noise of layer n, the nonnegative sum nu_n + sum over m != n of |g_nm|^2, equals g_nn (1 - g_nn).
+where H is the 4 x 4 channel (rows are receive antennas, columns are layers), sigma^2 is the floored noise variance defined below and w_n is row n of W. For a received vector y the detector forms s = W y. Because G = I - sigma^2 A^-1, the first-pass effective noise of layer n, the nonnegative sum nu_n + sum over m != n of ``|g_nm|^2``, equals g_nn (1 - g_nn).
 
 Input formats
 -------------
@@ -44,7 +44,7 @@ Since A_n = 2^-2m A and H_n = 2^-m H, the normalized filter W_n = A_n^-1 H_n^H e
 CORDIC QR
 ---------
 
-The QR follows the four-CORDIC scheme of the "Hardware implementation of MIMO transceiver" dissertation (section 3.1, "The 4-CORDIC QRD for MMSE-IC turbo detector"). Rotation G_k eliminates element (q, p) with pivot row p, in the order (2,1), (3,1), (4,1), (3,2), (4,2), (4,3) (1-based). The rotation sub-unit takes the real pivot a_pp and the complex element a_qp. CORDIC 1 (vectoring) gives |a_qp| and its phase phi, CORDIC 2 (vectoring) gives the new pivot r = sqrt(a_pp^2 + |a_qp|^2) and the angle theta, CORDIC 3 (rotation) gives cos theta and sin theta, and CORDIC 4 (rotation) gives S = sin theta e^(-j phi). C = sign(a_pp) cos theta is real. Each core runs 24 iterations on 30-bit values (four guard bits below the input LSB) with 26-bit angles and compensates its gain with a constant multiplier, and C and S are signed 24-bit values with 22 fraction bits. Seven complex row multipliers, three for A and four for H^H, then rotate the remaining columns of rows p and q in one cycle:
+The QR follows the four-CORDIC scheme of the "Hardware implementation of MIMO transceiver" dissertation (section 3.1, "The 4-CORDIC QRD for MMSE-IC turbo detector"). Rotation G_k eliminates element (q, p) with pivot row p, in the order (2,1), (3,1), (4,1), (3,2), (4,2), (4,3) (1-based). The rotation sub-unit takes the real pivot a_pp and the complex element a_qp. CORDIC 1 (vectoring) gives ``|a_qp|`` and its phase phi, CORDIC 2 (vectoring) gives the new pivot r = ``sqrt(a_pp^2 + |a_qp|^2)`` and the angle theta, CORDIC 3 (rotation) gives cos theta and sin theta, and CORDIC 4 (rotation) gives S = sin theta e^(-j phi). C = sign(a_pp) cos theta is real. Each core runs 24 iterations on 30-bit values (four guard bits below the input LSB) with 26-bit angles and compensates its gain with a constant multiplier, and C and S are signed 24-bit values with 22 fraction bits. Seven complex row multipliers, three for A and four for H^H, then rotate the remaining columns of rows p and q in one cycle:
 
 .. math::
 
@@ -52,7 +52,7 @@ The QR follows the four-CORDIC scheme of the "Hardware implementation of MIMO tr
 
 rounded half up to Q3.21 and saturated. The diagonal elements a_22, a_33 and a_44 are complex between rotations and are stored and rotated as complex values. In exact arithmetic each is real and positive at the moment it becomes a pivot (a_22 at G_4, a_33 at G_6, a_44 after G_6 when it becomes r_44), because it is then a ratio of leading principal minors. The QR keeps the real part and checks that the discarded imaginary part is within ``PIVOT_IM_BOUND`` = 64 LSBs. A larger one sets ``pivot_error`` in the output and fails an assertion. A negative real part of r_44, which only rounding near a singular A produces, is replaced by zero. Every diagonal element of R is therefore real and nonnegative, and an assertion checks it on every output.
 
-An element to be eliminated that is exactly zero gives C = 1, S = 0 and r = |a_pp| exactly, with no angle computed, so rows with nothing to eliminate (unused layers, orthogonal channel columns) pass through unchanged. When the pivot's real part is negative, C is -1 instead.
+An element to be eliminated that is exactly zero gives C = 1, S = 0 and r = ``|a_pp|`` exactly, with no angle computed, so rows with nothing to eliminate (unused layers, orthogonal channel columns) pass through unchanged. When the pivot's real part is negative, C is -1 instead.
 
 The QR runs a fixed schedule with a period of 8 cycles. A matrix is accepted only in the first cycle of a period (``o_ready`` is high in that cycle alone), and a period without an input carries a bubble. Rows between rotations are kept in four 64-entry row memories indexed by the matrix's slot. When the two-entry output buffer could not take the next result, the whole pipeline holds for a cycle, so results never depend on backpressure.
 
@@ -158,15 +158,15 @@ Consistency
 
 Measured results:
 
-============================================================= ===============
-Measure                                                       Result
-============================================================= ===============
-Detector output error, 5726 subcarriers with condition <= 1000 -71.2 dB
-Largest relative W error                                       6.5 x 10^-4
-Largest G error                                                2.7 x 10^-3
-Largest noise gain error                                       1.7 x 10^-4
-Largest R^H R error (including singular A)                     48.4 LSB
-============================================================= ===============
+================================================================ ===============
+Measure                                                          Result
+================================================================ ===============
+Detector output error, 5726                                      subcarriers with condition <= 1000 -71.2 dB
+Largest relative W error                                         6.5 x 10^-4
+Largest G error                                                  2.7 x 10^-3
+Largest noise gain error                                         1.7 x 10^-4
+Largest R^H R error (including singular A)                       48.4 LSB
+================================================================ ===============
 
 Saturation and singular matrices
 --------------------------------
