@@ -23,7 +23,7 @@ status=FAIL
 # one build serves every top-level test
 if [ ! -x "$obj/tb_top" ]; then
   mkdir -p "$obj"
-  flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
+  flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j 4 \
     -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > build/top/build.log 2>&1"
 fi
 

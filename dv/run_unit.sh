@@ -12,7 +12,7 @@ rm -f "$out/result"
 status=FAIL
 if [ -f "$dir/gen.py" ] && ! $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1; then
   echo "gen.py failed" >> "$out/gen.log"
-elif ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
+elif ! verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
     -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o "tb_$name" \
     > "$out/build.log" 2>&1; then
   echo "build failed" >> "$out/build.log"

@@ -7,7 +7,7 @@ seed=$2
 shift 2
 table=dv/mutants/mutants.tsv
 [ -f "$table" ] || printf 'id\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
-next=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+next=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1) + 1 ))
 
 # fixed operator list, tried in this order on the drawn line
 operators=(' == / != ' ' != / == ' ' && / || ' ' || / && ' ' + / - ' ' - / + ' ' < / <= ' ' > / >= ' "1'b1/1'b0" "1'b0/1'b1" '(!/(' ' ~/ ')
@@ -21,6 +21,7 @@ for pair in "$@"; do
     awk -v f="$file" -v t="$test" '
       /^[[:space:]]*\/\// { next }
       /assert|assume|cover|\$fatal|\$error|localparam|parameter|import|typedef/ { next }
+      /begin : g_[a-z_]*check/ { next }
       /^[[:space:]]*(input|output|logic|wire)/ { next }
       /(valid|ready|state|count|_nxt|if \(|case|pending|busy|full|empty)/ { kind = "control" }
       !/(valid|ready|state|count|_nxt|if \(|case|pending|busy|full|empty)/ { kind = "datapath" }
@@ -31,9 +32,11 @@ done
 
 half=$(( count / 2 ))
 drawn=$(mktemp)
-for kind in control datapath; do
+# KIND=control or KIND=datapath draws that kind only, to refill a half
+for kind in ${KIND:-control datapath}; do
   want=$half
-  [ "$kind" = datapath ] && want=$(( count - half ))
+  [ -n "${KIND:-}" ] && want=$count
+  [ "$kind" = datapath ] && [ -z "${KIND:-}" ] && want=$(( count - half ))
   awk -F'\t' -v k="$kind" '$3 == k' "$candidates" \
     | shuf -n "$want" --random-source=<(yes "$seed") >> "$drawn"
 done

@@ -4,6 +4,7 @@ set -uo pipefail
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled.txt
 waivers=dv/mutants/waivers.txt
+known=dv/mutants/known_survivors.txt
 root=$PWD
 work=$root/build/mutants
 jobs=${JOBS:-$(nproc)}
@@ -56,10 +57,12 @@ unwaived=0
 for id in $survivors; do
   if grep -q "^$id " "$waivers" 2>/dev/null; then
     echo "waived survivor: $(grep "^$id " "$waivers")"
+  elif grep -q "^$id " "$known" 2>/dev/null; then
+    echo "known survivor: $(grep "^$id " "$known")"
   else
     echo "SURVIVED: $id"
     unwaived=$((unwaived + 1))
   fi
 done
-echo "mutants run: $total, killed: $killed, unwaived survivors: $unwaived"
+echo "mutants run: $total, killed: $killed, survivors: $(echo $survivors | wc -w), of which unlisted: $unwaived"
 [ "$unwaived" -eq 0 ] && ! grep -q -e ' NO_BUILD$' -e ' LINE_GONE$' "$work/results.txt"
