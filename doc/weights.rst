@@ -97,7 +97,7 @@ Field          When it changes
 
 Every field is registered and changes in the cycle after the entry is written into the memory, so a read issued in that cycle or later returns the new entry. A write reaches the memory one cycle after its handshake unless a read in that cycle goes to the same bank.
 
-A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exactly ``WEIGHT_RD_LATENCY`` = 2 cycles later, and a read can be issued in every cycle. Reads take priority over writes. The entries are held in two banks by the least significant bit of the entry number, and a write waits only while a read in the same cycle goes to its bank, so a reader that alternates banks or reads every other cycle never delays writes. A read of an entry that holds no written weights returns undefined data.
+A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exactly ``WEIGHT_RD_LATENCY`` = 2 cycles later, and a read can be issued in every cycle. Reads take priority over writes. The entries are held in two banks by the least significant bit of the entry number, and a write waits only while a read in the same cycle goes to its bank, so a reader that alternates banks, or leaves every other cycle free, delays a write by at most one cycle. A read of an entry that holds no written weights returns undefined data.
 
 Channel ring reads and frames
 -----------------------------
@@ -125,7 +125,7 @@ First channel read to first weight write        521 cycles
 
 A frame of K subcarriers is therefore written about 8 K + 521 cycles after its first channel read.
 
-The QR is too large to synthesize whole in a few minutes with the scripts in ``syn/``, so its parts were synthesized one at a time at the slow corner (ASAP7 RVT, SS) against a 2604 ps clock, with 100 ps of input and output delay. Slack is given for the synthesized netlist and after the high-fanout nets are buffered before placement (``repair_design -pre_placement``), with no wire parasitics. The unit's hold enable and reset are not timed here because they are buffered as trees in layout.
+The QR and back substitution are too large to synthesize whole in a few minutes with the scripts in ``syn/``, so their parts were synthesized one at a time at the slow corner (ASAP7 RVT, SS) against a 2604 ps clock, with 100 ps of input and output delay. Slack is given for the synthesized netlist and after the high-fanout nets are buffered before placement (``repair_design -pre_placement``), with no wire parasitics. The unit's hold enable and reset are not timed here because they are buffered as trees in layout.
 
 =================================================== ============ =============== ===============
 Block                                               Area (um^2)  Slack, netlist  Slack, buffered
@@ -134,6 +134,7 @@ CORDIC core (vectoring, quadrant correction, gain)  2517         -390 ps        
 Row multiplier (``bnc_qr_rot``)                     4172         +576 ps         +580 ps
 Internal cell (``bnc_backsub_cell``)                1608         +478 ps         +555 ps
 Boundary cell (``bnc_backsub_boundary``)            819          -1208 ps        +680 ps
+G, noise gains and exponent (``bnc_backsub_post``)   19949        -26175 ps       +234 ps
 =================================================== ============ =============== ===============
 
 Accuracy

@@ -1,11 +1,13 @@
 #!/bin/bash
-# syn/synth_unit.sh <top> <file list> [param=value ...]: synthesis at the slow corner and OpenSTA
+# syn/synth_unit.sh <top> <file list> [param=value ...]: synthesis at the slow corner and timing
+# in OpenROAD, results in $SYN_OUT/<top> (build/syn by default), for example
+#   syn/synth_unit.sh bnc_cordic syn/weights.f VECTORING=1 PREROTATE=1 COMPENSATE=1
 set -eu
 top=$1
 filelist=$2
 shift 2
-out=build/syn/$top
-libdir=build/syn/lib
+out=${SYN_OUT:-build/syn}/$top
+libdir=${SYN_OUT:-build/syn}/lib
 mkdir -p "$out" "$libdir"
 
 for group in AO INVBUF OA SIMPLE SEQ; do
