@@ -60,4 +60,4 @@ The following have no test yet, because the logic they need is not built or the 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs: one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test. A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. Survivors still waiting for either are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed.
+``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs: one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test. A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. Survivors still waiting for either are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic.
