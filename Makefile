@@ -16,14 +16,14 @@ TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
 all: lint test elab
 
-lint:
+lint: | $(BUILD)
 	$(VERILATOR) --lint-only -Wall -Wno-fatal --top-module $(TOP) rtl/lint.vlt -f $(TOP_F) 2>&1 | tee $(BUILD)/lint_verilator.log; \
 	  test $${PIPESTATUS[0]} -eq 0
 	! grep -q '^%Warning' $(BUILD)/lint_verilator.log
 	slang --top $(TOP) -f $(TOP_F) --error-limit 20 2>&1 | tee $(BUILD)/lint_slang.log; test $${PIPESTATUS[0]} -eq 0
 	! grep -q 'warning:' $(BUILD)/lint_slang.log
 
-elab:
+elab: | $(BUILD)
 	@mkdir -p $(BUILD)
 	yosys -q -l $(BUILD)/elab.log -p "read_slang --ignore-assertions --top $(TOP) -f $(TOP_F); hierarchy -check -top $(TOP); proc; opt_clean; check -assert; select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr"
 

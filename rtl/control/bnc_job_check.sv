@@ -404,7 +404,7 @@ module bnc_job_check
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{user_cfg.quota, i_armed_cfg.fft_size, i_armed_cfg.cp_len, i_armed_cfg.zc_length,
+  assign unused_inputs = ^{scan_entry_r.rv, scan_entry_r.release_due, user_cfg.quota, i_armed_cfg.fft_size, i_armed_cfg.cp_len, i_armed_cfg.zc_length,
                            i_armed_cfg.zc_root, i_armed_cfg.tap_window, scan_entry_r.modulation,
                            scan_entry_r.cw_base, scan_entry_r.num_cw, scan_entry_r.columns,
                            scan_entry_r.code, scan_entry_r.stopped};

@@ -36,6 +36,8 @@ module bnc_scheduler
     output logic o_pass_valid,
     input logic i_pass_ready,
     output pass_cmd_t o_pass,
+    input logic i_pass_done_valid,
+    input pass_cmd_t i_pass_done,
     output logic o_abort_job_valid,
     output job_t o_abort_job,
     output logic o_compl_valid,
@@ -107,6 +109,7 @@ module bnc_scheduler
   count_t [NUM_JOBS-1:0] num_cw_r;
   logic [NUM_JOBS-1:0][COLUMN_W-1:0] columns_r;
   logic [NUM_JOBS-1:0][CODE_W-1:0] code_r;
+  logic [NUM_JOBS-1:0][1:0] rv_r;
   cycle_t [NUM_JOBS-1:0] time_r;
   cycle_t [NUM_JOBS-1:0] deadline_r;
   logic [NUM_JOBS-1:0] deadline_valid_r;
@@ -492,6 +495,7 @@ module bnc_scheduler
       num_cw_r <= '0;
       columns_r <= '0;
       code_r <= '0;
+      rv_r <= '0;
       record_r <= '0;
     end else if (admit) begin
       tag_r[slot] <= i_job.desc.tag;
@@ -505,6 +509,7 @@ module bnc_scheduler
       num_cw_r[slot] <= i_job.desc.num_cw;
       columns_r[slot] <= symbol_columns(i_job.desc.e_len, i_job.desc.modulation);
       code_r[slot] <= i_job.desc.code;
+      rv_r[slot] <= i_job.desc.rv;
       record_r[slot] <= admit_record;
     end
   end
@@ -746,6 +751,8 @@ module bnc_scheduler
       o_jobs[job].num_cw = num_cw_r[job];
       o_jobs[job].columns = columns_r[job];
       o_jobs[job].code = code_r[job];
+      o_jobs[job].rv = rv_r[job];
+      o_jobs[job].release_due = 1'b0;
       o_jobs[job].stopped = phase_r[job] == PHASE_STOPPED;
     end
   end
@@ -758,6 +765,7 @@ module bnc_scheduler
   logic unused_inputs;
 
   assign unused_inputs = ^{i_users, i_weight_progress, i_publish_valid, i_publish, i_pass_ready,
+                           i_pass_done_valid, i_pass_done, i_cw_ready.extra, result.extrinsic_sent,
                            i_dma_done.user, result.cw, result.engine, result.iterations};
 
   // soft symbols and extra passes are not built yet

@@ -75,6 +75,7 @@ module bnc_ldpc_drain
   logic dropped_r;
   logic crc_ok_r;
   logic harq_written_r;
+  logic extrinsic_sent_r;
   logic aborted;
   logic [BITS_W-1:0] info_bits_r;
   logic [BITS_W-1:0] buffer_bits_r;
@@ -189,6 +190,7 @@ module bnc_ldpc_drain
       started_r <= 1'b0;
       crc_ok_r <= 1'b0;
       harq_written_r <= 1'b0;
+      extrinsic_sent_r <= 1'b0;
       aborted_at_result_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
@@ -200,12 +202,16 @@ module bnc_ldpc_drain
       if (state_r == STATE_IDLE) begin
         crc_ok_r <= 1'b0;
         harq_written_r <= 1'b0;
+        extrinsic_sent_r <= 1'b0;
       end
       if (state_r == STATE_DATA && data_done && !aborted) begin
         crc_ok_r <= crc_remainder == '0;
       end
       if (state_r == STATE_WRITEBACK && state_nxt != STATE_WRITEBACK && started_r) begin
         harq_written_r <= 1'b1;
+      end
+      if (o_extrinsic_valid && i_extrinsic_ready && o_extrinsic.last) begin
+        extrinsic_sent_r <= 1'b1;
       end
       if (state_r != STATE_RESULT && state_nxt == STATE_RESULT) begin
         aborted_at_result_r <= aborted;
@@ -424,6 +430,7 @@ module bnc_ldpc_drain
 
   assign o_extrinsic = '{
           cw: cmd_r.cw,
+          job: cmd_r.job,
           column: extrinsic_column_r,
           last: extrinsic_last_r,
           extrinsic: extrinsic_r
@@ -439,7 +446,8 @@ module bnc_ldpc_drain
           crc_ok: crc_ok_r && !dropped_r && !aborted_at_result_r,
           dropped: dropped_r || aborted_at_result_r,
           iterations: (dropped_r || aborted_at_result_r) ? '0 : iterations_r,
-          harq_written: harq_written_r
+          harq_written: harq_written_r,
+          extrinsic_sent: extrinsic_sent_r
       };
 
   assign o_done_valid = state_r == STATE_DONE;

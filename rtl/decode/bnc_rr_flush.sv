@@ -347,6 +347,7 @@ module bnc_rr_flush
     if (work_done) begin
       report_r.cw <= work_r.cw;
       report_r.job <= work_r.job;
+      report_r.extra <= 1'b0;
       report_r.dropped <= work_r.kind == RECORD_DROPPED;
       report_r.partial <= work_r.kind == RECORD_GROUP && work_r.partial;
     end

@@ -123,6 +123,7 @@ module bnc_demap_lane
         valid: lane_r.valid,
         cw: lane_r.cw,
         job: lane_r.job,
+        extra: lane_r.extra,
         bits: lane_r.bits,
         column: lane_r.column,
         columns: lane_r.columns,

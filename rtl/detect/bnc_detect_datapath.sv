@@ -293,6 +293,7 @@ module bnc_detect_datapath
       o_lanes[lane].valid <= tag_r[STAGES-2].routes[lane].valid;
       o_lanes[lane].cw <= tag_r[STAGES-2].routes[lane].cw;
       o_lanes[lane].job <= tag_r[STAGES-2].routes[lane].job;
+      o_lanes[lane].extra <= tag_r[STAGES-2].routes[lane].extra;
       o_lanes[lane].bits <= tag_r[STAGES-2].routes[lane].bits;
       o_lanes[lane].column <= tag_r[STAGES-2].routes[lane].column;
       o_lanes[lane].columns <= tag_r[STAGES-2].routes[lane].columns;

@@ -19,6 +19,7 @@ package bnc_detect_pkg;
     logic                    valid;
     cw_t                     cw;
     job_t                    job;
+    logic                    extra;
     logic [3:0]              bits;
     logic [COLUMN_W-1:0]     column;
     logic [COLUMN_W-1:0]     columns;
@@ -36,6 +37,7 @@ package bnc_detect_pkg;
     logic                valid;
     cw_t                 cw;
     job_t                job;
+    logic                extra;
     logic [3:0]          bits;
     logic [COLUMN_W-1:0] column;
     logic [COLUMN_W-1:0] columns;
@@ -55,5 +57,11 @@ package bnc_detect_pkg;
     sc_t                 sc;
     logic [LAYER_W-1:0]  layer;
   } cw_start_t;
+
+  // start record write, detector to remapper
+  typedef struct packed {
+    cw_t       cw;
+    cw_start_t start;
+  } cw_start_wr_t;
 
 endpackage

@@ -27,7 +27,11 @@ module bnc_detector
     input logic i_det_ready,
     output det_beat_t o_det_data,
     output logic o_sweep_done_valid,
-    output sweep_done_t o_sweep_done
+    output sweep_done_t o_sweep_done,
+    output logic o_pass_done_valid,
+    output pass_cmd_t o_pass_done,
+    output logic [LLR_LANES-1:0] o_cw_start_valid,
+    output cw_start_wr_t [LLR_LANES-1:0] o_cw_start
 );
 
   localparam int OUT_DEPTH = 32;
@@ -41,6 +45,8 @@ module bnc_detector
   assign o_soft_rd_slot = '0;
   assign o_soft_rd_sc = '0;
   assign o_soft_rd_version = '0;
+  assign o_pass_done_valid = 1'b0;
+  assign o_pass_done = '0;
 
   // symbol queue and weight progress
   logic head_valid;
@@ -140,6 +146,12 @@ module bnc_detector
       .i_wr_sc   (owner_wr_sc),
       .i_wr_data (owner_wr_data)
   );
+
+  // start records for the remapper
+  assign o_cw_start_valid = start_wr_valid;
+  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_start_out
+    assign o_cw_start[lane] = '{cw: start_wr_cw[lane], start: start_wr_data[lane]};
+  end
 
   bnc_cw_start u_cw_start (
       .i_clk     (i_clk),

@@ -45,7 +45,11 @@ package bnc_pkg;
   localparam int COLUMN_W = 14;
   localparam int E_W = 16;
   localparam int NUM_CW_JOB_W = 9;
-  localparam int SOFT_W = 16;
+  localparam int SOFT_W = 8;
+  localparam int SOFT_FRAC = 6;
+  localparam int SOFT_VAR_W = 6;
+  localparam int SOFT_VAR_FRAC = 5;
+  localparam logic [SOFT_VAR_W-1:0] SOFT_VAR_ONE = SOFT_VAR_W'(1 << SOFT_VAR_FRAC);
 
   // llr memory
   localparam int LLR_PAGES = 512;
@@ -223,7 +227,9 @@ package bnc_pkg;
     logic [NUM_CW_JOB_W-1:0]      num_cw;
     logic [COLUMN_W-1:0]          columns;
     logic [CODE_W-1:0]            code;
+    logic [1:0]                   rv;
     logic                         stopped;
+    logic                         release_due;
   } job_alloc_t;
 
   // detector to rate recovery, one resource element per lane
@@ -231,6 +237,7 @@ package bnc_pkg;
     logic                              valid;
     cw_t                               cw;
     job_t                              job;
+    logic                              extra;
     logic [3:0]                        bits;
     logic [COLUMN_W-1:0]               column;
     logic [COLUMN_W-1:0]               columns;
@@ -246,6 +253,7 @@ package bnc_pkg;
   typedef struct packed {
     cw_t  cw;
     job_t job;
+    logic extra;
     logic dropped;
     logic partial;
   } cw_ready_t;
@@ -276,20 +284,24 @@ package bnc_pkg;
     logic              dropped;
     logic [ITER_W-1:0] iterations;
     logic              harq_written;
+    logic              extrinsic_sent;
   } decode_result_t;
 
   // decoder to remapper, one circulant column of extrinsic values
   typedef struct packed {
     cw_t                                 cw;
+    job_t                                job;
     logic [5:0]                          column;
     logic                                last;
     logic [LIFT_MAX-1:0][APP_W-1:0]      extrinsic;
   } extrinsic_beat_t;
 
-  // remapper to scheduler
+  // remapper to scheduler, one report per extrinsic stream taken
   typedef struct packed {
     cw_t  cw;
+    job_t job;
     logic version;
+    logic flipped;
   } publish_t;
 
   typedef enum logic [1:0] {
@@ -429,9 +441,9 @@ package bnc_pkg;
     slot_t               slot;
   } sweep_done_t;
 
-  // soft store entry
+  // soft store entry, zero prior is symbol 0 with variance SOFT_VAR_ONE
   typedef struct packed {
-    logic [SOFT_W-1:0]        variance;
+    logic [SOFT_VAR_W-1:0]    variance;
     logic signed [SOFT_W-1:0] im;
     logic signed [SOFT_W-1:0] re;
   } soft_value_t;

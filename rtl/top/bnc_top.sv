@@ -149,12 +149,17 @@ module bnc_top
   det_beat_t                                  det_data;
   logic                                       sweep_done_valid;
   sweep_done_t                                sweep_done;
+  logic                                       pass_done_valid;
+  pass_cmd_t                                  pass_done;
+  logic [LLR_LANES-1:0]                       cw_start_valid;
+  cw_start_wr_t [LLR_LANES-1:0]               cw_start;
   logic                                       llr_valid;
   logic                                       llr_ready;
   llr_beat_t                                  llr_data;
 
   // soft symbols
   logic                                       soft_wr_valid;
+  logic                                       soft_wr_ready;
   slot_t                                      soft_wr_slot;
   sc_t                                        soft_wr_sc;
   logic [LAYER_W-1:0]                         soft_wr_layer;
@@ -368,7 +373,11 @@ module bnc_top
       .i_det_ready        (det_ready),
       .o_det_data         (det_data),
       .o_sweep_done_valid (sweep_done_valid),
-      .o_sweep_done       (sweep_done)
+      .o_sweep_done       (sweep_done),
+      .o_pass_done_valid  (pass_done_valid),
+      .o_pass_done        (pass_done),
+      .o_cw_start_valid   (cw_start_valid),
+      .o_cw_start         (cw_start)
   );
 
   bnc_demapper u_demapper (
@@ -386,6 +395,9 @@ module bnc_top
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_jobs            (jobs),
+      .i_code_write      (code_write),
+      .i_cw_start_valid  (cw_start_valid),
+      .i_cw_start        (cw_start),
       .i_extrinsic_valid (extrinsic_valid),
       .o_extrinsic_ready (extrinsic_ready),
       .i_extrinsic       (extrinsic),
@@ -396,6 +408,7 @@ module bnc_top
       .o_soft_wr_layer   (soft_wr_layer),
       .o_soft_wr_version (soft_wr_version),
       .o_soft_wr_data    (soft_wr_data),
+      .i_soft_wr_ready   (soft_wr_ready),
       .o_publish_valid   (publish_valid),
       .o_publish         (publish)
   );
@@ -404,6 +417,7 @@ module bnc_top
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_wr_valid   (soft_wr_valid),
+      .o_wr_ready   (soft_wr_ready),
       .i_wr_slot    (soft_wr_slot),
       .i_wr_sc      (soft_wr_sc),
       .i_wr_layer   (soft_wr_layer),
@@ -525,6 +539,8 @@ module bnc_top
       .o_pass_valid       (pass_valid),
       .i_pass_ready       (pass_ready),
       .o_pass             (pass_cmd),
+      .i_pass_done_valid  (pass_done_valid),
+      .i_pass_done        (pass_done),
       .o_abort_job_valid  (abort_job_valid),
       .o_abort_job        (abort_job),
       .o_compl_valid      (compl_valid),

@@ -21,10 +21,10 @@ SETS = {
     8: {1: ((1, 3, 5, 7), (9, 11, 13, 15)), 2: ((5, 7, 9, 11), (1, 3, 13, 15)),
         3: ((3, 5, 11, 13), (1, 7, 9, 15))},
 }
-LANE_FIELDS = (("valid", 1), ("cw", 9), ("job", 5), ("bits", 4), ("column", 14),
+LANE_FIELDS = (("valid", 1), ("cw", 9), ("job", 5), ("extra", 1), ("bits", 4), ("column", 14),
                ("columns", 14), ("last", 1), ("s_re", 16), ("s_im", 16), ("bias", 17),
                ("noise", 24))
-LLR_FIELDS = (("valid", 1), ("cw", 9), ("job", 5), ("bits", 4), ("column", 14),
+LLR_FIELDS = (("valid", 1), ("cw", 9), ("job", 5), ("extra", 1), ("bits", 4), ("column", 14),
               ("columns", 14), ("last", 1), ("llr", 48))
 
 
@@ -121,6 +121,7 @@ def random_lane(rng, case):
         "valid": int(rng.random() < 0.9),
         "cw": int(rng.integers(0, 512)),
         "job": int(rng.integers(0, 32)),
+        "extra": int(rng.integers(0, 2)),
         "bits": int(rng.choice([2, 4, 6, 8])),
         "column": int(rng.integers(0, 1 << 14)),
         "columns": int(rng.integers(1, 1 << 14)),

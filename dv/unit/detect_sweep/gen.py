@@ -122,7 +122,7 @@ def detect_exact(entry, samples, layer, layers):
 def lane_word(lane):
     if lane is None:
         return 0
-    return pack([(1, 1), (lane["cw"], 9), (lane["job"], 5), (lane["bits"], 4),
+    return pack([(1, 1), (lane["cw"], 9), (lane["job"], 5), (0, 1), (lane["bits"], 4),
                  (lane["column"], 14), (lane["columns"], 14), (lane["last"], 1),
                  (lane["s_re"], 16), (lane["s_im"], 16), (lane["bias"], 17), (lane["noise"], 24)])
 

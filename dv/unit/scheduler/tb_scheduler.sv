@@ -183,6 +183,8 @@ module tb_scheduler;
       .o_pass_valid      (pass_valid),
       .i_pass_ready      (pass_ready),
       .o_pass            (pass),
+      .i_pass_done_valid (1'b0),
+      .i_pass_done       ('0),
       .o_abort_job_valid (abort_job_valid),
       .o_abort_job       (abort_job),
       .o_compl_valid     (compl_valid),
