@@ -8,14 +8,15 @@ mkdir -p build
 
 printf '%s\n' "$@" | xargs -P "$(( (jobs + 1) / 2 ))" -I{} dv/run_unit.sh {} "${SEED:-1}"
 
+# top-level tests share one build, made by the first of them, and then run side by side
 top_tests=()
 if [ -f dv/tests/top/tests.txt ]; then
   while read -r name rest; do
     case "$name" in ''|'#'*) continue ;; esac
     top_tests+=("$name")
-    # shellcheck disable=SC2086
-    dv/run_top.sh "$name" $rest
   done < dv/tests/top/tests.txt
+  grep -v -e '^#' -e '^[[:space:]]*$' dv/tests/top/tests.txt \
+    | xargs -P "$(( (jobs + 1) / 2 ))" -L 1 dv/run_top.sh
 fi
 
 results=()

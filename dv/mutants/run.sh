@@ -21,11 +21,16 @@ run_one() {
   rm -rf "$copy"
   mkdir -p "$copy"
   cp -r "$root/rtl" "$root/dv" "$copy/"
-  local current
+  # a line that moved is found again by its text, when the text is unique in the file
+  local current matches
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [ "$current" != "$old" ]; then
-    echo "$id LINE_GONE"
-    return
+    matches=$(OLD="$old" awk '{ text = $0; sub(/^[[:space:]]+/, "", text) } text == ENVIRON["OLD"] { print NR }' "$copy/$file")
+    if [ "$(echo "$matches" | grep -c .)" -ne 1 ]; then
+      echo "$id LINE_GONE"
+      return
+    fi
+    line=$matches
   fi
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
