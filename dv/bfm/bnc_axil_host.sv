@@ -32,10 +32,22 @@ module bnc_axil_host #(
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
   localparam byte CARRIAGE_RETURN = 8'd13;
+  localparam int unsigned RECORD_WORDS = 8;
+  localparam logic [ADDR_WIDTH-1:0] COMPL_ENTRY = 'h0300;
+  localparam logic [ADDR_WIDTH-1:0] COMPL_POP = 'h0320;
+  localparam logic [ADDR_WIDTH-1:0] COMPL_LEVEL = 'h0324;
+  localparam logic [DATA_WIDTH-1:0] LEVEL_MASK = 'h3F;
 
   typedef logic [ADDR_WIDTH-1:0] addr_t;
   typedef logic [DATA_WIDTH-1:0] data_t;
   typedef string token_queue_t[$];
+  typedef logic [RECORD_WORDS-1:0][DATA_WIDTH-1:0] record_t;
+
+  // expected completion records by TAG, and the TAGs collected so far
+  record_t                expected_words   [int unsigned];
+  record_t                expected_masks   [int unsigned];
+  int unsigned            collected        [int unsigned];
+  int unsigned            collect_commands;
 
   logic            [63:0] random_state;
   int unsigned            valid_delay_max;
@@ -87,25 +99,26 @@ module bnc_axil_host #(
   initial begin
     reseed(SEED);
     set_delays(MAX_DELAY, MAX_DELAY);
-    bus_busy        = 0;
-    cycle           = 0;
-    reset_count     = 0;
-    reset_seen      = 0;
-    last_aborted    = 0;
-    last_script_cut = 0;
-    write_count     = 0;
-    read_count      = 0;
-    awvalid_r       = 1'b0;
-    wvalid_r        = 1'b0;
-    bready_r        = 1'b0;
-    arvalid_r       = 1'b0;
-    rready_r        = 1'b0;
-    o_awaddr        = '0;
-    o_awprot        = '0;
-    o_wdata         = '0;
-    o_wstrb         = '0;
-    o_araddr        = '0;
-    o_arprot        = '0;
+    bus_busy         = 0;
+    cycle            = 0;
+    reset_count      = 0;
+    reset_seen       = 0;
+    last_aborted     = 0;
+    last_script_cut  = 0;
+    write_count      = 0;
+    read_count       = 0;
+    collect_commands = 0;
+    awvalid_r        = 1'b0;
+    wvalid_r         = 1'b0;
+    bready_r         = 1'b0;
+    arvalid_r        = 1'b0;
+    rready_r         = 1'b0;
+    o_awaddr         = '0;
+    o_awprot         = '0;
+    o_wdata          = '0;
+    o_wstrb          = '0;
+    o_araddr         = '0;
+    o_arprot         = '0;
   end
 
   always @(posedge i_clk) begin
@@ -275,6 +288,143 @@ module bnc_axil_host #(
       );
   endtask
 
+  // completion records, one line each: tag word0 mask0 ... word7 mask7, hex
+  task automatic load_completions(input string path);
+    int                  file;
+    int                  line_number;
+    string               line;
+    token_queue_t        tokens;
+    logic         [63:0] value;
+    int unsigned         tag;
+    record_t             words;
+    record_t             masks;
+    string               word_text;
+    string               mask_text;
+    bit                  ok;
+
+    file = $fopen(path, "r");
+    if (file == 0) $fatal(1, "%m: cannot open %s", path);
+    line_number = 0;
+    forever begin
+      if ($fgets(line, file) == 0) break;
+      line_number++;
+      tokens = split_line(line);
+      if (tokens.size() == 0) continue;
+      ok = tokens.size() == 1 + 2 * RECORD_WORDS;
+      if (ok) ok = parse_number(tokens[0], 16, value);
+      if (!ok) $fatal(1, "%s:%0d: bad line '%s'", path, line_number, line);
+      tag = int'(value[15:0]);
+      if (expected_words.exists(tag))
+        $fatal(1, "%s:%0d: tag %h listed twice", path, line_number, tag);
+      for (int word = 0; word < RECORD_WORDS; word++) begin
+        word_text = tokens[1+2*word];
+        mask_text = tokens[2+2*word];
+        ok = parse_number(word_text, 16, value);
+        words[word] = value[DATA_WIDTH-1:0];
+        if (ok) ok = parse_number(mask_text, 16, value);
+        masks[word] = value[DATA_WIDTH-1:0];
+        if (!ok) $fatal(1, "%s:%0d: bad line '%s'", path, line_number, line);
+      end
+      expected_words[tag] = words;
+      expected_masks[tag] = masks;
+    end
+    $fclose(file);
+  endtask
+
+  function automatic int unsigned expected_count();
+    return expected_words.num();
+  endfunction
+
+  // TAGs listed in the completion file that no collect command has taken
+  function automatic int unsigned missing_completions();
+    int unsigned missing;
+    missing = 0;
+    foreach (expected_words[tag]) begin
+      if (!collected.exists(tag)) begin
+        $display("%m: no completion collected for tag %04h", tag);
+        missing++;
+      end
+    end
+    return missing;
+  endfunction
+
+  // Takes the head completion once COMPL_LEVEL is nonzero, compares it with the record of its
+  // TAG and pops it. want_tag below zero accepts any TAG. failure is empty on success.
+  task automatic collect_one(input longint unsigned timeout, input int want_tag,
+                             output string failure);
+    longint unsigned       deadline;
+    data_t                 data;
+    logic            [1:0] resp;
+    record_t               words;
+    int unsigned           tag;
+
+    failure  = "";
+    deadline = cycle + timeout;
+
+    // wait for an entry
+    forever begin
+      read32(COMPL_LEVEL, data, resp);
+      if (last_aborted) return;
+      if (resp != RESP_OKAY) begin
+        failure = $sformatf("COMPL_LEVEL read answered %0d", resp);
+        return;
+      end
+      if ((data & LEVEL_MASK) != 0) break;
+      if (cycle >= deadline) begin
+        failure = $sformatf("no completion within %0d cycles", timeout);
+        return;
+      end
+    end
+
+    // head record
+    for (int word = 0; word < RECORD_WORDS; word++) begin
+      read32(COMPL_ENTRY + ADDR_WIDTH'(4 * word), data, resp);
+      if (last_aborted) return;
+      if (resp != RESP_OKAY) begin
+        failure = $sformatf("COMPL_ENTRY%0d read answered %0d", word, resp);
+        return;
+      end
+      words[word] = data;
+    end
+    tag = int'(words[0][15:0]);
+    $display("%m: completion of tag %04h at cycle %0d: %h %h %h %h %h %h %h %h", tag, cycle,
+             words[0], words[1], words[2], words[3], words[4], words[5], words[6], words[7]);
+
+    if (want_tag >= 0 && tag != want_tag) begin
+      failure = $sformatf("completion of tag %04h where tag %04h was expected next", tag, want_tag);
+      return;
+    end
+    if (!expected_words.exists(tag)) begin
+      failure = $sformatf("completion of unknown tag %04h", tag);
+      return;
+    end
+    if (collected.exists(tag)) begin
+      failure = $sformatf("second completion of tag %04h", tag);
+      return;
+    end
+    collected[tag] = 1;
+    for (int word = 0; word < RECORD_WORDS; word++) begin
+      if ((words[word] & expected_masks[tag][word]) !=
+          (expected_words[tag][word] & expected_masks[tag][word])) begin
+        failure = {
+          failure,
+          $sformatf(
+              " word %0d read %h expected %h under mask %h;",
+              word,
+              words[word],
+              expected_words[tag][word],
+              expected_masks[tag][word]
+          )
+        };
+      end
+    end
+    if (failure != "") failure = $sformatf("completion of tag %04h differs:%s", tag, failure);
+
+    write32(COMPL_POP, '1, resp);
+    if (!last_aborted && resp != RESP_OKAY && failure == "")
+      failure = $sformatf("COMPL_POP answered %0d", resp);
+  endtask
+
   // script parsing
   function automatic token_queue_t split_line(input string line);
     token_queue_t tokens;
@@ -328,6 +478,8 @@ module bnc_axil_host #(
   //   R addr expected mask [resp]      read, compare under mask
   //   P addr mask value timeout        read until (data & mask) == value, timeout in cycles
   //   D cycles                         idle, decimal
+  //   C count timeout                  collect count completions in any order, decimal
+  //   T tag timeout                    collect the next completion, which must carry tag
   // resp is one of OKAY, EXOKAY, SLVERR, DECERR
   task automatic script(input string path, input bit stop_on_mismatch, output int mismatches);
     int                  file;
@@ -386,6 +538,17 @@ module bnc_axil_host #(
           ok = tokens.size() == 2;
           if (ok) ok = parse_number(tokens[1], 10, field[0]);
         end
+        "C": begin
+          ok = tokens.size() == 3;
+          if (ok) ok = parse_number(tokens[1], 10, field[0]);
+          if (ok) ok = parse_number(tokens[2], 10, field[1]);
+        end
+        "T": begin
+          ok = tokens.size() == 3;
+          if (ok) ok = parse_number(tokens[1], 16, field[0]);
+          if (ok) ok = parse_number(tokens[2], 10, field[1]);
+          if (ok) ok = field[0] < 'h10000;
+        end
         default: ok = 0;
       endcase
       if (!ok) $fatal(1, "%s:%0d: bad line '%s'", path, line_number, line);
@@ -417,6 +580,17 @@ module bnc_axil_host #(
             failure = $sformatf(
                 "poll gave up after %0d cycles, last read %h resp %0d", field[3], data, resp
             );
+        end
+        "C": begin
+          collect_commands++;
+          for (longint unsigned i = 0; i < field[0]; i++) begin
+            collect_one(field[1], -1, failure);
+            if (last_aborted || failure != "") break;
+          end
+        end
+        "T": begin
+          collect_commands++;
+          collect_one(field[1], int'(field[0]), failure);
         end
         default: begin
           for (longint unsigned i = 0; i < field[0]; i++) begin

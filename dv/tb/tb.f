@@ -3,5 +3,6 @@ dv/bfm/bnc_axil_host.sv
 dv/bfm/bnc_axi_mem.sv
 dv/bfm/bnc_watchdog.sv
 dv/bfm/bnc_irq_monitor.sv
+dv/bfm/bnc_job_tracker.sv
 dv/tb/bnc_top_monitor.sv
 dv/tb/tb_top.sv

@@ -109,6 +109,7 @@ module tb_top;
   int unsigned                                               axi_interleave;
   int unsigned                                               mem_strict;
   int unsigned                                               mem_ready;
+  int unsigned                                               dropped_pushes;
 
   bit                                                        antennas_go;
   bit              [         ANTENNAS-1:0]                   antenna_finished;
@@ -299,6 +300,35 @@ module tb_top;
       .i_kick(progress)
   );
 
+  bnc_job_tracker #(
+      .LITE_ADDR_WIDTH(LITE_ADDR_WIDTH),
+      .LITE_DATA_WIDTH(LITE_DATA_WIDTH),
+      .AXI_ADDR_WIDTH (AXI_ADDR_WIDTH),
+      .AXI_ID_WIDTH   (AXI_ID_WIDTH)
+  ) u_jobs (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_lite_awvalid(s_axil_awvalid),
+      .i_lite_awready(s_axil_awready),
+      .i_lite_awaddr (s_axil_awaddr),
+      .i_lite_wdata  (s_axil_wdata),
+      .i_lite_arvalid(s_axil_arvalid),
+      .i_lite_arready(s_axil_arready),
+      .i_lite_araddr (s_axil_araddr),
+      .i_lite_rvalid (s_axil_rvalid),
+      .i_lite_rready (s_axil_rready),
+      .i_lite_rdata  (s_axil_rdata),
+      .i_lite_rresp  (s_axil_rresp),
+      .i_mem_awvalid (m_axi_awvalid),
+      .i_mem_awready (m_axi_awready),
+      .i_mem_awid    (m_axi_awid),
+      .i_mem_awaddr  (m_axi_awaddr),
+      .i_mem_awlen   (m_axi_awlen),
+      .i_mem_bvalid  (m_axi_bvalid),
+      .i_mem_bready  (m_axi_bready),
+      .i_mem_bid     (m_axi_bid)
+  );
+
   bnc_irq_monitor u_irq (
       .i_clk           (clk),
       .i_rst_n         (rst_n),
@@ -405,6 +435,7 @@ module tb_top;
     if (!$value$plusargs("axi_interleave=%d", axi_interleave)) axi_interleave = 1;
     if (!$value$plusargs("mem_strict=%d", mem_strict)) mem_strict = 1;
     if (!$value$plusargs("mem_ready=%d", mem_ready)) mem_ready = 80;
+    if (!$value$plusargs("dropped_pushes=%d", dropped_pushes)) dropped_pushes = 0;
     if (reset_cycles == 0) $fatal(1, "+reset_cycles must be at least 1");
     u_host.reseed(seed * 8 + 5);
     u_mem.reseed(seed * 8 + 6);
@@ -415,6 +446,12 @@ module tb_top;
     // memory contents
     if (file_exists({outdir, "/errors.txt"})) u_mem.load_errors({outdir, "/errors.txt"});
     if (file_exists({outdir, "/mem_preload.hex"})) u_mem.load({outdir, "/mem_preload.hex"});
+
+    // expected completions and the buffers each job writes
+    if (file_exists({outdir, "/completions.txt"}))
+      u_host.load_completions({outdir, "/completions.txt"});
+    if (file_exists({outdir, "/buffers.txt"})) u_jobs.load_buffers({outdir, "/buffers.txt"});
+    u_jobs.set_dropped_pushes(dropped_pushes);
 
     repeat (START_RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
@@ -429,6 +466,13 @@ module tb_top;
 
     // drain and compare
     repeat (drain_cycles) @(posedge clk);
+
+    // one completion per push
+    if (u_jobs.open_jobs() != 0)
+      $fatal(1, "%0d pushed jobs have no completion at the end of the run", u_jobs.open_jobs());
+    if (u_host.collect_commands != 0 && u_host.missing_completions() != 0)
+      $fatal(1, "completions.txt lists jobs that were never collected");
+    $display("tb_top: %0d jobs pushed, every one completed", u_jobs.push_count());
     if (u_mem.outstanding() != 0)
       $fatal(1, "%0d memory bursts still open after the drain", u_mem.outstanding());
     if (file_exists({outdir, "/mem_expect.hex"})) begin

@@ -216,6 +216,20 @@ class Completion:
         return words
 
 
+def completion_line(completion, checked):
+    """Line of the testbench completion file: TAG, then every word with its mask."""
+    words = completion.pack()
+    masks = Completion.masks(checked)
+    return f"{completion.tag:04x} " + " ".join(f"{word & mask:08x} {mask:08x}" for word, mask in zip(words, masks))
+
+
+def buffer_lines(descriptor, code):
+    """Byte ranges the job may write (decoded data and HARQ output), inclusive, for the testbench."""
+    output_size, harq_size = buffer_sizes(descriptor, code)
+    return [f"{descriptor.tag:04x} {descriptor.out_addr:010x} {descriptor.out_addr + output_size - 1:010x}",
+            f"{descriptor.tag:04x} {descriptor.harq_out:010x} {descriptor.harq_out + harq_size - 1:010x}"]
+
+
 def completion_status(completion, aborted=False, watchdog=False, late=False):
     if aborted:
         return ABORT
@@ -429,6 +443,14 @@ class Script:
 
     def idle(self, cycles):
         self.lines.append(f"D {cycles}")
+
+    def collect(self, count, timeout):
+        """Drain count completions in any order, each compared with its TAG's record."""
+        self.lines.append(f"C {count} {timeout}")
+
+    def collect_tag(self, tag, timeout):
+        """Take the next completion, which must carry tag."""
+        self.lines.append(f"T {tag & 0xFFFF:04x} {timeout}")
 
     def writes(self, pairs):
         for address, data in pairs:

@@ -217,3 +217,30 @@ def test_frame_binding():
     assert host.bind(2, last_started=250) == host.BIND_WAIT
     assert host.bind(250, last_started=2) == host.BIND_LATE
     assert host.bind(5 + 128, last_started=5) == host.BIND_LATE
+
+
+def test_completion_line_masks_unchecked_fields():
+    completion = host.Completion(tag=0x0A05, user=2, status=host.WINDOW, frame_id=17, num_cw=3, window_count=1,
+                                 done_time=0x1234)
+    fields = host.completion_line(completion, ["tag", "user", "status", "window_count"]).split()
+    assert fields[0] == "0a05" and len(fields) == 17
+    words = [int(text, 16) for text in fields[1::2]]
+    masks = [int(text, 16) for text in fields[2::2]]
+    assert masks[0] == 0x00FFFFFF and words[0] == 0x0A05 | 2 << 16 | host.WINDOW << 20
+    assert masks[4] == 0xFF and words[4] == 1
+    assert masks[6] == 0 and words[6] == 0
+
+
+def test_buffer_lines_cover_output_and_harq_output():
+    descriptor = base_descriptor(num_cw=2)
+    output, harq = host.buffer_sizes(descriptor, CODE)
+    lines = [line.split() for line in host.buffer_lines(descriptor, CODE)]
+    assert lines[0] == ["1234", f"{WINDOW[0]:010x}", f"{WINDOW[0] + output - 1:010x}"]
+    assert lines[1] == ["1234", f"{WINDOW[0] + 0x4000:010x}", f"{WINDOW[0] + 0x4000 + harq - 1:010x}"]
+
+
+def test_script_collect_lines():
+    script = host.Script()
+    script.collect(3, 5000)
+    script.collect_tag(0x1_0A05, 10)
+    assert script.lines == ["C 3 5000", "T 0a05 10"]

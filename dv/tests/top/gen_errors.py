@@ -220,37 +220,21 @@ class Case:
         script.poll(host.STATUS, 0x18, 0, SETUP_TIMEOUT)
 
     @staticmethod
-    def check(script, completion, checked, timeout=None):
+    def check(script, completion, timeout=SETUP_TIMEOUT):
         script.comment(f"completion of tag {completion.tag:04x}")
-        if timeout:
-            script.poll(host.COMPL_LEVEL, 0x3F, 1, timeout)
-        words = completion.pack()
-        masks = host.Completion.masks(checked)
-        for index in range(8):
-            if masks[index]:
-                script.read(host.COMPL_ENTRY + 4 * index, words[index], masks[index])
-        script.write(host.COMPL_POP, 1)
+        script.collect_tag(completion.tag, timeout)
 
     def check_immediate(self, script, jobs):
         script.comment("rejected and late jobs complete at once, in push order")
         script.read(host.COMPL_LEVEL, len(jobs), 0x3F)
         for job in jobs:
-            self.check(script, job.completion, IMMEDIATE)
+            self.check(script, job.completion)
         script.read(host.COMPL_LEVEL, 0, 0x3F)
 
-    def check_any_order(self, script, jobs, timeout):
-        """Completions whose order is free, checked on the bits that all of them share."""
-        script.comment("order among these completions is free, so only their common bits are checked")
-        script.poll(host.COMPL_LEVEL, 0x3F, len(jobs), timeout)
-        words = [job.completion.pack() for job in jobs]
-        masks = host.Completion.masks(CHECKED)
-        for other in words[1:]:
-            masks = [mask & ~(first ^ second) for mask, first, second in zip(masks, words[0], other)]
-        for _ in jobs:
-            for index in range(8):
-                if masks[index]:
-                    script.read(host.COMPL_ENTRY + 4 * index, words[0][index], masks[index])
-            script.write(host.COMPL_POP, 1)
+    @staticmethod
+    def check_any_order(script, jobs, timeout):
+        script.comment("order among these completions is free, so they are matched by tag")
+        script.collect(len(jobs), timeout)
 
     def check_counters(self, script, jobs=None):
         script.comment("per-user error counters")
@@ -373,12 +357,12 @@ class Case:
         errors += [f"{low:010x} {high:010x} W" for low, high in self.errors]
         (outdir / "errors.txt").write_text("\n".join(errors) + "\n")
         lines = ["# tag word0 mask0 ... word7 mask7"]
-        for job in self.jobs:
-            masks = host.Completion.masks(CHECKED if job.admitted else IMMEDIATE)
-            words = job.completion.pack()
-            lines.append(f"{job.descriptor.tag:04x} "
-                         + " ".join(f"{word & mask:08x} {mask:08x}" for word, mask in zip(words, masks)))
+        lines += [host.completion_line(job.completion, CHECKED if job.admitted else IMMEDIATE) for job in self.jobs]
         (outdir / "completions.txt").write_text("\n".join(lines) + "\n")
+        buffers = ["# tag first last, the buffers each job writes"]
+        for job in self.jobs:
+            buffers += host.buffer_lines(job.descriptor, CODE)
+        (outdir / "buffers.txt").write_text("\n".join(buffers) + "\n")
         decoded = ["# decoded data as the model decodes it, for reference only"]
         for job in self.jobs:
             stride = coding.decoded_stride(CODE)
@@ -419,7 +403,7 @@ def single_frame(case, config, pushes, reasons):
     case.setup.write(host.CTRL, 1)
     for job in pushes:
         if job.admitted:
-            case.check(case.run, job.completion, CHECKED, POLL_TIMEOUT)
+            case.check(case.run, job.completion, POLL_TIMEOUT)
     case.finish()
 
 
@@ -545,7 +529,7 @@ def case_binding(seed):
         case.push(run, job)
     case.wait_queue(run)
     case.check_immediate(run, [late_on_air, older, wrapped])
-    case.check(run, first.completion, CHECKED, POLL_TIMEOUT)
+    case.check(run, first.completion, POLL_TIMEOUT)
 
     # frame 2
     run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 2, POLL_TIMEOUT)
@@ -555,7 +539,7 @@ def case_binding(seed):
     case.push(run, started)
     case.wait_queue(run)
     case.check_immediate(run, [started])
-    case.check(run, waiting.completion, CHECKED, POLL_TIMEOUT)
+    case.check(run, waiting.completion, POLL_TIMEOUT)
     case.finish()
     return case
 
@@ -600,7 +584,7 @@ def case_axi_write(seed):
     case.wait_queue(run)
     case.check_any_order(run, [errored, clean], POLL_TIMEOUT)
     case.check_counters(run, [errored, clean])
-    case.check(run, alone.completion, CHECKED, POLL_TIMEOUT)
+    case.check(run, alone.completion, POLL_TIMEOUT)
     case.finish()
     return case
 
