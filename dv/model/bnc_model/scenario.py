@@ -266,27 +266,11 @@ def run_script(run, timeout):
     admitted = [result for result in results if not result.reason]
 
     # invalid jobs complete at once, in push order, ahead of every decoded job
-    order = invalid + admitted
-    for position, result in enumerate(order):
-        completion = result.completion
-        robust = all(codeword.robust for codeword in result.codewords)
-        checked = list(CHECKED_ALWAYS) + ["passes"]
-        if result.reason or robust:
-            checked += ["status", "crc_pass", "decode_fail"]
-        script.comment(f"completion of user {completion.user}, tag {completion.tag:04x}"
-                       + ("" if result.reason or robust else ", decode outcome unchecked"))
-        script.poll(host.COMPL_LEVEL, 0x3F, 1, timeout)
-        words = completion.pack()
-        masks = host.Completion.masks(checked)
-        if len(admitted) > 1 and position >= len(invalid):
-            # completions of decoded jobs come in the order their outcome was decided
-            script.comment("order among decoded jobs is free, so only the common fields are checked")
-            masks = host.Completion.masks(["frame_id", "invalid_reason", "overflow_count", "drop_count",
-                                           "window_count", "input_error", "data_valid", "extra_passes"])
-        for index in range(8):
-            if masks[index]:
-                script.read(host.COMPL_ENTRY + 4 * index, words[index], masks[index])
-        script.write(host.COMPL_POP, 1)
+    for result in invalid:
+        script.collect_tag(result.completion.tag, timeout)
+    if admitted:
+        script.comment("decoded jobs complete in the order their outcome is decided, matched by tag")
+        script.collect(len(admitted), timeout)
     script.comment("nothing left over")
     script.read(host.COMPL_LEVEL, 0, 0x3F)
     script.read(host.ERR_STATUS, 0)
@@ -327,4 +311,8 @@ def write_files(run, outdir, timeout):
     (outdir / "mem_expect.hex").write_text("\n".join(["# expected after the run"] + expected) + "\n")
     (outdir / "errors.txt").write_text("# no error ranges\n")
     (outdir / "completions.txt").write_text("\n".join(completion_lines(run)) + "\n")
+    buffers = ["# tag first last, the buffers each job writes"]
+    for result in run.jobs:
+        buffers += host.buffer_lines(result.entry.descriptor, result.entry.job.code)
+    (outdir / "buffers.txt").write_text("\n".join(buffers) + "\n")
     (outdir / "model_decoded.hex").write_text("\n".join(model_decoded_lines(run)) + "\n")
