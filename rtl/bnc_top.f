@@ -50,6 +50,14 @@ rtl/detect/bnc_cw_start.sv
 rtl/detect/bnc_detector.sv
 rtl/detect/bnc_demap_lane.sv
 rtl/detect/bnc_demapper.sv
+rtl/detect/bnc_remap_pkg.sv
+rtl/detect/bnc_remap_codes.sv
+rtl/detect/bnc_remap_starts.sv
+rtl/detect/bnc_remap_divide.sv
+rtl/detect/bnc_remap_setup.sv
+rtl/detect/bnc_remap_walk.sv
+rtl/detect/bnc_remap_soft.sv
+rtl/detect/bnc_remap_output.sv
 rtl/detect/bnc_remapper.sv
 rtl/detect/bnc_soft_store.sv
 rtl/decode/bnc_rr_pkg.sv

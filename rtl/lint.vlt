@@ -10,10 +10,6 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/front/*" -match "*'o_count'*"
 // the comparison is constant only for some FIFO depths
 lint_off -rule CMPCONST -file "*rtl/lib/bnc_fifo.sv"
 
-// remapper and soft store are not built yet; their ports are final
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_remapper.sv"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_soft_store.sv"
-
 // extra passes are not built yet, so the detector ignores their ports and never reads back
 // the owner map and codeword starts
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detector.sv" -match "*'i_soft_rd_data'*"

@@ -1,6 +1,7 @@
 module bnc_remapper
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
+  import bnc_remap_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,14 +24,214 @@ module bnc_remapper
     output publish_t o_publish
 );
 
-  assign o_extrinsic_ready = '0;
-  assign o_soft_wr_valid = '0;
-  assign o_soft_wr_slot = '0;
-  assign o_soft_wr_sc = '0;
-  assign o_soft_wr_layer = '0;
-  assign o_soft_wr_version = '0;
-  assign o_soft_wr_data = '0;
-  assign o_publish_valid = '0;
-  assign o_publish = '0;
+  remap_code_t [NUM_CODES-1:0] codes;
+
+  // intake
+  logic in_stream_r;
+  logic engine_r;
+  logic engine_pick;
+  logic [BUFFER_W-1:0] fill_r;
+  logic [BUFFERS-1:0] busy_r;
+  logic [BUFFERS-1:0] filled_r;
+  cw_t [BUFFERS-1:0] buffer_cw_r;
+  job_t [BUFFERS-1:0] buffer_job_r;
+  extrinsic_beat_t beat;
+  logic beat_valid;
+  logic beat_take;
+  logic stream_open;
+
+  // setup and walk
+  logic [BUFFER_W-1:0] setup_r;
+  logic setup_start;
+  logic setup_busy_r;
+  logic start_read;
+  cw_t start_read_cw;
+  cw_start_t start_record;
+  logic stream_valid;
+  logic stream_ready;
+  remap_stream_t stream;
+  logic fetch;
+  logic [ROW_W-1:0] fetch_row;
+  logic [ROW_BITS-1:0] row_data;
+  logic buffer_done;
+  logic [BUFFER_W-1:0] buffer_done_id;
+  logic credit;
+  logic walk_valid;
+  logic [3:0] walk_bits;
+  extrinsic_t [QM_MAX-1:0] walk_extrinsic;
+  remap_tag_t walk_tag;
+  logic soft_valid;
+  remap_tag_t soft_tag;
+  soft_value_t soft_data;
+
+  bnc_remap_codes u_codes (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_code_write(i_code_write),
+      .o_codes     (codes)
+  );
+
+  bnc_remap_starts u_starts (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(i_cw_start_valid),
+      .i_wr      (i_cw_start),
+      .i_rd      (start_read),
+      .i_rd_cw   (start_read_cw),
+      .o_rd_data (start_record)
+  );
+
+  // one stream at a time, engines taken in turn at stream boundaries
+  assign engine_pick = i_extrinsic_valid[!engine_r] ? !engine_r : engine_r;
+  assign stream_open = !in_stream_r && i_extrinsic_valid[engine_pick] && !busy_r[fill_r];
+  assign beat = i_extrinsic[in_stream_r ? engine_r : engine_pick];
+  assign beat_valid = in_stream_r ? i_extrinsic_valid[engine_r] : stream_open;
+
+  // the walker's fetch has the buffer RAM first
+  assign beat_take = beat_valid && !fetch;
+
+  always_comb begin
+    o_extrinsic_ready = '0;
+    if (i_rst_n && beat_take) begin
+      o_extrinsic_ready[in_stream_r ? engine_r : engine_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_stream_r <= 1'b0;
+      engine_r <= 1'b0;
+      fill_r <= '0;
+      busy_r <= '0;
+      filled_r <= '0;
+    end else begin
+      if (beat_take && !in_stream_r) begin
+        engine_r <= engine_pick;
+        busy_r[fill_r] <= 1'b1;
+      end
+      if (beat_take) begin
+        in_stream_r <= !beat.last;
+        if (beat.last) begin
+          filled_r[fill_r] <= 1'b1;
+          fill_r <= fill_r + 1'b1;
+        end
+      end
+      if (buffer_done) begin
+        busy_r[buffer_done_id]   <= 1'b0;
+        filled_r[buffer_done_id] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take && !in_stream_r) begin
+      buffer_cw_r[fill_r]  <= beat.cw;
+      buffer_job_r[fill_r] <= beat.job;
+    end
+  end
+
+  bnc_ram_1p #(
+      .DEPTH  (ROWS),
+      .WIDTH  (ROW_BITS),
+      .OUT_REG(1'b0)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_en   (fetch || beat_take),
+      .i_we   (!fetch),
+      .i_addr (fetch ? fetch_row : ROW_W'(fill_r) * ROW_W'(BG_COLS_MAX) + ROW_W'(beat.column)),
+      .i_wdata(beat.extrinsic),
+      .o_rdata(row_data)
+  );
+
+  // buffers are set up and walked in the order they were filled
+  assign setup_start = !setup_busy_r && filled_r[setup_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      setup_r <= '0;
+      setup_busy_r <= 1'b0;
+    end else begin
+      if (setup_start) begin
+        setup_busy_r <= 1'b1;
+      end else if (stream_valid && stream_ready) begin
+        setup_busy_r <= 1'b0;
+        setup_r <= setup_r + 1'b1;
+      end
+    end
+  end
+
+  bnc_remap_setup u_setup (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_jobs         (i_jobs),
+      .i_codes        (codes),
+      .i_start_valid  (setup_start),
+      .i_start_buffer (setup_r),
+      .i_start_cw     (buffer_cw_r[setup_r]),
+      .i_start_job    (buffer_job_r[setup_r]),
+      .o_start_read   (start_read),
+      .o_start_read_cw(start_read_cw),
+      .i_start_record (start_record),
+      .o_stream_valid (stream_valid),
+      .i_stream_ready (stream_ready),
+      .o_stream       (stream)
+  );
+
+  bnc_remap_walk u_walk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_stream_valid  (stream_valid),
+      .o_stream_ready  (stream_ready),
+      .i_stream        (stream),
+      .o_fetch         (fetch),
+      .o_fetch_row     (fetch_row),
+      .i_fetch_data    (row_data),
+      .o_buffer_done   (buffer_done),
+      .o_buffer_done_id(buffer_done_id),
+      .i_credit        (credit),
+      .o_valid         (walk_valid),
+      .o_bits          (walk_bits),
+      .o_extrinsic     (walk_extrinsic),
+      .o_tag           (walk_tag)
+  );
+
+  bnc_remap_soft u_soft (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (walk_valid),
+      .i_bits     (walk_bits),
+      .i_extrinsic(walk_extrinsic),
+      .i_tag      (walk_tag),
+      .o_valid    (soft_valid),
+      .o_tag      (soft_tag),
+      .o_data     (soft_data)
+  );
+
+  bnc_remap_output u_output (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_jobs           (i_jobs),
+      .i_cw_soft        (i_cw_soft),
+      .i_valid          (soft_valid),
+      .i_tag            (soft_tag),
+      .i_data           (soft_data),
+      .o_credit         (credit),
+      .i_issue          (walk_valid),
+      .o_soft_wr_valid  (o_soft_wr_valid),
+      .o_soft_wr_slot   (o_soft_wr_slot),
+      .o_soft_wr_sc     (o_soft_wr_sc),
+      .o_soft_wr_layer  (o_soft_wr_layer),
+      .o_soft_wr_version(o_soft_wr_version),
+      .o_soft_wr_data   (o_soft_wr_data),
+      .i_soft_wr_ready  (i_soft_wr_ready),
+      .o_publish_valid  (o_publish_valid),
+      .o_publish        (o_publish)
+  );
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_take && !in_stream_r |-> beat.column == '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_extrinsic_ready));
 
 endmodule

@@ -1,0 +1,201 @@
+module bnc_remap_output
+  import bnc_pkg::*;
+  import bnc_detect_pkg::*;
+  import bnc_remap_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  job_alloc_t    [    NUM_JOBS-1:0]   i_jobs,
+    input  cw_soft_t      [      NUM_CW-1:0]   i_cw_soft,
+    input  logic                               i_valid,
+    input  remap_tag_t                         i_tag,
+    input  soft_value_t                        i_data,
+    output logic                               o_credit,
+    input  logic                               i_issue,
+    output logic                               o_soft_wr_valid,
+    output slot_t                              o_soft_wr_slot,
+    output sc_t                                o_soft_wr_sc,
+    output logic          [     LAYER_W-1:0]   o_soft_wr_layer,
+    output logic                               o_soft_wr_version,
+    output soft_value_t                        o_soft_wr_data,
+    input  logic                               i_soft_wr_ready,
+    output logic                               o_publish_valid,
+    output publish_t                           o_publish
+);
+
+  localparam int FLIP_DELAY = 2;
+  localparam int WRITE_GAP = 5;
+
+  typedef struct packed {
+    remap_tag_t  tag;
+    soft_value_t data;
+  } entry_t;
+
+  typedef enum logic [1:0] {
+    STATE_IDLE   = 2'd0,
+    STATE_STREAM = 2'd1,
+    STATE_FLIP   = 2'd2
+  } state_e;
+
+  state_e state_r;
+  logic [CREDIT_W-1:0] credits_r;
+  logic head_valid;
+  entry_t head;
+  logic pop;
+  logic write;
+  logic stop;
+  logic dropped_r;
+  logic wrote_r;
+  logic version_r;
+  cw_t cw_r;
+  job_t job_r;
+  logic [1:0] since_write_r;
+  logic flip;
+  logic [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
+  logic push_ready;
+
+  bnc_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_fifo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_valid),
+      .o_push_ready(push_ready),
+      .i_push_data ({i_tag, i_data}),
+      .o_pop_valid (head_valid),
+      .i_pop_ready (pop),
+      .o_pop_data  (head),
+      .o_count     (fifo_count)
+  );
+
+  // a credit for every fifo entry, taken at issue and returned at pop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credits_r <= CREDIT_W'(OUT_DEPTH);
+    end else begin
+      credits_r <= credits_r - CREDIT_W'(i_issue) + CREDIT_W'(pop);
+    end
+  end
+
+  assign o_credit = credits_r != '0;
+
+  // release and abort are tested before every write and before the flip
+  assign stop = dropped_r || i_jobs[job_r].release_due || i_cw_soft[cw_r].state == SOFT_ABORTED;
+
+  assign o_soft_wr_valid = state_r == STATE_STREAM && head_valid && !stop;
+  assign write = o_soft_wr_valid && i_soft_wr_ready;
+  assign pop = state_r == STATE_STREAM && head_valid && (stop || i_soft_wr_ready);
+
+  assign o_soft_wr_slot = head.tag.slot;
+  assign o_soft_wr_sc = head.tag.sc;
+  assign o_soft_wr_layer = head.tag.layer;
+  assign o_soft_wr_version = version_r;
+  assign o_soft_wr_data = head.data;
+
+  // the flip comes FLIP_DELAY cycles after the last accepted write
+  assign flip = state_r == STATE_FLIP && (stop || !wrote_r || since_write_r == 2'(FLIP_DELAY - 1));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= STATE_IDLE;
+      dropped_r <= 1'b0;
+      wrote_r <= 1'b0;
+      since_write_r <= '0;
+    end else begin
+      if (write) begin
+        since_write_r <= '0;
+      end else if (since_write_r != '1) begin
+        since_write_r <= since_write_r + 1'b1;
+      end
+      case (state_r)
+        STATE_IDLE: begin
+          if (head_valid) begin
+            state_r <= STATE_STREAM;
+            dropped_r <= 1'b0;
+            wrote_r <= 1'b0;
+          end
+        end
+        STATE_STREAM: begin
+          if (pop && stop) begin
+            dropped_r <= 1'b1;
+          end
+          if (write) begin
+            wrote_r <= 1'b1;
+          end
+          if (pop && head.tag.last) begin
+            state_r <= STATE_FLIP;
+          end
+        end
+        STATE_FLIP: begin
+          if (flip) begin
+            state_r <= STATE_IDLE;
+          end
+        end
+        default: state_r <= STATE_IDLE;
+      endcase
+    end
+  end
+
+  // the unpublished version is taken when the stream's first entry arrives
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && head_valid) begin
+      cw_r <= head.tag.cw;
+      job_r <= head.tag.job;
+      version_r <= !i_cw_soft[head.tag.cw].version;
+    end
+  end
+
+  assign o_publish_valid = flip;
+  assign o_publish = '{cw: cw_r, job: job_r, version: version_r, flipped: !stop};
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_IDLE && head_valid |-> head.tag.first);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_STREAM && head_valid |-> head.tag.cw == cw_r && head.tag.job == job_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> push_ready);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> credits_r != '0);
+
+  // a write to a codeword's older version comes at least WRITE_GAP cycles
+  // after its flip, so that no read in flight can see it
+  typedef struct packed {
+    logic valid;
+    cw_t  cw;
+    logic version;
+  } flip_record_t;
+
+  flip_record_t [WRITE_GAP-1:0] flips_r;
+  flip_record_t [WRITE_GAP-1:0] flips_now;
+  logic write_gap_short;
+
+  assign flips_now = {
+    flips_r[WRITE_GAP-2:0], flip_record_t'{valid: flip && !stop, cw: cw_r, version: version_r}
+  };
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flips_r <= '0;
+    end else begin
+      flips_r <= flips_now;
+    end
+  end
+
+  always_comb begin
+    write_gap_short = 1'b0;
+    for (int age = 0; age < WRITE_GAP; age++) begin
+      if (write && flips_now[age].valid && flips_now[age].cw == head.tag.cw &&
+          flips_now[age].version != version_r) begin
+        write_gap_short = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_gap_short)
+  else $error("soft-store write to the older version of codeword %0d within %0d cycles of its flip",
+              head.tag.cw, WRITE_GAP);
+
+endmodule

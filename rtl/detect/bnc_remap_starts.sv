@@ -1,0 +1,60 @@
+module bnc_remap_starts
+  import bnc_pkg::*;
+  import bnc_detect_pkg::*;
+(
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic         [LLR_LANES-1:0] i_wr_valid,
+    input  cw_start_wr_t [LLR_LANES-1:0] i_wr,
+    input  logic                         i_rd,
+    input  cw_t                          i_rd_cw,
+    output cw_start_t                    o_rd_data
+);
+
+  // two records can arrive in one cycle, so each lane has its own RAM and a
+  // bit per codeword names the lane that wrote the newest record
+  logic [NUM_CW-1:0] lane_r;
+  logic rd_lane_r;
+  cw_start_t [LLR_LANES-1:0] lane_data;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LLR_LANES; lane++) begin
+        if (i_wr_valid[lane]) begin
+          lane_r[i_wr[lane].cw] <= lane[0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd) begin
+      rd_lane_r <= lane_r[i_rd_cw];
+    end
+  end
+
+  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
+    bnc_ram_1r1w #(
+        .DEPTH  (NUM_CW),
+        .WIDTH  (START_W),
+        .OUT_REG(1'b0)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (i_wr_valid[lane]),
+        .i_waddr(i_wr[lane].cw),
+        .i_wdata(i_wr[lane].start),
+        .i_re   (i_rd),
+        .i_raddr(i_rd_cw),
+        .o_rdata(lane_data[lane])
+    );
+  end
+
+  assign o_rd_data = lane_data[rd_lane_r];
+
+  // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid == '1 |-> i_wr[0].cw != i_wr[1].cw);
+
+endmodule
