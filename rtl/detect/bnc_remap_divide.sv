@@ -18,11 +18,11 @@ module bnc_remap_divide
   logic [DIVIDE_W-1:0] dividend_r;
   logic [DIVIDE_W-1:0] divisor_r;
   logic [DIVIDE_W-1:0] quotient_r;
-  logic [DIVIDE_W:0] remainder_r;
+  logic [DIVIDE_W-1:0] remainder_r;
   logic [DIVIDE_W:0] trial;
 
   // restoring division, one quotient bit per cycle from the top
-  assign trial = {remainder_r[DIVIDE_W-1:0], dividend_r[DIVIDE_W-1]};
+  assign trial = {remainder_r, dividend_r[DIVIDE_W-1]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -39,17 +39,17 @@ module bnc_remap_divide
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      dividend_r <= i_dividend;
-      divisor_r <= i_divisor;
+      dividend_r  <= i_dividend;
+      divisor_r   <= i_divisor;
       remainder_r <= '0;
-      quotient_r <= '0;
+      quotient_r  <= '0;
     end else if (busy_r) begin
       dividend_r <= dividend_r << 1;
       if (trial >= {1'b0, divisor_r}) begin
-        remainder_r <= trial - {1'b0, divisor_r};
+        remainder_r <= DIVIDE_W'(trial - {1'b0, divisor_r});
         quotient_r  <= {quotient_r[DIVIDE_W-2:0], 1'b1};
       end else begin
-        remainder_r <= trial;
+        remainder_r <= DIVIDE_W'(trial);
         quotient_r  <= {quotient_r[DIVIDE_W-2:0], 1'b0};
       end
     end
@@ -57,7 +57,7 @@ module bnc_remap_divide
 
   assign o_done = !busy_r;
   assign o_quotient = quotient_r;
-  assign o_remainder = remainder_r[DIVIDE_W-1:0];
+  assign o_remainder = remainder_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_divisor != '0);

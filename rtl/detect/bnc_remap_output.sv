@@ -3,24 +3,24 @@ module bnc_remap_output
   import bnc_detect_pkg::*;
   import bnc_remap_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  job_alloc_t    [    NUM_JOBS-1:0]   i_jobs,
-    input  cw_soft_t      [      NUM_CW-1:0]   i_cw_soft,
-    input  logic                               i_valid,
-    input  remap_tag_t                         i_tag,
-    input  soft_value_t                        i_data,
-    output logic                               o_credit,
-    input  logic                               i_issue,
-    output logic                               o_soft_wr_valid,
-    output slot_t                              o_soft_wr_slot,
-    output sc_t                                o_soft_wr_sc,
-    output logic          [     LAYER_W-1:0]   o_soft_wr_layer,
-    output logic                               o_soft_wr_version,
-    output soft_value_t                        o_soft_wr_data,
-    input  logic                               i_soft_wr_ready,
-    output logic                               o_publish_valid,
-    output publish_t                           o_publish
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  job_alloc_t  [NUM_JOBS-1:0] i_jobs,
+    input  cw_soft_t    [  NUM_CW-1:0] i_cw_soft,
+    input  logic                       i_valid,
+    input  remap_tag_t                 i_tag,
+    input  soft_value_t                i_data,
+    output logic                       o_credit,
+    input  logic                       i_issue,
+    output logic                       o_soft_wr_valid,
+    output slot_t                      o_soft_wr_slot,
+    output sc_t                        o_soft_wr_sc,
+    output logic        [ LAYER_W-1:0] o_soft_wr_layer,
+    output logic                       o_soft_wr_version,
+    output soft_value_t                o_soft_wr_data,
+    input  logic                       i_soft_wr_ready,
+    output logic                       o_publish_valid,
+    output publish_t                   o_publish
 );
 
   localparam int FLIP_DELAY = 2;
@@ -111,9 +111,9 @@ module bnc_remap_output
       case (state_r)
         STATE_IDLE: begin
           if (head_valid) begin
-            state_r <= STATE_STREAM;
+            state_r   <= STATE_STREAM;
             dropped_r <= 1'b0;
-            wrote_r <= 1'b0;
+            wrote_r   <= 1'b0;
           end
         end
         STATE_STREAM: begin
@@ -160,6 +160,9 @@ module bnc_remap_output
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> credits_r != '0);
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      32'(credits_r) + 32'(fifo_count) <= OUT_DEPTH);
+
   // a write to a codeword's older version comes at least WRITE_GAP cycles
   // after its flip, so that no read in flight can see it
   typedef struct packed {
@@ -168,19 +171,19 @@ module bnc_remap_output
     logic version;
   } flip_record_t;
 
-  flip_record_t [WRITE_GAP-1:0] flips_r;
+  flip_record_t [WRITE_GAP-2:0] flips_r;
   flip_record_t [WRITE_GAP-1:0] flips_now;
   logic write_gap_short;
 
   assign flips_now = {
-    flips_r[WRITE_GAP-2:0], flip_record_t'{valid: flip && !stop, cw: cw_r, version: version_r}
+    flips_r, flip_record_t'{valid: flip && !stop, cw: cw_r, version: version_r}
   };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flips_r <= '0;
     end else begin
-      flips_r <= flips_now;
+      flips_r <= flips_now[WRITE_GAP-2:0];
     end
   end
 
@@ -195,7 +198,11 @@ module bnc_remap_output
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !write_gap_short)
-  else $error("soft-store write to the older version of codeword %0d within %0d cycles of its flip",
-              head.tag.cw, WRITE_GAP);
+  else
+    $error(
+        "soft-store write to the older version of codeword %0d within %0d cycles of its flip",
+        head.tag.cw,
+        WRITE_GAP
+    );
 
 endmodule

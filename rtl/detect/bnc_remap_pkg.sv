@@ -35,9 +35,9 @@ package bnc_remap_pkg;
   typedef logic signed [G_W-1:0] g_t;
 
   typedef struct packed {
-    logic [LIFT_W-1:0]             lift;
-    logic [BG_COL_W-1:0]           columns;
-    logic [3:0][NCB_W-1:0]         k0;
+    logic [LIFT_W-1:0]     lift;
+    logic [BG_COL_W-1:0]   columns;
+    logic [3:0][NCB_W-1:0] k0;
   } remap_code_t;
 
   // circular-buffer position as base-matrix column and offset in it
@@ -47,21 +47,21 @@ package bnc_remap_pkg;
   } cb_position_t;
 
   typedef struct packed {
-    logic [BUFFER_W-1:0]          buffer;
-    cw_t                          cw;
-    job_t                         job;
-    logic [3:0]                   bits;
-    logic [COLUMN_W-1:0]          columns;
-    logic [BG_COL_W-1:0]          nb;
-    logic [LIFT_W-1:0]            lift;
-    cb_position_t [QM_MAX-1:0]    start;
-    slot_t                        slot;
-    sc_t                          sc;
-    logic [LAYER_W-1:0]           layer;
-    logic [1:0]                   range;
-    logic [1:0]                   last_range;
-    logic [NUM_LAYERS-1:0]        layer_mask;
-    sc_range_t [NUM_RANGES-1:0]   ranges;
+    logic [BUFFER_W-1:0]        buffer;
+    cw_t                        cw;
+    job_t                       job;
+    logic [3:0]                 bits;
+    logic [COLUMN_W-1:0]        columns;
+    logic [BG_COL_W-1:0]        nb;
+    logic [LIFT_W-1:0]          lift;
+    cb_position_t [QM_MAX-1:0]  start;
+    slot_t                      slot;
+    sc_t                        sc;
+    logic [LAYER_W-1:0]         layer;
+    logic [1:0]                 range;
+    logic [1:0]                 last_range;
+    logic [NUM_LAYERS-1:0]      layer_mask;
+    sc_range_t [NUM_RANGES-1:0] ranges;
   } remap_stream_t;
 
   // one resource element on its way to the soft store

@@ -3,20 +3,20 @@ module bnc_remap_setup
   import bnc_detect_pkg::*;
   import bnc_remap_pkg::*;
 (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
-    input  job_alloc_t    [     NUM_JOBS-1:0]   i_jobs,
-    input  remap_code_t   [    NUM_CODES-1:0]   i_codes,
-    input  logic                                i_start_valid,
-    input  logic          [     BUFFER_W-1:0]   i_start_buffer,
-    input  cw_t                                 i_start_cw,
-    input  job_t                                i_start_job,
-    output logic                                o_start_read,
-    output cw_t                                 o_start_read_cw,
-    input  cw_start_t                           i_start_record,
-    output logic                                o_stream_valid,
-    input  logic                                i_stream_ready,
-    output remap_stream_t                       o_stream
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  job_alloc_t    [ NUM_JOBS-1:0] i_jobs,
+    input  remap_code_t   [NUM_CODES-1:0] i_codes,
+    input  logic                          i_start_valid,
+    input  logic          [ BUFFER_W-1:0] i_start_buffer,
+    input  cw_t                           i_start_cw,
+    input  job_t                          i_start_job,
+    output logic                          o_start_read,
+    output cw_t                           o_start_read_cw,
+    input  cw_start_t                     i_start_record,
+    output logic                          o_stream_valid,
+    input  logic                          i_stream_ready,
+    output remap_stream_t                 o_stream
 );
 
   typedef enum logic [2:0] {
@@ -52,6 +52,7 @@ module bnc_remap_setup
   logic k0_done;
   logic [DIVIDE_W-1:0] k0_quotient;
   logic [DIVIDE_W-1:0] k0_remainder;
+  logic unused_fields;
 
   assign job = i_jobs[stream_r.job];
 
@@ -176,7 +177,7 @@ module bnc_remap_setup
         end
       end
       STATE_SECOND: begin
-        step_r <= '{column: BG_COL_W'(divide_quotient), offset: OFFSET_W'(divide_remainder)};
+        step_r  <= '{column: BG_COL_W'(divide_quotient), offset: OFFSET_W'(divide_remainder)};
         index_r <= '0;
       end
       STATE_STREAM: begin
@@ -190,15 +191,15 @@ module bnc_remap_setup
     endcase
   end
 
+  assign unused_fields = ^{i_start_record.symbol, job, divide_quotient, k0_quotient, k0_remainder};
+
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == STATE_SIZE |-> stream_r.lift >= LIFT_W'(2) && stream_r.nb >= BG_COL_W'(2));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_FIRST |-> k0_r < ncb_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_FIRST |-> k0_r < ncb_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_RECORD |-> job.valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_RECORD |-> job.valid);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_stream_valid && !i_stream_ready |=> o_stream_valid && $stable(

@@ -2,15 +2,15 @@ module bnc_remap_soft
   import bnc_pkg::*;
   import bnc_remap_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_valid,
-    input  logic          [          3:0] i_bits,
-    input  extrinsic_t    [   QM_MAX-1:0] i_extrinsic,
-    input  remap_tag_t                    i_tag,
-    output logic                          o_valid,
-    output remap_tag_t                    o_tag,
-    output soft_value_t                   o_data
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_valid,
+    input  logic        [       3:0] i_bits,
+    input  extrinsic_t  [QM_MAX-1:0] i_extrinsic,
+    input  remap_tag_t               i_tag,
+    output logic                     o_valid,
+    output remap_tag_t               o_tag,
+    output soft_value_t              o_data
 );
 
   localparam int LEVELS = QM_MAX / 2 - 1;
@@ -38,7 +38,7 @@ module bnc_remap_soft
 
   function automatic g_t tanh_half(input extrinsic_t value);
     logic [APP_W-1:0] magnitude;
-    logic [G_W-1:0] g;
+    logic [  G_W-1:0] g;
     magnitude = value[APP_W-1] ? APP_W'(-value) : APP_W'(value);
     if (value == extrinsic_t'(-128) || magnitude >= APP_W'(8)) begin
       g = G_W'(G_ONE);
@@ -86,7 +86,7 @@ module bnc_remap_soft
 
   always_ff @(posedge i_clk) begin
     tag_r <= {tag_r[STAGES-2:0], i_tag};
-    k_r <= {k_r[STAGES-2:0], 2'(i_bits[3:1] - 1'b1)};
+    k_r   <= {k_r[STAGES-2:0], 2'(i_bits[3:1] - 1'b1)};
   end
 
   // tanh(L / 4) approximated as G(x) with x = L / 2
@@ -104,7 +104,6 @@ module bnc_remap_soft
     // level handles axis bit n = level + 1, active when n < k
     localparam int N = level + 1;
     localparam int PRODUCT_STAGE = 3 + 2 * (LEVELS - 1 - level);
-    localparam int SUM_STAGE = PRODUCT_STAGE + 1;
 
     expect_t [AXES-1:0] expect_hold_r;
     expect2_t [AXES-1:0] expect2_hold_r;
@@ -124,7 +123,7 @@ module bnc_remap_soft
       end
       assign g_in = g_r;
     end else begin : g_outer
-      assign expect_in  = expect_r[level+1];
+      assign expect_in = expect_r[level+1];
       assign expect2_in = expect2_r[level+1];
       assign g_in = g_pipe_r[level+1];
     end
@@ -146,9 +145,9 @@ module bnc_remap_soft
         g_pipe_r[level][axis] <= g_hold_r[axis];
         if (N <= int'(k)) begin
           expect_r[level][axis] <= expect_t'(wide_t'(1 << (EXP_FRAC + int'(shift))) -
-              wide_t'(product_r[level][axis] >>> 6));
+              (wide_t'(product_r[level][axis]) >>> 6));
           expect2_r[level][axis] <= expect2_t'(wide_t'(1 << (EXP_FRAC + 2 * int'(shift))) -
-              (wide_t'(product_r[level][axis] >>> 6) <<< (int'(shift) + 1)) +
+              ((wide_t'(product_r[level][axis]) >>> 6) <<< (int'(shift) + 1)) +
               wide_t'(expect2_hold_r[axis]));
         end else begin
           expect_r[level][axis]  <= expect_hold_r[axis];
@@ -171,8 +170,9 @@ module bnc_remap_soft
   // scaled mean and squared mean
   always_ff @(posedge i_clk) begin
     for (int axis = 0; axis < AXES; axis++) begin
-      mean_scaled_r[axis] <= scaled_t'(mean_r[axis]) *
-          scaled_t'($signed({1'b0, MEAN_SCALE[k_r[9]]}));
+      mean_scaled_r[axis] <= scaled_t'(mean_r[axis]) * scaled_t'($signed(
+          {1'b0, MEAN_SCALE[k_r[9]]}
+      ));
       mean_square_r[axis] <= scaled_t'(mean_r[axis]) * scaled_t'(mean_r[axis]);
       second_r[2][axis] <= second_r[1][axis];
     end
@@ -220,8 +220,8 @@ module bnc_remap_soft
     logic [VAR_SUM_W+SCALE_W-1:0] rounded;
     rounded = (variance_scaled_r + (VAR_SUM_W + SCALE_W)'(1 << 22)) >> 23;
     variance_r <= rounded > (VAR_SUM_W + SCALE_W)'(63) ? SOFT_VAR_W'(63) : SOFT_VAR_W'(rounded);
-    o_data.re <= symbol_out_r[0];
-    o_data.im <= symbol_out_r[1];
+    o_data.re  <= symbol_out_r[0];
+    o_data.im  <= symbol_out_r[1];
   end
 
   assign o_data.variance = variance_r;

@@ -2,21 +2,21 @@ module bnc_remap_walk
   import bnc_pkg::*;
   import bnc_remap_pkg::*;
 (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic                               i_stream_valid,
-    output logic                               o_stream_ready,
-    input  remap_stream_t                      i_stream,
-    output logic                               o_fetch,
-    output logic          [        ROW_W-1:0]  o_fetch_row,
-    input  logic          [     ROW_BITS-1:0]  i_fetch_data,
-    output logic                               o_buffer_done,
-    output logic          [     BUFFER_W-1:0]  o_buffer_done_id,
-    input  logic                               i_credit,
-    output logic                               o_valid,
-    output logic          [         3:0]       o_bits,
-    output extrinsic_t    [       QM_MAX-1:0]  o_extrinsic,
-    output remap_tag_t                         o_tag
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_stream_valid,
+    output logic                         o_stream_ready,
+    input  remap_stream_t                i_stream,
+    output logic                         o_fetch,
+    output logic          [   ROW_W-1:0] o_fetch_row,
+    input  logic          [ROW_BITS-1:0] i_fetch_data,
+    output logic                         o_buffer_done,
+    output logic          [BUFFER_W-1:0] o_buffer_done_id,
+    input  logic                         i_credit,
+    output logic                         o_valid,
+    output logic          [         3:0] o_bits,
+    output extrinsic_t    [  QM_MAX-1:0] o_extrinsic,
+    output remap_tag_t                   o_tag
 );
 
   typedef struct packed {
@@ -58,6 +58,7 @@ module bnc_remap_walk
   logic [NUM_LAYERS-1:0] above;
   logic [LAYER_W-1:0] lowest_layer;
   logic [LAYER_W-1:0] next_above;
+  logic unused_stream;
 
   always_comb begin
     for (int j = 0; j < QM_MAX; j++) begin
@@ -152,7 +153,7 @@ module bnc_remap_walk
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < QM_MAX; j++) begin
       if (push[j]) begin
-        queue_r[j][head_r[j]^(count_r[j] != 2'd0)] <= return_data;
+        queue_r[j][head_r[j]^(count_r[j]!=2'd0)] <= return_data;
       end
     end
   end
@@ -161,7 +162,10 @@ module bnc_remap_walk
     if (load) begin
       for (int j = 0; j < QM_MAX; j++) begin
         position_r[j] <= i_stream.start[j];
-        fetch_r[j] <= '{column: i_stream.start[j].column, chunk: i_stream.start[j].offset[OFFSET_W-1-:CHUNK_W]};
+        fetch_r[j] <= '{
+            column: i_stream.start[j].column,
+            chunk: i_stream.start[j].offset[OFFSET_W-1-:CHUNK_W]
+        };
       end
     end else begin
       for (int j = 0; j < QM_MAX; j++) begin
@@ -178,7 +182,7 @@ module bnc_remap_walk
           if ({1'b0, fetch_r[j].chunk + 1'b1, 4'h0} < 8'(stream_r.lift) && fetch_r[j].chunk != '1) begin
             fetch_r[j].chunk <= fetch_r[j].chunk + 1'b1;
           end else begin
-            fetch_r[j].chunk  <= '0;
+            fetch_r[j].chunk <= '0;
             fetch_r[j].column <= fetch_r[j].column == stream_r.nb - 1'b1 ? '0 :
                 fetch_r[j].column + 1'b1;
           end
@@ -193,7 +197,7 @@ module bnc_remap_walk
       above[layer] = stream_r.layer_mask[layer] && LAYER_W'(layer) > layer_r;
     end
     lowest_layer = '0;
-    next_above = '0;
+    next_above   = '0;
     for (int layer = NUM_LAYERS - 1; layer >= 0; layer--) begin
       if (stream_r.layer_mask[layer]) begin
         lowest_layer = LAYER_W'(layer);
@@ -246,11 +250,10 @@ module bnc_remap_walk
 
   // outputs
   assign o_valid = step;
-  assign o_bits = stream_r.bits;
+  assign o_bits  = stream_r.bits;
   always_comb begin
     for (int j = 0; j < QM_MAX; j++) begin
-      o_extrinsic[j] = used[j] ?
-          queue_r[j][head_r[j]][position_r[j].offset[3:0]*APP_W+:APP_W] : '0;
+      o_extrinsic[j] = used[j] ? queue_r[j][head_r[j]][position_r[j].offset[3:0]*APP_W+:APP_W] : '0;
     end
   end
   assign o_tag = '{
@@ -265,6 +268,8 @@ module bnc_remap_walk
 
   assign o_buffer_done = last_step;
   assign o_buffer_done_id = stream_r.buffer;
+
+  assign unused_stream = ^stream_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_stream.columns != '0);

@@ -84,7 +84,7 @@ module bnc_remapper
   // one stream at a time, engines taken in turn at stream boundaries
   assign engine_pick = i_extrinsic_valid[!engine_r] ? !engine_r : engine_r;
   assign stream_open = !in_stream_r && i_extrinsic_valid[engine_pick] && !busy_r[fill_r];
-  assign beat = i_extrinsic[in_stream_r ? engine_r : engine_pick];
+  assign beat = i_extrinsic[in_stream_r?engine_r : engine_pick];
   assign beat_valid = in_stream_r ? i_extrinsic_valid[engine_r] : stream_open;
 
   // the walker's fetch has the buffer RAM first
@@ -93,7 +93,7 @@ module bnc_remapper
   always_comb begin
     o_extrinsic_ready = '0;
     if (i_rst_n && beat_take) begin
-      o_extrinsic_ready[in_stream_r ? engine_r : engine_pick] = 1'b1;
+      o_extrinsic_ready[in_stream_r?engine_r : engine_pick] = 1'b1;
     end
   end
 

@@ -21,9 +21,9 @@ module bnc_soft_store
   // one bank per layer, a word per version, slot and subcarrier
   localparam int VERSION_WORDS = NUM_SLOTS * SC_MAX;
   localparam int BANK_DEPTH = 2 * VERSION_WORDS;
-  localparam int ADDR_W = $clog2(BANK_DEPTH);
+  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
 
-  typedef logic [ADDR_W-1:0] bank_addr_t;
+  typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
 
   function automatic bank_addr_t word_address(input logic version, input slot_t slot,
                                               input sc_t sc);
@@ -44,8 +44,11 @@ module bnc_soft_store
 
     assign bank_write = write && i_wr_layer == LAYER_W'(layer);
     assign bank_enable = (i_rst_n && i_rd_valid) || bank_write;
-    assign bank_address = i_rd_valid ? word_address(i_rd_version[layer], i_rd_slot, i_rd_sc) :
-        word_address(i_wr_version, i_wr_slot, i_wr_sc);
+    assign bank_address = i_rd_valid ? word_address(
+        i_rd_version[layer], i_rd_slot, i_rd_sc
+    ) : word_address(
+        i_wr_version, i_wr_slot, i_wr_sc
+    );
 
     bnc_ram_1p #(
         .DEPTH  (BANK_DEPTH),
@@ -68,10 +71,12 @@ module bnc_soft_store
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> i_wr_sc < SC_W'(SC_MAX));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rd_valid |-> !$isunknown({i_rd_slot, i_rd_sc, i_rd_version}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !$isunknown(
+      {i_rd_slot, i_rd_sc, i_rd_version}
+  ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write |-> !$isunknown({i_wr_slot, i_wr_sc, i_wr_layer, i_wr_version, i_wr_data}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !$isunknown(
+      {i_wr_slot, i_wr_sc, i_wr_layer, i_wr_version, i_wr_data}
+  ));
 
 endmodule

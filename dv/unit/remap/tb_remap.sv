@@ -136,6 +136,9 @@ module tb_remap;
   int rate_last_publish = -1;
   int rate_publishes = 0;
   int last_beat_cycle[MAX_STREAMS];
+  int first_beat_cycle[MAX_STREAMS];
+  int intake_min = 1 << 30;
+  int intake_max = 0;
   int first_write_latency = -1;
   int publish_latency = -1;
 
@@ -153,7 +156,11 @@ module tb_remap;
       int lift, nb, k0[4];
       void'($fscanf(fd, "%d %d %d %d %d %d", lift, nb, k0[0], k0[1], k0[2], k0[3]));
       @(negedge clk);
-      code_write = '{valid: 1'b1, word: 12'(code * 512), data: 32'((lift << 16) | (nb << 8) | 4)};
+      code_write = '{
+          valid: 1'b1,
+          word: 12'(code * 512),
+          data: 32'((lift << 16) | (nb << 8) | 4)
+      };
       @(negedge clk);
       code_write = '{valid: 1'b1, word: 12'(code * 512 + 2), data: 32'((k0[1] << 16) | k0[0])};
       @(negedge clk);
@@ -178,7 +185,7 @@ module tb_remap;
       jobs[job].release_due = values[6] != 0;
       for (int r = 0; r < NUM_RANGES; r++) begin
         jobs[job].ranges[r].first = SC_W'(values[7+2*r]);
-        jobs[job].ranges[r].last = SC_W'(values[8+2*r]);
+        jobs[job].ranges[r].last  = SC_W'(values[8+2*r]);
       end
     end
     $fclose(fd);
@@ -196,8 +203,10 @@ module tb_remap;
         start_valid = '0;
       end
       start_valid[lane] = 1'b1;
-      start_wr[lane] = '{cw: cw_t'(cw), start: '{slot: slot_t'(slot), symbol: 4'(symbol), sc: sc_t'(sc),
-                         layer: 2'(layer)}};
+      start_wr[lane] = '{
+          cw: cw_t'(cw),
+          start: '{slot: slot_t'(slot), symbol: 4'(symbol), sc: sc_t'(sc), layer: 2'(layer)}
+      };
       cw_soft[cw] = '{state: SOFT_NONE, version: 1'(version)};
       start_table[cw] = start_wr[lane].start;
     end
@@ -209,8 +218,20 @@ module tb_remap;
     void'($fscanf(fd, "%d", stream_count));
     for (int index = 0; index < stream_count; index++) begin
       stream_t s;
-      void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", s.phase, s.engine, s.cw, s.job, s.nb,
-                    s.event_kind, s.event_count, s.flipped, s.version, s.writes));
+      void'($fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d",
+          s.phase,
+          s.engine,
+          s.cw,
+          s.job,
+          s.nb,
+          s.event_kind,
+          s.event_count,
+          s.flipped,
+          s.version,
+          s.writes
+      ));
       s.first_write = expected.size();
       for (int column = 0; column < s.nb; column++) void'($fscanf(fd, "%h", beats[index][column]));
       for (int n = 0; n < s.writes; n++) begin
@@ -218,7 +239,7 @@ module tb_remap;
         void'($fscanf(fd, "%d %d %d %h", w.slot, w.sc, w.layer, w.data));
         expected.push_back(w);
       end
-      streams[index] = s;
+      streams[index]  = s;
       cw_stream[s.cw] = index;
       engine_list[s.phase][s.engine].push_back(index);
     end
@@ -282,7 +303,16 @@ module tb_remap;
         if (phase == PHASE_RATE && ext_valid[engine]) rate_offered++;
         if (ext_valid[engine] && ext_ready[engine]) begin
           if (phase == PHASE_RATE) rate_taken++;
-          if (ext[engine].column == 0) order.push_back(cw_stream[ext[engine].cw]);
+          if (ext[engine].column == 0) begin
+            order.push_back(cw_stream[ext[engine].cw]);
+            first_beat_cycle[cw_stream[ext[engine].cw]] = cycle;
+          end
+          if (ext[engine].last && phase == PHASE_RATE) begin
+            int span;
+            span = cycle - first_beat_cycle[cw_stream[ext[engine].cw]] + 1;
+            if (span < intake_min) intake_min = span;
+            if (span > intake_max) intake_max = span;
+          end
         end
       end
 
@@ -292,21 +322,42 @@ module tb_remap;
         if (order.size() == 0) $fatal(1, "write with no stream taken");
         index = order[0];
         if (written[index] >= streams[index].writes)
-          $fatal(1, "stream %0d (cw %0d): write %0d beyond the %0d expected", index, streams[index].cw,
-                 written[index], streams[index].writes);
+          $fatal(
+              1,
+              "stream %0d (cw %0d): write %0d beyond the %0d expected",
+              index,
+              streams[index].cw,
+              written[index],
+              streams[index].writes
+          );
         w = expected[streams[index].first_write+written[index]];
         if (int'(wr_slot) != w.slot || int'(wr_sc) != w.sc || int'(wr_layer) != w.layer ||
             wr_version != 1'(streams[index].version) || wr_data !== w.data)
-          $fatal(1, "stream %0d (cw %0d) write %0d: %0d %0d %0d v%0d %h, expected %0d %0d %0d v%0d %h",
-                 index, streams[index].cw, written[index], wr_slot, wr_sc, wr_layer, wr_version,
-                 wr_data, w.slot, w.sc, w.layer, streams[index].version, w.data);
+          $fatal(
+              1,
+              "stream %0d (cw %0d) write %0d: %0d %0d %0d v%0d %h, expected %0d %0d %0d v%0d %h",
+              index,
+              streams[index].cw,
+              written[index],
+              wr_slot,
+              wr_sc,
+              wr_layer,
+              wr_version,
+              wr_data,
+              w.slot,
+              w.sc,
+              w.layer,
+              streams[index].version,
+              w.data
+          );
         if (written[index] == 0 && phase == PHASE_RATE && first_write_latency < 0)
           first_write_latency = cycle - last_beat_cycle[index];
         written[index]++;
         checked_writes++;
         last_write_cycle = cycle;
         if (streams[index].event_kind != 0 && written[index] == streams[index].event_count) begin
-          if (streams[index].event_kind == EVENT_RELEASE) jobs[streams[index].job].release_due <= 1'b1;
+          if (streams[index].event_kind == EVENT_RELEASE)
+            jobs[streams[index].job].release_due <= 1'b1;
           else cw_soft[streams[index].cw].state <= SOFT_ABORTED;
         end
       end
@@ -319,15 +370,34 @@ module tb_remap;
         if (int'(publish.cw) != streams[index].cw || int'(publish.job) != streams[index].job ||
             publish.version != 1'(streams[index].version) ||
             publish.flipped != 1'(streams[index].flipped))
-          $fatal(1, "stream %0d publish cw %0d job %0d v%0d flipped %0d, expected %0d %0d v%0d %0d",
-                 index, publish.cw, publish.job, publish.version, publish.flipped, streams[index].cw,
-                 streams[index].job, streams[index].version, streams[index].flipped);
+          $fatal(
+              1,
+              "stream %0d publish cw %0d job %0d v%0d flipped %0d, expected %0d %0d v%0d %0d",
+              index,
+              publish.cw,
+              publish.job,
+              publish.version,
+              publish.flipped,
+              streams[index].cw,
+              streams[index].job,
+              streams[index].version,
+              streams[index].flipped
+          );
         if (written[index] != streams[index].writes)
-          $fatal(1, "stream %0d published after %0d of %0d writes", index, written[index],
-                 streams[index].writes);
+          $fatal(
+              1,
+              "stream %0d published after %0d of %0d writes",
+              index,
+              written[index],
+              streams[index].writes
+          );
         if (publish.flipped && cycle != last_write_cycle + 2)
-          $fatal(1, "stream %0d flipped %0d cycles after its last write", index,
-                 cycle - last_write_cycle);
+          $fatal(
+              1,
+              "stream %0d flipped %0d cycles after its last write",
+              index,
+              cycle - last_write_cycle
+          );
         if (publish.flipped) begin
           cw_soft[publish.cw] <= '{state: SOFT_PUBLISHED, version: publish.version};
           flipped_publishes++;
@@ -356,7 +426,9 @@ module tb_remap;
   task automatic wait_phase(int which);
     int start;
     start = cycle;
-    while (!phase_done(which)) begin
+    while (!phase_done(
+        which
+    )) begin
       @(posedge clk);
       if (cycle - start > TIMEOUT) $fatal(1, "phase %0d did not finish", which);
     end
@@ -379,7 +451,8 @@ module tb_remap;
     // random streams with reads holding writes back
     phase = 0;
     wait_phase(0);
-    $display("phase 0: %0d writes and %0d publish reports checked", checked_writes, checked_publishes);
+    $display("phase 0: %0d writes and %0d publish reports checked", checked_writes,
+             checked_publishes);
 
     // reset in the middle of a stream
     phase = PHASE_RESET;
@@ -401,7 +474,7 @@ module tb_remap;
       bit any;
       int which;
       which = position < MAX_STREAMS ? 2 : PHASE_RATE;
-      any = 1'b0;
+      any   = 1'b0;
       @(negedge clk);
       start_valid = '0;
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -419,25 +492,28 @@ module tb_remap;
     @(negedge clk);
     start_valid = '0;
     wait_phase(2);
-    $display("phase 2: %0d writes and %0d publish reports checked", checked_writes, checked_publishes);
+    $display("phase 2: %0d writes and %0d publish reports checked", checked_writes,
+             checked_publishes);
 
     // back-to-back target streams with no reads
     read_percent = 0;
-    gap_max = 1;
+    gap_max = 0;
     stream_gap_max = 0;
     @(negedge clk);
     phase = PHASE_RATE;
     for (int engine = 0; engine < NUM_ENGINES; engine++) engine_position[engine] = 0;
     wait_phase(PHASE_RATE);
-    $display("intake: %0d beats taken in %0d engine-cycles offered", rate_taken, rate_offered);
+    $display(
+        "intake: %0d beats taken in %0d engine-cycles offered, a stream of 24 beats taken in %0d to %0d cycles",
+        rate_taken, rate_offered, intake_min, intake_max);
     $display("steady state: %0d cycles per stream of 384 resource elements",
              (rate_last_publish - rate_first_publish) / (rate_publishes - 1));
     $display("first stream: last beat to first write %0d cycles, to publish %0d cycles",
              first_write_latency, publish_latency);
 
     if (checked_publishes != stream_count - 4) $fatal(1, "%0d publish reports", checked_publishes);
-    $display("%0d writes, %0d flips, %0d dropped publish reports", checked_writes, flipped_publishes,
-             dropped_publishes);
+    $display("%0d writes, %0d flips, %0d dropped publish reports", checked_writes,
+             flipped_publishes, dropped_publishes);
     $display("TEST PASSED");
     $finish;
   end
