@@ -1,0 +1,432 @@
+module tb_soft_protocol;
+  import bnc_pkg::*;
+  import bnc_detect_pkg::*;
+
+  localparam int PASSES = 4;
+  localparam int NB = 24;
+  localparam int PASS_A1 = 0;
+  localparam int PASS_B1 = 1;
+  localparam int PASS_A2 = 2;
+  localparam int PASS_A3 = 3;
+  localparam int CW_A = 37;
+  localparam int CW_B = 300;
+  localparam int JOB_A = 3;
+  localparam int JOB_B = 9;
+  localparam int JOB_A2 = 4;
+  localparam int SLOT_A = 2;
+  localparam int SLOT_B = 15;
+  localparam int SC_A = 100;
+  localparam int SC_B = 1599;
+
+  typedef enum int {
+    CASE_NONE,
+    CASE_UNPUBLISHED,
+    CASE_FIRST_WRITE,
+    CASE_GAP
+  } case_e;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  job_alloc_t [NUM_JOBS-1:0] jobs;
+  cw_soft_t [NUM_CW-1:0] cw_soft;
+  code_write_t code_write;
+  logic [LLR_LANES-1:0] start_valid;
+  cw_start_wr_t [LLR_LANES-1:0] start_wr;
+  logic [NUM_ENGINES-1:0] ext_valid;
+  logic [NUM_ENGINES-1:0] ext_ready;
+  extrinsic_beat_t [NUM_ENGINES-1:0] ext;
+  logic wr_valid;
+  slot_t wr_slot;
+  sc_t wr_sc;
+  logic [LAYER_W-1:0] wr_layer;
+  logic wr_version;
+  soft_value_t wr_data;
+  logic wr_ready;
+  logic publish_valid;
+  publish_t publish;
+  logic rd_valid;
+  slot_t rd_slot;
+  sc_t rd_sc;
+  logic [NUM_LAYERS-1:0] rd_version;
+  soft_value_t [NUM_LAYERS-1:0] rd_data;
+
+  bnc_remapper u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_jobs           (jobs),
+      .i_code_write     (code_write),
+      .i_cw_start_valid (start_valid),
+      .i_cw_start       (start_wr),
+      .i_extrinsic_valid(ext_valid),
+      .o_extrinsic_ready(ext_ready),
+      .i_extrinsic      (ext),
+      .i_cw_soft        (cw_soft),
+      .o_soft_wr_valid  (wr_valid),
+      .o_soft_wr_slot   (wr_slot),
+      .o_soft_wr_sc     (wr_sc),
+      .o_soft_wr_layer  (wr_layer),
+      .o_soft_wr_version(wr_version),
+      .o_soft_wr_data   (wr_data),
+      .i_soft_wr_ready  (wr_ready),
+      .o_publish_valid  (publish_valid),
+      .o_publish        (publish)
+  );
+
+  bnc_soft_store u_store (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_wr_valid  (wr_valid),
+      .o_wr_ready  (wr_ready),
+      .i_wr_slot   (wr_slot),
+      .i_wr_sc     (wr_sc),
+      .i_wr_layer  (wr_layer),
+      .i_wr_version(wr_version),
+      .i_wr_data   (wr_data),
+      .i_rd_valid  (rd_valid),
+      .i_rd_slot   (rd_slot),
+      .i_rd_sc     (rd_sc),
+      .i_rd_version(rd_version),
+      .o_rd_data   (rd_data)
+  );
+
+  logic [LIFT_MAX*APP_W-1:0] beats[PASSES][NB];
+  soft_value_t expected[PASSES][NUM_LAYERS];
+  string outdir;
+  int cycle = 0;
+  case_e test_case = CASE_NONE;
+  int errors_before_gap;
+
+  // engines: one queue of passes each, beats back to back
+  int queue_pass[NUM_ENGINES][$];
+  int queue_cw[NUM_ENGINES][$];
+  int queue_job[NUM_ENGINES][$];
+  int beat_index[NUM_ENGINES];
+
+  always_comb begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      ext_valid[engine] = rst_n && queue_pass[engine].size() != 0;
+      ext[engine] = '0;
+      if (queue_pass[engine].size() != 0) begin
+        ext[engine].cw = cw_t'(queue_cw[engine][0]);
+        ext[engine].job = job_t'(queue_job[engine][0]);
+        ext[engine].column = 6'(beat_index[engine]);
+        ext[engine].last = beat_index[engine] == NB - 1;
+        ext[engine].extrinsic = beats[queue_pass[engine][0]][beat_index[engine]];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (ext_valid[engine] && ext_ready[engine]) begin
+        if (beat_index[engine] == NB - 1) begin
+          beat_index[engine] <= 0;
+          void'(queue_pass[engine].pop_front());
+          void'(queue_cw[engine].pop_front());
+          void'(queue_job[engine].pop_front());
+        end else begin
+          beat_index[engine] <= beat_index[engine] + 1;
+        end
+      end
+    end
+  end
+
+  task automatic offer(int engine, int pass_index, int cw, int job);
+    queue_pass[engine].push_back(pass_index);
+    queue_cw[engine].push_back(cw);
+    queue_job[engine].push_back(job);
+  endtask
+
+  // detector reads in the contract's order: owner map in cycle c, owner state
+  // and version bit in c + 1, soft store in c + 2, data in c + 4
+  typedef struct packed {
+    logic                  valid;
+    logic [7:0]            id;
+    cw_t                   cw;
+    logic [NUM_LAYERS-1:0] owned;
+    slot_t                 slot;
+    sc_t                   sc;
+    soft_state_e           state;
+    logic                  version;
+  } read_t;
+
+  read_t issue;
+  read_t lookup_r;
+  read_t store_r;
+  read_t wait_r;
+  read_t data_r;
+  soft_value_t result[256][NUM_LAYERS];
+  int result_state[256];
+  int results = 0;
+
+  function automatic read_t read_of(int id, int cw);
+    read_t r;
+    r = '0;
+    r.valid = 1'b1;
+    r.id = 8'(id);
+    r.cw = cw_t'(cw);
+    r.owned = cw == CW_A ? 4'b0111 : 4'b1111;
+    r.slot = slot_t'(cw == CW_A ? SLOT_A : SLOT_B);
+    r.sc = sc_t'(cw == CW_A ? SC_A : SC_B);
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    lookup_r <= issue;
+    store_r <= lookup_r;
+    store_r.state <= cw_soft[lookup_r.cw].state;
+    store_r.version <= cw_soft[lookup_r.cw].version;
+    wait_r <= store_r;
+    data_r <= wait_r;
+  end
+
+  assign rd_valid = store_r.valid;
+  assign rd_slot = store_r.slot;
+  assign rd_sc = store_r.sc;
+  assign rd_version = {NUM_LAYERS{store_r.version}};
+
+  always @(posedge clk) begin
+    if (data_r.valid) begin
+      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+        result[data_r.id][layer] <= data_r.owned[layer] && data_r.state == SOFT_PUBLISHED ?
+            rd_data[layer] : '{
+            variance: SOFT_VAR_ONE,
+            im: '0,
+            re: '0
+        };
+      end
+      result_state[data_r.id] <= int'(data_r.state);
+      results <= results + 1;
+    end
+  end
+
+  // write and publish monitor, flips applied as the scheduler does
+  int write_cycle[$];
+  int write_layer[$];
+  int write_version[$];
+  soft_value_t write_data[$];
+  int publish_cycle[$];
+  publish_t publishes[$];
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (wr_valid && wr_ready) begin
+      write_cycle.push_back(cycle);
+      write_layer.push_back(int'(wr_layer));
+      write_version.push_back(int'(wr_version));
+      write_data.push_back(wr_data);
+    end
+    if (publish_valid) begin
+      publish_cycle.push_back(cycle);
+      publishes.push_back(publish);
+      if (publish.flipped)
+        cw_soft[publish.cw] <= '{state: SOFT_PUBLISHED, version: publish.version};
+    end
+  end
+
+  // read triggers per case; a read's owner-map cycle has no port activity, so
+  // a read is entered at the end of its owner-map cycle
+  int first_write = -1;
+  always_comb begin
+    issue = '0;
+    case (test_case)
+      CASE_UNPUBLISHED: begin
+        // R0 two cycles before the flip, R in the flip cycle
+        if (wr_valid && wr_ready && write_cycle.size() == 2) issue = read_of(0, CW_A);
+        if (publish_valid && publishes.size() == 0) issue = read_of(1, CW_A);
+      end
+      CASE_FIRST_WRITE: begin
+        // R1 in the first write's cycle, R2 two cycles later, R3 at the flip
+        if (wr_valid && wr_ready && write_cycle.size() == 3) issue = read_of(2, CW_B);
+        if (write_cycle.size() >= 4 && cycle == write_cycle[3] + 2) issue = read_of(3, CW_B);
+        if (publish_valid && publishes.size() == 1) issue = read_of(4, CW_B);
+      end
+      CASE_GAP: begin
+        // R looks up A's owner in the cycle that the second pass flips
+        if (write_cycle.size() == 67 && cycle == write_cycle[66] + 1) issue = read_of(5, CW_A);
+      end
+      default: ;
+    endcase
+  end
+
+  function automatic int error_count();
+    return $c32("Verilated::threadContextp()->errorCount()");
+  endfunction
+
+  task automatic expect_read(int id, int pass_index, int layers, string what);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      soft_value_t want;
+      want = pass_index >= 0 && layer < layers ? expected[pass_index][layer] : '{
+          variance: SOFT_VAR_ONE,
+          im: '0,
+          re: '0
+      };
+      if (result[id][layer] !== want)
+        $fatal(
+            1,
+            "%s: read %0d layer %0d returned %h, expected %h",
+            what,
+            id,
+            layer,
+            result[id][layer],
+            want
+        );
+    end
+    $display("%s: read %0d returns %s", what, id,
+             pass_index < 0 ? "zero prior" : "the published pass");
+  endtask
+
+  task automatic wait_publishes(int count);
+    int start;
+    start = cycle;
+    while (publishes.size() < count) begin
+      @(posedge clk);
+      if (cycle - start > 5000) $fatal(1, "no publish report");
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic setup();
+    int fd;
+    fd = $fopen({outdir, "/passes.txt"}, "r");
+    for (int index = 0; index < PASSES; index++) begin
+      for (int column = 0; column < NB; column++) void'($fscanf(fd, "%h", beats[index][column]));
+      for (int layer = 0; layer < NUM_LAYERS; layer++)
+      void'($fscanf(fd, "%h", expected[index][layer]));
+    end
+    $fclose(fd);
+
+    @(negedge clk);
+    code_write = '{valid: 1'b1, word: 12'(512 * 5), data: 32'((128 << 16) | (24 << 8) | 4)};
+    @(negedge clk);
+    code_write = '{valid: 1'b1, word: 12'(512 * 5 + 2), data: 32'(0)};
+    @(negedge clk);
+    code_write = '{valid: 1'b1, word: 12'(512 * 5 + 3), data: 32'(0)};
+    @(negedge clk);
+    code_write = '0;
+
+    jobs = '0;
+    jobs[JOB_A] = '{
+        valid: 1'b1,
+        modulation: MOD_QPSK,
+        layer_mask: 4'b0111,
+        code: 3'd5,
+        columns: 14'd3,
+        ranges: '{default: '{first: sc_t'(SC_A), last: sc_t'(SC_A)}},
+        default: '0
+    };
+    jobs[JOB_A2] = '{
+        valid: 1'b1,
+        modulation: MOD_QPSK,
+        layer_mask: 4'b0111,
+        code: 3'd5,
+        columns: 14'd60,
+        ranges: '{default: '{first: sc_t'(SC_A), last: sc_t'(SC_A + 19)}},
+        default: '0
+    };
+    jobs[JOB_B] = '{
+        valid: 1'b1,
+        modulation: MOD_QPSK,
+        layer_mask: 4'b1111,
+        code: 3'd5,
+        columns: 14'd4,
+        ranges: '{default: '{first: sc_t'(SC_B), last: sc_t'(SC_B)}},
+        default: '0
+    };
+    cw_soft = '0;
+    start_valid = 2'b11;
+    start_wr[0] = '{
+        cw: cw_t'(CW_A),
+        start: '{slot: slot_t'(SLOT_A), symbol: 4'd3, sc: sc_t'(SC_A), layer: 2'd0}
+    };
+    start_wr[1] = '{
+        cw: cw_t'(CW_B),
+        start: '{slot: slot_t'(SLOT_B), symbol: 4'd9, sc: sc_t'(SC_B), layer: 2'd0}
+    };
+    @(negedge clk);
+    start_valid = '0;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
+    code_write = '0;
+    start_valid = '0;
+    start_wr = '0;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) beat_index[engine] = 0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    setup();
+
+    // version select: R reads A's published version in the flip cycle
+    test_case = CASE_UNPUBLISHED;
+    offer(0, PASS_A1, CW_A, JOB_A);
+    wait_publishes(1);
+    if (!publishes[0].flipped || publishes[0].version != 1'b1 || write_version[0] != 1)
+      $fatal(1, "pass A1 did not publish version 1");
+    if (publish_cycle[0] != write_cycle[2] + 2)
+      $fatal(1, "A1 flip not two cycles after its last write");
+    if (result_state[0] != int'(SOFT_NONE)) $fatal(1, "R0 did not look up state none");
+    expect_read(0, -1, 0, "version select, R0 before the flip");
+    expect_read(1, PASS_A1, 3, "version select, R after the flip");
+
+    // flip timed from the last accepted write: R1 and R2 hold back writes
+    test_case = CASE_FIRST_WRITE;
+    offer(1, PASS_B1, CW_B, JOB_B);
+    wait_publishes(2);
+    if (write_cycle.size() != 7) $fatal(1, "B1 made %0d writes", write_cycle.size() - 3);
+    first_write = write_cycle[3];
+    for (int n = 0; n < 4; n++) begin
+      int want;
+      want = first_write + (n == 0 ? 0 : n == 1 ? 1 : n == 2 ? 3 : 5);
+      if (write_cycle[3+n] != want)
+        $fatal(1, "B1 write %0d accepted in cycle %0d, expected %0d", n, write_cycle[3+n], want);
+      if (write_data[3+n] !== expected[PASS_B1][write_layer[3+n]])
+        $fatal(1, "B1 write %0d data", n);
+    end
+    if (publish_cycle[1] != first_write + 7)
+      $fatal(1, "B1 flipped in cycle %0d, expected %0d", publish_cycle[1], first_write + 7);
+    expect_read(2, -1, 0, "flip from the last write, R1");
+    expect_read(3, -1, 0, "flip from the last write, R2");
+    expect_read(4, PASS_B1, 4, "flip from the last write, R3 after the flip");
+
+    // write gap: the next two passes of A back to back, which the scheduler
+    // never grants, so the third pass writes within five cycles of a flip
+    errors_before_gap = error_count();
+    if (errors_before_gap != 0) $fatal(1, "%0d errors before the gap case", errors_before_gap);
+    $c("Verilated::threadContextp()->errorLimit(1000);");
+    test_case = CASE_GAP;
+    offer(0, PASS_A2, CW_A, JOB_A2);
+    repeat (2) @(posedge clk);
+    offer(1, PASS_A3, CW_A, JOB_A);
+    wait_publishes(4);
+    if (write_version[7] != 0 || write_version[67] != 1) $fatal(1, "A2 and A3 versions");
+    if (write_cycle[67] - publish_cycle[2] >= 5)
+      $fatal(
+          1, "A3 wrote %0d cycles after A2's flip, no short gap", write_cycle[67] - publish_cycle[2]
+      );
+    if (error_count() == 0) $fatal(1, "write gap assertion did not fire");
+    $display(
+        "write gap: A3's first write %0d cycles after A2's flip, the gap assertion fired %0d times",
+        write_cycle[67] - publish_cycle[2], error_count());
+    expect_read(5, PASS_A1, 3, "write gap, R looking up A in A2's flip cycle");
+    begin
+      int early;
+      early = 0;
+      for (int n = 67; n < 70; n++) if (write_cycle[n] - publish_cycle[2] < 5) early++;
+      if (error_count() != early)
+        $fatal(
+            1, "%0d assertion failures, expected %0d, one per early A3 write", error_count(), early
+        );
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+  initial begin
+    #(2 * 200000);
+    $fatal(1, "watchdog");
+  end
+
+endmodule
