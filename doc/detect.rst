@@ -3,7 +3,7 @@ Detection
 
 The detector (``bnc_detector``) runs the pass-1 sweep. It detects every data symbol once, over all allocated subcarriers in increasing order, with s = W y from the frame's MMSE weights, and hands each resource element to the demapper together with its bias, its effective noise and the codeword position that it fills. The demapper (``bnc_demapper``) turns each resource element into Qm max-log LLRs for rate recovery.
 
-The interference-cancellation passes are not built yet. ``o_pass_ready``, ``o_soft_rd_valid`` and the other soft-store read outputs stay low, and ``i_pass``, ``i_cw_soft`` and ``i_soft_rd_data`` are ignored. The remapper (``bnc_remapper``) and the soft store (``bnc_soft_store``) are port shells with every output tied to zero.
+The interference-cancellation passes are not built yet. ``o_pass_ready``, ``o_soft_rd_valid`` and the other soft-store read outputs stay low, and ``i_pass``, ``i_cw_soft`` and ``i_soft_rd_data`` are ignored.
 
 Detector
 --------
@@ -121,6 +121,90 @@ The LLR of c_j on the real axis is ``llr[2j]`` and on the imaginary axis ``llr[2
 
 The lane pipelines cannot stall, because the reciprocal cannot. ``o_ready`` is therefore high while the 16-beat output FIFO and the beats in the pipeline leave room for one more beat, and it depends only on internal state. A consumer that is always ready sees one beat (16 LLRs) per cycle. ``o_ready`` and ``o_valid`` are low while reset is asserted, and reset discards every beat in the pipeline and the FIFO.
 
+Remapper
+--------
+
+The remapper (``bnc_remapper``) turns the extrinsic LLRs of a decoded pass into a soft symbol and a variance for every resource element of the codeword. It writes them to the soft store, into the version that the codeword has not published, and then reports the version flip to the scheduler on ``o_publish``.
+
+Extrinsic streams
+~~~~~~~~~~~~~~~~~
+
+An extrinsic stream is the nb beats that an engine sends for one pass, as the decoder specification describes. The remapper takes one stream at a time. When it is between streams and both engines offer a first beat, the engine that was not served last is taken. A stream is taken only while one of the four stream buffers is free, so an engine can be held at its first beat. Each buffer holds 40 rows of 128 x 8 bits, one row per base-matrix column, and beat c is stored in row c. The buffers share one RAM of 160 x 1024 bits behind ``bnc_ram_1p``. A read for the resource-element walk has priority over a beat, so a beat is taken in a cycle without a walk read.
+
+The remapper keeps its own copy of what it needs from the code table (``i_code_write`` words 0, 2 and 3 of each entry, that is Z, nb and the four k0 values) and of the codeword start records (``i_cw_start``, at most two per cycle, one per lane). Like the engines' tables, the code table copy is kept through reset. The start records sit in one RAM per lane with a bit per codeword that names the lane of the newest record, and reset clears those bits, so a record written before a reset must be written again before it is used.
+
+Resource elements
+~~~~~~~~~~~~~~~~~
+
+A stream of codeword n of job J is set up from n's start record {slot, j, k, l}, J's ``columns`` (E/Qm), ``modulation``, ``code``, ``rv``, ranges and layer mask, and the code table entry. The walk visits E/Qm resource elements from the start record in the resource-mapping order: the next layer of the layer mask on the same subcarrier, then the next subcarrier of the current range, then the first subcarrier of the next range up to ``last_range``, then the first subcarrier of range 0 in the next data symbol, whose ring slot is slot + 1 modulo 16. Resource element t (0 to E/Qm - 1) carries bits b0 to b(Qm-1) with
+
+.. math::
+
+   b_i \leftarrow L\bigl((k_0 + i\,E/Q_m + t) \bmod N_{cb}\bigr)
+
+where L(v) is the extrinsic value of circular-buffer position v, Ncb = nb Z and k0 belongs to the job's redundancy version. This inverts the rate matching and bit interleaving of the datapath specification, and with E greater than Ncb the buffer repeats. k0 must be below Ncb, and an assertion checks it. The setup of a stream takes about 40 cycles (two 14-step restoring divisions for (E/Qm) mod Ncb and for the column and offset of k0) and overlaps the walk of the stream before it.
+
+Arithmetic
+~~~~~~~~~~
+
+Every step is exact integer arithmetic, and floor(x / 2^n) is an arithmetic right shift. The input is the 8-bit extrinsic value L in the decoder's LLR unit of 1/2, so the LLR in natural units is x = L / 2 and a positive value favours 0.
+
+1. Bit mean. g = sign(L) (16 a - a^2) with a = min(abs(L), 8), in units of 1/64. This is G(x) of the sigmoid-like approximation of tanh(x / 2) in the "Hardware implementation of MIMO transceiver" dissertation (section 4.3, "Sym2bits and Bit2sym block", equation (23)) with epsilon = 4, gamma = 2 / epsilon and lambda = 1 / epsilon^2, and it is E[s] for s = 1 - 2b.
+2. Axis expectations. Each axis is handled alone, with k = Qm / 2 bits c0 to c(k-1), which are b0, b2, b4, b6 for the real part and b1, b3, b5, b7 for the imaginary part. Start with T = U = 2^18. For n = k - 1 down to 1, with s = k - n and P = g_n T / 64 (always an integer),
+
+   T <- 2^(s+18) - P and U <- 2^(2s+18) - 2^(s+1) P + U.
+
+   T and U are then E[t] and E[t^2] of the amplitude recursion t <- 2^s - c_n t of the Gray mapping in the datapath specification, exactly and with 18 fraction bits, because the formula is multilinear in the bit signs.
+3. Mean amplitude. A = g_0 T and M = floor((A + 2^11) / 2^12), the mean amplitude with 12 fraction bits.
+4. Symbol. The component is floor((M C + 2^21) / 2^22), saturated to [-128, 127], with C = 46341, 20724, 10112 or 5026 for Qm = 2, 4, 6 or 8 (2^16 / sqrt(2), sqrt(10), sqrt(42) and sqrt(170), rounded). ``re`` comes from the real axis and ``im`` from the imaginary axis, with ``SOFT_FRAC`` = 6 fraction bits.
+5. Variance. Each axis gives V = max(2^6 U - M^2, 0) in units of 2^-24. With S = V_real + V_imag and Q = min(floor(S / 2^12), 2^21 - 1), the variance is min(floor((Q D + 2^22) / 2^23), 63), with D = 32768, 6554, 1560 or 386 (2^16 / 2, 10, 42 and 170, rounded) and ``SOFT_VAR_FRAC`` = 5 fraction bits.
+
+With every extrinsic value zero the result is the zero prior (0, 0, 32). Against floating-point arithmetic with the same G over 3000 random inputs, the symbol is within 0.0079 and the variance within 0.0166.
+
+Writes and flip
+~~~~~~~~~~~~~~~
+
+The soft values of a stream leave in walk order, one write per resource element at (slot, k, l), into version ``!i_cw_soft[cw].version`` as it reads when the stream's first element reaches the output. The streams keep the order in which they were taken, and the next stream's first write comes at the earliest in the second cycle after the previous stream's publish report.
+
+Before every write and in the cycle of the flip the remapper tests ``i_jobs[job].release_due`` and whether ``i_cw_soft[cw].state`` is SOFT_ABORTED. Once either holds, the remaining writes of the stream are dropped (``o_soft_wr_valid`` stays low and the elements are discarded at one per cycle) and the flip is dropped. ``o_soft_wr_valid`` can therefore fall without a transfer when release or abort arrives. The flip is ``o_publish_valid`` for one cycle, exactly two cycles after the last accepted write, with ``publish`` = {cw, job, version written, ``flipped`` = 1}. Every stream taken gets exactly one report, and a stream whose writes or flip were dropped gets ``flipped`` = 0 as soon as its last element has left.
+
+An assertion checks rule 14 of the soft-symbol protocol: no accepted write reaches the older version of a codeword (the version other than the one just published) within ``READ_DEPTH`` + 1 = 5 cycles of its flip. The scheduler keeps the gap by granting no pass of a codeword whose previous pass is in flight, so the assertion can only fire when two passes of one codeword are offered back to back.
+
+Rate and latency
+~~~~~~~~~~~~~~~~
+
+The figures were measured in the ``remap`` testbench on the target code (Z = 128, nb = 24, 256-QAM, E = 3072, so 384 resource elements per stream), with beats offered every cycle.
+
+=========================================================== ==========================
+Figure                                                      Value
+=========================================================== ==========================
+Intake, one stream of 24 beats                              24 to 56 cycles
+Walk and writes, soft store always ready                    one resource element per cycle
+Streams back to back, soft store always ready               395 cycles per stream
+Last beat of a stream to its first write (idle remapper)    67 cycles
+Last beat of a stream to its publish report (idle remapper) 452 cycles
+Streams buffered                                            4
+=========================================================== ==========================
+
+The walk reads each bit position's column in chunks of 16 positions, two chunks ahead per bit, and a walk read serves one chunk. With Z below 16 and Qm = 8 the reads approach one per cycle and the walk can slow, which was not measured. At 395 cycles per stream the remapper takes at most 21.4 publishing passes of the target code per symbol period of 8448 cycles, and fewer while detector reads of extra passes hold the soft store every other cycle. First passes alone need 16.7, so a sustained rate of extra passes above about 4.7 per symbol period fills the four buffers and then holds the engines at their extrinsic streams.
+
+Soft store
+----------
+
+The soft store (``bnc_soft_store``) holds two versions of a soft value (``soft_value_t``, 22 bits) per ring slot, subcarrier and layer. There is one bank per layer, a one-port RAM behind ``bnc_ram_1p`` with its output register, so that a read returns all four layers of a subcarrier in one cycle. Each version is its own word because the RAM macros have no write mask, and a write carries one resource element.
+
+=================== ======================================================
+Item                Value
+=================== ======================================================
+Banks               4, one per layer
+Words per bank      51,200 (2 versions x 16 slots x 1600 subcarriers)
+Word address        version x 25,600 + slot x 1600 + k
+Word                ``soft_value_t``: variance [21:16], im [15:8], re [7:0]
+Total               4,505,600 bits
+=================== ======================================================
+
+A read (``i_rd_valid``) names a slot, a subcarrier and a version per layer, and ``o_rd_data`` holds the four words ``SOFT_STORE_LATENCY`` = 2 cycles later. A read takes every bank in its cycle, so ``o_wr_ready`` is low in a read cycle and the write waits, which gives the read priority. A write accepted in cycle t is returned by a read issued in cycle t + 1 or later. ``o_wr_ready`` is also low while reset is asserted. Reset does not clear the contents, and a word read before it is written is undefined, so the detector qualifies every read by the owner's state. Assertions check that no write is accepted in a read cycle and that every address is below 1600.
+
 Ports
 -----
 
@@ -186,4 +270,6 @@ Testbench            Checks and results
 ==================== =======================================================================================================
 ``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
+``remap``            52 extrinsic streams on both engines (48 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, six codes (Z of 7, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
+``soft_protocol``    The read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (two reads hold back the third and fourth write, both find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).
 ==================== =======================================================================================================

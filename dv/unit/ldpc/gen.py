@@ -379,8 +379,9 @@ def main():
         gen.add(PHASE_BASIC, 3, 0.0, publish=1, l_in=change_matters(seed, tiny, rule), wait=True)
 
     # sustained rate on the target code, every pass to the maximum iterations
+    # with its write-back and extrinsic stream
     for number in range(16):
-        gen.add(PHASE_THROUGHPUT, 0, sigma_fail[0], wait=number == 0)
+        gen.add(PHASE_THROUGHPUT, 0, sigma_fail[0], publish=1, wait=number == 0)
 
     # seeded random traffic
     for _ in range(48):

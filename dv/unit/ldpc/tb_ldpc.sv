@@ -85,6 +85,8 @@ module tb_ldpc;
     int data_last;
     int writeback_first;
     int writeback_last;
+    int extrinsic_first;
+    int extrinsic_last;
   } status_t;
 
   logic clk = 1'b0;
@@ -135,6 +137,7 @@ module tb_ldpc;
   bit abort_previous = 1'b0;
   bit in_reset_check = 1'b0;
   int ready_percent = 100;
+  int extrinsic_percent = -1;
   int load_gap_percent = 0;
   int checked_beats = 0;
   int checked_results = 0;
@@ -363,7 +366,8 @@ module tb_ldpc;
     wr_req_ready <= !hold_request && !in_reset_check && next_random(100) < ready_percent;
     wr_data_ready <= !in_reset_check && next_random(100) < ready_percent;
     writeback_ready <= !hold_writeback && !in_reset_check && next_random(100) < ready_percent;
-    extrinsic_ready <= !hold_extrinsic && !in_reset_check && next_random(100) < ready_percent;
+    extrinsic_ready <= !hold_extrinsic && !in_reset_check &&
+        next_random(100) < (extrinsic_percent < 0 ? ready_percent : extrinsic_percent);
     result_ready <= !in_reset_check && next_random(100) < ready_percent;
     abort_valid <= cycle == abort_cycle;
     abort_job <= job_t'(abort_job_pending);
@@ -540,6 +544,8 @@ module tb_ldpc;
               extrinsic.extrinsic,
               extrinsic_mem[passes[index].column_base+beat]
           );
+        if (beat == 0) status[index].extrinsic_first = cycle;
+        status[index].extrinsic_last = cycle;
         if (beat == 0 && passes[index].abort_mode == ABORT_AFTER_EXTRINSIC)
           schedule_abort(index, 1);
         status[index].extrinsic++;
@@ -552,13 +558,14 @@ module tb_ldpc;
         if (status[index].result) $fatal(1, "pass %0d: second result", index);
         if (result.job != job_t'(passes[index].job) || result.engine != 1'(ENGINE) ||
             result.crc_ok != 1'(passes[index].crc_ok) || int'(result.iterations) != passes[index].iterations ||
-            result.dropped != 1'(passes[index].dropped) || result.harq_written != 1'(passes[index].harq_written)) begin
+            result.dropped != 1'(passes[index].dropped) || result.harq_written != 1'(passes[index].harq_written) ||
+            result.extrinsic_sent != 1'(passes[index].expect_extrinsic)) begin
           $fatal(
               1,
-              "pass %0d: result crc_ok %0d iterations %0d dropped %0d harq %0d, expected %0d %0d %0d %0d",
+              "pass %0d: result crc_ok %0d iterations %0d dropped %0d harq %0d extrinsic %0d, expected %0d %0d %0d %0d %0d",
               index, result.crc_ok, result.iterations, result.dropped, result.harq_written,
-              passes[index].crc_ok, passes[index].iterations, passes[index].dropped,
-              passes[index].harq_written);
+              result.extrinsic_sent, passes[index].crc_ok, passes[index].iterations,
+              passes[index].dropped, passes[index].harq_written, passes[index].expect_extrinsic);
         end
         if (status[index].request != 1'(passes[index].expect_data) ||
             status[index].data != (passes[index].expect_data != 0 ? passes[index].data_beats : 0) ||
@@ -661,6 +668,20 @@ module tb_ldpc;
     for (int index = first_index + 2; index <= last_index; index++) begin
       work_steady += passes[index].iterations * circulants[passes[index].entry];
     end
+    begin
+      int longest;
+      int hold;
+      longest = 0;
+      hold = 0;
+      for (int index = first_index; index <= last_index; index++) begin
+        if (status[index].extrinsic_last - status[index].extrinsic_first + 1 > longest)
+          longest = status[index].extrinsic_last - status[index].extrinsic_first + 1;
+        if (status[index].result_cycle - status[index].request_cycle > hold)
+          hold = status[index].result_cycle - status[index].request_cycle;
+      end
+      $display("target code drain with extrinsic ready %0d%%: longest extrinsic stream %0d cycles, longest data request to result %0d cycles",
+               extrinsic_percent, longest, hold);
+    end
     overall   = real'(last_result - start) / real'(work_all);
     sustained = real'(last_result - first_result) / real'(work_steady);
     $display(
@@ -681,9 +702,11 @@ module tb_ldpc;
     wait_idle(GROUP_CYCLES);
     report_basic();
 
+    extrinsic_percent = 50;
     run_phase(PHASE_THROUGHPUT, 1'b0);
     wait_idle(GROUP_CYCLES);
     report_rate();
+    extrinsic_percent = -1;
 
     ready_percent = 70;
     load_gap_percent = 20;
