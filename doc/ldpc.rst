@@ -139,17 +139,19 @@ A circulant is read, rotated into check order, reduced against its row's old sta
 Timing
 ------
 
-The unit testbench measures the following.
+The unit testbench (``make unit-ldpc``) measures the following. In the rate runs every pass fails its CRC and publishes, so each one drains its data, its write-back and its extrinsic stream, and ``i_extrinsic_ready`` is high in a random half of the cycles, which is the remapper's intake while its walk reads every other cycle.
 
 ===================================================================== ===========================
 Figure                                                                Value
 ===================================================================== ===========================
-target code, two codewords interleaved, sustained                     1.016 cycles per circulant
-target code, 16 passes of 8 iterations, including fill and drain      1.090 cycles per circulant
+target code, two codewords interleaved, sustained                     1.017 cycles per circulant
+target code, 16 passes of 8 iterations, including fill and drain      1.102 cycles per circulant
+target code, extrinsic stream with ``i_extrinsic_ready`` at 50%       68 cycles at most
+target code, data request to result (data, write-back, extrinsic)     475 cycles at most
 target code alone, 1 iteration, last load beat to data request        173 cycles
 target code alone, 4 iterations, last load beat to data request       633 cycles
 target code alone, 8 iterations, last load beat to data request       1174 cycles
 tall code alone, 10 iterations, last load beat to data request        4361 cycles
 ===================================================================== ===========================
 
-A codeword decoded alone runs at about 1.7 cycles per circulant, because consecutive rows of a dense code share most columns. Data beats leave at one every 8 cycles or so, paced by the CRC (20 beats of the target code in 165 cycles), and the 192 write-back beats of the target code take 215 cycles.
+A pass of 8 iterations takes an engine about 715 cycles, so a drain of 475 cycles never holds a bank long enough to stall decoding, and the sustained rate is that of passes without extrinsic streams (1.016). A codeword decoded alone runs at about 1.7 cycles per circulant, because consecutive rows of a dense code share most columns. Data beats leave at one every 8 cycles or so, paced by the CRC (20 beats of the target code in 165 cycles), and the 192 write-back beats of the target code take 215 cycles.
