@@ -154,4 +154,4 @@ target code alone, 8 iterations, last load beat to data request       1174 cycle
 tall code alone, 10 iterations, last load beat to data request        4361 cycles
 ===================================================================== ===========================
 
-A pass of 8 iterations takes an engine about 715 cycles, so a drain of 475 cycles never holds a bank long enough to stall decoding, and the sustained rate is that of passes without extrinsic streams (1.016). A codeword decoded alone runs at about 1.7 cycles per circulant, because consecutive rows of a dense code share most columns. Data beats leave at one every 8 cycles or so, paced by the CRC (20 beats of the target code in 165 cycles), and the 192 write-back beats of the target code take 215 cycles.
+A pass of 8 iterations takes an engine about 715 cycles, so a drain of 475 cycles never holds a bank long enough to stall decoding, and the sustained rate stays within the budget of 1.1 cycles per circulant. A codeword decoded alone runs at about 1.7 cycles per circulant, because consecutive rows of a dense code share most columns. Data beats leave at one every 8 cycles or so, paced by the CRC (20 beats of the target code in 165 cycles), and the 192 write-back beats of the target code take 215 cycles.
