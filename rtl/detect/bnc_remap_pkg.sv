@@ -9,7 +9,7 @@ package bnc_remap_pkg;
   localparam int ROW_W = $clog2(ROWS);
   localparam int ROW_BITS = LIFT_MAX * APP_W;
 
-  // a stream reads its column in chunks of 16 positions
+  // the walk reads a column in chunks of 16 positions
   localparam int CHUNK_LANES = 16;
   localparam int CHUNKS = LIFT_MAX / CHUNK_LANES;
   localparam int CHUNK_W = $clog2(CHUNKS);

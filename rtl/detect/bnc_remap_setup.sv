@@ -141,7 +141,7 @@ module bnc_remap_setup
       .o_remainder(k0_remainder)
   );
 
-  // stream j starts (C mod Ncb) after stream j - 1, wrapping at Ncb
+  // bit j starts (C mod Ncb) positions after bit j - 1, wrapping at Ncb
   assign previous = stream_r.start[index_r];
   assign offset_sum = {1'b0, previous.offset} + {1'b0, step_r.offset};
   assign carry = offset_sum >= (OFFSET_W + 1)'(stream_r.lift);

@@ -37,7 +37,7 @@ module bnc_remap_walk
   logic step;
   logic last_step;
 
-  // per stream: position, next chunk to fetch, two-chunk queue
+  // per symbol bit: buffer position, next chunk to fetch, two-chunk queue
   cb_position_t [QM_MAX-1:0] position_r;
   fetch_position_t [QM_MAX-1:0] fetch_r;
   logic [QM_MAX-1:0][1:0][CHUNK_BITS-1:0] queue_r;
@@ -70,7 +70,7 @@ module bnc_remap_walk
   assign o_stream_ready = i_rst_n && !active_r && !return_r;
   assign load = i_stream_valid && o_stream_ready;
 
-  // fetch choice, an empty stream first
+  // fetch choice, an empty queue first
   always_comb begin
     for (int j = 0; j < QM_MAX; j++) begin
       need[j] = active_r && used[j] && (2'(count_r[j]) + 2'(inflight_r[j]) < 2'd2);
@@ -110,7 +110,7 @@ module bnc_remap_walk
 
   assign return_data = i_fetch_data[return_chunk_r*CHUNK_BITS+:CHUNK_BITS];
 
-  // a step needs the head chunk of every stream in use
+  // a step needs the head chunk of every bit in use
   always_comb begin
     for (int j = 0; j < QM_MAX; j++) begin
       ready[j] = !used[j] || count_r[j] != 2'd0;
@@ -129,7 +129,7 @@ module bnc_remap_walk
     end
   end
 
-  // stream state
+  // queue state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
