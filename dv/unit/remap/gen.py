@@ -310,6 +310,13 @@ def main():
     for index in range(8):
         gen.add_stream(3, index % 2, target_job)
 
+    # phase 4: 256-QAM on small liftings, for the walk rate
+    for lift in (7, 16, 30):
+        code = next(i for i, c in enumerate(gen.codes) if c[0] == lift) if any(c[0] == lift for c in gen.codes) \
+            else gen.add_code(lift, 20, [0, lift, 3 * lift, 5 * lift + 1])
+        job = gen.add_job(8, code, 3, 300, [(0, 99)], 15)
+        gen.add_stream(4, 0, job)
+
     gen.write(outdir)
     print(f"{len(gen.codes)} codes, {len(gen.jobs)} jobs, {len(gen.streams)} streams, "
           f"{sum(len(s['writes']) for s in gen.streams)} writes")

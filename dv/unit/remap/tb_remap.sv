@@ -4,7 +4,8 @@ module tb_remap;
 
   localparam int MAX_STREAMS = 64;
   localparam int MAX_COLUMNS = 40;
-  localparam int PHASES = 4;
+  localparam int PHASES = 5;
+  localparam int PHASE_SMALL = 4;
   localparam int PHASE_RESET = 1;
   localparam int PHASE_RATE = 3;
   localparam int EVENT_RELEASE = 1;
@@ -140,6 +141,14 @@ module tb_remap;
   int intake_min = 1 << 30;
   int intake_max = 0;
   int first_write_latency = -1;
+  int first_write_cycle[MAX_STREAMS];
+  int last_write_of[MAX_STREAMS];
+  int job_lift[NUM_JOBS];
+  int code_lift[NUM_CODES];
+
+  function automatic int lift_of(int job);
+    return job_lift[job];
+  endfunction
   int publish_latency = -1;
 
   function automatic int next_random(int range);
@@ -155,6 +164,7 @@ module tb_remap;
     for (int code = 0; code < count; code++) begin
       int lift, nb, k0[4];
       void'($fscanf(fd, "%d %d %d %d %d %d", lift, nb, k0[0], k0[1], k0[2], k0[3]));
+      code_lift[code] = lift;
       @(negedge clk);
       code_write = '{
           valid: 1'b1,
@@ -178,6 +188,7 @@ module tb_remap;
       jobs[job].valid = 1'b1;
       jobs[job].modulation = modulation_e'(values[0] / 2 - 1);
       jobs[job].code = CODE_W'(values[1]);
+      job_lift[job] = code_lift[values[1]];
       jobs[job].rv = 2'(values[2]);
       jobs[job].columns = COLUMN_W'(values[3]);
       jobs[job].layer_mask = 4'(values[4]);
@@ -350,9 +361,11 @@ module tb_remap;
               streams[index].version,
               w.data
           );
+        if (written[index] == 0) first_write_cycle[index] = cycle;
         if (written[index] == 0 && phase == PHASE_RATE && first_write_latency < 0)
           first_write_latency = cycle - last_beat_cycle[index];
         written[index]++;
+        last_write_of[index] = cycle;
         checked_writes++;
         last_write_cycle = cycle;
         if (streams[index].event_kind != 0 && written[index] == streams[index].event_count) begin
@@ -470,24 +483,29 @@ module tb_remap;
     if ((ext_valid & ext_ready) == '0) $fatal(1, "beat in the first cycle after reset not taken");
 
     // reset forgets which lane holds a record, so the records are written again
-    for (int position = 0; position < 2 * MAX_STREAMS; position++) begin
-      bit any;
-      int which;
-      which = position < MAX_STREAMS ? 2 : PHASE_RATE;
-      any   = 1'b0;
-      @(negedge clk);
-      start_valid = '0;
-      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        if (position % MAX_STREAMS < engine_list[which][engine].size()) begin
-          int cw;
-          cw = streams[engine_list[which][engine][position%MAX_STREAMS]].cw;
-          start_valid[engine] = 1'b1;
-          start_wr[engine] = '{cw: cw_t'(cw), start: start_table[cw]};
-          any = 1'b1;
+    begin
+      int rewrite[$];
+      for (int which = 2; which < PHASES; which++) begin
+        for (int position = 0; position < MAX_STREAMS; position++) begin
+          for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+            if (position < engine_list[which][engine].size())
+              rewrite.push_back(engine_list[which][engine][position]);
+          end
         end
       end
-      if (!any && which == PHASE_RATE) break;
-      if (!any) position = MAX_STREAMS - 1;
+      for (int n = 0; n < rewrite.size(); n += 2) begin
+        @(negedge clk);
+        start_valid = '0;
+        for (int lane = 0; lane < LLR_LANES; lane++) begin
+          if (n + lane < rewrite.size()) begin
+            start_valid[lane] = 1'b1;
+            start_wr[lane] = '{
+                cw: cw_t'(streams[rewrite[n+lane]].cw),
+                start: start_table[streams[rewrite[n+lane]].cw]
+            };
+          end
+        end
+      end
     end
     @(negedge clk);
     start_valid = '0;
@@ -510,6 +528,23 @@ module tb_remap;
              (rate_last_publish - rate_first_publish) / (rate_publishes - 1));
     $display("first stream: last beat to first write %0d cycles, to publish %0d cycles",
              first_write_latency, publish_latency);
+
+    // small liftings at 256-QAM
+    @(negedge clk);
+    phase = PHASE_SMALL;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) engine_position[engine] = 0;
+    wait_phase(PHASE_SMALL);
+    for (int index = 0; index < stream_count; index++) begin
+      if (streams[index].phase == PHASE_SMALL)
+        $display(
+            "lifting %0d, 256-QAM: %0d writes in %0d cycles",
+            lift_of(
+                streams[index].job
+            ),
+            streams[index].writes,
+            last_write_of[index] - first_write_cycle[index] + 1
+        );
+    end
 
     if (checked_publishes != stream_count - 4) $fatal(1, "%0d publish reports", checked_publishes);
     $display("%0d writes, %0d flips, %0d dropped publish reports", checked_writes,
