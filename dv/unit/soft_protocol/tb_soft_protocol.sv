@@ -91,6 +91,135 @@ module tb_soft_protocol;
       .o_rd_data   (rd_data)
   );
 
+  // a second store driven by the testbench alone
+  logic s_wr_valid = 1'b0;
+  logic s_wr_ready;
+  slot_t s_wr_slot = '0;
+  sc_t s_wr_sc = '0;
+  logic [LAYER_W-1:0] s_wr_layer = '0;
+  logic s_wr_version = 1'b0;
+  soft_value_t s_wr_data = '0;
+  logic s_rd_valid = 1'b0;
+  slot_t s_rd_slot = '0;
+  sc_t s_rd_sc = '0;
+  logic [NUM_LAYERS-1:0] s_rd_version = '0;
+  soft_value_t [NUM_LAYERS-1:0] s_rd_data;
+
+  bnc_soft_store u_direct (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_wr_valid  (s_wr_valid),
+      .o_wr_ready  (s_wr_ready),
+      .i_wr_slot   (s_wr_slot),
+      .i_wr_sc     (s_wr_sc),
+      .i_wr_layer  (s_wr_layer),
+      .i_wr_version(s_wr_version),
+      .i_wr_data   (s_wr_data),
+      .i_rd_valid  (s_rd_valid),
+      .i_rd_slot   (s_rd_slot),
+      .i_rd_sc     (s_rd_sc),
+      .i_rd_version(s_rd_version),
+      .o_rd_data   (s_rd_data)
+  );
+
+  function automatic soft_value_t pattern(int slot, int sc, int layer, int version, int salt);
+    return soft_value_t'(22'((slot * 7919 + sc * 131 + layer * 37 + version * 1009 + salt * 4099) & 22'h3FFFFF));
+  endfunction
+
+  // write in one cycle, read in the next, data two cycles after the read
+  task automatic direct_write(int slot, int sc, int layer, int version, soft_value_t data);
+    @(negedge clk);
+    s_wr_valid = 1'b1;
+    s_wr_slot = slot_t'(slot);
+    s_wr_sc = sc_t'(sc);
+    s_wr_layer = 2'(layer);
+    s_wr_version = 1'(version);
+    s_wr_data = data;
+    #0;
+    if (!s_wr_ready) $fatal(1, "store refused a write with no read");
+  endtask
+
+  task automatic direct_read(int slot, int sc, logic [NUM_LAYERS-1:0] version,
+                             output soft_value_t [NUM_LAYERS-1:0] data);
+    @(negedge clk);
+    s_wr_valid = 1'b0;
+    s_rd_valid = 1'b1;
+    s_rd_slot = slot_t'(slot);
+    s_rd_sc = sc_t'(sc);
+    s_rd_version = version;
+    @(negedge clk);
+    s_rd_valid = 1'b0;
+    @(negedge clk);
+    data = s_rd_data;
+  endtask
+
+  task automatic direct_checks();
+    int points[4][2];
+    soft_value_t [NUM_LAYERS-1:0] data;
+    points = '{'{0, 0}, '{15, 1599}, '{7, 800}, '{15, 0}};
+    for (int p = 0; p < 4; p++) begin
+      for (int version = 0; version < 2; version++) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          direct_write(points[p][0], points[p][1], layer, version, pattern(
+                       points[p][0], points[p][1], layer, version, 0));
+        end
+      end
+    end
+
+    // a read in the cycle after a write returns it, with its own version per layer
+    direct_write(7, 800, 2, 1, pattern(7, 800, 2, 1, 5));
+    direct_read(7, 800, 4'b0100, data);
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      soft_value_t want;
+      want = layer == 2 ? pattern(7, 800, 2, 1, 5) : pattern(7, 800, layer, 0, 0);
+      if (data[layer] !== want) $fatal(1, "store: read after write, layer %0d", layer);
+    end
+    for (int p = 0; p < 4; p++) begin
+      for (int version = 0; version < 16; version++) begin
+        direct_read(points[p][0], points[p][1], 4'(version), data);
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          int salt;
+          salt = p == 2 && layer == 2 && version[2] ? 5 : 0;
+          if (data[layer] !== pattern(points[p][0], points[p][1], layer, version[layer], salt))
+            $fatal(
+                1,
+                "store: slot %0d subcarrier %0d layer %0d version %0d",
+                points[p][0],
+                points[p][1],
+                layer,
+                version[layer]
+            );
+        end
+      end
+    end
+
+    // a write offered in a read cycle is not taken
+    @(negedge clk);
+    s_wr_valid = 1'b1;
+    s_wr_slot = 4'd15;
+    s_wr_sc = sc_t'(1599);
+    s_wr_layer = 2'd3;
+    s_wr_version = 1'b0;
+    s_wr_data = pattern(15, 1599, 3, 0, 9);
+    s_rd_valid = 1'b1;
+    s_rd_slot = 4'd15;
+    s_rd_sc = sc_t'(1599);
+    s_rd_version = 4'b0000;
+    #0;
+    if (s_wr_ready) $fatal(1, "store took a write in a read cycle");
+    @(negedge clk);
+    s_rd_valid = 1'b0;
+    #0;
+    if (!s_wr_ready) $fatal(1, "store refused the waiting write");
+    @(negedge clk);
+    if (s_rd_data[3] !== pattern(15, 1599, 3, 0, 0)) $fatal(1, "store: read in the write's cycle");
+    s_wr_valid = 1'b0;
+    direct_read(15, 1599, 4'b0000, data);
+    if (data[3] !== pattern(15, 1599, 3, 0, 9)) $fatal(1, "store: the waiting write was lost");
+    $display(
+        "soft store: every layer and version at four addresses, read after write, read priority");
+  endtask
+
   logic [LIFT_MAX*APP_W-1:0] beats[PASSES][NB];
   soft_value_t expected[PASSES][NUM_LAYERS];
   string outdir;
@@ -356,7 +485,9 @@ module tb_soft_protocol;
     start_wr = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) beat_index[engine] = 0;
     repeat (4) @(posedge clk);
+    if (s_wr_ready) $fatal(1, "store ready in reset");
     rst_n = 1'b1;
+    direct_checks();
     setup();
 
     // version select: R reads A's published version in the flip cycle
