@@ -238,6 +238,32 @@ Port               Dir    Use
 ``o_data``         out    ``llr_beat_t``
 ================== ====== ==================================================
 
+Remapper:
+
+============================ ====== ===============================================================
+Port                         Dir    Use
+============================ ====== ===============================================================
+``i_jobs``                   in     admitted jobs (allocation, modulation, code, rv, ``release_due``)
+``i_code_write``             in     code table writes, snooped for Z, nb and k0
+``i_cw_start*``              in     codeword start records from the detector, two lanes
+``i_extrinsic*``             in/out extrinsic streams of the two engines, valid/ready per engine
+``i_cw_soft``                in     codeword state and published version bit from the scheduler
+``o_soft_wr_*``              out    soft-store write, taken when ``i_soft_wr_ready`` is high
+``o_publish*``               out    one report per stream taken, no ready
+============================ ====== ===============================================================
+
+Soft store:
+
+============================ ====== ===============================================================
+Port                         Dir    Use
+============================ ====== ===============================================================
+``i_wr_*``, ``o_wr_ready``   in/out one resource element per accepted write
+``i_rd_valid``               in     read of one subcarrier, all four layers
+``i_rd_slot``, ``i_rd_sc``   in     ring slot and subcarrier of the read
+``i_rd_version``             in     version per layer
+``o_rd_data``                out    four ``soft_value_t`` words, two cycles after the read
+============================ ====== ===============================================================
+
 Timing
 ------
 
