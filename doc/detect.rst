@@ -296,6 +296,6 @@ Testbench            Checks and results
 ==================== =======================================================================================================
 ``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
-``remap``            55 extrinsic streams on both engines (51 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
+``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream and between the last write and the flip (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
 ``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and a write offered in a read cycle that waits one cycle and is not lost. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (two reads hold back the third and fourth write, both find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).
 ==================== =======================================================================================================

@@ -284,7 +284,7 @@ def main():
     target_job = gen.add_job(8, target, 0, 384, [(100, 195)], 15)
     released_job = gen.add_job(4, 1, 2, 50, gen.random_ranges(), 3, release_at_start=1)
     event_jobs = [gen.add_job(int(rng.choice([2, 4, 6, 8])), int(rng.integers(0, len(gen.codes))),
-                              int(rng.integers(0, 4)), 80, gen.random_ranges(), 15) for _ in range(4)]
+                              int(rng.integers(0, 4)), 80, gen.random_ranges(), 15) for _ in range(6)]
     assert len(gen.jobs) <= NUM_JOBS
 
     # phase 0: random streams on both engines
@@ -305,6 +305,10 @@ def main():
         gen.add_stream(2, index % 2, int(rng.integers(0, random_jobs)))
     gen.add_stream(2, 0, target_job)
     gen.add_stream(2, 1, event_jobs[3], EVENT_RELEASE, 40)
+
+    # abort and release between the last write and the flip
+    gen.add_stream(2, 0, event_jobs[4], EVENT_ABORT, 80)
+    gen.add_stream(2, 1, event_jobs[5], EVENT_RELEASE, 80)
 
     # phase 3: back-to-back target streams for the rate figures
     for index in range(8):
