@@ -83,7 +83,7 @@ module bnc_remap_output
   // release and abort are tested before every write and before the flip
   assign stop = dropped_r || i_jobs[job_r].release_due || i_cw_soft[cw_r].state == SOFT_ABORTED;
 
-  assign o_soft_wr_valid = state_r == STATE_STREAM && head_valid && !stop;
+  assign o_soft_wr_valid = i_rst_n && state_r == STATE_STREAM && head_valid && !stop;
   assign write = o_soft_wr_valid && i_soft_wr_ready;
   assign pop = state_r == STATE_STREAM && head_valid && (stop || i_soft_wr_ready);
 
@@ -146,7 +146,7 @@ module bnc_remap_output
     end
   end
 
-  assign o_publish_valid = flip;
+  assign o_publish_valid = i_rst_n && flip;
   assign o_publish = '{cw: cw_r, job: job_r, version: version_r, flipped: !stop};
 
   // assertions
