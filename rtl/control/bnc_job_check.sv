@@ -37,6 +37,14 @@ module bnc_job_check
   localparam int INFO_W = 14;
   localparam int UNITS_W = 18;
   localparam int END_W = ADDR_W + 1;
+  localparam int SPAN_W = 7;
+  localparam int LIMIT_W = INFO_W + SPAN_W;
+
+  // Rate recovery sums up to this many channel LLRs of magnitude 31 per circular-buffer
+  // position, 66 alone or 61 on top of a prior of magnitude 128, and still fits its 12-bit
+  // accumulators (2047).
+  localparam int SPAN_NEW = 66;
+  localparam int SPAN_PRIOR = 61;
 
   typedef enum logic [1:0] {
     CHECK_IDLE,
@@ -88,16 +96,19 @@ module bnc_job_check
   logic [INFO_W-1:0] info_bits_r;
   logic [INFO_W-1:0] ncb_r;
   logic [ITER_W-1:0] max_iter_r;
+  logic [SPAN_W-1:0] span_r;
   // stage b
   logic [SUM_W-1:0] sum_r;
   logic [WORK_W-1:0] work_r;
   logic [6:0] out_words_r;
   logic [8:0] harq_words_r;
+  logic [LIMIT_W-1:0] e_limit_r;
   // stage c
   logic [16:0] symbol_sc_r;
   logic [UNITS_W-1:0] out_units_r;
   logic [UNITS_W-1:0] harq_units_r;
   logic budget_bad_r;
+  logic e_range_bad_r;
   // stage d
   logic [CAPACITY_W-1:0] capacity_r;
   logic [END_W-1:0] out_end_r;
@@ -183,6 +194,8 @@ module bnc_job_check
             reason_nxt = INVALID_COUNT;
           end else if (length_bad_r) begin
             reason_nxt = INVALID_LENGTH;
+          end else if (e_range_bad_r) begin
+            reason_nxt = INVALID_E_RANGE;
           end else if (capacity_bad_r) begin
             reason_nxt = INVALID_CAPACITY;
           end else if (passes_bad_r) begin
@@ -305,6 +318,7 @@ module bnc_job_check
     info_bits_r <= INFO_W'(code_info.columns - 6'(code_info.rows)) * INFO_W'(code_info.lift);
     ncb_r <= INFO_W'(code_info.columns) * INFO_W'(code_info.lift);
     max_iter_r <= code_info.max_iter;
+    span_r <= desc_r.new_data ? SPAN_W'(SPAN_NEW) : SPAN_W'(SPAN_PRIOR);
   end
 
   // stage b, sums
@@ -314,6 +328,7 @@ module bnc_job_check
     work_r <= WORK_W'(cw_nnz_r) * WORK_W'(max_iter_r);
     out_words_r <= 7'((INFO_W'(info_bits_r) + INFO_W'(127)) >> 7);
     harq_words_r <= 9'((INFO_W'(ncb_r) + INFO_W'(15)) >> 4);
+    e_limit_r <= LIMIT_W'(ncb_r) * LIMIT_W'(span_r);
   end
 
   // stage c
@@ -322,6 +337,7 @@ module bnc_job_check
     out_units_r  <= UNITS_W'(desc_r.num_cw) * UNITS_W'(out_words_r);
     harq_units_r <= UNITS_W'(desc_r.num_cw) * UNITS_W'(harq_words_r);
     budget_bad_r <= !budget_off_r && BUDGET_W'(work_r) > budget_limit_r;
+    e_range_bad_r <= LIMIT_W'(desc_r.e_len) > e_limit_r;
   end
 
   // stage d, capacity and buffer ends

@@ -309,6 +309,7 @@ module bnc_rate_recovery
       .i_emit_columns  (emit_columns),
       .i_emit_lift     (emit_lift),
       .o_emit_busy     (emit_busy),
+      .i_dead          (dead),
       .o_load_valid    (o_load_valid),
       .i_load_ready    (i_load_ready),
       .o_load          (o_load)

@@ -24,6 +24,7 @@ module bnc_rr_combine
     input logic [5:0] i_emit_columns,
     input logic [LIFT_W-1:0] i_emit_lift,
     output logic o_emit_busy,
+    input logic [NUM_JOBS-1:0] i_dead,
     output logic [NUM_ENGINES-1:0] o_load_valid,
     input logic [NUM_ENGINES-1:0] i_load_ready,
     output load_beat_t [NUM_ENGINES-1:0] o_load
@@ -120,6 +121,8 @@ module bnc_rr_combine
   logic out_pop_valid;
   logic out_pop;
   load_beat_t out_head;
+  logic head_drop;
+  logic pass_drop_r;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   function automatic acc_t saturate_add(acc_t value, logic [LLR_W-1:0] llr);
@@ -421,15 +424,33 @@ module bnc_rr_combine
   assign out_pop = out_pop_valid && i_load_ready[out_head.cmd.engine];
   assign o_emit_busy = emit_active_r || emit_stage_valid_r != '0;
 
+  // A load that began before its job's abort may leave after the engine's abort cycle, which
+  // would then miss it. Drop is therefore settled as the first beat leaves, from the abort
+  // mark of that cycle, and the later beats repeat it. It can rise while the first beat waits.
+  assign head_drop = out_head.first ? out_head.drop || i_dead[out_head.cmd.job] : pass_drop_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pass_drop_r <= 1'b0;
+    end else if (out_pop && out_head.first) begin
+      pass_drop_r <= head_drop;
+    end
+  end
+
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       o_load_valid[engine] = out_pop_valid && out_head.cmd.engine == 1'(engine);
       o_load[engine] = out_head;
+      o_load[engine].drop = head_drop;
     end
   end
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_pop_valid && out_head.drop |-> head_drop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_pop_valid && out_head.first && i_dead[out_head.cmd.job] |-> head_drop);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_emit_start && o_emit_busy));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_chunk_valid && emit_active_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_prior_valid && !o_fill_idle));

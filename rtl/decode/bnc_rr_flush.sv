@@ -74,10 +74,12 @@ module bnc_rr_flush
   logic rotate;
 
   // page stage
-  page_t [NUM_JOBS-1:0][ROWS_MAX-1:0] start_page_r;
-  page_t [NUM_JOBS-1:0][ROWS_MAX-1:0] current_page_r;
-  logic [NUM_JOBS-1:0][PAGE_COUNT_W-1:0] taken_r;
-  logic [NUM_JOBS-1:0] active_r;
+  page_t [CONTEXTS-1:0][ROWS_MAX-1:0] start_page_r;
+  page_t [CONTEXTS-1:0][ROWS_MAX-1:0] current_page_r;
+  logic [CONTEXTS-1:0][PAGE_COUNT_W-1:0] taken_r;
+  logic [CONTEXTS-1:0] active_r;
+  context_t plan_context;
+  context_t work_context;
   logic [ROWS_MAX:0][STAGE_COUNT_W-1:0] fresh_before;
   page_t [ROWS_MAX-1:0] row_page;
   row_work_t [ROWS_MAX-1:0] row_work;
@@ -166,6 +168,9 @@ module bnc_rr_flush
   end
 
   // page of every row
+  assign plan_context = context_of(plan_r.job, plan_r.extra);
+  assign work_context = context_of(work_r.job, work_r.extra);
+
   always_comb begin
     stage_count_t running;
     running = '0;
@@ -179,12 +184,12 @@ module bnc_rr_flush
 
   always_comb begin
     for (int row = 0; row < ROWS_MAX; row++) begin
-      row_page[row] = current_page_r[plan_r.job][row];
+      row_page[row] = current_page_r[plan_context][row];
       if (plan_rows_r[row].first) begin
         row_page[row] = i_stage_pages[3'(fresh_before[row+1]-1'b1)];
       end else if (plan_rows_r[row].crossing) begin
         row_page[row] = plan_rows_r[row].fresh ? i_stage_pages[3'(fresh_before[row])] :
-            start_page_r[plan_r.job][(row+1)%ROWS_MAX];
+            start_page_r[plan_context][(row+1)%ROWS_MAX];
       end
     end
     for (int row = 0; row < ROWS_MAX; row++) begin
@@ -194,11 +199,11 @@ module bnc_rr_flush
       row_work[row].link = plan_rows_r[row].active &&
           (plan_rows_r[row].crossing || plan_rows_r[row].end_link);
       row_work[row].link_page = plan_rows_r[row].crossing ?
-          current_page_r[plan_r.job][row] : row_page[row];
+          current_page_r[plan_context][row] : row_page[row];
       row_work[row].link_next = row_page[row];
       if (plan_rows_r[row].end_link) begin
         row_work[row].link_next = plan_rows_r[row].first ? row_page[(row+1)%ROWS_MAX] :
-            start_page_r[plan_r.job][(row+1)%ROWS_MAX];
+            start_page_r[plan_context][(row+1)%ROWS_MAX];
       end
     end
   end
@@ -207,19 +212,19 @@ module bnc_rr_flush
   assign page_advance = plan_valid_r && pages_ready && (!work_valid_r || work_done);
   assign o_take_count = page_advance ? take_count : '0;
   assign o_take_job = plan_r.job;
-  assign taken_after = (plan_rows_r[0].first ? '0 : taken_r[plan_r.job]) +
+  assign taken_after = (plan_rows_r[0].first ? '0 : taken_r[plan_context]) +
       PAGE_COUNT_W'(take_count);
   assign remainder = !plan_r.open ? '0 :
-      active_r[plan_r.job] ? plan_r.pages - taken_r[plan_r.job] : plan_r.pages;
+      active_r[plan_context] ? plan_r.pages - taken_r[plan_context] : plan_r.pages;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       active_r <= '0;
     end else if (page_advance) begin
       if (plan_r.kind == RECORD_GROUP) begin
-        active_r[plan_r.job] <= !plan_r.final_group;
+        active_r[plan_context] <= !plan_r.final_group;
       end else if (plan_r.kind == RECORD_ABORT) begin
-        active_r[plan_r.job] <= 1'b0;
+        active_r[plan_context] <= 1'b0;
       end
     end
   end
@@ -228,7 +233,7 @@ module bnc_rr_flush
     if (!i_rst_n) begin
       taken_r <= '0;
     end else if (page_advance && plan_r.kind == RECORD_GROUP) begin
-      taken_r[plan_r.job] <= taken_after;
+      taken_r[plan_context] <= taken_after;
     end
   end
 
@@ -236,9 +241,9 @@ module bnc_rr_flush
     if (page_advance && plan_r.kind == RECORD_GROUP) begin
       for (int row = 0; row < ROWS_MAX; row++) begin
         if (plan_rows_r[row].active) begin
-          current_page_r[plan_r.job][row] <= row_page[row];
+          current_page_r[plan_context][row] <= row_page[row];
           if (plan_rows_r[row].first) begin
-            start_page_r[plan_r.job][row] <= row_page[row];
+            start_page_r[plan_context][row] <= row_page[row];
           end
         end
       end
@@ -324,13 +329,13 @@ module bnc_rr_flush
   assign o_entry_valid = work_done && work_r.kind == RECORD_GROUP && work_r.final_group;
   assign o_entry_cw = work_r.cw;
   assign o_entry.job = work_r.job;
-  assign o_entry.head = start_page_r[work_r.job][0];
+  assign o_entry.head = start_page_r[work_context][0];
   assign o_entry.columns = work_r.columns;
 
   assign o_release_valid = work_done && work_r.kind == RECORD_ABORT && work_remainder_r != '0;
   assign o_release_user = work_r.user;
   assign o_release_pages = work_remainder_r;
-  assign o_scan_valid = work_done && work_r.kind == RECORD_ABORT;
+  assign o_scan_valid = work_done && work_r.kind == RECORD_ABORT && !work_r.extra;
   assign o_scan_job = work_r.job;
   assign o_scan_user = work_r.user;
 
@@ -347,7 +352,7 @@ module bnc_rr_flush
     if (work_done) begin
       report_r.cw <= work_r.cw;
       report_r.job <= work_r.job;
-      report_r.extra <= 1'b0;
+      report_r.extra <= work_r.extra;
       report_r.dropped <= work_r.kind == RECORD_DROPPED;
       report_r.partial <= work_r.kind == RECORD_GROUP && work_r.partial;
     end
@@ -366,10 +371,10 @@ module bnc_rr_flush
       taken_after == plan_r.pages);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       page_advance && plan_r.kind == RECORD_GROUP && !plan_rows_r[0].first |->
-      active_r[plan_r.job]);
+      active_r[plan_context]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       page_advance && plan_r.kind == RECORD_GROUP && plan_rows_r[0].first |->
-      !active_r[plan_r.job]);
+      !active_r[plan_context]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       page_advance && plan_r.kind == RECORD_GROUP |-> taken_after <= plan_r.pages);
 

@@ -33,6 +33,7 @@ module bnc_rr_gather
     logic                    dropped;
     logic                    partial;
     cw_t                     cw;
+    job_t                    job;
     user_t                   user;
     logic [3:0]              bits;
     logic [COLUMN_W-1:0]     columns;
@@ -48,7 +49,7 @@ module bnc_rr_gather
   logic [LLR_LANES-1:0][PAGE_COUNT_W-1:0] pages_r;
   logic accept;
 
-  open_t [NUM_JOBS-1:0] open_r;
+  open_t [CONTEXTS-1:0] open_r;
   logic [NUM_JOBS-1:0] dead_r;
   logic [NUM_JOBS-1:0] abort_pending_r;
 
@@ -66,7 +67,9 @@ module bnc_rr_gather
 
   logic abort_push;
   job_t abort_pick;
+  logic abort_extra;
   group_record_t abort_record;
+  group_record_t extra_abort_record;
   logic push;
   logic room;
 
@@ -108,6 +111,7 @@ module bnc_rr_gather
   typedef struct packed {
     logic                valid;
     cw_t                 cw;
+    job_t                job;
     logic [3:0]          bits;
     logic [COLUMN_W-1:0] column;
     logic [COLUMN_W-1:0] columns;
@@ -129,6 +133,7 @@ module bnc_rr_gather
       step.state.dropped = !step.accepted;
       step.state.partial = lane.column != '0;
       step.state.cw = lane.cw;
+      step.state.job = lane.job;
       step.state.user = user;
       step.state.bits = lane.bits;
       step.state.columns = lane.columns;
@@ -151,6 +156,7 @@ module bnc_rr_gather
       heads[lane] = '{
           valid: beat_r[lane].valid,
           cw: beat_r[lane].cw,
+          job: beat_r[lane].job,
           bits: beat_r[lane].bits,
           column: beat_r[lane].column,
           columns: beat_r[lane].columns,
@@ -163,9 +169,11 @@ module bnc_rr_gather
   lane_step_t step1;
   job_t job0;
   job_t job1;
+  context_t context0;
+  context_t context1;
   user_t user0;
   user_t user1;
-  logic same_job;
+  logic same_context;
   open_t state1;
   logic [PAGE_TOTAL_W:0] need0;
   logic [PAGE_TOTAL_W:0] need1;
@@ -173,6 +181,8 @@ module bnc_rr_gather
 
   assign job0 = beat_r[0].job;
   assign job1 = beat_r[1].job;
+  assign context0 = context_of(job0, beat_r[0].extra);
+  assign context1 = context_of(job1, beat_r[1].extra);
   assign user0 = i_jobs[job0].user;
   assign user1 = i_jobs[job1].user;
 
@@ -181,7 +191,7 @@ module bnc_rr_gather
   assign step0 = lane_step(
       heads[0],
       beat_valid_r,
-      open_r[job0],
+      open_r[context0],
       i_jobs[job0].valid && !i_jobs[job0].stopped && !dead_r[job0],
       user0,
       i_users[user0].quota,
@@ -192,8 +202,8 @@ module bnc_rr_gather
   );
 
   // lane 1, after lane 0
-  assign same_job = step0.take && job0 == job1;
-  assign state1 = same_job ? step0.state : open_r[job1];
+  assign same_context = step0.take && context0 == context1;
+  assign state1 = same_context ? step0.state : open_r[context1];
   assign need1 = (PAGE_TOTAL_W + 1)'(i_user_pages[user1]) + (PAGE_TOTAL_W + 1)'(pages_r[1]) +
       ((o_charge_valid[0] && user0 == user1) ? (PAGE_TOTAL_W + 1)'(pages_r[0]) : '0);
   assign pool1 = (PAGE_TOTAL_W + 1)'(i_pool_free) -
@@ -215,7 +225,7 @@ module bnc_rr_gather
     take = {step1.take, step0.take};
     opening = {step1.opening, step0.opening};
     accepted = {step1.accepted, step0.accepted};
-    state_in = {state1, open_r[job0]};
+    state_in = {state1, open_r[context0]};
     state_out = {step1.state, step0.state};
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       position[lane] = beat_r[lane].column[POSITION_W-1:0];
@@ -227,12 +237,12 @@ module bnc_rr_gather
   // Write-combining buffers, one array per row. They stay in flops because both lanes
   // write and a completed group reads whole rows in the same cycle.
   for (genvar row = 0; row < ROWS_MAX; row++) begin : g_row
-    row_llrs_t [NUM_JOBS-1:0] wcb_r;
+    row_llrs_t [CONTEXTS-1:0] wcb_r;
 
     always_ff @(posedge i_clk) begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         if (store[lane]) begin
-          wcb_r[beat_r[lane].job][position[lane]] <= beat_r[lane].llr[row];
+          wcb_r[lane == 0 ? context0 : context1][position[lane]] <= beat_r[lane].llr[row];
         end
       end
     end
@@ -240,8 +250,8 @@ module bnc_rr_gather
     // words of a completed group, with this beat's own columns merged in
     always_comb begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
-        gathered[lane][row] = wcb_r[beat_r[lane].job];
-        if (lane == 1 && store[0] && beat_r[0].job == beat_r[1].job) begin
+        gathered[lane][row] = wcb_r[lane == 0 ? context0 : context1];
+        if (lane == 1 && store[0] && context0 == context1) begin
           gathered[lane][row][position[0]] = beat_r[0].llr[row];
         end
         gathered[lane][row][position[lane]] = beat_r[lane].llr[row];
@@ -254,6 +264,7 @@ module bnc_rr_gather
       beat_record[lane].valid = take[lane] && (store[lane] ? group_done[lane] : beat_r[lane].last);
       beat_record[lane].kind = store[lane] ? RECORD_GROUP : RECORD_DROPPED;
       beat_record[lane].job = beat_r[lane].job;
+      beat_record[lane].extra = beat_r[lane].extra;
       beat_record[lane].user = state_out[lane].user;
       beat_record[lane].cw = state_out[lane].cw;
       beat_record[lane].bits = state_out[lane].bits;
@@ -290,15 +301,28 @@ module bnc_rr_gather
     abort_record.valid = 1'b1;
     abort_record.kind = RECORD_ABORT;
     abort_record.job = abort_pick;
-    abort_record.user = open_r[abort_pick].user;
-    abort_record.cw = open_r[abort_pick].cw;
-    abort_record.pages = open_r[abort_pick].pages;
-    abort_record.open = open_r[abort_pick].open && !open_r[abort_pick].dropped;
+    abort_record.user = open_r[context_of(abort_pick, 1'b0)].user;
+    abort_record.cw = open_r[context_of(abort_pick, 1'b0)].cw;
+    abort_record.pages = open_r[context_of(abort_pick, 1'b0)].pages;
+    abort_record.open = open_r[context_of(abort_pick, 1'b0)].open && !open_r[context_of(abort_pick, 1'b0)].dropped;
+  end
+
+  // the per-codeword pass of the aborted job closes with it
+  assign abort_extra = open_r[EXTRA_CONTEXT].open && open_r[EXTRA_CONTEXT].job == abort_pick;
+
+  always_comb begin
+    extra_abort_record = abort_record;
+    extra_abort_record.valid = abort_extra;
+    extra_abort_record.extra = 1'b1;
+    extra_abort_record.user = open_r[EXTRA_CONTEXT].user;
+    extra_abort_record.cw = open_r[EXTRA_CONTEXT].cw;
+    extra_abort_record.pages = open_r[EXTRA_CONTEXT].pages;
+    extra_abort_record.open = !open_r[EXTRA_CONTEXT].dropped;
   end
 
   assign push = beat_push || abort_push;
   assign o_record_valid = push;
-  assign o_record = abort_push ? {group_record_t'('0), abort_record} : beat_record;
+  assign o_record = abort_push ? {extra_abort_record, abort_record} : beat_record;
 
   always_comb begin
     for (int lane = 0; lane < LLR_LANES; lane++) begin
@@ -317,12 +341,15 @@ module bnc_rr_gather
     end else begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         if (take[lane]) begin
-          open_r[beat_r[lane].job] <= state_out[lane];
+          open_r[lane == 0 ? context0 : context1] <= state_out[lane];
         end
       end
       if (abort_push) begin
-        open_r[abort_pick].open <= 1'b0;
+        open_r[context_of(abort_pick, 1'b0)].open <= 1'b0;
         abort_pending_r[abort_pick] <= 1'b0;
+        if (abort_extra) begin
+          open_r[EXTRA_CONTEXT].open <= 1'b0;
+        end
       end
       for (int job = 0; job < NUM_JOBS; job++) begin
         if (!i_jobs[job].valid) begin
@@ -349,6 +376,8 @@ module bnc_rr_gather
         beat_r[lane].cw == state_in[lane].cw);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         opening[lane] |-> beat_r[lane].column == '0);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        take[lane] && !opening[lane] |-> beat_r[lane].job == state_in[lane].job);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take[lane] |-> beat_r[lane].columns != '0 && beat_r[lane].column < beat_r[lane].columns);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

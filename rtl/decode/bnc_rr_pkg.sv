@@ -31,6 +31,12 @@ package bnc_rr_pkg;
   localparam int COMBINE_ADDR_W = $clog2(COMBINE_DEPTH);
   localparam int COMBINE_BANK_W = $clog2(COMBINE_BANKS);
 
+  // write-combining contexts, one per job slot and one for the per-codeword pass
+  localparam int CONTEXTS = NUM_JOBS + 1;
+  localparam int CONTEXT_W = $clog2(CONTEXTS);
+  localparam int EXTRA_CONTEXT = NUM_JOBS;
+
+  typedef logic [CONTEXT_W-1:0] context_t;
   typedef logic [PAGE_W-1:0] page_t;
   typedef logic [WORD_W-1:0] llr_word_t;
   typedef logic [BANK_ADDR_W-1:0] bank_addr_t;
@@ -48,6 +54,7 @@ package bnc_rr_pkg;
     logic                     valid;
     record_kind_e             kind;
     job_t                     job;
+    logic                     extra;
     user_t                    user;
     cw_t                      cw;
     logic [3:0]               bits;
@@ -83,6 +90,10 @@ package bnc_rr_pkg;
     addr_t           start;
     logic [ADDR_W:0] stop;
   } harq_range_t;
+
+  function automatic context_t context_of(job_t job, logic extra);
+    return extra ? context_t'(EXTRA_CONTEXT) : context_t'(job);
+  endfunction
 
   function automatic logic [BEATS_W-1:0] harq_beats(logic [NCB_W-1:0] ncb);
     return BEATS_W'((ncb + NCB_W'(WORD_LLRS - 1)) >> POSITION_W);

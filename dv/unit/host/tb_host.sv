@@ -484,6 +484,7 @@ module tb_host;
     if (duplicate) return INVALID_DUPLICATE;
     if (desc.num_cw == 0) return INVALID_COUNT;
     if (desc.e_len == 0 || desc.e_len % qm != 0 || desc.e_len / qm >= 16384) return INVALID_LENGTH;
+    if (longint'(desc.e_len) > (desc.new_data ? 66 : 61) * ncb) return INVALID_E_RANGE;
     if (longint'(desc.num_cw) * desc.e_len !=
         longint'(armed_model.num_symbols) * span * layers * qm)
       return INVALID_CAPACITY;
@@ -587,6 +588,15 @@ module tb_host;
       end
     end
     checks++;
+  endtask
+
+  // directed cases state their reason, which the reference must agree with
+  task automatic check_reason(input desc_t desc, input invalid_reason_e wanted, input string what);
+    if (expected_reason(desc) != wanted) begin
+      $fatal(1, "%s: reference gives reason %0d, the case wants %0d", what, expected_reason(desc),
+             wanted);
+    end
+    check_job(desc, 1'b0, what);
   endtask
 
   // completions pushed by the scheduler side, in a clocked driver
@@ -1172,6 +1182,56 @@ module tb_host;
       if (chance(5)) desc.harq_out = user_model[user].limit - 64'h10;
       check_job(desc, 1'b0, "random");
     end
+    jobs = '0;
+
+    // rate-matched length at and past the combining range, 66 Ncb or 61 Ncb with a prior
+    load_code(4, 2, 7, 13, 4);
+    commit_config(60, 2, 64, 2, 1600, 1);
+    desc = base_desc(tag++, 1, 0, 792);
+    desc.modulation = 3;
+    desc.code = 2;
+    desc.num_cw = 1;
+    desc.e_len = 66 * 192;
+    check_reason(desc, INVALID_NONE, "E at 66 Ncb");
+    desc = base_desc(tag++, 2, 792, 732);
+    desc.modulation = 3;
+    desc.code = 2;
+    desc.num_cw = 1;
+    desc.new_data = 0;
+    desc.e_len = 61 * 192;
+    check_reason(desc, INVALID_NONE, "E at 61 Ncb with a prior");
+    desc = base_desc(tag++, 3, 1524, 8);
+    desc.modulation = 3;
+    desc.code = 2;
+    desc.num_cw = 1;
+    desc.new_data = 0;
+    desc.e_len = 61 * 192 + 8;
+    check_reason(desc, INVALID_E_RANGE, "E past 61 Ncb with a prior");
+    desc = base_desc(tag++, 4, 1532, 8);
+    desc.modulation = 3;
+    desc.code = 2;
+    desc.num_cw = 1;
+    desc.e_len = 66 * 192 + 8;
+    check_reason(desc, INVALID_E_RANGE, "E past 66 Ncb");
+    desc = base_desc(tag++, 5, 1540, 8);
+    desc.modulation = 0;
+    desc.code = 4;
+    desc.num_cw = 1;
+    desc.new_data = 0;
+    desc.e_len = 61 * 91 + 1;
+    check_reason(desc, INVALID_E_RANGE, "E one past 61 Ncb, odd Ncb");
+    desc.tag = tag++;
+    desc.e_len = 61 * 91 - 1;
+    check_reason(desc, INVALID_CAPACITY, "E one below 61 Ncb, odd Ncb");
+    desc.tag = tag++;
+    desc.new_data = 1;
+    desc.e_len = 66 * 91 + 2;
+    check_reason(desc, INVALID_E_RANGE, "E past 66 Ncb, odd Ncb");
+    desc.tag = tag++;
+    desc.modulation = 3;
+    desc.e_len = 65536 - 8;
+    desc.code = 0;
+    check_reason(desc, INVALID_CAPACITY, "longest E on the largest code");
     jobs = '0;
 
     // queue full: jobs for a future frame wait and the seventeenth push is dropped

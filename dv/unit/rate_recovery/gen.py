@@ -46,8 +46,9 @@ class Code:
 
 
 class Codeword:
-    def __init__(self, rng, index, job, user, bits, columns, code):
+    def __init__(self, rng, index, job, user, bits, columns, code, extra=False):
         self.index = index
+        self.extra = extra
         self.job = job
         self.user = user
         self.bits = bits
@@ -60,6 +61,9 @@ class Codeword:
         self.llr[strong] = np.sign(self.llr[strong] + 0.5).astype(int) * LLR_MAX
         self.dropped = False
         self.reported = False
+
+    def context(self):
+        return "extra" if self.extra else self.job
 
     def pages(self):
         words = ceil_div(self.columns, 16)
@@ -140,6 +144,11 @@ class Builder:
         self.job_user[job] = user
         self.script.append(f"job {job} {valid} {user} {stopped}")
 
+    def pass_of(self, cw):
+        """The same codeword detected again as a per-codeword pass, with new LLRs."""
+        return Codeword(self.rng, cw.index, cw.job, cw.user, cw.bits, cw.columns, cw.code,
+                        extra=True)
+
     def new_codewords(self, job, user, bits, columns, code, count):
         if self.job_user.get(job) != user:
             self.set_job(job, 1, user)
@@ -154,8 +163,8 @@ class Builder:
     def sweep(self, jobs, pair_same=0.3, single=0.1, aborts=None, dead_lanes=None, reset_at=None):
         """Interleave the resource elements of several jobs two lanes per beat."""
         queues = {}
-        for job, words in jobs.items():
-            queues[job] = [(cw, t) for cw in words for t in range(cw.columns)]
+        for key, words in jobs.items():
+            queues[key] = [(cw, t) for cw in words for t in range(cw.columns)]
         aborts = dict(aborts or {})
         dead_lanes = list(dead_lanes or [])
         beats = 0
@@ -167,10 +176,11 @@ class Builder:
                 if beats == at:
                     self.script.append(f"abort {job}")
                     self.live[job] = False
-                    if job in open_cw:
-                        cw = open_cw.pop(job)
-                        if not cw.dropped:
-                            self.charged[cw.user] -= cw.pages()
+                    for context in (job, "extra"):
+                        if context in open_cw and open_cw[context].job == job:
+                            cw = open_cw.pop(context)
+                            if not cw.dropped:
+                                self.charged[cw.user] -= cw.pages()
                     del aborts[job]
             active = [job for job in queues if queues[job]]
             first = active[self.rng.integers(len(active))]
@@ -193,20 +203,20 @@ class Builder:
                     ghost = Codeword(self.rng, 511, job, user, 2, 4, self.codes[1])
                     fields.append(self.lane_fields(ghost, 0))
                 else:
-                    fields.append("0 0 0 0 0 0 0 000000000000")
+                    fields.append("0 0 0 0 0 0 0 0 000000000000")
             self.script.append("beat " + " ".join(fields))
             beats += 1
 
     def lane_fields(self, cw, t):
         last = int(t == cw.columns - 1)
-        return (f"1 {cw.index} {cw.job} {cw.bits} {t} {cw.columns} {last} "
+        return (f"1 {cw.index} {cw.job} {int(cw.extra)} {cw.bits} {t} {cw.columns} {last} "
                 f"{llr_hex(cw.lane(t))}")
 
     def model_lane(self, cw, t, open_cw):
         if not self.live.get(cw.job, False):
             return
         if t == 0:
-            open_cw[cw.job] = cw
+            open_cw[cw.context()] = cw
             need = cw.pages()
             pool = PAGES - sum(self.charged)
             if self.charged[cw.user] + need <= self.quota[cw.user] and need <= pool:
@@ -214,9 +224,10 @@ class Builder:
             else:
                 cw.dropped = True
         if t == cw.columns - 1:
-            open_cw.pop(cw.job, None)
+            open_cw.pop(cw.context(), None)
             cw.reported = True
-            self.reports.append(f"{self.epoch} {cw.index} {cw.job} {int(cw.dropped)} 0")
+            self.reports.append(f"{self.epoch} {cw.index} {cw.job} {int(cw.dropped)} 0 "
+                                f"{int(cw.extra)}")
             self.report_count += 1
             self.report_order[cw.index] = self.report_count
 
@@ -256,6 +267,27 @@ class Builder:
             lanes[:code.lift] = values[column * code.lift:(column + 1) * code.lift]
             self.loads.append(f"{self.epoch} {engine} {column} {int(column == 0)} "
                               f"{int(column == code.nb - 1)} {int(zero)} {beat_hex(lanes)}")
+        self.load_count += 1
+
+    def race(self, cw, engine, rv, anchor, offset, hold):
+        """A decode command and its job's abort close together.
+
+        The testbench aborts the job offset cycles after the command is offered (anchor 0) or
+        after its first load beat is presented (anchor 1), holds that beat hold cycles, and
+        decides from the cycles it sees whether the load is zero and which drop it carries.
+        Drop field 2 in the load file marks such a load.
+        """
+        code = cw.code
+        self.script.append(f"race {anchor} {offset} {hold} {cw.index} {cw.job} {cw.user} "
+                           f"{engine} {code.entry} {rv} {cw.e_len} {cw.bits}")
+        self.live[cw.job] = False
+        self.charged[cw.user] -= cw.pages()
+        values = decoder_input(cw, rv, None)
+        for column in range(code.nb):
+            lanes = [0] * LANES
+            lanes[:code.lift] = values[column * code.lift:(column + 1) * code.lift]
+            self.loads.append(f"{self.epoch} {engine} {column} {int(column == 0)} "
+                              f"{int(column == code.nb - 1)} 2 {beat_hex(lanes)}")
         self.load_count += 1
 
     def wait_idle(self):
@@ -349,22 +381,49 @@ def main():
     }
     b.sweep(jobs)
     b.script.append(f"wait_reports {b.report_count}")
+    held = next(cw for cw in jobs[2] if not cw.dropped)
     for words in jobs.values():
         for cw in words:
-            if not cw.dropped:
+            if not cw.dropped and cw is not held:
                 b.decode(cw, engine=int(rng.integers(2)), rv=int(rng.integers(4)))
     assert any(cw.dropped for cw in jobs[1]) and any(cw.dropped for cw in jobs[2])
     assert not any(cw.dropped for job in (0, 3) for cw in jobs[job])
+    b.script.append(f"wait_loads {b.load_count}")
+
+    # user 2 still holds a codeword, so the retry of its dropped first pass is dropped again
+    retry = b.pass_of(next(cw for cw in jobs[2] if cw.dropped))
+    b.sweep({("extra", 2): [retry]})
+    assert retry.dropped
+    b.script.append(f"wait_reports {b.report_count}")
+    b.decode(held, engine=0, rv=1)
+    b.script.append(f"wait_loads {b.load_count}")
+
+    # with pages free again every dropped first pass is retried, one at a time, beside a sweep
+    for cw in [cw for job in (1, 2) for cw in jobs[job] if cw.dropped]:
+        retry = b.pass_of(cw)
+        beside = b.new_codewords(3, 3, 4, 200, 1, 1)
+        b.sweep({3: beside, ("extra", cw.job): [retry]})
+        assert not retry.dropped
+        b.script.append(f"wait_reports {b.report_count}")
+        b.decode(retry, engine=int(rng.integers(2)), rv=int(rng.integers(4)))
+        b.decode(beside[0], engine=int(rng.integers(2)), rv=int(rng.integers(4)))
+        b.script.append(f"wait_loads {b.load_count}")
     b.wait_idle()
     b.set_quota(1, 512)
     b.set_quota(2, 512)
 
     # full-rate 256-QAM single-layer users, each codeword loaded as soon as it is reported
     b.script.append("phase full_rate")
+    early = b.new_codewords(16, 5, 8, 384, 0, 1)
+    b.sweep({16: early})
+    b.decode(early[0], engine=1, rv=0)
+    b.script.append(f"wait_loads {b.load_count}")
+    again = b.pass_of(early[0])
     groups = []
     for group in range(4):
         users = range(4 * group, 4 * group + 4)
         groups.append({user: b.new_codewords(user, user, 8, 384, 0, 2) for user in users})
+    groups[1][("extra", 16)] = [again]
     b.script.append("stall_begin")
     first_report = b.report_count
     mark = len(b.script)
@@ -374,24 +433,37 @@ def main():
     reported = [cw for group in groups for words in group.values() for cw in words]
     reported.sort(key=lambda cw: b.report_order[cw.index])
     for number, cw in enumerate(reported):
-        b.decode(cw, engine=cw.index % 2, rv=int(rng.integers(4)), target=True,
+        b.decode(cw, engine=cw.index % 2, rv=int(rng.integers(4)), target=cw is not again,
                  after=first_report + number + 1, insert_at=mark + number)
     b.wait_idle()
 
     # abort in mid-codeword, other jobs unaffected, late commands load zero
     b.script.append("phase abort")
+    early = b.new_codewords(5, 5, 2, 1500, 2, 1)
+    b.sweep({5: early})
+    b.decode(early[0], engine=0, rv=2)
+    b.script.append(f"wait_loads {b.load_count}")
+    cut = b.pass_of(early[0])
     jobs = {
         4: b.new_codewords(4, 4, 4, 600, 1, 3),
         5: b.new_codewords(5, 5, 8, 384, 0, 3),
+        ("extra", 5): [cut],
         6: b.new_codewords(6, 6, 2, 1000, 2, 2),
     }
     b.sweep(jobs, aborts={5: 900})
+    assert not cut.reported
     b.script.append(f"wait_reports {b.report_count}")
     for words in jobs.values():
         for cw in words:
             if cw.reported:
                 b.decode(cw, engine=int(rng.integers(2)), rv=int(rng.integers(4)),
                          zero=cw.job == 5)
+    b.wait_idle()
+    # the pass context is free again for another job's pass
+    again = b.pass_of(jobs[4][0])
+    b.sweep({("extra", 4): [again]})
+    b.script.append(f"wait_reports {b.report_count}")
+    b.decode(again, engine=1, rv=3)
     b.wait_idle()
     # job 5 is freed and admitted again
     b.set_job(5, 0, 5)
@@ -403,14 +475,31 @@ def main():
         b.decode(cw, engine=0, rv=1)
     b.wait_idle()
 
+    # abort in every cycle around a command's take and around its first beat
+    b.script.append("phase abort_race")
+    cases = [(0, offset, 0) for offset in range(7)] + [(1, offset, 3) for offset in range(6)]
+    for number, (anchor, offset, hold) in enumerate(cases):
+        b.set_job(12, 1, 12)
+        cw = b.new_codewords(12, 12, 4, 100, 1, 1)[0]
+        b.sweep({12: [cw]})
+        b.script.append(f"wait_reports {b.report_count}")
+        b.race(cw, engine=number % 2, rv=number % 4, anchor=anchor, offset=offset, hold=hold)
+        b.script.append(f"wait_loads {b.load_count}")
+        b.set_job(12, 0, 12)
+        b.script.append("idle 2")
+        b.script.append("idle_check")
+    b.script.append("race_check")
+
     # HARQ combining, one prior read with an error, a write-back holding a read back
     b.script.append("phase harq")
     words = b.new_codewords(7, 7, 6, 512, 0, 3) + b.new_codewords(8, 8, 4, 180, 1, 2)
     b.sweep({7: words[:3], 8: words[3:]})
     b.script.append(f"wait_reports {b.report_count}")
+    priors = []
     for number, cw in enumerate(words):
         ncb = cw.code.ncb
         prior = rng.integers(-127, 128, ncb)
+        priors.append(prior)
         addr = 0x10000 + 0x2000 * number
         error_beat = 5 if number == 2 else None
         if number == 1:
@@ -418,6 +507,11 @@ def main():
         b.decode(cw, engine=number % 2, rv=int(rng.integers(4)), harq=(addr, prior, error_beat))
         if number == 1:
             b.script.append("writeback_release")
+    b.script.append(f"wait_loads {b.load_count}")
+    again = b.pass_of(words[0])
+    b.sweep({("extra", 7): [again]})
+    b.script.append(f"wait_reports {b.report_count}")
+    b.decode(again, engine=1, rv=2, harq=(0x10000, priors[0], None))
     b.wait_idle()
     b.script.append("expect_overlap_wait")
 

@@ -103,6 +103,8 @@ module tb_rate_recovery;
   bit stall_window = 1'b0;
   int overlap_wait_cycles = 0;
   int dropped_seen = 0;
+  int extra_seen = 0;
+  int extra_dropped_seen = 0;
   int zero_loads = 0;
   int drop_loads = 0;
   int reports_total = 0;
@@ -118,6 +120,21 @@ module tb_rate_recovery;
   } pending_cmd_t;
 
   pending_cmd_t commands[$];
+
+  // A race load is one whose job is aborted close to its command's take or its first beat.
+  // Its expected drop and lanes follow from the cycles of the abort (a), the take (t) and the
+  // first beat's transfer (f): the load is zero when a <= t, and drop is set on every beat when
+  // the load is zero or f > a.
+  bit race_active = 1'b0;
+  int race_job = -1;
+  int race_hold = 0;
+  int race_seen = 0;
+  longint race_abort = -1;
+  longint race_take = -1;
+  longint race_first = -1;
+  bit race_zero = 1'b0;
+  bit race_drop = 1'b0;
+  int race_cases[string];
   longint start_time[$];
   bit accept_target[$];
   longint target_cycles[$];
@@ -194,25 +211,35 @@ module tb_rate_recovery;
       int job;
       int dropped;
       int partial;
+      int extra;
       do begin
-        if ($fscanf(reports_fd, "%d %d %d %d %d", line_epoch, cw, job, dropped, partial) != 5) begin
+        if ($fscanf(
+                reports_fd, "%d %d %d %d %d %d", line_epoch, cw, job, dropped, partial, extra
+            ) != 6) begin
           fail("unexpected codeword report");
         end
       end while (line_epoch < epoch);
       if (line_epoch != epoch || cw_ready.cw != cw_t'(cw) || cw_ready.job != job_t'(job) ||
-          cw_ready.dropped != dropped[0] || cw_ready.partial != partial[0]) begin
+          cw_ready.dropped != dropped[0] || cw_ready.partial != partial[0] ||
+          cw_ready.extra != extra[0]) begin
         fail($sformatf(
-             "report cw %0d job %0d dropped %0d, expected cw %0d job %0d dropped %0d",
+             "report cw %0d job %0d dropped %0d extra %0d, expected cw %0d job %0d dropped %0d extra %0d",
              cw_ready.cw,
              cw_ready.job,
              cw_ready.dropped,
+             cw_ready.extra,
              cw,
              job,
-             dropped
+             dropped,
+             extra
              ));
       end
       if (cw_ready.dropped) begin
         dropped_seen++;
+      end
+      if (cw_ready.extra) begin
+        extra_seen++;
+        extra_dropped_seen += int'(cw_ready.dropped);
       end
       if (verbose) begin
         $display("%0d: report cw %0d job %0d dropped %0d", cycle, cw_ready.cw, cw_ready.job,
@@ -242,6 +269,12 @@ module tb_rate_recovery;
   always @(posedge clk) begin
     if (rst_n && dut.u_loader.command_pop) begin
       start_time.push_back(cycle);
+      if (race_active && int'(dut.u_loader.command_head.job) == race_job) begin
+        race_take = cycle;
+      end
+    end
+    if (rst_n && abort_valid && race_active && int'(abort_job) == race_job) begin
+      race_abort = cycle;
     end
   end
 
@@ -259,8 +292,30 @@ module tb_rate_recovery;
       if ($urandom_range(0, 99) < 60) begin
         load_ready <= '1;
       end
+      if (race_active) begin
+        // the race load's first beat waits race_hold cycles once it is presented
+        for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+          if (load_valid[engine] && load[engine].first && int'(load[engine].cmd.job) == race_job &&
+              !load_ready[engine]) begin
+            race_seen++;
+          end
+        end
+        load_ready <= race_seen >= race_hold ? '1 : '0;
+      end
     end
   end
+
+  // windows that the race phase must hit, as abort cycle minus take and first beat minus abort
+  function automatic void note_race(longint after_take, longint first_after);
+    $display("race: abort at take %0d, first beat at abort %0d, zero %0d, drop %0d", after_take,
+             first_after, race_zero, race_drop);
+    if (after_take >= -1 && after_take <= 1) begin
+      race_cases[$sformatf("abort at take %0d", after_take)] = 1'b1;
+    end
+    if (after_take > 1 && first_after >= -1 && first_after <= 2) begin
+      race_cases[$sformatf("first beat at abort %0d", first_after)] = 1'b1;
+    end
+  endfunction
 
   task automatic check_load(int engine, load_beat_t beat);
     int line_epoch;
@@ -285,6 +340,20 @@ module tb_rate_recovery;
         fail("unexpected load beat");
       end
     end while (line_epoch < epoch);
+    if (drop == 2) begin
+      if (!race_active || int'(beat.cmd.job) != race_job) begin
+        fail("race load outside its race");
+      end
+      if (beat.first) begin
+        race_zero = race_abort >= 0 && race_abort <= race_take;
+        race_drop = race_zero || (race_abort >= 0 && cycle > race_abort);
+        race_first = cycle;
+      end
+      drop = int'(race_drop);
+      if (race_zero) begin
+        app = '0;
+      end
+    end
     if (line_epoch != epoch || engine != expected_engine || beat.column != 6'(column) ||
         beat.first != first[0] || beat.last != last[0] || beat.drop != drop[0] || beat.app != app) begin
       for (int lane = 0; lane < LIFT_MAX; lane++) begin
@@ -576,17 +645,29 @@ module tb_rate_recovery;
     int valid;
     int cw;
     int job;
+    int extra;
     int bits;
     int column;
     int columns;
     int last;
     logic [47:0] values;
     void'($fscanf(
-        script_fd, "%d %d %d %d %d %d %d %h", valid, cw, job, bits, column, columns, last, values
+        script_fd,
+        "%d %d %d %d %d %d %d %d %h",
+        valid,
+        cw,
+        job,
+        extra,
+        bits,
+        column,
+        columns,
+        last,
+        values
     ));
     lane.valid = valid[0];
     lane.cw = cw_t'(cw);
     lane.job = job_t'(job);
+    lane.extra = extra[0];
     lane.bits = 4'(bits);
     lane.column = COLUMN_W'(column);
     lane.columns = COLUMN_W'(columns);
@@ -824,6 +905,90 @@ module tb_rate_recovery;
           void'($fscanf(script_fd, "%s", phase));
           $display("phase %s at cycle %0d", phase, cycle);
         end
+        "race": begin
+          pending_cmd_t entry;
+          int anchor;
+          int offset;
+          int hold;
+          int cw;
+          int job;
+          int user;
+          int engine;
+          int code;
+          int rv;
+          int e_len;
+          int bits;
+          int count;
+          void'($fscanf(
+              script_fd,
+              "%d %d %d %d %d %d %d %d %d %d %d",
+              anchor,
+              offset,
+              hold,
+              cw,
+              job,
+              user,
+              engine,
+              code,
+              rv,
+              e_len,
+              bits
+          ));
+          entry.after = 0;
+          entry.target = 1'b0;
+          entry.cmd = '0;
+          entry.cmd.cw = cw_t'(cw);
+          entry.cmd.job = job_t'(job);
+          entry.cmd.user = user_t'(user);
+          entry.cmd.engine = engine[0];
+          entry.cmd.code = CODE_W'(code);
+          entry.cmd.rv = 2'(rv);
+          entry.cmd.e_len = E_W'(e_len);
+          entry.cmd.bits = 4'(bits);
+          entry.cmd.publish = 1'b1;
+          race_active = 1'b1;
+          race_job = job;
+          race_hold = hold;
+          race_seen = 0;
+          race_abort = -1;
+          race_take = -1;
+          race_first = -1;
+          count = loads_done;
+          commands.push_back(entry);
+          if (anchor == 1) begin
+            while (!(load_valid[engine] && load[engine].first)) begin
+              next_cycle();
+            end
+          end
+          repeat (offset) next_cycle();
+          abort_valid = 1'b1;
+          abort_job   = job_t'(job);
+          next_cycle();
+          abort_valid = 1'b0;
+          wait_until_loads(count + 1);
+          if (race_abort < 0 || race_take < 0 || race_first < 0) begin
+            fail("race without its abort, take or first beat");
+          end
+          note_race(race_abort - race_take, race_first - race_abort);
+          race_active = 1'b0;
+        end
+        "race_check": begin
+          string wanted[$] = '{
+              "abort at take -1",
+              "abort at take 0",
+              "abort at take 1",
+              "first beat at abort -1",
+              "first beat at abort 0",
+              "first beat at abort 1",
+              "first beat at abort 2"
+          };
+          foreach (wanted[index]) begin
+            if (!race_cases.exists(wanted[index])) begin
+              fail({"the race phase missed the case ", wanted[index]});
+            end
+          end
+          $display("race cases hit: %0d", race_cases.num());
+        end
         "stall_begin": stall_window = 1'b1;
         "stall_end": stall_window = 1'b0;
         "reset": begin
@@ -858,6 +1023,10 @@ module tb_rate_recovery;
              drop_loads, load_beats_seen);
     if (drop_loads == 0) begin
       fail("no load with drop set was seen");
+    end
+    $display("per-codeword pass reports %0d (dropped %0d)", extra_seen, extra_dropped_seen);
+    if (extra_seen == 0 || extra_dropped_seen == 0) begin
+      fail("no per-codeword pass was reported, or none was dropped");
     end
     $display("HARQ reads %0d, HARQ writes %0d, reads held by overlap %0d cycles", reads_seen,
              writes_done, overlap_wait_cycles);
