@@ -517,6 +517,9 @@ In the table, Qm is the modulation's bits per symbol, L is popcount(LAYER_MASK),
    * - 7
      - LENGTH
      - E is 0, E is not a multiple of Qm, or E / Qm >= 2^14
+   * - 14
+     - E_RANGE
+     - E > 66 Ncb when NEW_DATA is 1, or E > 61 Ncb when NEW_DATA is 0
    * - 6
      - CAPACITY
      - C x E differs from D x S x L x Qm
@@ -532,6 +535,8 @@ In the table, Qm is the modulation's bits per symbol, L is popcount(LAYER_MASK),
    * - 11
      - BUDGET
      - DECODE_BUDGET is not 0xFFFFFF and C x nnz x I > DECODE_BUDGET x D
+
+E_RANGE keeps every decoder input sum exact. Rate recovery adds up to ceil(E / Ncb) channel LLRs of magnitude up to 31 for each circular-buffer position, on top of a HARQ prior of magnitude up to 128 when NEW_DATA is 0, in accumulators that saturate at 2047.
 
 An admitted job counts for OVERLAP and DUPLICATE until its frame is released, whatever its outcome. The decoding budget bounds how much decoder time one user's job can claim. Software must choose the budgets so that, for every frame, the sum over its users of DECODE_BUDGET x D stays within the decoders' capacity for the frame, about 2 x 8448 x (D + 4) / 1.1 circulant operations at full load. The budget check is then what guarantees every other user's first passes.
 
@@ -821,8 +826,11 @@ Errors
      - host, at the head of the queue
      - completion with status LATE
    * - LLR quota exhausted
-     - rate recovery
-     - the codeword's LLRs are dropped and counted in DROP_COUNT, the codeword gets no decoded data
+     - rate recovery, at the codeword's first column
+     - the codeword's LLRs are dropped and counted in DROP_COUNT, and its pass is detected again as a per-codeword pass once the user's quota has room (see Pass scheduling)
+   * - rate-matched length above the exact combining range
+     - host, at the head of the queue
+     - completion with status INVALID and reason E_RANGE
    * - window violation
      - DMA, before issue
      - request not issued, WINDOW_COUNT, DATA_VALID or HARQ_VALID 0

@@ -41,7 +41,9 @@ Every transfer except the codeword report and the abort uses valid and ready and
 LLR intake
 ----------
 
-A lane of ``i_llr`` is one resource element of job ``job``. It is column t (``column``) of codeword ``cw``, which has C = ``columns`` columns, and carries Qm = ``bits`` LLRs, with ``last`` set on column C - 1. LLR j of column t is rate-matched bit f(j C + t), so it belongs to row j of the codeword at position t. Lane 0 of a beat precedes lane 1. The lanes of one job arrive in codeword order, each codeword from column 0 to column C - 1, and a job has at most one codeword open at a time.
+A lane of ``i_llr`` is one resource element of job ``job``. It is column t (``column``) of codeword ``cw``, which has C = ``columns`` columns, and carries Qm = ``bits`` LLRs, with ``last`` set on column C - 1. LLR j of column t is rate-matched bit f(j C + t), so it belongs to row j of the codeword at position t. Lane 0 of a beat precedes lane 1.
+
+Lanes with ``extra`` = 0 come from the sweep. Those of one job arrive in codeword order, each codeword from column 0 to column C - 1, and a job has at most one sweep codeword open at a time. Lanes with ``extra`` = 1 belong to the per-codeword pass in detection, which is either an extra pass or the retry of a first pass whose LLRs were dropped. At most one such pass is open at a time, it also runs from column 0 to column C - 1, and its lanes can be interleaved with the sweep's lanes, including those of its own job. Every rule below applies to both kinds of codeword alike.
 
 A lane is taken only when ``i_jobs[job].valid`` is set, ``stopped`` is clear and the job has not been aborted since its slot was last invalid. Other lanes are discarded without any effect.
 
@@ -53,7 +55,7 @@ The lane at column 0 opens the codeword, which needs
 
 pages. Its user u is ``i_jobs[job].user``. The codeword is accepted when the pages already counted against u plus n do not exceed ``i_users[u].quota``, and n does not exceed the pages that are counted against no user. Its n pages then count against u until they are freed. Otherwise the codeword is dropped. Its LLRs are discarded and it takes no page. When both lanes of a beat open codewords, lane 0 is decided first and its pages count for lane 1.
 
-Each job slot has a write-combining buffer of one 16-LLR word per row. A row's word is written to the LLR memory when it is full (t mod 16 = 15) or at the last column, so word w of row j holds positions 16 w to 16 w + 15 of the row. LLR k of a word sits in bits [6 k + 5 : 6 k]. Positions at or past C in the last word of a row hold no data.
+The open codewords are kept in write-combining contexts, one per job slot for the sweep and one for the per-codeword pass, so a pass and a sweep codeword of the same job can be open together. Each context has a buffer of one 16-LLR word per row. A row's word is written to the LLR memory when it is full (t mod 16 = 15) or at the last column, so word w of row j holds positions 16 w to 16 w + 15 of the row. LLR k of a word sits in bits [6 k + 5 : 6 k]. Positions at or past C in the last word of a row hold no data.
 
 ``o_llr_ready`` is low only in these cases:
 
@@ -66,7 +68,7 @@ The queue drains one entry per cycle when a free page is at hand and the words o
 Codeword reports
 ----------------
 
-A codeword is reported on ``o_cw_ready`` once its last column has been taken and, for an accepted codeword, every one of its words and page links has been written. Reports follow the order of the last columns, so the codewords of one job are reported in index order. A dropped codeword is reported with ``dropped`` = 1. ``partial`` is set when a lane of the open codeword arrived with a column other than the next one or with another codeword index. Such a codeword is still stored and loaded as received, and an assertion flags the lane.
+A codeword is reported on ``o_cw_ready`` once its last column has been taken and, for an accepted codeword, every one of its words and page links has been written. Reports follow the order of the last columns, so the codewords of one job are reported in index order. A dropped codeword is reported with ``dropped`` = 1. ``extra`` repeats the ``extra`` of the codeword's lanes. ``partial`` is set when a lane of the open codeword arrived with a column other than the next one or with another codeword index. Such a codeword is still stored and loaded as received, and an assertion flags the lane.
 
 LLR memory
 ----------
@@ -80,11 +82,13 @@ Decoder loading
 
 Decode commands are queued (four entries) and served one at a time in order. For a command with code table entry ``cmd.code``, the loader takes nb, Z and k0 = k0[``cmd.rv``] from its copy of the table headers, Ncb = nb Z and Qm = ``cmd.bits``, and C and the first page from the codeword's report. The command's codeword must have been reported and not dropped.
 
-The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. The accumulators therefore hold the exact sums of the datapath specification whenever E <= 66 Ncb, or E <= 61 Ncb with a prior. Beyond that an accumulator can saturate before the final saturation, and the result can differ from the specification.
+The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. A position takes at most ceil(E / Ncb) LLRs of magnitude up to 31, so the accumulators hold the exact sums of the datapath specification whenever E <= 66 Ncb, or E <= 61 Ncb with a prior of magnitude up to 128. Validation rejects longer codewords (reason E_RANGE of the interface specification), so this holds for every admitted job.
 
 The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. ``drop`` is clear on every beat of a normal load and set on every beat of a zero load (see Abort). Beats leave in order and wait for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it.
 
 Pages are freed as the loader passes them. A page stops counting against its user two cycles after the read of its last word.
+
+A per-codeword pass is reported, stored and loaded like a first pass. Its pages are charged at column 0 against the quota of the job's user, and its report writes the codeword's entry again, so the next command for the codeword loads the new LLRs. The pages of the earlier pass were freed when that pass was loaded. A command with ``cmd.harq_combine`` set combines the new LLRs with the prior at ``cmd.harq_in_addr`` exactly as for a first pass. The retry of a dropped first pass needs nothing else, because a dropped codeword takes no page and its sweep context closes at its last column.
 
 HARQ prior
 ~~~~~~~~~~
@@ -101,11 +105,11 @@ The write-back path serves one engine stream at a time. When it is idle it takes
 Abort
 -----
 
-``i_abort_valid`` with ``i_abort_job`` J marks J aborted, and lanes of J offered from the next cycle on are discarded until ``i_jobs[J].valid`` has been low for a cycle. The open codeword of J is closed without a report. Its pages, the pages it had not yet taken and the pages of J's reported codewords are freed, one page per cycle. This release waits while the loader is reading a codeword of J, whose pages the load frees itself.
+``i_abort_valid`` with ``i_abort_job`` J marks J aborted, and lanes of J offered from the next cycle on are discarded until ``i_jobs[J].valid`` has been low for a cycle. The open sweep codeword of J, and the open per-codeword pass if it is one of J, are closed without a report. Its pages, the pages it had not yet taken and the pages of J's reported codewords are freed, one page per cycle. This release waits while the loader is reading a codeword of J, whose pages the load frees itself.
 
-A command of J that starts after the abort still produces its nb beats, because every command that the scheduler issues must reach an engine. The loader reads neither pages nor prior for it, every lane is zero and ``drop`` is set on every beat, so the engine returns a dropped result without decoding it. A command starts when the loader takes it from its queue. A command for a codeword that was dropped, has not been reported or was reported for another job is loaded the same way, and an assertion flags it.
+Every command that the scheduler issues produces its nb beats, because it must reach an engine. A command of J that the loader takes from its queue in the cycle of the abort or later is a zero load. The loader reads neither pages nor prior for it, every lane is zero and ``drop`` is set on every beat. A command for a codeword that was dropped, has not been reported or was reported for another job is loaded the same way, and an assertion flags it.
 
-A command whose load started before the abort is loaded normally with ``drop`` clear. The engine drops such a pass when it holds it in its own abort cycle. A pass whose first beat reaches the engine after that cycle is decoded, so a command that the loader took just before an abort can still produce decoded data.
+A command taken before the abort is loaded normally, and its ``drop`` is settled when its first beat is transferred. It is set when J has been marked aborted by then, that is when the abort was offered in an earlier cycle, and every later beat of the load repeats the first beat's ``drop``. ``drop`` of a first beat can therefore rise while the beat waits for ``i_load_ready``. Because an engine takes the abort one cycle after it is offered, a pass of J whose first beat was transferred in the cycle of the abort or earlier is still held by the engine in its abort cycle and dropped there, and every later pass of J carries ``drop`` = 1. No pass of an aborted job is decoded either way.
 
 Reset
 -----
@@ -115,47 +119,54 @@ Reset clears every control register, the open codewords, the queues, the owner t
 Errors
 ------
 
-=============================================== ===============================================================
-Case                                            Outcome
-=============================================== ===============================================================
-quota or free pages short at column 0           codeword dropped, reported with ``dropped`` = 1
-lane out of column order in an open codeword    stored, reported with ``partial`` = 1, assertion
-lane of an aborted, stopped or invalid job      discarded
-command for a codeword not reported or dropped  zero load with ``drop`` set, assertion
-command of an aborted job, started later        zero load with ``drop`` set, no page or prior read
-HARQ read with an error beat                    prior discarded, channel LLRs alone
-E above 66 Ncb, or 61 Ncb with a prior          accumulators may saturate before the final saturation
-=============================================== ===============================================================
+================================================== ===============================================================
+Case                                               Outcome
+================================================== ===============================================================
+quota or free pages short at column 0              codeword dropped, reported with ``dropped`` = 1
+lane out of column order in an open codeword       stored, reported with ``partial`` = 1, assertion
+lane of an aborted, stopped or invalid job         discarded
+command for a codeword not reported or dropped     zero load with ``drop`` set, assertion
+command of an aborted job, taken at the abort      zero load with ``drop`` set, no page or prior read
+load of an aborted job, first beat after abort     ``drop`` set on every beat
+HARQ read with an error beat                       prior discarded, channel LLRs alone
+================================================== ===============================================================
 
 Timing
 ------
 
 A load takes about Qm ceil(C / 16) + nb + 15 cycles from the loader taking the command to its last beat, when the engine is ready. A combined load adds the ceil(Ncb / 16) prior beats and the DMA read latency.
 
-Results below are from the unit testbench, with random backpressure on the load ports.
+Results below are from the unit testbench (``make unit-rate_recovery``), with random backpressure on the load ports.
 
-============================================================== ======================
-Figure                                                          Value
-============================================================== ======================
-intake rate                                                     2 lanes per cycle
-sweep stalls, 16 single-layer 256-QAM users at full rate        0 cycles
-load cycles per codeword, target code, E = 3072, no prior       230 to 268, mean 253
-============================================================== ======================
+=================================================================== ======================
+Figure                                                              Value
+=================================================================== ======================
+intake rate                                                         2 lanes per cycle
+sweep stalls, 16 single-layer 256-QAM users and a per-codeword pass 0 cycles
+load cycles per codeword, target code, E = 3072, no prior           232 to 271, mean 253
+=================================================================== ======================
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/rate_recovery``) plays a script from ``gen.py``, whose model implements the coding chain and the rules above independently of the RTL. It checks every report, every load beat, every HARQ read request and every write-back request and beat exactly, and it checks that the page pool is whole and no owner tag is left whenever the unit is idle.
 
-============= ====================================================================================
+============= ===========================================================================================
 Phase         What it covers
-============= ====================================================================================
+============= ===========================================================================================
 directed      every Qm and rv, E below, equal to and above Ncb, Ncb = 28, 91, 720, 2560 and 3072
 random        eight jobs at a time interleaved lane by lane, lanes of an invalid and a stopped job
-quota         two users exhaust their quota in mid-frame, one exactly at the limit, others unaffected
-full_rate     two lanes per cycle from 16 users while codewords load behind the sweep
-abort         abort in mid-codeword, late commands of the job load zero with ``drop`` set, job slot used again
-harq          three combined loads, one read error, one read held back by a write-back
+quota         two users exhaust their quota in mid-frame, one exactly at the limit, others unaffected,
+              a retry dropped again while the user still holds a codeword, then every dropped first
+              pass retried as a per-codeword pass beside a sweep of another job once pages are free
+full_rate     two lanes per cycle from 16 users and one per-codeword pass while codewords load behind
+              the sweep
+abort         abort in mid-codeword with a per-codeword pass of the job open, late commands of the job
+              load zero with ``drop`` set, the pass context and the job slot used again
+abort_race    abort from 2 cycles before to 4 cycles after a command's take, and from 3 cycles before to
+              2 cycles after its first beat's transfer, zero load and ``drop`` checked on every beat
+harq          three combined loads, one read error, one read held back by a write-back, a per-codeword
+              pass combined with the original prior
 writeback     six streams from both engines with backpressure and the arbitration order
 reset         reset in the middle of a sweep with a load running, a beat in the first cycle after it
-============= ====================================================================================
+============= ===========================================================================================
