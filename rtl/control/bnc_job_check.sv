@@ -333,10 +333,10 @@ module bnc_job_check
 
   // stage c
   always_ff @(posedge i_clk) begin
-    symbol_sc_r  <= 17'(symbols_r) * 17'(sum_r);
-    out_units_r  <= UNITS_W'(desc_r.num_cw) * UNITS_W'(out_words_r);
-    harq_units_r <= UNITS_W'(desc_r.num_cw) * UNITS_W'(harq_words_r);
-    budget_bad_r <= !budget_off_r && BUDGET_W'(work_r) > budget_limit_r;
+    symbol_sc_r   <= 17'(symbols_r) * 17'(sum_r);
+    out_units_r   <= UNITS_W'(desc_r.num_cw) * UNITS_W'(out_words_r);
+    harq_units_r  <= UNITS_W'(desc_r.num_cw) * UNITS_W'(harq_words_r);
+    budget_bad_r  <= !budget_off_r && BUDGET_W'(work_r) > budget_limit_r;
     e_range_bad_r <= LIMIT_W'(desc_r.e_len) > e_limit_r;
   end
 

@@ -68,6 +68,7 @@ module bnc_rr_gather
   logic abort_push;
   job_t abort_pick;
   logic abort_extra;
+  context_t abort_context;
   group_record_t abort_record;
   group_record_t extra_abort_record;
   logic push;
@@ -171,6 +172,7 @@ module bnc_rr_gather
   job_t job1;
   context_t context0;
   context_t context1;
+  context_t [LLR_LANES-1:0] contexts;
   user_t user0;
   user_t user1;
   logic same_context;
@@ -183,6 +185,7 @@ module bnc_rr_gather
   assign job1 = beat_r[1].job;
   assign context0 = context_of(job0, beat_r[0].extra);
   assign context1 = context_of(job1, beat_r[1].extra);
+  assign contexts = {context1, context0};
   assign user0 = i_jobs[job0].user;
   assign user1 = i_jobs[job1].user;
 
@@ -242,7 +245,7 @@ module bnc_rr_gather
     always_ff @(posedge i_clk) begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         if (store[lane]) begin
-          wcb_r[lane == 0 ? context0 : context1][position[lane]] <= beat_r[lane].llr[row];
+          wcb_r[contexts[lane]][position[lane]] <= beat_r[lane].llr[row];
         end
       end
     end
@@ -250,7 +253,7 @@ module bnc_rr_gather
     // words of a completed group, with this beat's own columns merged in
     always_comb begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
-        gathered[lane][row] = wcb_r[lane == 0 ? context0 : context1];
+        gathered[lane][row] = wcb_r[contexts[lane]];
         if (lane == 1 && store[0] && context0 == context1) begin
           gathered[lane][row][position[0]] = beat_r[0].llr[row];
         end
@@ -296,15 +299,17 @@ module bnc_rr_gather
   assign abort_push = !beat_valid_r && abort_pending_r != '0 &&
       COUNT_W'(i_record_count) < COUNT_W'(RECORD_DEPTH);
 
+  assign abort_context = context_of(abort_pick, 1'b0);
+
   always_comb begin
     abort_record = '0;
     abort_record.valid = 1'b1;
     abort_record.kind = RECORD_ABORT;
     abort_record.job = abort_pick;
-    abort_record.user = open_r[context_of(abort_pick, 1'b0)].user;
-    abort_record.cw = open_r[context_of(abort_pick, 1'b0)].cw;
-    abort_record.pages = open_r[context_of(abort_pick, 1'b0)].pages;
-    abort_record.open = open_r[context_of(abort_pick, 1'b0)].open && !open_r[context_of(abort_pick, 1'b0)].dropped;
+    abort_record.user = open_r[abort_context].user;
+    abort_record.cw = open_r[abort_context].cw;
+    abort_record.pages = open_r[abort_context].pages;
+    abort_record.open = open_r[abort_context].open && !open_r[abort_context].dropped;
   end
 
   // the per-codeword pass of the aborted job closes with it
@@ -341,11 +346,11 @@ module bnc_rr_gather
     end else begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         if (take[lane]) begin
-          open_r[lane == 0 ? context0 : context1] <= state_out[lane];
+          open_r[contexts[lane]] <= state_out[lane];
         end
       end
       if (abort_push) begin
-        open_r[context_of(abort_pick, 1'b0)].open <= 1'b0;
+        open_r[abort_context].open  <= 1'b0;
         abort_pending_r[abort_pick] <= 1'b0;
         if (abort_extra) begin
           open_r[EXTRA_CONTEXT].open <= 1'b0;

@@ -1220,7 +1220,7 @@ module tb_host;
     desc.new_data = 0;
     desc.e_len = 61 * 91 + 1;
     check_reason(desc, INVALID_E_RANGE, "E one past 61 Ncb, odd Ncb");
-    desc.tag = tag++;
+    desc.tag   = tag++;
     desc.e_len = 61 * 91 - 1;
     check_reason(desc, INVALID_CAPACITY, "E one below 61 Ncb, odd Ncb");
     desc.tag = tag++;

@@ -345,8 +345,8 @@ module tb_rate_recovery;
         fail("race load outside its race");
       end
       if (beat.first) begin
-        race_zero = race_abort >= 0 && race_abort <= race_take;
-        race_drop = race_zero || (race_abort >= 0 && cycle > race_abort);
+        race_zero  = race_abort >= 0 && race_abort <= race_take;
+        race_drop  = race_zero || (race_abort >= 0 && cycle > race_abort);
         race_first = cycle;
       end
       drop = int'(race_drop);
