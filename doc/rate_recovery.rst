@@ -105,11 +105,11 @@ The write-back path serves one engine stream at a time. When it is idle it takes
 Abort
 -----
 
-``i_abort_valid`` with ``i_abort_job`` J marks J aborted, and lanes of J offered from the next cycle on are discarded until ``i_jobs[J].valid`` has been low for a cycle. The open sweep codeword of J, and the open per-codeword pass if it is one of J, are closed without a report. Its pages, the pages it had not yet taken and the pages of J's reported codewords are freed, one page per cycle. This release waits while the loader is reading a codeword of J, whose pages the load frees itself.
+``i_abort_valid`` with ``i_abort_job`` J marks J aborted, and lanes of J offered from the next cycle on are discarded until ``i_jobs[J].valid`` has been low for a cycle. The open sweep codeword of J, and the open per-codeword pass if it is one of J, are closed without a report. Their pages, the pages they had not yet taken and the pages of J's reported codewords are freed, one page per cycle. This release waits while the loader is reading a codeword of J, whose pages the load frees itself.
 
 Every command that the scheduler issues produces its nb beats, because it must reach an engine. A command of J that the loader takes from its queue in the cycle of the abort or later is a zero load. The loader reads neither pages nor prior for it, every lane is zero and ``drop`` is set on every beat. A command for a codeword that was dropped, has not been reported or was reported for another job is loaded the same way, and an assertion flags it.
 
-A command taken before the abort is loaded normally, and its ``drop`` is settled when its first beat is transferred. It is set when J has been marked aborted by then, that is when the abort was offered in an earlier cycle, and every later beat of the load repeats the first beat's ``drop``. ``drop`` of a first beat can therefore rise while the beat waits for ``i_load_ready``. Because an engine takes the abort one cycle after it is offered, a pass of J whose first beat was transferred in the cycle of the abort or earlier is still held by the engine in its abort cycle and dropped there, and every later pass of J carries ``drop`` = 1. No pass of an aborted job is decoded either way.
+A command taken before the abort is loaded normally, and its ``drop`` is settled when its first beat is transferred. It is set when J has been marked aborted by then, that is when the abort was offered in an earlier cycle, and every later beat of the load repeats the first beat's ``drop``. ``drop`` of a first beat can therefore rise while the beat waits for ``i_load_ready``. Because an engine takes the abort one cycle after it is offered, a pass of J whose first beat was transferred in the cycle of the abort or earlier is still held by the engine in its abort cycle and dropped there, and every later pass of J carries ``drop`` = 1. A pass of J whose first beat leaves after the abort is therefore never decoded.
 
 Reset
 -----
