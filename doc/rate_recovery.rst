@@ -166,7 +166,7 @@ abort         abort in mid-codeword with a per-codeword pass of the job open, la
 abort_race    abort from 2 cycles before to 4 cycles after a command's take, and from 3 cycles before to
               2 cycles after its first beat's transfer, zero load and ``drop`` checked on every beat
 harq          three combined loads, one read error, one read held back by a write-back, a per-codeword
-              pass combined with the original prior
+              pass combined with the original prior while sweep codewords of its own job share its beats
 writeback     six streams from both engines with backpressure and the arbitration order
 reset         reset in the middle of a sweep with a load running, a beat in the first cycle after it
 ============= ===========================================================================================

@@ -508,10 +508,14 @@ def main():
         if number == 1:
             b.script.append("writeback_release")
     b.script.append(f"wait_loads {b.load_count}")
+    # the pass and two sweep codewords of its own job, often in one beat
     again = b.pass_of(words[0])
-    b.sweep({("extra", 7): [again]})
+    beside = b.new_codewords(7, 7, 6, 200, 1, 2)
+    b.sweep({7: beside, ("extra", 7): [again]}, pair_same=0.0, single=0.0)
     b.script.append(f"wait_reports {b.report_count}")
     b.decode(again, engine=1, rv=2, harq=(0x10000, priors[0], None))
+    for cw in beside:
+        b.decode(cw, engine=0, rv=0)
     b.wait_idle()
     b.script.append("expect_overlap_wait")
 

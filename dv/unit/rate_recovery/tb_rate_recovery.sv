@@ -104,6 +104,7 @@ module tb_rate_recovery;
   int overlap_wait_cycles = 0;
   int dropped_seen = 0;
   int extra_seen = 0;
+  int shared_beats = 0;
   int extra_dropped_seen = 0;
   int zero_loads = 0;
   int drop_loads = 0;
@@ -765,6 +766,10 @@ module tb_rate_recovery;
           llr_beat_t beat;
           beat[0] = read_lane();
           beat[1] = read_lane();
+          if (beat[0].valid && beat[1].valid && beat[0].job == beat[1].job &&
+              beat[0].extra != beat[1].extra) begin
+            shared_beats++;
+          end
           present_beat(beat);
         end
         "abort": begin
@@ -1024,9 +1029,12 @@ module tb_rate_recovery;
     if (drop_loads == 0) begin
       fail("no load with drop set was seen");
     end
-    $display("per-codeword pass reports %0d (dropped %0d)", extra_seen, extra_dropped_seen);
-    if (extra_seen == 0 || extra_dropped_seen == 0) begin
-      fail("no per-codeword pass was reported, or none was dropped");
+    $display(
+        "per-codeword pass reports %0d (dropped %0d), beats with a pass and a sweep lane of one job %0d",
+        extra_seen, extra_dropped_seen, shared_beats);
+    if (extra_seen == 0 || extra_dropped_seen == 0 || shared_beats == 0) begin
+      fail(
+          "no per-codeword pass was reported, none was dropped or none shared a beat with its job");
     end
     $display("HARQ reads %0d, HARQ writes %0d, reads held by overlap %0d cycles", reads_seen,
              writes_done, overlap_wait_cycles);
