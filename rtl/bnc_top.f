@@ -45,6 +45,7 @@ rtl/weights/bnc_weight_ring.sv
 rtl/detect/bnc_detect_frames.sv
 rtl/detect/bnc_detect_sequencer.sv
 rtl/detect/bnc_detect_datapath.sv
+rtl/detect/bnc_detect_pass.sv
 rtl/detect/bnc_owner_map.sv
 rtl/detect/bnc_cw_start.sv
 rtl/detect/bnc_detector.sv

@@ -14,13 +14,8 @@ lint_off -rule CMPCONST -file "*rtl/lib/bnc_fifo.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_remapper.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_soft_store.sv"
 
-// extra passes are not built yet, so the detector ignores their ports and never reads back
-// the owner map and codeword starts
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detector.sv" -match "*'i_soft_rd_data'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detector.sv" -match "*'i_pass*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detector.sv" -match "*'i_cw_soft'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_owner_map.sv" -match "*'read_data'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_cw_start.sv"
+// a pass follows the ring slots from its start record, so the record's symbol index is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_pass.sv" -match "*'i_start_rd_data'*"
 
 // the detector takes only the frame fields it needs from the event and no queue count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_frames.sv"

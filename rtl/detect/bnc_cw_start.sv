@@ -2,16 +2,21 @@ module bnc_cw_start
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
 (
-    input logic                      i_clk,
-    input logic                      i_rst_n,
-    input logic      [LLR_LANES-1:0] i_wr_valid,
-    input cw_t       [LLR_LANES-1:0] i_wr_cw,
-    input cw_start_t [LLR_LANES-1:0] i_wr_data
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic      [LLR_LANES-1:0] i_wr_valid,
+    input  cw_t       [LLR_LANES-1:0] i_wr_cw,
+    input  cw_start_t [LLR_LANES-1:0] i_wr_data,
+    input  logic                      i_rd_valid,
+    input  cw_t                       i_rd_cw,
+    output cw_start_t                 o_rd_data
 );
 
   // Two codewords can start in one cycle, one per lane, so each lane has its
   // own RAM and a bit per codeword names the RAM that holds the newest record.
   logic [NUM_CW-1:0] lane_r;
+  logic read_lane_r;
+  logic [LLR_LANES-1:0][START_W-1:0] read_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -25,9 +30,13 @@ module bnc_cw_start
     end
   end
 
-  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
-    logic [START_W-1:0] read_data;
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      read_lane_r <= lane_r[i_rd_cw];
+    end
+  end
 
+  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
     bnc_ram_1r1w #(
         .DEPTH  (NUM_CW),
         .WIDTH  (START_W),
@@ -37,14 +46,20 @@ module bnc_cw_start
         .i_we   (i_wr_valid[lane]),
         .i_waddr(i_wr_cw[lane]),
         .i_wdata(i_wr_data[lane]),
-        .i_re   (1'b0),
-        .i_raddr('0),
-        .o_rdata(read_data)
+        .i_re   (i_rd_valid),
+        .i_raddr(i_rd_cw),
+        .o_rdata(read_data[lane])
     );
   end
+
+  assign o_rd_data = read_data[read_lane_r];
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_valid == '1 |-> i_wr_cw[0] != i_wr_cw[1]);
+  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_read_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_valid && i_wr_valid[lane] |-> i_wr_cw[lane] != i_rd_cw);
+  end
 
 endmodule

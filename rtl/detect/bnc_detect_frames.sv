@@ -1,21 +1,25 @@
 module bnc_detect_frames
   import bnc_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  frame_event_t                    i_event,
-    input  weight_progress_t                i_weight_progress,
-    output logic                            o_head_valid,
-    output slot_t                           o_head_slot,
-    output logic             [SYMBOL_W-1:0] o_head_symbol,
-    output frame_id_t                       o_head_frame,
-    output sc_t                             o_head_num_sc,
-    output logic             [         2:0] o_head_layers,
-    input  logic                            i_head_pop,
-    output logic                            o_weight_known,
-    output logic                            o_weight_complete,
-    output ring_addr_t                      o_weight_base,
-    output sc_t                             o_weight_written
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  frame_event_t                          i_event,
+    input  weight_progress_t                      i_weight_progress,
+    output logic                                  o_head_valid,
+    output slot_t                                 o_head_slot,
+    output logic             [ SYMBOL_W-1:0]      o_head_symbol,
+    output frame_id_t                             o_head_frame,
+    output sc_t                                   o_head_num_sc,
+    output logic             [          2:0]      o_head_layers,
+    input  logic                                  i_head_pop,
+    output logic                                  o_weight_known,
+    output logic                                  o_weight_complete,
+    output ring_addr_t                            o_weight_base,
+    output sc_t                                   o_weight_written,
+    input  frame_id_t                             i_pass_frame,
+    output logic                                  o_pass_known,
+    output ring_addr_t                            o_pass_base,
+    output logic             [NUM_SLOTS-1:0][2:0] o_slot_layers
 );
 
   localparam int RECORDS = 16;
@@ -87,6 +91,7 @@ module bnc_detect_frames
   logic [RECORDS-1:0] progress_hit;
   logic [RECORDS-1:0] start_hit;
   logic [RECORDS-1:0] head_hit;
+  logic [RECORDS-1:0] pass_hit;
   logic frame_start;
 
   always_ff @(posedge i_clk) begin
@@ -117,6 +122,7 @@ module bnc_detect_frames
       start_hit[record] = record_valid_r[record] &&
           records_r[record].frame_id == i_event.cfg.frame_id;
       head_hit[record] = record_valid_r[record] && records_r[record].frame_id == o_head_frame;
+      pass_hit[record] = record_valid_r[record] && records_r[record].frame_id == i_pass_frame;
     end
   end
 
@@ -179,8 +185,36 @@ module bnc_detect_frames
     end
   end
 
+  // weight base of a pass's frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pass_known <= 1'b0;
+    end else begin
+      o_pass_known <= pass_hit != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_pass_base <= '0;
+    for (int record = 0; record < RECORDS; record++) begin
+      if (pass_hit[record]) begin
+        o_pass_base <= records_r[record].base;
+      end
+    end
+  end
+
+  // layer count of the frame that holds each ring slot
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_slot_layers <= '0;
+    end else if (symbol_done) begin
+      o_slot_layers[i_event.slot] <= i_event.cfg.num_layers;
+    end
+  end
+
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !symbol_done || push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pass_hit));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_hit));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(progress_hit));
 

@@ -17,6 +17,8 @@ module bnc_detect_sequencer
     input  ring_addr_t                  i_weight_base,
     input  sc_t                         i_weight_written,
     input  logic                        i_room,
+    input  logic                        i_hold,
+    output logic                        o_busy,
     output logic                        o_issue,
     output logic                        o_sym_rd_valid,
     output slot_t                       o_sym_rd_slot,
@@ -131,7 +133,11 @@ module bnc_detect_sequencer
   end
 
   assign weight_ready = i_weight_known && (i_weight_complete || sc_r < i_weight_written);
-  assign go = state_r == STATE_FIRST && (!owned || (weight_ready && i_room));
+  assign go = state_r == STATE_FIRST && (!owned || (weight_ready && i_room && !i_hold));
+
+  // an owned subcarrier that is ready, or the second half of one just issued, keeps passes out
+  assign o_busy = (state_r == STATE_FIRST && owned && weight_ready && i_room) ||
+      (state_r == STATE_SECOND && issued_r);
   assign route_step = go || state_r == STATE_SECOND;
   assign symbol_end = state_r == STATE_SECOND && sc_r >= i_head_num_sc;
   assign o_head_pop = symbol_end;

@@ -39,15 +39,6 @@ module bnc_detector
   localparam int BEATS_PER_SC = 2;
   localparam int RESERVE_W = OUT_COUNT_W + 1;
 
-  // extra passes are not built yet
-  assign o_pass_ready = 1'b0;
-  assign o_soft_rd_valid = 1'b0;
-  assign o_soft_rd_slot = '0;
-  assign o_soft_rd_sc = '0;
-  assign o_soft_rd_version = '0;
-  assign o_pass_done_valid = 1'b0;
-  assign o_pass_done = '0;
-
   // symbol queue and weight progress
   logic head_valid;
   slot_t head_slot;
@@ -60,6 +51,10 @@ module bnc_detector
   logic weight_complete;
   ring_addr_t weight_base;
   sc_t weight_written;
+  frame_id_t pass_frame;
+  logic pass_frame_known;
+  ring_addr_t pass_frame_base;
+  logic [NUM_SLOTS-1:0][2:0] slot_layers;
 
   bnc_detect_frames u_frames (
       .i_clk            (i_clk),
@@ -76,19 +71,28 @@ module bnc_detector
       .o_weight_known   (weight_known),
       .o_weight_complete(weight_complete),
       .o_weight_base    (weight_base),
-      .o_weight_written (weight_written)
+      .o_weight_written (weight_written),
+      .i_pass_frame     (pass_frame),
+      .o_pass_known     (pass_frame_known),
+      .o_pass_base      (pass_frame_base),
+      .o_slot_layers    (slot_layers)
   );
 
   // sweep
   logic sym_rd_valid;
+  slot_t sym_rd_slot;
+  sc_t sym_rd_sc;
+  ring_addr_t weight_rd_entry;
   logic weight_rd_valid;
+  logic sweep_busy;
+  logic pass_hold;
   logic sweep_done_valid;
   logic room;
   logic issue;
-  logic half_valid;
-  logic half;
-  logic [2:0] half_layers;
-  det_route_t [LLR_LANES-1:0] half_routes;
+  logic sweep_half_valid;
+  logic sweep_half;
+  logic [2:0] sweep_half_layers;
+  det_route_t [LLR_LANES-1:0] sweep_half_routes;
   logic owner_wr_valid;
   slot_t owner_wr_slot;
   sc_t owner_wr_sc;
@@ -113,16 +117,18 @@ module bnc_detector
       .i_weight_base     (weight_base),
       .i_weight_written  (weight_written),
       .i_room            (room),
+      .i_hold            (pass_hold),
+      .o_busy            (sweep_busy),
       .o_issue           (issue),
       .o_sym_rd_valid    (sym_rd_valid),
-      .o_sym_rd_slot     (o_sym_rd_slot),
-      .o_sym_rd_sc       (o_sym_rd_sc),
+      .o_sym_rd_slot     (sym_rd_slot),
+      .o_sym_rd_sc       (sym_rd_sc),
       .o_weight_rd_valid (weight_rd_valid),
-      .o_weight_rd_entry (o_weight_rd_entry),
-      .o_half_valid      (half_valid),
-      .o_half            (half),
-      .o_half_layers     (half_layers),
-      .o_half_routes     (half_routes),
+      .o_weight_rd_entry (weight_rd_entry),
+      .o_half_valid      (sweep_half_valid),
+      .o_half            (sweep_half),
+      .o_half_layers     (sweep_half_layers),
+      .o_half_routes     (sweep_half_routes),
       .o_owner_wr_valid  (owner_wr_valid),
       .o_owner_wr_slot   (owner_wr_slot),
       .o_owner_wr_sc     (owner_wr_sc),
@@ -134,17 +140,102 @@ module bnc_detector
       .o_sweep_done      (o_sweep_done)
   );
 
+  // per-codeword passes
+  logic start_rd_valid;
+  cw_t start_rd_cw;
+  cw_start_t start_rd_data;
+  logic pass_step;
+  logic owner_rd_valid;
+  slot_t owner_rd_slot;
+  sc_t owner_rd_sc;
+  owner_word_t owner_rd_data;
+  logic soft_rd_valid;
+  soft_value_t [NUM_LAYERS-1:0] prior;
+  logic pass_rd_valid;
+  slot_t pass_rd_slot;
+  sc_t pass_rd_sc;
+  ring_addr_t pass_rd_entry;
+  logic pass_half_valid;
+  logic pass_half;
+  logic [2:0] pass_half_layers;
+  det_route_t [LLR_LANES-1:0] pass_half_routes;
+  logic pass_done_valid;
+  logic pass_ready;
+
+  bnc_detect_pass u_pass (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_jobs           (i_jobs),
+      .i_cw_soft        (i_cw_soft),
+      .i_pass_valid     (i_pass_valid),
+      .o_pass_ready     (pass_ready),
+      .i_pass           (i_pass),
+      .o_start_rd_valid (start_rd_valid),
+      .o_start_rd_cw    (start_rd_cw),
+      .i_start_rd_data  (start_rd_data),
+      .o_frame          (pass_frame),
+      .i_frame_known    (pass_frame_known),
+      .i_frame_base     (pass_frame_base),
+      .i_slot_layers    (slot_layers),
+      .i_sweep_busy     (sweep_busy),
+      .i_room           (room),
+      .o_step           (pass_step),
+      .o_hold           (pass_hold),
+      .o_owner_rd_valid (owner_rd_valid),
+      .o_owner_rd_slot  (owner_rd_slot),
+      .o_owner_rd_sc    (owner_rd_sc),
+      .i_owner_rd_data  (owner_rd_data),
+      .o_soft_rd_valid  (soft_rd_valid),
+      .o_soft_rd_slot   (o_soft_rd_slot),
+      .o_soft_rd_sc     (o_soft_rd_sc),
+      .o_soft_rd_version(o_soft_rd_version),
+      .i_soft_rd_data   (i_soft_rd_data),
+      .o_prior          (prior),
+      .o_ring_rd_valid  (pass_rd_valid),
+      .o_ring_rd_slot   (pass_rd_slot),
+      .o_ring_rd_sc     (pass_rd_sc),
+      .o_ring_rd_entry  (pass_rd_entry),
+      .o_half_valid     (pass_half_valid),
+      .o_half           (pass_half),
+      .o_half_layers    (pass_half_layers),
+      .o_half_routes    (pass_half_routes),
+      .o_pass_done_valid(pass_done_valid),
+      .o_pass_done      (o_pass_done)
+  );
+
+  // ring reads and the datapath are shared, and at most one side uses them in a cycle
+  logic half_valid;
+  logic half;
+  logic [2:0] half_layers;
+  det_route_t [LLR_LANES-1:0] half_routes;
+
+  assign o_sym_rd_slot = pass_rd_valid ? pass_rd_slot : sym_rd_slot;
+  assign o_sym_rd_sc = pass_rd_valid ? pass_rd_sc : sym_rd_sc;
+  assign o_weight_rd_entry = pass_rd_valid ? pass_rd_entry : weight_rd_entry;
+  assign half_valid = sweep_half_valid || pass_half_valid;
+  assign half = pass_half_valid ? pass_half : sweep_half;
+  assign half_layers = pass_half_valid ? pass_half_layers : sweep_half_layers;
+  assign half_routes = pass_half_valid ? pass_half_routes : sweep_half_routes;
+
   // requests are held low while reset is asserted
-  assign o_sym_rd_valid = sym_rd_valid & i_rst_n;
-  assign o_weight_rd_valid = weight_rd_valid & i_rst_n;
+  assign o_sym_rd_valid = (sym_rd_valid || pass_rd_valid) && i_rst_n;
+  assign o_weight_rd_valid = (weight_rd_valid || pass_rd_valid) && i_rst_n;
   assign o_sweep_done_valid = sweep_done_valid & i_rst_n;
+  assign o_pass_ready = pass_ready & i_rst_n;
+  assign o_soft_rd_valid = soft_rd_valid & i_rst_n;
+  assign o_pass_done_valid = pass_done_valid & i_rst_n;
 
   bnc_owner_map u_owner_map (
       .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
       .i_wr_valid(owner_wr_valid),
       .i_wr_slot (owner_wr_slot),
       .i_wr_sc   (owner_wr_sc),
-      .i_wr_data (owner_wr_data)
+      .i_wr_data (owner_wr_data),
+      .i_rd_valid(owner_rd_valid),
+      .i_rd_slot (owner_rd_slot),
+      .i_rd_sc   (owner_rd_sc),
+      .o_rd_data (owner_rd_data)
   );
 
   // start records for the remapper
@@ -158,7 +249,10 @@ module bnc_detector
       .i_rst_n   (i_rst_n),
       .i_wr_valid(start_wr_valid),
       .i_wr_cw   (start_wr_cw),
-      .i_wr_data (start_wr_data)
+      .i_wr_data (start_wr_data),
+      .i_rd_valid(start_rd_valid),
+      .i_rd_cw   (start_rd_cw),
+      .o_rd_data (start_rd_data)
   );
 
   // s = W y, bias and effective noise
@@ -172,6 +266,7 @@ module bnc_detector
       .i_read_valid (o_sym_rd_valid),
       .i_sym_data   (i_sym_rd_data),
       .i_weight_data(i_weight_rd_data),
+      .i_prior      (prior),
       .i_half_valid (half_valid),
       .i_half       (half),
       .i_half_layers(half_layers),
@@ -255,7 +350,7 @@ module bnc_detector
     if (!i_rst_n) begin
       reserved_r <= '0;
     end else begin
-      reserved_r <= reserved_r + (issue ? RESERVE_W'(BEATS_PER_SC) : '0) -
+      reserved_r <= reserved_r + (issue || pass_step ? RESERVE_W'(BEATS_PER_SC) : '0) -
           (release_r ? RESERVE_W'(BEATS_PER_SC) : '0);
     end
   end
@@ -265,6 +360,9 @@ module bnc_detector
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_valid |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && pass_step));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sym_rd_valid && pass_rd_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sweep_half_valid && pass_half_valid));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(subcarrier_end && packed_count != '0 && second_valid_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,5 +8,6 @@ rtl/detect/bnc_detect_sequencer.sv
 rtl/detect/bnc_owner_map.sv
 rtl/detect/bnc_cw_start.sv
 rtl/detect/bnc_detect_datapath.sv
+rtl/detect/bnc_detect_pass.sv
 rtl/detect/bnc_detector.sv
 dv/unit/detect_sweep/tb_detect_sweep.sv

@@ -435,8 +435,8 @@ module tb_detect_sweep;
     if (!rst_n && cycle > 1 && (det_valid || sym_rd_valid || weight_rd_valid || sweep_done_valid)) begin
       $fatal(1, "output active during reset");
     end
-    if (pass_ready || soft_rd_valid) begin
-      $fatal(1, "extra-pass outputs must stay low");
+    if (soft_rd_valid) begin
+      $fatal(1, "soft-store read without a pass");
     end
 
     if (rst_n) begin
