@@ -1,9 +1,9 @@
 Detection
 =========
 
-The detector (``bnc_detector``) runs the pass-1 sweep. It detects every data symbol once, over all allocated subcarriers in increasing order, with s = W y from the frame's MMSE weights, and hands each resource element to the demapper together with its bias, its effective noise and the codeword position that it fills. The demapper (``bnc_demapper``) turns each resource element into Qm max-log LLRs for rate recovery.
+The detector (``bnc_detector``) runs the pass-1 sweep and the per-codeword passes. The sweep detects every data symbol once, over all allocated subcarriers in increasing order, with s = W y from the frame's MMSE weights, and hands each resource element to the demapper together with its bias, its effective noise and the codeword position that it fills. A per-codeword pass walks the resource elements of one codeword and cancels the interference of the other layers with the soft symbols that the remapper has published. Both share one datapath. The demapper (``bnc_demapper``) turns each resource element into Qm max-log LLRs for rate recovery.
 
-The interference-cancellation passes are not built yet. ``o_pass_ready``, ``o_soft_rd_valid`` and the other soft-store read outputs stay low, and ``i_pass``, ``i_cw_soft`` and ``i_soft_rd_data`` are ignored. The remapper (``bnc_remapper``) and the soft store (``bnc_soft_store``) are port shells with every output tied to zero.
+The remapper (``bnc_remapper``) and the soft store (``bnc_soft_store``) are port shells with every output tied to zero.
 
 Detector
 --------
@@ -13,11 +13,11 @@ Symbols and weights
 
 The detector follows three inputs:
 
-* ``i_event``. Every EVENT_SYMBOL_DONE queues its data symbol (slot, symbol index j, and the frame's ``frame_id``, ``num_sc`` K and ``num_layers`` L from the event's ``cfg``). Symbols are swept in the order of their events. The queue holds 16 symbols, one per ring slot, and an assertion fails if a seventeenth arrives. EVENT_FRAME_START forgets any weight record of the same ``frame_id``, so that an identifier can be reused. Other events are ignored.
+* ``i_event``. Every EVENT_SYMBOL_DONE queues its data symbol (slot, symbol index j, and the frame's ``frame_id``, ``num_sc`` K and ``num_layers`` L from the event's ``cfg``). Symbols are swept in the order of their events. The queue holds 16 symbols, one per ring slot, and an assertion fails if a seventeenth arrives. The event also records L for its ring slot, which passes use. EVENT_FRAME_START forgets any weight record of the same ``frame_id``, so that an identifier can be reused. Other events are ignored.
 * ``i_weight_progress``. The detector registers the progress report and keeps a record (``frame_id``, ``base``, ``complete``) for each of the last 16 frames whose first weight entry it has seen. A new frame is recognised when ``valid`` rises, when ``frame_id`` or ``base`` changes, or when ``written`` becomes 1.
 * ``i_jobs``. A job takes part in the sweep of subcarrier k of a data symbol of frame F when ``valid`` is set, its ``frame_id`` is F and ``stopped`` is clear. These conditions, and the ranges and layer masks, are sampled once per subcarrier, at most three cycles before its reads are issued, so a job that stops drops out within a subcarrier.
 
-Frame identifiers must be distinct among the frames that have symbols or weights in flight.
+Frame identifiers must be distinct among the frames that have symbols, weights or passes in flight.
 
 Weight entry (base + k) mod 3200 of frame F is read only after the detector has seen F's first entry, and then only while F's record shows ``complete`` or the report shows F with ``written`` greater than k. The detector acts on the report as it stood two cycles earlier, which is safe because ``written`` only grows within a frame. A subcarrier therefore never reads an entry before it is written, and the sweep chases a weight path that is still writing the frame. A subcarrier that no job owns reads nothing and never waits for weights, so a symbol whose frame has no active job is swept without weights. This covers a frame lost for lack of channel-ring room, once the scheduler has stopped its jobs.
 
@@ -26,7 +26,7 @@ Sweep order
 
 A symbol is swept over k = 0 to K-1 in increasing order, two cycles per subcarrier whether or not it is owned, after two cycles of preparation. When the symbol index j is 1, every job's position counter is cleared at the start of the symbol.
 
-The owner of resource element (k, l) is the lowest-numbered job that takes part, has bit l of ``layer_mask`` set, has some range r at or below ``last_range`` with ``first`` <= k <= ``last``, and has l < L. Validation forbids two owners, and an assertion checks it. A subcarrier is owned when at least one of its layers has an owner. For an owned subcarrier the detector waits until the weight entry is readable and the output buffer has room for two beats, and then issues one read of the data-symbol ring (``o_sym_rd_slot``, ``o_sym_rd_sc`` = k) and one read of the weight ring in the same cycle. Consecutive reads are at least two cycles apart.
+The owner of resource element (k, l) is the lowest-numbered job that takes part, has bit l of ``layer_mask`` set, has some range r at or below ``last_range`` with ``first`` <= k <= ``last``, and has l < L. Validation forbids two owners, and an assertion checks it. A subcarrier is owned when at least one of its layers has an owner. For an owned subcarrier the detector waits until the weight entry is readable, the output buffer has room for two beats and no pass step holds the datapath (see `Sharing the datapath`_), and then issues one read of the data-symbol ring (``o_sym_rd_slot``, ``o_sym_rd_sc`` = k) and one read of the weight ring in the same cycle. Consecutive reads are at least two cycles apart.
 
 Routing
 ~~~~~~~
@@ -41,32 +41,76 @@ This is the resource mapping of the datapath specification, with C = ``num_cw`` 
 Owner map and codeword starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner.
+The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A pass reads it with a latency of one cycle. A pass never reads the slot that the sweep is writing, because a slot passes to the next frame only after every pass of the old frame has reported done, and an assertion checks it.
 
-When a resource element lands at column 0, the codeword's start position is recorded for later passes: the slot, the symbol index j, the subcarrier k and the layer l (21 bits, ``{slot, j, k, l}``).
+When a resource element lands at column 0, the codeword's start position is recorded: the slot, the symbol index j, the subcarrier k and the layer l (21 bits, ``{slot, j, k, l}``). Two codewords can start in one cycle, so each of the two lanes writes its own RAM and a bit per codeword names the RAM with the newer record. The record goes out on ``o_cw_start`` in the same cycle for the remapper's copy. A pass reads it with a latency of one cycle.
 
-Both tables sit in RAMs behind the library wrappers and are read by nothing yet.
+Per-codeword passes
+~~~~~~~~~~~~~~~~~~~
+
+A pass (``i_pass``: codeword ``cw``, job slot ``job`` and pass number ``pass``) is accepted when ``i_pass_valid`` and ``o_pass_ready`` are both high. ``o_pass_ready`` is high whenever no pass is loading or walking, and one pass is handled at a time. At acceptance the detector copies the job's ``frame_id``, ``layer_mask``, ranges, ``columns`` and modulation from ``i_jobs`` and reads the codeword's start record. One cycle later it finds the range that holds the start subcarrier and takes L from the layer count recorded for the start slot. Another cycle later it takes the frame's weight base from the weight record of the job's ``frame_id``, which must exist (an assertion checks it). Weight readiness is not checked, because the sweep has already read every entry of the codeword. The walk starts in the next cycle.
+
+The walk visits the codeword's subcarriers in resource-mapping order. Its state is the ring slot, the range r, the subcarrier k, the column t (starting at 0) and a flag for the first subcarrier. At each step:
+
+1. The available layers are the bits of ``layer_mask`` below L, and on the first subcarrier only those at or above the start layer.
+2. The lowest min(available, ``columns`` - t) available layers are taken. Taken layer l becomes a lane with column t plus the number of taken layers below l, and with ``last`` set at column ``columns`` - 1.
+3. t advances by the number of taken layers, and the pass ends when t reaches ``columns``.
+4. k advances by one. At the ``last`` subcarrier of range r it moves to the ``first`` subcarrier of range r + 1, and after range ``last_range`` to range 0 with the ring slot advanced by one, modulo 16.
+
+Only subcarriers that hold a resource element of the codeword are visited, and no step divides. An assertion checks that every step takes at least one layer and that the owner map names the pass's codeword on every taken layer.
+
+Each step reads one subcarrier in the order of the read pipeline model of the protocol specification (``OWNER_MAP_LATENCY`` 1, ``STATE_LATENCY`` 1, ``SOFT_STORE_LATENCY`` 2, ``READ_DEPTH`` 4). With the step in cycle c:
+
+======== ==================================================================================
+Cycle    Action
+======== ==================================================================================
+c        owner-map read of (slot, k)
+c + 1    owner word returns, and for each layer m the owner's ``i_cw_soft`` entry is registered
+c + 2    soft-store read (``o_soft_rd_*``) with the registered version of each layer, symbol-ring and weight-ring reads, layers 0 and 1 to the datapath
+c + 3    layers 2 and 3 to the datapath
+c + 4    soft values and ring data return together, and the priors are selected
+======== ==================================================================================
+
+Layer m of the subcarrier uses the soft value that returns when the pass number is at least 1, m < L, the owner word has an owner for m, and the owner's state registered in cycle c + 1 is SOFT_PUBLISHED. ``o_soft_rd_version`` bit m is then the owner's version bit registered in c + 1, and 0 otherwise. Every other layer reads as zero prior (soft symbol 0, variance ``SOFT_VAR_ONE``), whatever the soft store returns. This covers no owner, an owner in state SOFT_NONE or SOFT_ABORTED, and the layers of the codeword itself, whose own prior is not used for their own lane. A flip that changes the owner's entry after cycle c + 1 does not affect the read, which returns the complete older version. A pass with number 0 issues no soft-store read and uses zero prior on every layer, so its arithmetic is exactly that of the sweep.
+
+Sharing the datapath
+~~~~~~~~~~~~~~~~~~~~
+
+The sweep has priority. A pass takes a step only in a cycle in which it is walking, it did not step in the previous cycle, the output buffer has room for two beats (a step reserves them as a sweep subcarrier does), and the sweep is not busy. The sweep is busy when it has an owned subcarrier whose weight entry is readable and whose beats have room, and in the cycle after it issues an owned subcarrier. A step holds off the sweep's issue for the next two cycles, so that ring reads and datapath halves of the two never overlap.
+
+A pass therefore advances only in cycles that the sweep leaves free: unowned subcarriers, waits for weights or output room, symbol preparation and idle time. A sweep subcarrier that becomes ready waits at most two cycles (one subcarrier slot) for a pass step already issued, and the pass resumes as soon as the sweep stops being busy. Nothing bounds the time a pass waits behind the sweep.
+
+Pass done, stop and release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_pass_done_valid`` is asserted for one cycle, with the accepted ``i_pass`` value, in the cycle in which the reads of the pass's last step return (cycle c + 4 of that step). Every read of the pass (owner map, state lookup, soft store and rings) has then been issued and returned, and none follows. Pass-done reports keep the order of acceptance.
+
+The detector does not look at ``stopped`` or ``release_due`` during a pass. An accepted pass always walks to its end and reports done, whether its job has stopped, been aborted or had its frame's release become due in the meantime. The scheduler must therefore count a granted pass against its frame's slots and weight region until its done report, and grant only passes that can finish before the slot is reused.
 
 Arithmetic
 ~~~~~~~~~~
 
-For resource element (k, l = n) with the 16-bit antenna samples y_a of the symbol ring and the weight entry of the subcarrier:
+For resource element (k, n) with the 16-bit antenna samples y_a of the symbol ring, the weight entry of the subcarrier and the priors (p_m, v_m) of the four layers (the soft value of layer m as ``re`` + j ``im`` with ``SOFT_FRAC`` = 6 fraction bits, and its 6-bit ``variance`` with ``SOFT_VAR_FRAC`` = 5 fraction bits, 32 meaning 1.0):
 
 1. acc = sum over a of w[n][a] y_a, computed exactly (36-bit signed real and imaginary parts).
-2. With e = ``exponent`` + 12, the symbol is s = sat16(floor(acc 2^e + 1/2)), separately for the real and imaginary parts. For e >= 0 the product is exact, and sat16 clips to [-32768, 32767]. s is in ``SYM_FRAC`` = 12 fraction bits, so 4096 is one unit of symbol amplitude.
-3. The bias is b = max(Re g[n][n], 0), an unsigned 17-bit value with ``BIAS_FRAC`` = 16 fraction bits.
-4. The effective noise is the nonnegative sum
+2. With e = ``exponent`` + 12, u = floor(acc 2^(min(e, 16) + 1)), clamped to [-2^18, 2^18 - 1]. This is w_n y with 13 fraction bits.
+3. c = sum over m != n, m < L of g[n][m] p_m, computed exactly as complex integers (real and imaginary parts of 28 bits with 22 fraction bits).
+4. The symbol is s = sat16(floor((2^9 u - c + 2^9) / 2^10)), separately for the real and imaginary parts, in ``SYM_FRAC`` = 12 fraction bits, so 4096 is one unit of symbol amplitude. sat16 clips to [-32768, 32767]. With c = 0 this is s = sat16(floor(acc 2^e + 1/2)) wherever the clamp of step 2 does not act, and exactly the sweep's s = W y in every case.
+5. The bias is b = max(Re g[n][n], 0), an unsigned 17-bit value with ``BIAS_FRAC`` = 16 fraction bits.
+6. The effective noise is the nonnegative sum
 
    .. math::
 
-      v = \nu_n + \sum_{m \ne n,\ m < L} |g_{nm}|^2
+      v = \nu_n + \sum_{m \ne n,\ m < L} |g_{nm}|^2 v_m
 
-   formed exactly with 32 fraction bits (``noise_gain`` shifted left by 12 plus the squares of the 18-bit gains), then rounded up to ``NOISE_FRAC`` = 24 fraction bits and saturated to 2^24 - 1. Rounding up keeps a positive sum positive, and an assertion checks that every lane carries a nonzero noise. The prior variance of every interfering layer is 1 on the first pass.
+   formed exactly with 37 fraction bits (``noise_gain`` shifted left by 17 plus the squares of the 18-bit gains times the 6-bit variances), then rounded up to ``NOISE_FRAC`` = 24 fraction bits and saturated to 2^24 - 1. Rounding up keeps a positive sum positive, and an assertion checks that every lane carries a nonzero noise. The effective noise is never formed as a difference. With every v_m = 1, which is the sweep and pass 0, the value equals the sum with 32 fraction bits rounded up to 24.
+
+The sweep's priors are zero prior on every layer.
 
 Outputs
 ~~~~~~~
 
-The owned layers of one subcarrier leave as one or two beats of ``det_beat_t``. The first beat carries the first two owned layers in increasing layer order and the second carries the others, so lane 0 of a beat is always valid and lane 1 is valid when a second resource element is present. The beats of a subcarrier follow each other and keep the sweep order. The fields of an invalid lane are zero.
+The owned layers of one subcarrier leave as one or two beats of ``det_beat_t``, and so do the taken layers of one pass step. The first beat carries the first two of them in increasing layer order and the second carries the others, so lane 0 of a beat is always valid and lane 1 is valid when a second resource element is present. The beats of a subcarrier follow each other. Sweep beats keep the sweep order, pass beats keep the walk order (so the columns of a pass leave in increasing order), and the two streams interleave by subcarrier in the order of their reads. The fields of an invalid lane are zero.
 
 ============= ====== ==============================================================
 Field         Width  Meaning
@@ -74,6 +118,7 @@ Field         Width  Meaning
 ``valid``     1      lane carries a resource element
 ``cw``        9      codeword index
 ``job``       5      job slot
+``extra``     1      0 for the sweep, 1 for a per-codeword pass
 ``bits``      4      Qm of the job's modulation
 ``column``    14     column t within the codeword, 0 to ``columns`` - 1
 ``columns``   14     E/Qm of the job
@@ -84,14 +129,14 @@ Field         Width  Meaning
 ``noise``     24     v, unsigned, 24 fraction bits
 ============= ====== ==============================================================
 
-Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcarrier reserves two beats until it has been packed, and the sweep issues a subcarrier only when the FIFO occupancy and the reservations leave room for two more beats. The sweep therefore stalls and never drops. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid`` and ``o_sweep_done_valid`` are low while reset is asserted.
+Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low while reset is asserted.
 
 ``o_sweep_done_valid`` is asserted for one cycle, with the symbol's ``frame_id``, symbol index and slot, once every read of the symbol has been issued and its data has returned. Sweep-done reports follow the symbol order, and a symbol with nothing owned still gets one after its walk.
 
 Reset
 ~~~~~
 
-Reset empties the symbol queue, the weight records, the job position counters, the datapath pipeline and the output FIFO. A symbol queued before reset is not swept. An event in the first cycle after reset is taken normally. The owner map and the start records are not cleared.
+Reset empties the symbol queue, the weight records, the layer counts of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
 
 Demapper
 --------
@@ -136,9 +181,12 @@ Port                     Dir    Use
 ``o_weight_rd_*``        out    weight ring read, data ``WEIGHT_RD_LATENCY`` = 2 cycles later
 ``o_det_*``, ``i_det_*`` out/in beats to the demapper, valid/ready
 ``o_sweep_done*``        out    one pulse per swept data symbol
-``i_pass*``, ``o_pass*`` in/out extra passes, not built (``o_pass_ready`` low)
-``o_soft_rd_*``          out    soft-store reads, not built (low)
-``i_cw_soft``            in     not used yet
+``i_pass*``, ``o_pass*`` in/out per-codeword pass, valid/ready, ``pass_cmd_t``
+``o_pass_done*``         out    one pulse per pass once its reads have returned
+``o_soft_rd_*``          out    soft-store read of one subcarrier, per-layer version
+``i_soft_rd_data``       in     soft values, ``SOFT_STORE_LATENCY`` = 2 cycles after the read
+``i_cw_soft``            in     codeword states and version bits, sampled one cycle before the read
+``o_cw_start*``          out    codeword start records, up to two per cycle
 ======================== ====== ===============================================================
 
 Demapper:
@@ -157,17 +205,22 @@ Port               Dir    Use
 Timing
 ------
 
-The figures below were measured in the unit testbenches with the consumer always ready. A beat is counted from the cycle in which it is offered.
+The figures below were measured in the unit testbenches with the consumer always ready (``make unit-detect_sweep``, ``make unit-detect_pass`` and ``make unit-detect_demap``). A beat is counted from the cycle in which it is offered. When the sweep's symbol arrives in mid-pass, its two symbols of 64 owned subcarriers are read at 2.02 cycles per subcarrier, and one pass step falls between them, at the symbol boundary.
 
-=================================================== ==================================
-Figure                                              Value
-=================================================== ==================================
-Sweep rate with weights and room available          2 cycles per subcarrier
-Overhead between symbols                            2 cycles
-Read on ``o_sym_rd_*`` to its first beat            11 cycles
-Demapper, accepted beat to ``o_valid``              14 cycles
-Demapper rate                                       1 beat (16 LLRs) per cycle
-=================================================== ==================================
+==================================================== ==================================
+Figure                                               Value
+==================================================== ==================================
+Sweep rate with weights and room available           2 cycles per subcarrier
+Overhead between symbols                             2 cycles
+Read on ``o_sym_rd_*`` to its first beat             11 cycles
+Pass rate with the datapath free                     2 cycles per subcarrier
+Pass accepted to its first soft-store read           5 cycles
+Last read of a pass to the first of the next         4 cycles (passes offered back to back)
+Last soft-store read of a pass to its done report    2 cycles
+Sweep symbol announced in mid-pass to its first read 5 cycles
+Demapper, accepted beat to ``o_valid``               14 cycles
+Demapper rate                                        1 beat (16 LLRs) per cycle
+==================================================== ==================================
 
 Both units were synthesized alone at the slow corner with the unit synthesis script and timed before placement, after the high-fanout nets were buffered. The RAM wrappers were left out of the netlists, so the owner map, the start records and the detector's output FIFO storage are not in these figures.
 
@@ -185,5 +238,6 @@ Verification
 Testbench            Checks and results
 ==================== =======================================================================================================
 ``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
+``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0101, 0110, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 23 passes run in four groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners with nonzero soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). The symbols of a fourth frame are announced in mid-pass. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of |g_nm|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.3 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
 ==================== =======================================================================================================
