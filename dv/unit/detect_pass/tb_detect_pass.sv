@@ -13,6 +13,7 @@ module tb_detect_pass;
   localparam int RESET_AFTER_PASS_BEATS = 60;
   localparam int RESET_CYCLES = 4;
   localparam int YIELD_LIMIT = 8;
+  localparam int LATE_WEIGHT_INTERVAL = 7;
   localparam int LANE_W = $bits(det_lane_t);
   localparam int ENTRY_W = $bits(weight_entry_t);
   localparam int SOFT_WORD_W = $bits(soft_value_t);
@@ -251,7 +252,11 @@ module tb_detect_pass;
         values[9]
     ) == 10) begin
       pass_group[pass_count] = values[1];
-      pass_list[pass_count] = '{cw: cw_t'(values[2]), job: job_t'(values[3]), pass: 4'(values[4])};
+      pass_list[pass_count] = '{
+          cw: cw_t'(values[2]),
+          job: job_t'(values[3]),
+          pass: 4'(values[4])
+      };
       flip_cw[pass_count] = values[5];
       flip_value[pass_count] = '{state: soft_state_e'(values[6]), version: values[7][0]};
       flip_after[pass_count] = values[8];
@@ -266,7 +271,7 @@ module tb_detect_pass;
         handle, "%d %d %d %d", values[0], values[1], values[2], values[3]
     ) == 4) begin
       step_slot[values[0]][values[1]] = values[2];
-      step_sc[values[0]][values[1]] = values[3];
+      step_sc[values[0]][values[1]]   = values[3];
       step_count[values[0]]++;
     end
     $fclose(handle);
@@ -287,14 +292,7 @@ module tb_detect_pass;
 
     handle = $fopen({outdir, "/pass_beats.hex"}, "r");
     while ($fscanf(
-        handle,
-        "%d %d %h %h %h %h",
-        values[0],
-        values[1],
-        words[0],
-        words[1],
-        words[2],
-        words[3]
+        handle, "%d %d %h %h %h %h", values[0], values[1], words[0], words[1], words[2], words[3]
     ) == 6) begin
       beat_pass[pass_beat_count] = values[0];
       beat_step[pass_beat_count] = values[1];
@@ -371,12 +369,18 @@ module tb_detect_pass;
   int first_read[MAX_PASSES];
   int last_read[MAX_PASSES];
   int accepted_cycle[MAX_PASSES];
+  int done_cycle[MAX_PASSES];
   int late_started = 0;
   int late_event_cycle = -1;
   int late_first_read = -1;
   int late_last_read = -1;
   int late_reads = 0;
   int pass_read_cycles[$];
+  int late_frame = -1;
+  int late_written = 0;
+  int late_timer = 0;
+  int late_written_cycle[SC_LIMIT];
+  int late_chase_max = 0;
   int late_pass = -1;
   int progress_frame = 0;
   int progress_hold = 0;
@@ -413,9 +417,9 @@ module tb_detect_pass;
       event_cycle.push_back(start);
     end
     for (int symbol = 1; symbol <= frame_symbols[frame] && with_symbols; symbol++) begin
-      item.kind = EVENT_SYMBOL_DONE;
+      item.kind   = EVENT_SYMBOL_DONE;
       item.symbol = SYMBOL_W'(symbol);
-      item.slot = slot_t'((frame_slot[frame] + symbol - 1) % NUM_SLOTS);
+      item.slot   = slot_t'((frame_slot[frame] + symbol - 1) % NUM_SLOTS);
       event_queue.push_back(item);
       event_cycle.push_back(start + 2 + 3 * symbol);
     end
@@ -427,8 +431,8 @@ module tb_detect_pass;
     // the second run starts with a SYMBOL_DONE in its first cycle; the weight path starts
     // after every frame start, which clears the frame's weight record
     for (int frame = 0; frame < frame_count; frame++) begin
-      queue_frame(frame, (run == 2 && frame == 0) ? -5 : 20 * frame,
-                  !(run == 2 && frame == 0), frame_late[frame] == 0);
+      queue_frame(frame, (run == 2 && frame == 0) ? -5 : 20 * frame, !(run == 2 && frame == 0),
+                  frame_late[frame] == 0);
     end
     sweep_seen = 0;
     pass_seen = 0;
@@ -446,21 +450,29 @@ module tb_detect_pass;
     late_event_cycle = -1;
     late_first_read = -1;
     late_reads = 0;
+    late_written = 0;
+    late_timer = 0;
+    late_chase_max = 0;
     pass_read_cycles.delete();
     progress_frame = 0;
-    progress_hold = 0;
+    progress_hold  = 0;
     foreach (alternative[pass, step]) alternative[pass][step] = 0;
     foreach (error_power[index]) begin
-      error_power[index] = 0.0;
+      error_power[index]  = 0.0;
       signal_power[index] = 0.0;
-      error_count[index] = 0;
+      error_count[index]  = 0;
     end
     for (int frame = 0; frame < frame_count; frame++) begin
       if (frame_late[frame] == 0) done_expected += frame_symbols[frame];
     end
   endtask
 
-  initial start_run();
+  initial begin
+    start_run();
+    for (int frame = 0; frame < frame_count; frame++) begin
+      if (frame_late[frame] != 0) late_frame = frame;
+    end
+  end
 
   // error of one checked lane against double precision, by pass (3 is the sweep)
   task automatic measure(det_lane_t got, real reference[4], int kind);
@@ -507,8 +519,9 @@ module tb_detect_pass;
           $display("  want %s", lane_text(want));
           $fatal(1, "pass lane mismatch");
         end
-        if (run == 2) measure(got, pass_ref[pass_seen][choice][lane], int'(pass_list[beat_pass[
-                              pass_seen]].pass));
+        if (run == 2)
+          measure(got, pass_ref[pass_seen][choice][lane],
+                  int'(pass_list[beat_pass[pass_seen]].pass));
       end
       pass_seen++;
     end else begin
@@ -568,9 +581,8 @@ module tb_detect_pass;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: run %0d, sweep beats %0d/%0d, pass beats %0d/%0d, passes %0d/%0d",
-             run, sweep_seen, sweep_beat_count, pass_seen, pass_beat_count, passes_done,
-             pass_count);
+      $fatal(1, "watchdog: run %0d, sweep beats %0d/%0d, pass beats %0d/%0d, passes %0d/%0d", run,
+             sweep_seen, sweep_beat_count, pass_seen, pass_beat_count, passes_done, pass_count);
     end
 
     // outputs stay quiet in reset
@@ -582,6 +594,15 @@ module tb_detect_pass;
     if (rst_n) begin
       if (sym_rd_valid != weight_rd_valid) $fatal(1, "ring reads not paired");
       if (sym_rd_valid && late_slot(int'(sym_rd_slot))) begin
+        int offset;
+        offset = (int'(weight_rd_entry) - frame_base[late_frame] + RING_ENTRIES) % RING_ENTRIES;
+        if (offset != int'(sym_rd_sc) || offset >= late_written) begin
+          $fatal(1, "late frame: weight entry %0d read for subcarrier %0d with %0d written",
+                 weight_rd_entry, sym_rd_sc, late_written);
+        end
+        if (int'(sym_rd_slot) == frame_slot[late_frame] &&
+            cycle - late_written_cycle[offset] > late_chase_max)
+          late_chase_max = cycle - late_written_cycle[offset];
         if (late_first_read < 0) late_first_read = cycle;
         late_last_read = cycle;
         late_reads++;
@@ -603,6 +624,7 @@ module tb_detect_pass;
             (read_pass <= passes_done || cycle < last_read[passes_done] + 2)) begin
           $fatal(1, "pass %0d done before its reads returned", passes_done);
         end
+        done_cycle[passes_done] = cycle;
         passes_done++;
       end
     end
@@ -630,8 +652,11 @@ module tb_detect_pass;
     // backpressure in the first run only, so that the second run measures the pace
     det_ready <= (run == 1) ? ($urandom % 10) < 7 : 1'b1;
 
-    // weight path: every frame complete, one after another
-    if (rst_n && run_cycle > 20 * frame_count && progress_frame < frame_count) begin
+    // weight path: every early frame complete, one after another, then the late frame one entry
+    // every LATE_WEIGHT_INTERVAL cycles once its symbols are announced, so that its sweep waits
+    if (rst_n && progress_frame < frame_count && frame_late[progress_frame] != 0) begin
+      progress_frame++;
+    end else if (rst_n && run_cycle > 20 * frame_count && progress_frame < frame_count) begin
       progress <= '{
           valid: 1'b1,
           frame_id: frame_id_t'(frame_id[progress_frame]),
@@ -643,6 +668,22 @@ module tb_detect_pass;
       if (progress_hold == 3) begin
         progress_hold = 0;
         progress_frame++;
+      end
+    end
+
+    if (rst_n && late_started != 0 && late_written < frame_sc[late_frame]) begin
+      late_timer++;
+      if (late_timer == LATE_WEIGHT_INTERVAL) begin
+        late_timer = 0;
+        late_written_cycle[late_written] = cycle + 1;
+        late_written++;
+        progress <= '{
+            valid: 1'b1,
+            frame_id: frame_id_t'(frame_id[late_frame]),
+            base: ring_addr_t'(frame_base[late_frame]),
+            written: sc_t'(late_written),
+            complete: late_written == frame_sc[late_frame]
+        };
       end
     end
 
@@ -662,7 +703,7 @@ module tb_detect_pass;
     end else if (run == 1 && pass_seen == RESET_AFTER_PASS_BEATS && rst_n) begin
       $display("run 1: reset after %0d sweep and %0d pass beats checked", sweep_seen, pass_seen);
       rst_next = 1'b0;
-      progress <= '0;
+      progress   <= '0;
       pass_valid <= 1'b0;
       reset_left = RESET_CYCLES;
     end
@@ -694,6 +735,11 @@ module tb_detect_pass;
     end
   end
 
+  // a pass whose reads overlap the late sweep is left out of the pace figures
+  function automatic bit beside_sweep(int pass);
+    return first_read[pass] <= late_last_read && last_read[pass] >= late_event_cycle;
+  endfunction
+
   task automatic report();
     real error_db[4];
     string names[4];
@@ -703,6 +749,10 @@ module tb_detect_pass;
     int pace_steps;
     int pace_cycles;
     int pass_reads_in_late;
+    int start_min;
+    int start_max;
+    int drain_min;
+    int drain_max;
     names = '{"first pass (pass 0)", "second pass (pass 1)", "third pass (pass 2)", "sweep"};
     $display("detector: %0d sweep beats, %0d pass beats and %0d passes matched bit for bit",
              sweep_beat_count, pass_beat_count, pass_count);
@@ -721,31 +771,58 @@ module tb_detect_pass;
     gap_total = 0;
     gap_min = 1 << 30;
     for (int pass = 0; pass < pass_count; pass++) begin
-      if (pass_list[pass].pass == '0 || pass == late_pass) continue;
+      if (pass_list[pass].pass == '0 || beside_sweep(pass)) continue;
       pace_steps += step_count[pass] - 1;
       pace_cycles += last_read[pass] - first_read[pass];
       if (pass + 1 < pass_count && pass_group[pass+1] == pass_group[pass] &&
-          pass_list[pass+1].pass != '0 && pass + 1 != late_pass) begin
+          pass_list[pass+1].pass != '0 && !beside_sweep(
+              pass + 1
+          )) begin
         gaps++;
         gap_total += first_read[pass+1] - last_read[pass];
         if (first_read[pass+1] - last_read[pass] < gap_min)
           gap_min = first_read[pass+1] - last_read[pass];
       end
     end
-    $display("detector: passes read %.2f cycles per subcarrier, %0d cycles from a pass's last read to the next pass's first (least), %.1f on average over %0d pairs",
-             real'(pace_cycles) / real'(pace_steps), gap_min, real'(gap_total) / real'(gaps),
-             gaps);
+    $display(
+        "detector: passes read %.2f cycles per subcarrier, %0d cycles from a pass's last read to the next pass's first (least), %.1f on average over %0d pairs",
+        real'(pace_cycles) / real'(pace_steps), gap_min, real'(gap_total) / real'(gaps), gaps);
+    start_min = 1 << 30;
+    start_max = 0;
+    drain_min = 1 << 30;
+    drain_max = 0;
+    for (int pass = 0; pass < pass_count; pass++) begin
+      if (pass_list[pass].pass == '0) continue;
+      if (!beside_sweep(pass)) begin
+        start_min = (first_read[pass] - accepted_cycle[pass] < start_min) ?
+            first_read[pass] - accepted_cycle[pass] : start_min;
+        start_max = (first_read[pass] - accepted_cycle[pass] > start_max) ?
+            first_read[pass] - accepted_cycle[pass] : start_max;
+      end
+      drain_min = (done_cycle[pass] - last_read[pass] < drain_min) ?
+          done_cycle[pass] - last_read[pass] : drain_min;
+      drain_max = (done_cycle[pass] - last_read[pass] > drain_max) ?
+          done_cycle[pass] - last_read[pass] : drain_max;
+    end
+    $display(
+        "detector: first soft-store read %0d to %0d cycles after the pass was accepted, pass done %0d to %0d cycles after the last",
+        start_min, start_max, drain_min, drain_max);
     pass_reads_in_late = 0;
     foreach (pass_read_cycles[index]) begin
       if (pass_read_cycles[index] > late_first_read && pass_read_cycles[index] < late_last_read)
         pass_reads_in_late++;
     end
-    $display("detector: late symbols announced in mid-pass, first sweep read %0d cycles after the event, %0d sweep reads at %.2f cycles per read, %0d pass reads in between",
-             late_first_read - late_event_cycle, late_reads,
-             real'(late_last_read - late_first_read) / real'(late_reads - 1), pass_reads_in_late);
+    $display(
+        "detector: late symbols announced in mid-pass, first sweep read %0d cycles after the event, %0d sweep reads at %.2f cycles per read, %0d pass reads in between",
+        late_first_read - late_event_cycle, late_reads,
+        real'(late_last_read - late_first_read) / real'(late_reads - 1), pass_reads_in_late);
+    $display(
+        "detector: the late sweep chased its weights, each read at most %0d cycles after its entry was reported",
+        late_chase_max);
     $display("detector: %0d reads found the flip between the lookup and the soft-store read",
              flips_between);
-    if (late_first_read - late_event_cycle > YIELD_LIMIT) $fatal(1, "sweep waited too long");
+    if (pass_reads_in_late == 0) $fatal(1, "no pass step while the sweep waited for weights");
+    if (late_chase_max > YIELD_LIMIT) $fatal(1, "sweep read its weights too late");
     if (flips_between != 2) $fatal(1, "flip between lookup and read seen %0d times", flips_between);
   endtask
 
