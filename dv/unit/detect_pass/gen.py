@@ -1,10 +1,7 @@
-"""Scenario, ring and soft-store contents and expected results for the detector pass testbench.
+"""Stimulus and expected lanes for the detector pass testbench.
 
-The sweep fills the owner map and the codeword starts, then per-codeword passes run
-in groups, each group with its own table of codeword states. Resource elements of a
-codeword are found by listing the job's elements in resource-mapping order and cutting
-the list into codewords (doc/datapath.rst), not from start records. The expected lanes
-follow the cancellation arithmetic of doc/detect.rst. The double-precision reference
+A codeword's resource elements come from listing its job's elements in resource-mapping
+order (doc/datapath.rst), not from start records. The double-precision reference
 s_ref = w_n y - sum g_nm s_m uses W and G from numpy.linalg.solve and the same soft
 priors as the hardware.
 """
@@ -53,8 +50,8 @@ MODULATION = {2: 0, 4: 1, 6: 2, 8: 3}
 # codewords given a state other than published in every group's table
 NOT_PUBLISHED = {11: SOFT_NONE, 21: SOFT_ABORTED, 32: SOFT_NONE, 45: SOFT_ABORTED}
 
-# groups of passes: (cw, job, pass); the flip, if any, belongs to the group's last pass
-# and is (cw, state, version, soft read after which it lands)
+# groups of passes (cw, job, pass). A flip (cw, state, version, soft read after which it
+# lands) belongs to the group's last pass.
 GROUPS = [
     {"passes": [(3, 0, 1), (10, 1, 1), (22, 2, 1), (31, 6, 1), (40, 3, 1), (44, 3, 1),
                 (51, 4, 1), (60, 5, 1), (70, 7, 1)],
@@ -294,7 +291,7 @@ def main():
                                                          int(rng.integers(-128, 128)),
                                                          int(rng.integers(0, 64)))
 
-    # confident priors for the DR-5 case, on the dead-antenna frame
+    # codeword states of the first group
     all_cws = sorted(cw_job)
     table = {}
     for cw in all_cws:
@@ -317,6 +314,7 @@ def main():
             for cw in all_cws:
                 if table[cw][0] == SOFT_PUBLISHED:
                     table[cw] = (SOFT_PUBLISHED, 1 - table[cw][1])
+        # confident priors on the dead-antenna frame, where the difference form fails
         for cw in group.get("confident", []):
             for element in cw_elements[cw]:
                 slot, _, k, layer = element

@@ -428,8 +428,8 @@ module tb_detect_pass;
   task automatic start_run();
     event_queue.delete();
     event_cycle.delete();
-    // the second run starts with a SYMBOL_DONE in its first cycle; the weight path starts
-    // after every frame start, which clears the frame's weight record
+    // The second run starts with a SYMBOL_DONE in its first cycle. The weight path starts after
+    // every frame start, because a frame start clears the frame's weight record.
     for (int frame = 0; frame < frame_count; frame++) begin
       queue_frame(frame, (run == 2 && frame == 0) ? -5 : 20 * frame, !(run == 2 && frame == 0),
                   frame_late[frame] == 0);
