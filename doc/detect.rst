@@ -71,14 +71,14 @@ c + 3    layers 2 and 3 to the datapath
 c + 4    soft values and ring data return together, and the priors are selected
 ======== ==================================================================================
 
-Layer m of the subcarrier uses the soft value that returns when the pass number is at least 1, m < L, the owner word has an owner for m, and the owner's state registered in cycle c + 1 is SOFT_PUBLISHED. ``o_soft_rd_version`` bit m is then the owner's version bit registered in c + 1, and 0 otherwise. Every other layer reads as zero prior (soft symbol 0, variance ``SOFT_VAR_ONE``), whatever the soft store returns. This covers no owner, an owner in state SOFT_NONE or SOFT_ABORTED, and the layers of the codeword itself, whose own prior is not used for their own lane. A flip that changes the owner's entry after cycle c + 1 does not affect the read, which returns the complete older version. A pass with number 0 issues no soft-store read and uses zero prior on every layer, so its arithmetic is exactly that of the sweep.
+Layer m of the subcarrier uses the soft value that returns when the pass number is at least 1, m < L, the owner word has an owner for m, and the owner's state registered in cycle c + 1 is SOFT_PUBLISHED. ``o_soft_rd_version`` bit m is then the owner's version bit registered in c + 1, and 0 otherwise. Every other layer reads as zero prior (soft symbol 0, variance ``SOFT_VAR_ONE``), whatever the soft store returns. This covers no owner and an owner in state SOFT_NONE or SOFT_ABORTED. The other layers of the pass's own codeword are cancelled like any other layer, with the codeword's last published pass, and a lane never uses the prior of its own layer. A flip that changes the owner's entry after cycle c + 1 does not affect the read, which returns the complete older version. A pass with number 0 issues no soft-store read and uses zero prior on every layer, so its arithmetic is exactly that of the sweep.
 
 Sharing the datapath
 ~~~~~~~~~~~~~~~~~~~~
 
 The sweep has priority. A pass takes a step only in a cycle in which it is walking, it did not step in the previous cycle, the output buffer has room for two beats (a step reserves them as a sweep subcarrier does), and the sweep is not busy. The sweep is busy when it has an owned subcarrier whose weight entry is readable and whose beats have room, and in the cycle after it issues an owned subcarrier. A step holds off the sweep's issue for the next two cycles, so that ring reads and datapath halves of the two never overlap.
 
-A pass therefore advances only in cycles that the sweep leaves free: unowned subcarriers, waits for weights or output room, symbol preparation and idle time. A sweep subcarrier that becomes ready waits at most two cycles (one subcarrier slot) for a pass step already issued, and the pass resumes as soon as the sweep stops being busy. Nothing bounds the time a pass waits behind the sweep.
+A pass therefore advances only in cycles that the sweep leaves free: unowned subcarriers, waits for weights, symbol preparation and idle time. A sweep subcarrier that becomes ready waits at most two cycles (one subcarrier slot) for a pass step already issued, and the pass resumes as soon as the sweep stops being busy. Nothing bounds the time a pass waits behind the sweep.
 
 Pass done, stop and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
