@@ -222,12 +222,12 @@ Demapper, accepted beat to ``o_valid``               14 cycles
 Demapper rate                                        1 beat (16 LLRs) per cycle
 ==================================================== ==================================
 
-Both units were synthesized alone at the slow corner with the unit synthesis script and timed before placement, after the high-fanout nets were buffered. The RAM wrappers were left out of the netlists, so the owner map, the start records and the detector's output FIFO storage are not in these figures.
+Both units were synthesized alone at the slow corner with the unit synthesis script and timed before placement, after the high-fanout nets were buffered. The RAM wrappers were left out of the netlists, so the owner map, the start records and the detector's output FIFO storage are not in these figures, and paths that start at a RAM output (the owner word that selects the codeword state, for one) are not timed. The detector's RAM instances were removed from its netlist before timing, because the timer does not read a black box that is instantiated with parameters. The detector figures include the per-codeword passes. Its worst path runs from the sweep's state to its position counters.
 
 ============== ========= ================== ========================
 Unit           Cells     Area (um^2)        Worst setup slack
 ============== ========= ================== ========================
-Detector       114,225   12,701             +0.91 ns
+Detector       159,910   17,437             +0.81 ns
 Demapper       105,350   12,362             +1.24 ns
 ============== ========= ================== ========================
 
