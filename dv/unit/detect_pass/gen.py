@@ -256,6 +256,10 @@ def main():
                     s_re, s_im, bias, noise = sweep.detect_exact(entries[frame_id, k],
                                                                  samples[slot, k], layer,
                                                                  frame["L"])
+                    # with zero priors the pass arithmetic is the sweep's
+                    assert (s_re, s_im, bias, noise) == pass_exact(
+                        entries[frame_id, k], samples[slot, k], layer, frame["L"],
+                        [ZERO_PRIOR] * 4)
                     reference = weights[frame_id, k][layer] @ np.array(
                         [complex(re, im) for re, im in samples[slot, k]])
                     lanes.append({"cw": cw, "job": cw_job[cw], "bits": job["bits"],
