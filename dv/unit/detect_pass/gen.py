@@ -59,7 +59,8 @@ GROUPS = [
     {"passes": [(5, 0, 0), (48, 3, 0), (71, 7, 0)]},
     {"passes": [(2, 0, 2), (20, 2, 2), (41, 3, 2), (52, 4, 2), (70, 7, 2), (71, 7, 2),
                 (72, 7, 2), (34, 6, 2), (1, 0, 2)],
-     "unpublished": [10], "flip": (10, SOFT_PUBLISHED, 1, 1), "confident": [70, 71, 72]},
+     "unpublished": [10], "flip": (10, SOFT_PUBLISHED, 1, 1), "confident": [70, 71, 72],
+     "stop_after": (3, 1)},
     {"passes": [(20, 2, 2)], "flip": (10, SOFT_PUBLISHED, 0, 1)},
 ]
 
@@ -334,6 +335,8 @@ def main():
             flip = group.get("flip") if order == len(group["passes"]) - 1 else None
             late = group.get("late_after")
             late_step = late[1] if late is not None and late[0] == order else -1
+            stop = group.get("stop_after")
+            stop_step = stop[1] if stop is not None and stop[0] == order else -1
             tables = [dict(table)]
             if flip is not None:
                 after = dict(table)
@@ -349,10 +352,10 @@ def main():
                 if not steps or steps[-1][0] != (slot, k):
                     steps.append(((slot, k), []))
                 steps[-1][1].append(layer)
-            passes_file.write("%d %d %d %d %d %d %d %d %d %d\n" % (
+            passes_file.write("%d %d %d %d %d %d %d %d %d %d %d\n" % (
                 pass_index, group_index, cw, job_index, pass_number,
                 flip[0] if flip else -1, flip[1] if flip else 0, flip[2] if flip else 0,
-                flip[3] if flip else -1, late_step))
+                flip[3] if flip else -1, late_step, stop_step))
             column = 0
             for step_index, ((slot, k), own_layers) in enumerate(steps):
                 steps_file.write("%d %d %d %d\n" % (pass_index, step_index, slot, k))

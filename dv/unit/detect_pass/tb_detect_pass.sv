@@ -114,6 +114,7 @@ module tb_detect_pass;
   cw_soft_t flip_value[MAX_PASSES];
   int flip_after[MAX_PASSES];
   int late_step[MAX_PASSES];
+  int stop_step[MAX_PASSES];
   int step_count[MAX_PASSES];
   int step_slot[MAX_PASSES][MAX_STEPS];
   int step_sc[MAX_PASSES][MAX_STEPS];
@@ -239,7 +240,7 @@ module tb_detect_pass;
     handle = $fopen({outdir, "/passes.txt"}, "r");
     while ($fscanf(
         handle,
-        "%d %d %d %d %d %d %d %d %d %d",
+        "%d %d %d %d %d %d %d %d %d %d %d",
         values[0],
         values[1],
         values[2],
@@ -249,8 +250,9 @@ module tb_detect_pass;
         values[6],
         values[7],
         values[8],
-        values[9]
-    ) == 10) begin
+        values[9],
+        values[10]
+    ) == 11) begin
       pass_group[pass_count] = values[1];
       pass_list[pass_count] = '{
           cw: cw_t'(values[2]),
@@ -261,6 +263,7 @@ module tb_detect_pass;
       flip_value[pass_count] = '{state: soft_state_e'(values[6]), version: values[7][0]};
       flip_after[pass_count] = values[8];
       late_step[pass_count] = values[9];
+      stop_step[pass_count] = values[10];
       step_count[pass_count] = 0;
       pass_count++;
     end
@@ -376,6 +379,7 @@ module tb_detect_pass;
   int late_last_read = -1;
   int late_reads = 0;
   int pass_read_cycles[$];
+  int stops_seen = 0;
   int late_frame = -1;
   int late_written = 0;
   int late_timer = 0;
@@ -562,6 +566,12 @@ module tb_detect_pass;
     if (flip_after[read_pass] == read_step) begin
       flip_apply = cycle + 1;
       flip_pass  = read_pass;
+    end
+    // the pass runs to its end although its job stops and its release becomes due
+    if (stop_step[read_pass] == read_step) begin
+      jobs[pass_list[read_pass].job].stopped <= 1'b1;
+      jobs[pass_list[read_pass].job].release_due <= 1'b1;
+      stops_seen++;
     end
     if (late_step[read_pass] == read_step && late_started == 0 && run == 2) begin
       for (int frame = 0; frame < frame_count; frame++) begin
@@ -822,6 +832,7 @@ module tb_detect_pass;
     $display("detector: %0d reads found the flip between the lookup and the soft-store read",
              flips_between);
     if (pass_reads_in_late == 0) $fatal(1, "no pass step while the sweep waited for weights");
+    if (stops_seen == 0) $fatal(1, "no job stopped in mid-pass");
     if (late_chase_max > YIELD_LIMIT) $fatal(1, "sweep read its weights too late");
     if (flips_between != 2) $fatal(1, "flip between lookup and read seen %0d times", flips_between);
   endtask
