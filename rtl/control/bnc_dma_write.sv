@@ -126,7 +126,10 @@ module bnc_dma_write
   // w order
   logic order_push;
   order_t order_in;
+  order_t order_held_r;
   logic order_ready;
+  logic [PENDING_W-1:0] order_slots_r;
+  logic aw_take;
   logic order_valid;
   logic order_pop;
   order_t order_head;
@@ -166,7 +169,8 @@ module bnc_dma_write
   end
 
   assign aw_free = !awvalid_r || i_awready;
-  assign issue   = aw_free && order_ready && request != '0;
+  assign issue   = aw_free && order_slots_r != PENDING_W'(ORDER_DEPTH) && request != '0;
+  assign aw_take = o_awvalid && i_awready;
 
   bnc_rr_arbiter #(
       .N(CLIENTS)
@@ -285,9 +289,10 @@ module bnc_dma_write
 
   always_ff @(posedge i_clk) begin
     if (issue) begin
-      awid_r   <= AXI_ID_W'(grant_index);
+      order_held_r <= order_in;
+      awid_r <= AXI_ID_W'(grant_index);
       awaddr_r <= addr_r[grant_index];
-      awlen_r  <= 8'(length[grant_index] - 1'b1);
+      awlen_r <= 8'(length[grant_index] - 1'b1);
     end
   end
 
@@ -296,8 +301,24 @@ module bnc_dma_write
   assign o_awaddr = awaddr_r;
   assign o_awlen = awlen_r;
 
-  // write data in address order
+  // write data in address order, queued once the address is taken so that no
+  // beat is offered ahead of its AW; slots are reserved at issue
   assign order_push = issue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_slots_r <= '0;
+    end else begin
+      case ({
+        issue, order_pop
+      })
+        2'b10:   order_slots_r <= order_slots_r + 1'b1;
+        2'b01:   order_slots_r <= order_slots_r - 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
   assign order_in.client = grant_index;
   assign order_in.len = length[grant_index];
   assign order_in.last = remaining_r[grant_index] == BEATS_W'(length[grant_index]);
@@ -308,9 +329,9 @@ module bnc_dma_write
   ) u_order (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(order_push),
+      .i_push_valid(aw_take),
       .o_push_ready(order_ready),
-      .i_push_data (order_in),
+      .i_push_data (order_held_r),
       .o_pop_valid (order_valid),
       .i_pop_ready (order_pop),
       .o_pop_data  (order_head),
@@ -504,5 +525,9 @@ module bnc_dma_write
       o_awvalid |-> {1'b0, o_awaddr[11:4]} + {1'b0, o_awlen} <= 9'd255);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(hazard_pop && hazard_count_r == '0));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_take |-> order_ready)
+  else $error("write order queue full at an address transfer");
+
 
 endmodule
