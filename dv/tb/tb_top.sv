@@ -110,6 +110,10 @@ module tb_top;
   int unsigned                                               mem_strict;
   int unsigned                                               mem_ready;
   int unsigned                                               dropped_pushes;
+  int                                                        expect_reads;
+  int unsigned                                               read_bursts;
+  int unsigned                                               early_write_data;
+  int unsigned                                               early_write_beats;
 
   bit                                                        antennas_go;
   bit              [         ANTENNAS-1:0]                   antenna_finished;
@@ -436,6 +440,8 @@ module tb_top;
     if (!$value$plusargs("mem_strict=%d", mem_strict)) mem_strict = 1;
     if (!$value$plusargs("mem_ready=%d", mem_ready)) mem_ready = 80;
     if (!$value$plusargs("dropped_pushes=%d", dropped_pushes)) dropped_pushes = 0;
+    if (!$value$plusargs("expect_reads=%d", expect_reads)) expect_reads = -1;
+    if (!$value$plusargs("early_write_data=%d", early_write_data)) early_write_data = 0;
     if (reset_cycles == 0) $fatal(1, "+reset_cycles must be at least 1");
     u_host.reseed(seed * 8 + 5);
     u_mem.reseed(seed * 8 + 6);
@@ -473,6 +479,8 @@ module tb_top;
     if (u_host.collect_commands != 0 && u_host.missing_completions() != 0)
       $fatal(1, "completions.txt lists jobs that were never collected");
     $display("tb_top: %0d jobs pushed, every one completed", u_jobs.push_count());
+    if (expect_reads >= 0 && read_bursts != expect_reads)
+      $fatal(1, "%0d read bursts issued, %0d expected", read_bursts, expect_reads);
     if (u_mem.outstanding() != 0)
       $fatal(1, "%0d memory bursts still open after the drain", u_mem.outstanding());
     if (file_exists({outdir, "/mem_expect.hex"})) begin
@@ -497,6 +505,9 @@ module tb_top;
     $display("tb_top: interrupts rose %0d completion, %0d error, %0d frame", u_irq.rise_count(
              u_irq.COMPLETION), u_irq.rise_count(u_irq.ERROR), u_irq.rise_count(u_irq.FRAME));
     u_mem.report();
+    if (early_write_beats != 0)
+      $fatal(1, "write data offered ahead of its address in %0d cycles, every other check passed",
+             early_write_beats);
     $display("TEST PASSED");
     $finish;
   end
@@ -505,6 +516,11 @@ module tb_top;
   int unsigned writes_open     [2**AXI_ID_WIDTH];
   int unsigned write_data_owed;
   int unsigned reads_open;
+
+  initial begin
+    read_bursts       = 0;
+    early_write_beats = 0;
+  end
 
   always @(posedge clk) begin
     int unsigned writes_next[2**AXI_ID_WIDTH];
@@ -524,7 +540,10 @@ module tb_top;
       end
       if (m_axi_wvalid && m_axi_wready && m_axi_wlast) owed_next--;
       if (m_axi_bvalid && m_axi_bready) writes_next[m_axi_bid]--;
-      if (m_axi_arvalid && m_axi_arready) reads_next++;
+      if (m_axi_arvalid && m_axi_arready) begin
+        reads_next++;
+        read_bursts <= read_bursts + 1;
+      end
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_next--;
     end
     writes_open     <= writes_next;
@@ -546,10 +565,17 @@ module tb_top;
   a_w_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1)
   else $fatal(1, "write beat without every strobe");
+  // +early_write_data=1 defers this failure to the end of the run, so that a run can go on to
+  // its other checks while this fault is open
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid |-> write_data_owed != 0 || (m_axi_awvalid && m_axi_awready))
-  else $fatal(1, "write data ahead of its address");
+  else begin
+    if (early_write_data == 0)
+      $fatal(1, "write data ahead of its address (AWVALID %0d, ID %0d at cycle %0d)", m_axi_awvalid,
+             m_axi_awid, cycle);
+    early_write_beats++;
+  end
   a_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid && m_axi_awready |-> writes_open[m_axi_awid] < STREAM_BURSTS)

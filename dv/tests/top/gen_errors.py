@@ -101,6 +101,12 @@ class Case:
         self.run = host.Script()
         self.stream = None
 
+        # expected HARQ output per TAG, one entry per codeword: bytes, or None when not predicted
+        self.harq_expect = {}
+        # preloaded words beyond the buffers the jobs name, by address
+        self.preload_extra = {}
+        self.read_errors = []
+
     # model
 
     def transmit(self, frames):
@@ -288,10 +294,15 @@ class Case:
                     raise ValueError(f"{label}: word {key:010x} also belongs to {expected[key][2]}")
                 expected.setdefault(key, entry)
 
+        for address, data in self.preload_extra.items():
+            for offset in range(0, len(data), coding.BEAT_BYTES):
+                preload[address + offset] = data[offset:offset + coding.BEAT_BYTES]
+
         for job in self.jobs:
             descriptor = job.descriptor
             buffers = [(descriptor.out_addr, job.output_size, "output"),
                        (descriptor.harq_out, job.harq_size, "HARQ output")]
+            harq = self.harq_expect.get(descriptor.tag) if job.admitted else None
             for address, size, name in buffers:
                 first = address & ~0xF
                 size = (address + size + 15 & ~0xF) - first
@@ -300,13 +311,31 @@ class Case:
                     preload[first + offset] = pattern[offset:offset + coding.BEAT_BYTES]
                 if job.admitted and name == "output":
                     continue
+                if harq is not None and name == "HARQ output":
+                    continue
                 place(first, pattern, b"\xff" * size, f"tag {descriptor.tag:04x} {name} untouched")
             if not job.admitted:
                 continue
+            harq_stride = coding.harq_stride(CODE)
+            for index, image in enumerate(harq or []):
+                address = descriptor.harq_out + index * harq_stride
+                if image is None:
+                    place(address, bytes(harq_stride), bytes(harq_stride),
+                          f"tag {descriptor.tag:04x} codeword {index} HARQ output not predicted")
+                elif image == "untouched":
+                    place(address, scenario.fill_pattern(address, harq_stride), b"\xff" * harq_stride,
+                          f"tag {descriptor.tag:04x} codeword {index} HARQ output untouched")
+                else:
+                    place(address, image, b"\xff" * harq_stride,
+                          f"tag {descriptor.tag:04x} codeword {index} HARQ output")
             stride = coding.decoded_stride(CODE)
             for index, codeword in enumerate(job.codewords):
                 address = descriptor.out_addr + index * stride
-                image = bytearray(coding.decoded_image(codeword.sent.info))
+                if codeword is None:
+                    place(address, bytes(stride), bytes(stride), f"tag {descriptor.tag:04x} codeword {index} not predicted")
+                    continue
+                info = codeword.received.info if codeword.received is not None else codeword.sent.info
+                image = bytearray(coding.decoded_image(info))
                 for offset in range(0, stride, coding.BEAT_BYTES):
                     # beats in an error range are never stored
                     if self.in_error_range(address + offset):
@@ -353,8 +382,9 @@ class Case:
         preload, expected = self.memory()
         (outdir / "mem_preload.hex").write_text("\n".join(preload) + "\n")
         (outdir / "mem_expect.hex").write_text("\n".join(expected) + "\n")
-        errors = ["# decoded-data ranges that answer SLVERR"]
+        errors = ["# ranges that answer SLVERR"]
         errors += [f"{low:010x} {high:010x} W" for low, high in self.errors]
+        errors += [f"{low:010x} {high:010x} R" for low, high in self.read_errors]
         (outdir / "errors.txt").write_text("\n".join(errors) + "\n")
         lines = ["# tag word0 mask0 ... word7 mask7"]
         lines += [host.completion_line(job.completion, CHECKED if job.admitted else IMMEDIATE) for job in self.jobs]
