@@ -24,7 +24,9 @@ module bnc_axil_host #(
     input  logic                    i_rvalid,
     output logic                    o_rready,
     input  logic [  DATA_WIDTH-1:0] i_rdata,
-    input  logic [             1:0] i_rresp
+    input  logic [             1:0] i_rresp,
+    input  logic                    i_event_valid,
+    input  logic [            63:0] i_event_value
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -288,6 +290,24 @@ module bnc_axil_host #(
       );
   endtask
 
+  // The testbench raises events from other ports (a memory write address, for one), so a
+  // script can time an access against them.
+  task automatic wait_event(input logic [63:0] value, input longint unsigned timeout,
+                            output bit matched);
+    longint unsigned deadline;
+    int unsigned     start_reset_count;
+    deadline          = cycle + timeout;
+    start_reset_count = reset_count;
+    matched           = 0;
+    while (cycle < deadline && reset_count == start_reset_count) begin
+      @(posedge i_clk);
+      if (i_event_valid && i_event_value == value) begin
+        matched = 1;
+        return;
+      end
+    end
+  endtask
+
   // completion records, one line each: tag word0 mask0 ... word7 mask7, hex
   task automatic load_completions(input string path);
     int                  file;
@@ -480,6 +500,7 @@ module bnc_axil_host #(
   //   D cycles                         idle, decimal
   //   C count timeout                  collect count completions in any order, decimal
   //   T tag timeout                    collect the next completion, which must carry tag
+  //   E value timeout                  wait for an event with this value, hex, timeout decimal
   // resp is one of OKAY, EXOKAY, SLVERR, DECERR
   task automatic script(input string path, input bit stop_on_mismatch, output int mismatches);
     int                  file;
@@ -543,6 +564,11 @@ module bnc_axil_host #(
           if (ok) ok = parse_number(tokens[1], 10, field[0]);
           if (ok) ok = parse_number(tokens[2], 10, field[1]);
         end
+        "E": begin
+          ok = tokens.size() == 3;
+          if (ok) ok = parse_number(tokens[1], 16, field[0]);
+          if (ok) ok = parse_number(tokens[2], 10, field[1]);
+        end
         "T": begin
           ok = tokens.size() == 3;
           if (ok) ok = parse_number(tokens[1], 16, field[0]);
@@ -587,6 +613,11 @@ module bnc_axil_host #(
             collect_one(field[1], -1, failure);
             if (last_aborted || failure != "") break;
           end
+        end
+        "E": begin
+          wait_event(field[0], field[1], matched);
+          if (!matched && reset_count == start_reset_count)
+            failure = $sformatf("no event %h within %0d cycles", field[0], field[1]);
         end
         "T": begin
           collect_commands++;

@@ -31,6 +31,10 @@ module bnc_job_tracker #(
   localparam logic [LITE_ADDR_WIDTH-1:0] JOB_PUSH = 'h0240;
   localparam logic [LITE_ADDR_WIDTH-1:0] COMPL_ENTRY0 = 'h0300;
   localparam logic [LITE_ADDR_WIDTH-1:0] COMPL_POP = 'h0320;
+  localparam logic [LITE_ADDR_WIDTH-1:0] JOB_ABORT = 'h004C;
+
+  // an abort takes effect in the cycle after its write is taken
+  localparam int unsigned ABORT_SLACK = 2;
   localparam logic [LITE_ADDR_WIDTH-1:0] WORD_MASK = ~LITE_ADDR_WIDTH'(3);
   localparam int unsigned TAG_WIDTH = 16;
   localparam int unsigned BEAT_BYTES = 16;
@@ -61,6 +65,11 @@ module bnc_job_tracker #(
   span_t                                 writes_open    [2**AXI_ID_WIDTH][$];
   longint unsigned                       cycle;
   int unsigned                           late_writes;
+
+  // cycle of the last abort per TAG, and the cycle in which the pending write address was raised
+  longint unsigned                       abort_cycle    [int unsigned];
+  bit                                    aw_waiting;
+  longint unsigned                       aw_raised;
 
   function automatic bit overlaps(input span_t first, input span_t second);
     return first.low <= second.high && second.low <= first.high;
@@ -169,6 +178,8 @@ module bnc_job_tracker #(
     late_writes    = 0;
     head_known     = 0;
     cycle          = 0;
+    aw_waiting     = 0;
+    aw_raised      = 0;
   end
 
   always @(posedge i_clk) begin
@@ -180,6 +191,8 @@ module bnc_job_tracker #(
       pushed.delete();
       completed.delete();
       foreach (writes_open[id]) writes_open[id].delete();
+      abort_cycle.delete();
+      aw_waiting   = 0;
       desc_word0   = '0;
       head_known   = 0;
       unnamed_pops = 0;
@@ -188,7 +201,11 @@ module bnc_job_tracker #(
       // host writes, address and data taken together
       if (i_lite_awvalid && i_lite_awready) begin
         if ((i_lite_awaddr & WORD_MASK) == JOB_DESC0) desc_word0 = i_lite_wdata;
+        if ((i_lite_awaddr & WORD_MASK) == JOB_ABORT)
+          abort_cycle[i_lite_wdata[TAG_WIDTH-1:0]] = cycle;
         if ((i_lite_awaddr & WORD_MASK) == JOB_PUSH) begin
+          if (abort_cycle.exists(int'(desc_word0[TAG_WIDTH-1:0])))
+            abort_cycle.delete(int'(desc_word0[TAG_WIDTH-1:0]));
           if (pushed.exists(int'(desc_word0[TAG_WIDTH-1:0]))) pushed[desc_word0[TAG_WIDTH-1:0]]++;
           else pushed[desc_word0[TAG_WIDTH-1:0]] = 1;
         end
@@ -227,10 +244,25 @@ module bnc_job_tracker #(
       end
 
       // memory writes
+      if (i_mem_awvalid && !aw_waiting) aw_raised = cycle;
+      aw_waiting = i_mem_awvalid && !i_mem_awready;
       if (i_mem_awvalid && i_mem_awready) begin
         write.low  = i_mem_awaddr;
         write.high = i_mem_awaddr + address_t'((i_mem_awlen + 1) * BEAT_BYTES) - 1;
         writes_open[i_mem_awid].push_back(write);
+
+        // no write of an aborted job starts after the abort
+        foreach (abort_cycle[tag]) begin
+          if (job_open(tag) && hits_tag(tag, write) && aw_raised > abort_cycle[tag] + ABORT_SLACK)
+            $fatal(
+                1,
+                "%m: write burst at %h raised at cycle %0d, %0d cycles after the abort of tag %h",
+                write.low,
+                aw_raised,
+                aw_raised - abort_cycle[tag],
+                tag
+            );
+        end
         if (!owned_by_open_job(write)) begin
           foreach (buffers[tag]) begin
             if (pushed.exists(tag) && !job_open(tag) && hits_tag(tag, write))

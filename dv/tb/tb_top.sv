@@ -117,8 +117,8 @@ module tb_top;
 
   bit                                                        antennas_go;
   bit              [         ANTENNAS-1:0]                   antenna_finished;
-  int unsigned                                               lost_in_operation[ANTENNAS];
-  int unsigned                                               lost_after_reset [ANTENNAS];
+  int unsigned                                               lost_in_operation [ANTENNAS];
+  int unsigned                                               lost_after_reset  [ANTENNAS];
   bit                                                        reset_done;
   bit                                                        probe_pending;
 
@@ -224,27 +224,29 @@ module tb_top;
       .ADDR_WIDTH(LITE_ADDR_WIDTH),
       .DATA_WIDTH(LITE_DATA_WIDTH)
   ) u_host (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_awvalid(s_axil_awvalid),
-      .i_awready(s_axil_awready),
-      .o_awaddr (s_axil_awaddr),
-      .o_awprot (s_axil_awprot),
-      .o_wvalid (s_axil_wvalid),
-      .i_wready (s_axil_wready),
-      .o_wdata  (s_axil_wdata),
-      .o_wstrb  (s_axil_wstrb),
-      .i_bvalid (s_axil_bvalid),
-      .o_bready (s_axil_bready),
-      .i_bresp  (s_axil_bresp),
-      .o_arvalid(s_axil_arvalid),
-      .i_arready(s_axil_arready),
-      .o_araddr (s_axil_araddr),
-      .o_arprot (s_axil_arprot),
-      .i_rvalid (s_axil_rvalid),
-      .o_rready (s_axil_rready),
-      .i_rdata  (s_axil_rdata),
-      .i_rresp  (s_axil_rresp)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .o_awvalid    (s_axil_awvalid),
+      .i_awready    (s_axil_awready),
+      .o_awaddr     (s_axil_awaddr),
+      .o_awprot     (s_axil_awprot),
+      .o_wvalid     (s_axil_wvalid),
+      .i_wready     (s_axil_wready),
+      .o_wdata      (s_axil_wdata),
+      .o_wstrb      (s_axil_wstrb),
+      .i_bvalid     (s_axil_bvalid),
+      .o_bready     (s_axil_bready),
+      .i_bresp      (s_axil_bresp),
+      .o_arvalid    (s_axil_arvalid),
+      .i_arready    (s_axil_arready),
+      .o_araddr     (s_axil_araddr),
+      .o_arprot     (s_axil_arprot),
+      .i_rvalid     (s_axil_rvalid),
+      .o_rready     (s_axil_rready),
+      .i_rdata      (s_axil_rdata),
+      .i_rresp      (s_axil_rresp),
+      .i_event_valid(m_axi_awvalid && m_axi_awready),
+      .i_event_value(64'(m_axi_awaddr))
   );
 
   bnc_axi_mem #(
@@ -506,8 +508,11 @@ module tb_top;
              u_irq.COMPLETION), u_irq.rise_count(u_irq.ERROR), u_irq.rise_count(u_irq.FRAME));
     u_mem.report();
     if (early_write_beats != 0)
-      $fatal(1, "write data offered ahead of its address in %0d cycles, every other check passed",
-             early_write_beats);
+      $fatal(
+          1,
+          "write data offered ahead of its address in %0d cycles, every other check passed",
+          early_write_beats
+      );
     $display("TEST PASSED");
     $finish;
   end
@@ -572,8 +577,13 @@ module tb_top;
       m_axi_wvalid |-> write_data_owed != 0 || (m_axi_awvalid && m_axi_awready))
   else begin
     if (early_write_data == 0)
-      $fatal(1, "write data ahead of its address (AWVALID %0d, ID %0d at cycle %0d)", m_axi_awvalid,
-             m_axi_awid, cycle);
+      $fatal(
+          1,
+          "write data ahead of its address (AWVALID %0d, ID %0d at cycle %0d)",
+          m_axi_awvalid,
+          m_axi_awid,
+          cycle
+      );
     early_write_beats++;
   end
   a_write_limit :

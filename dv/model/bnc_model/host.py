@@ -448,6 +448,10 @@ class Script:
         """Drain count completions in any order, each compared with its TAG's record."""
         self.lines.append(f"C {count} {timeout}")
 
+    def wait_write(self, address, timeout):
+        """Wait until the memory port accepts a write burst at address."""
+        self.lines.append(f"E {address:010x} {timeout}")
+
     def collect_tag(self, tag, timeout):
         """Take the next completion, which must carry tag."""
         self.lines.append(f"T {tag & 0xFFFF:04x} {timeout}")

@@ -53,6 +53,8 @@ class Planned:
     late: bool = False
     codewords: list = field(default_factory=list)
     completion: host.Completion = None
+    # completion fields whose value the case cannot predict
+    unchecked: tuple = ()
 
     @property
     def admitted(self):
@@ -106,6 +108,10 @@ class Case:
         # preloaded words beyond the buffers the jobs name, by address
         self.preload_extra = {}
         self.read_errors = []
+        # decoded-data outputs per TAG that must stay untouched, by codeword index
+        self.untouched_outputs = {}
+        # stream samples from first up to last that arrive at one a cycle
+        self.fast = None
 
     # model
 
@@ -184,7 +190,8 @@ class Case:
 
     def fragile(self):
         return [f"{job.note}: codeword {index} does not decode with margin"
-                for job in self.jobs for index, codeword in enumerate(job.codewords) if not codeword.robust]
+                for job in self.jobs for index, codeword in enumerate(job.codewords)
+                if codeword is not None and not codeword.robust]
 
     # register scripts
 
@@ -246,21 +253,25 @@ class Case:
         script.comment("per-user error counters")
         jobs = self.jobs if jobs is None else jobs
         for user in sorted(self.users):
-            mine = [job.completion for job in jobs if job.descriptor.user == user]
-            decode_fail = sum(item.decode_fail for item in mine)
-            drops = sum(item.drop_count for item in mine)
-            windows = sum(item.window_count for item in mine)
-            axi = sum(item.read_error_count + item.write_error_count for item in mine)
-            script.read(host.user_register(user, host.USER_ERRORS0), decode_fail | drops << 16)
+            mine = [job for job in jobs if job.descriptor.user == user]
+            completions = [job.completion for job in mine]
+            decode_fail = sum(item.decode_fail for item in completions)
+            drops = sum(item.drop_count for item in completions)
+            windows = sum(item.window_count for item in completions)
+            axi = sum(item.read_error_count + item.write_error_count for item in completions)
+            mask0 = 0xFFFFFFFF
+            if any("decode_fail" in job.unchecked for job in mine):
+                mask0 &= ~0xFFFF
+            script.read(host.user_register(user, host.USER_ERRORS0), decode_fail | drops << 16, mask0)
             script.read(host.user_register(user, host.USER_ERRORS1), windows | axi << 16)
 
-    def finish(self):
+    def finish(self, err_status=0):
         script = self.run
         script.comment("nothing left over")
         script.read(host.COMPL_LEVEL, 0, 0x3F)
         script.read(host.JOB_LEVEL, 0, 0x1F)
         script.read(host.STATUS, 0, 0x38)
-        script.read(host.ERR_STATUS, 0)
+        script.read(host.ERR_STATUS, err_status)
         self.check_counters(script)
 
     def check_pushes(self):
@@ -331,6 +342,10 @@ class Case:
             stride = coding.decoded_stride(CODE)
             for index, codeword in enumerate(job.codewords):
                 address = descriptor.out_addr + index * stride
+                if index in self.untouched_outputs.get(descriptor.tag, ()):
+                    place(address, scenario.fill_pattern(address, stride), b"\xff" * stride,
+                          f"tag {descriptor.tag:04x} codeword {index} output untouched")
+                    continue
                 if codeword is None:
                     place(address, bytes(stride), bytes(stride), f"tag {descriptor.tag:04x} codeword {index} not predicted")
                     continue
@@ -359,11 +374,20 @@ class Case:
         return preload_lines, expect_lines
 
     def antenna_files(self, outdir):
+        if self.stream is None:
+            for antenna in range(channel.NUM_ANT):
+                (outdir / f"ant{antenna}.hex").write_text("G 16\n")
+            return
         starts = {plan_entry.signal.start: plan_entry.gap for plan_entry in self.frames}
+        fast_first, fast_last = self.fast if self.fast else (None, None)
         for antenna in range(channel.NUM_ANT):
             lines = []
             for index, value in enumerate(self.stream.samples[antenna]):
                 word = frame.pack_sample(value)
+                if index == fast_first:
+                    lines.append("P 1")
+                if index == fast_last:
+                    lines.append("P 4")
                 if index in starts:
                     if starts[index]:
                         lines.append(f"G {starts[index]}")
@@ -387,7 +411,9 @@ class Case:
         errors += [f"{low:010x} {high:010x} R" for low, high in self.read_errors]
         (outdir / "errors.txt").write_text("\n".join(errors) + "\n")
         lines = ["# tag word0 mask0 ... word7 mask7"]
-        lines += [host.completion_line(job.completion, CHECKED if job.admitted else IMMEDIATE) for job in self.jobs]
+        lines += [host.completion_line(job.completion, [name for name in (CHECKED if job.admitted else IMMEDIATE)
+                                                        if name not in job.unchecked])
+                  for job in self.jobs]
         (outdir / "completions.txt").write_text("\n".join(lines) + "\n")
         buffers = ["# tag first last, the buffers each job writes"]
         for job in self.jobs:
@@ -397,6 +423,8 @@ class Case:
         for job in self.jobs:
             stride = coding.decoded_stride(CODE)
             for index, codeword in enumerate(job.codewords):
+                if codeword is None or codeword.received is None:
+                    continue
                 decoded.append(f"# tag {job.descriptor.tag:04x} codeword {index}")
                 decoded += scenario.memory_lines(job.descriptor.out_addr + index * stride,
                                                  coding.decoded_image(codeword.received.info))
@@ -619,6 +647,256 @@ def case_axi_write(seed):
     return case
 
 
+def unpredicted(job, fields, outputs=None):
+    """Leave fields of the completion unchecked and, by default, every decoded-data word."""
+    job.unchecked = tuple(fields)
+    for index in range(job.descriptor.num_cw) if outputs is None else outputs:
+        job.codewords[index] = None
+
+
+def ended_early(job, status):
+    """Completion of a job ended by abort or watchdog while it was decoding."""
+    completion = job.completion
+    completion.status = status
+    completion.data_valid = 0
+    completion.harq_valid = 0
+    unpredicted(job, ["crc_pass", "decode_fail", "passes"])
+
+
+def ended_before_decoding(case, job, status):
+    completion = job.completion
+    completion.status = status
+    completion.crc_pass = 0
+    completion.decode_fail = job.descriptor.num_cw
+    completion.passes = 0
+    completion.data_valid = 0
+    completion.harq_valid = 0
+    case.untouched_outputs[job.descriptor.tag] = tuple(range(job.descriptor.num_cw))
+
+
+def start(case, script, frame_plan, jobs):
+    case.commit(script, frame_plan)
+    for job in jobs:
+        expect_reason(case, job, frame_plan.config, host.REASON_NONE)
+        case.push(script, job)
+    case.wait_queue(script)
+
+
+def error_bit(script, bit):
+    """ERR_STATUS shows exactly this bit, the error interrupt is raised, and a W1C clears both."""
+    script.read(host.ERR_STATUS, 1 << bit)
+    script.read(host.IRQ_STATUS, 1 << 1, 1 << 1)
+    script.write(host.ERR_STATUS, 1 << bit)
+    script.read(host.ERR_STATUS, 0)
+    script.write(host.IRQ_STATUS, 1 << 1)
+    script.read(host.IRQ_STATUS, 0, 1 << 1)
+
+
+def abort_case(seed):
+    case = Case({2: host.BUDGET_OFF, 3: host.BUDGET_OFF}, seed)
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=4, num_layers=2, nzc=389, root=5)
+    aborted = plan("aborted user", 2, 1, 0x2C01, [(0, 191)], 0b11, 2, 4, 768)
+    neighbour = plan("other user, same frame", 3, 1, 0x3C02, [(192, 383)], 0b11, 2, 4, 768)
+    frames = [FramePlan(1, config, [aborted, neighbour])]
+    case.transmit(frames)
+    case.base_setup()
+    setup = case.setup
+    setup.write(host.IRQ_ENABLE, 0xF)
+    start(case, setup, frames[0], [aborted, neighbour])
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+    return case, aborted, neighbour
+
+
+def abort_miss(case, neighbour):
+    run = case.run
+    run.comment("an abort of a job already completed is a miss")
+    run.write(host.JOB_ABORT, neighbour.descriptor.tag)
+    error_bit(run, 4)
+
+
+def case_abort(seed):
+    case, aborted, neighbour = abort_case(seed)
+    ended_before_decoding(case, aborted, host.ABORT)
+    run = case.run
+    run.comment("abort while the data symbols arrive")
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 1, SETUP_TIMEOUT)
+    run.idle(3000)
+    run.write(host.JOB_ABORT, aborted.descriptor.tag)
+    case.check_any_order(run, [aborted, neighbour], POLL_TIMEOUT)
+    abort_miss(case, neighbour)
+    case.finish()
+    return case
+
+
+# an aborted job has no decoding left to wait for, so its completion is due soon after the abort
+ABORT_TIMEOUT = 40000
+
+
+def case_abort_decode(seed):
+    case, aborted, neighbour = abort_case(seed)
+    ended_early(aborted, host.ABORT)
+    run = case.run
+    run.comment("abort as soon as the first decoded data of user 2 is written")
+    run.wait_write(aborted.descriptor.out_addr, POLL_TIMEOUT)
+    run.write(host.JOB_ABORT, aborted.descriptor.tag)
+    case.check_any_order(run, [aborted, neighbour], ABORT_TIMEOUT)
+    abort_miss(case, neighbour)
+    case.finish()
+    return case
+
+
+# WATCHDOG from admission, chosen so that it expires while the data symbols are detected:
+# the weights of a 512-point frame are ready about 13,000 cycles after its start, and the
+# last of eight data symbols ends about 19,600 cycles after it
+WATCHDOG_MID_SWEEP = 16500
+
+
+def case_watchdog(seed):
+    case = Case({4: host.BUDGET_OFF, 5: host.BUDGET_OFF}, seed)
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=8, num_layers=1, nzc=389, root=5)
+    base5, _ = window(5)
+    stopped = plan("watchdog expires in the sweep", 4, 1, 0x4D01, [(0, 191)], 0b1, 2, 4, 768)
+    config2 = small_config(1)
+    after = plan("next frame with the watchdog off", 5, 2, 0x5D02, [(0, 191)], 0b1, 2, 1, 768)
+    frames = [FramePlan(1, config, [stopped]), FramePlan(2, config2, [after], gap=FRAME_GAP)]
+    case.transmit(frames)
+
+    case.base_setup()
+    setup = case.setup
+    setup.write(host.WATCHDOG, WATCHDOG_MID_SWEEP)
+    setup.read(host.WATCHDOG, WATCHDOG_MID_SWEEP)
+    start(case, setup, frames[0], [stopped])
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+    ended_early(stopped, host.WATCHDOG_STATUS)
+
+    run = case.run
+    case.check(run, stopped.completion, POLL_TIMEOUT)
+    run.write(host.WATCHDOG, 0)
+    start(case, run, frames[1], [after])
+    case.check(run, after.completion, POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
+def case_quota(seed):
+    # four codewords of two pages each against a quota of two pages: codeword 1 opens right
+    # after codeword 0 closes, and codeword 3 right after codeword 2, while the pages of
+    # codewords 0 and 2 are still held, so both are dropped
+    case = Case({5: host.BUDGET_OFF, 6: host.BUDGET_OFF}, seed)
+    case.users[5].quota = coding.llr_pages(768, 2)
+    config = small_config(4)
+    short = plan("quota of one codeword", 5, 1, 0x5E01, [(0, 383)], 0b0011, 2, 4, 768)
+    other = plan("other user, enough quota", 6, 1, 0x6E02, [(0, 383)], 0b1100, 2, 4, 768)
+    frames = [FramePlan(1, config, [short, other])]
+    case.transmit(frames)
+
+    case.base_setup()
+    start(case, case.setup, frames[0], [short, other])
+    case.setup.read(host.ERR_STATUS, 0)
+    case.setup.write(host.CTRL, 1)
+    completion = short.completion
+    completion.drop_count = 2
+    completion.crc_pass = 2
+    completion.decode_fail = 2
+    completion.passes = 2
+    completion.data_valid = 0
+    completion.status = host.completion_status(completion)
+    short.unchecked = ("harq_valid",)
+    for index in (1, 3):
+        short.codewords[index].received = None
+        short.codewords[index].sent = None
+    case.untouched_outputs[short.descriptor.tag] = (1, 3)
+    case.check_any_order(case.run, [short, other], POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
+def case_overflow(seed):
+    # the data symbols of frame 1 arrive at one sample a cycle on every antenna, four times the
+    # rate that the time buffers drain, and frame 2 starts with nothing armed
+    case = Case({5: host.BUDGET_OFF}, seed)
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=13, num_layers=1, nzc=389, root=5)
+    flooded = plan("data symbols at four times the rate", 5, 1, 0x5F01, [(0, 191)], 0b1, 2, 6, 832)
+    frames = [FramePlan(1, config, [flooded]), FramePlan(2, small_config(1), [], gap=FRAME_GAP)]
+    case.transmit(frames)
+    case.fast = (frames[0].signal.start + config.symbol_length, frames[0].signal.start + config.length)
+
+    case.base_setup()
+    setup = case.setup
+    setup.write(host.IRQ_ENABLE, 0xF)
+    start(case, setup, frames[0], [flooded])
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+    completion = flooded.completion
+    completion.input_error = 1
+    completion.status = host.INPUT_ERROR
+    unpredicted(flooded, ["overflow_count", "crc_pass", "decode_fail", "passes", "data_valid", "harq_valid"])
+    case.harq_expect[flooded.descriptor.tag] = [None] * flooded.descriptor.num_cw
+
+    run = case.run
+    case.check(run, flooded.completion, POLL_TIMEOUT)
+    run.poll(host.FRAME_DROPS, 0xFFFFFFFF, 1, POLL_TIMEOUT)
+    run.comment("OVERFLOW and FRAME_DROP, FRAME_CUT not checked")
+    run.read(host.ERR_STATUS, 1 << 9 | 1 << 7, 0xFFFFFFFF & ~(1 << 8))
+    run.read(host.IRQ_STATUS, 1 << 1, 1 << 1)
+    run.write(host.ERR_STATUS, 1 << 9 | 1 << 8 | 1 << 7)
+    run.read(host.FRAME_CURRENT, host.FRAME_VALID | 1, host.FRAME_VALID | 0xFF)
+    case.finish()
+    return case
+
+
+E_RANGE = 14
+
+
+def case_e_range(seed):
+    # E above 66 Ncb, or 61 Ncb with a prior, is refused; the frame is armed and never sent
+    ncb = CODE.ncb
+    case = Case({user: host.BUDGET_OFF for user in (1, 2, 3, 4)}, seed)
+    config = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=12, num_layers=4, nzc=1601, root=7)
+    over = plan("E just above 66 Ncb", 1, 1, 0x1A01, [(0, 1485)], 0b0001, 8, 3, 47552, False)
+    over_prior = plan("E just above 61 Ncb with a prior", 2, 1, 0x1A02, [(0, 1372)], 0b0010, 8, 3, 43936, False)
+    over_prior.descriptor.new_data = 0
+    at_limit = plan("E exactly 66 Ncb", 3, 1, 0x1A03, [(0, 494)], 0b1111, 4, 2, 66 * ncb, False)
+    at_prior = plan("E exactly 61 Ncb with a prior", 4, 1, 0x1A04, [(495, 799)], 0b1111, 6, 2, 61 * ncb, False)
+    at_prior.descriptor.new_data = 0
+    frame_plan = FramePlan(1, config, [])
+    case.frames = [frame_plan]
+
+    users = [case.users.get(user, host.User()) for user in range(16)]
+    for job in (over, over_prior):
+        if host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, []) != host.REASON_NONE:
+            raise ValueError(f"{job.note}: fails another rule")
+        job.reason = E_RANGE
+        case.jobs.append(job)
+        job.completion = host.Completion(tag=job.descriptor.tag, user=job.descriptor.user, frame_id=1,
+                                         num_cw=job.descriptor.num_cw, invalid_reason=E_RANGE, status=host.INVALID)
+    admitted = []
+    for job in (at_limit, at_prior):
+        if host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, admitted) != host.REASON_NONE:
+            raise ValueError(f"{job.note}: not valid")
+        admitted.append(job.descriptor)
+        case.jobs.append(job)
+        job.completion = host.Completion(tag=job.descriptor.tag, user=job.descriptor.user, frame_id=1,
+                                         num_cw=job.descriptor.num_cw, status=host.WATCHDOG_STATUS,
+                                         decode_fail=job.descriptor.num_cw)
+        job.unchecked = ("input_error", "harq_valid")
+
+    case.base_setup()
+    setup = case.setup
+    setup.write(host.WATCHDOG, 3000)
+    case.commit(setup, frame_plan)
+    for job in (over, over_prior, at_limit, at_prior):
+        case.push(setup, job)
+    case.wait_queue(setup)
+    case.check_immediate(setup, [over, over_prior])
+    setup.comment("the jobs at the limit are admitted and end by watchdog, because their frame never comes")
+    case.check_any_order(setup, [at_limit, at_prior], 20000)
+    case.finish()
+    return case
+
+
 CASES = {
     "ranges": case_ranges,
     "binding": case_binding,
@@ -626,6 +904,12 @@ CASES = {
     "axi_write": case_axi_write,
     "overlap": case_overlap,
     "window": case_window,
+    "abort": case_abort,
+    "abort_decode": case_abort_decode,
+    "watchdog": case_watchdog,
+    "quota": case_quota,
+    "overflow": case_overflow,
+    "e_range": case_e_range,
 }
 
 
