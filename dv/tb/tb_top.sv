@@ -480,7 +480,8 @@ module tb_top;
       $fatal(1, "%0d pushed jobs have no completion at the end of the run", u_jobs.open_jobs());
     if (u_host.collect_commands != 0 && u_host.missing_completions() != 0)
       $fatal(1, "completions.txt lists jobs that were never collected");
-    $display("tb_top: %0d jobs pushed, every one completed", u_jobs.push_count());
+    $display("tb_top: %0d jobs pushed, %0d of them dropped as expected, the others completed",
+             u_jobs.push_count(), dropped_pushes);
     if (expect_reads >= 0 && read_bursts != expect_reads)
       $fatal(1, "%0d read bursts issued, %0d expected", read_bursts, expect_reads);
     if (u_mem.outstanding() != 0)

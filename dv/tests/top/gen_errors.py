@@ -396,8 +396,9 @@ class Case:
                     lines.append(f"{word:08x}")
             (outdir / f"ant{antenna}.hex").write_text("\n".join(lines) + "\n")
 
-    def write(self, outdir):
-        self.check_pushes()
+    def write(self, outdir, check=True):
+        if check:
+            self.check_pushes()
         outdir = Path(outdir)
         outdir.mkdir(parents=True, exist_ok=True)
         self.antenna_files(outdir)
