@@ -22,6 +22,7 @@ module bnc_job_tracker #(
     input logic [   AXI_ID_WIDTH-1:0] i_mem_awid,
     input logic [ AXI_ADDR_WIDTH-1:0] i_mem_awaddr,
     input logic [                7:0] i_mem_awlen,
+    input logic [                3:0] i_ant_tready,
     input logic                       i_mem_bvalid,
     input logic                       i_mem_bready,
     input logic [   AXI_ID_WIDTH-1:0] i_mem_bid
@@ -32,6 +33,10 @@ module bnc_job_tracker #(
   localparam logic [LITE_ADDR_WIDTH-1:0] COMPL_ENTRY0 = 'h0300;
   localparam logic [LITE_ADDR_WIDTH-1:0] COMPL_POP = 'h0320;
   localparam logic [LITE_ADDR_WIDTH-1:0] JOB_ABORT = 'h004C;
+  localparam logic [LITE_ADDR_WIDTH-1:0] CTRL = 'h0004;
+
+  // cycles after a write that clears CTRL.ENABLE in which the antenna ready may still be high
+  localparam int unsigned DISABLE_SLACK = 2;
 
   // an abort takes effect in the cycle after its write is taken
   localparam int unsigned ABORT_SLACK = 2;
@@ -49,8 +54,8 @@ module bnc_job_tracker #(
   logic            [LITE_DATA_WIDTH-1:0] desc_word0;
 
   // jobs pushed and completions taken, counted per TAG
-  int unsigned                           pushed         [int unsigned];
-  int unsigned                           completed      [int unsigned];
+  int unsigned                           pushed          [int unsigned];
+  int unsigned                           completed       [int unsigned];
   int unsigned                           unnamed_pops;
   int unsigned                           dropped_pushes;
 
@@ -61,15 +66,19 @@ module bnc_job_tracker #(
   logic            [LITE_ADDR_WIDTH-1:0] read_address;
 
   // buffers each TAG may write, and write bursts awaiting their response per ID
-  span_t                                 buffers        [int unsigned]   [$];
-  span_t                                 writes_open    [2**AXI_ID_WIDTH][$];
+  span_t                                 buffers         [int unsigned]   [$];
+  span_t                                 writes_open     [2**AXI_ID_WIDTH][$];
   longint unsigned                       cycle;
   int unsigned                           late_writes;
 
   // cycle of the last abort per TAG, and the cycle in which the pending write address was raised
-  longint unsigned                       abort_cycle    [int unsigned];
+  longint unsigned                       abort_cycle     [int unsigned];
   bit                                    aw_waiting;
   longint unsigned                       aw_raised;
+
+  // CTRL.ENABLE as the host port last wrote it
+  bit                                    enable;
+  int unsigned                           disabled_cycles;
 
   function automatic bit overlaps(input span_t first, input span_t second);
     return first.low <= second.high && second.low <= first.high;
@@ -173,13 +182,15 @@ module bnc_job_tracker #(
   endfunction
 
   initial begin
-    unnamed_pops   = 0;
-    dropped_pushes = 0;
-    late_writes    = 0;
-    head_known     = 0;
-    cycle          = 0;
-    aw_waiting     = 0;
-    aw_raised      = 0;
+    unnamed_pops    = 0;
+    dropped_pushes  = 0;
+    late_writes     = 0;
+    head_known      = 0;
+    cycle           = 0;
+    aw_waiting      = 0;
+    aw_raised       = 0;
+    enable          = 0;
+    disabled_cycles = DISABLE_SLACK + 1;
   end
 
   always @(posedge i_clk) begin
@@ -192,14 +203,27 @@ module bnc_job_tracker #(
       completed.delete();
       foreach (writes_open[id]) writes_open[id].delete();
       abort_cycle.delete();
-      aw_waiting   = 0;
-      desc_word0   = '0;
-      head_known   = 0;
-      unnamed_pops = 0;
+      aw_waiting      = 0;
+      enable          = 0;
+      disabled_cycles = DISABLE_SLACK + 1;
+      desc_word0      = '0;
+      head_known      = 0;
+      unnamed_pops    = 0;
     end else begin
+
+      // antenna streams refused while the inputs are disabled
+      if (!enable && disabled_cycles > DISABLE_SLACK && i_ant_tready != '0)
+        $fatal(
+            1, "%m: o_ant_tready %b at cycle %0d while CTRL.ENABLE is clear", i_ant_tready, cycle
+        );
+      if (!enable) disabled_cycles++;
 
       // host writes, address and data taken together
       if (i_lite_awvalid && i_lite_awready) begin
+        if ((i_lite_awaddr & WORD_MASK) == CTRL) begin
+          enable          = i_lite_wdata[0];
+          disabled_cycles = 0;
+        end
         if ((i_lite_awaddr & WORD_MASK) == JOB_DESC0) desc_word0 = i_lite_wdata;
         if ((i_lite_awaddr & WORD_MASK) == JOB_ABORT)
           abort_cycle[i_lite_wdata[TAG_WIDTH-1:0]] = cycle;

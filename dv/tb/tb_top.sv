@@ -114,6 +114,8 @@ module tb_top;
   int unsigned                                               read_bursts;
   int unsigned                                               early_write_data;
   int unsigned                                               early_write_beats;
+  int unsigned                                               reset_open;
+  int unsigned                                               reset_align;
 
   bit                                                        antennas_go;
   bit              [         ANTENNAS-1:0]                   antenna_finished;
@@ -330,6 +332,7 @@ module tb_top;
       .i_mem_awid    (m_axi_awid),
       .i_mem_awaddr  (m_axi_awaddr),
       .i_mem_awlen   (m_axi_awlen),
+      .i_ant_tready  (ant_tready),
       .i_mem_bvalid  (m_axi_bvalid),
       .i_mem_bready  (m_axi_bready),
       .i_mem_bid     (m_axi_bid)
@@ -373,13 +376,48 @@ module tb_top;
 
   // reset in mid-traffic
   task automatic reset_in_traffic();
-    logic [LITE_DATA_WIDTH-1:0] data;
-    logic [                1:0] resp;
+    logic        [LITE_DATA_WIDTH-1:0] data;
+    logic        [                1:0] resp;
+    int unsigned                       phase;
+    bit                                aligned;
     while (cycle < reset_at) @(posedge clk);
-    $display("tb_top: reset asserted at cycle %0d", cycle);
+
+    // With +reset_open, reset waits for a memory burst in flight. With +reset_align, it is placed
+    // so that antenna 0 offers a sample in the first cycle after it.
+    aligned = 0;
+    while (!aligned) begin
+      if (reset_open != 0) while (u_mem.outstanding() == 0) @(posedge clk);
+      aligned = 1;
+      if (reset_align != 0) begin
+        do @(posedge clk); while (!ant_tvalid[0]);
+        phase = 0;
+        while ((phase + reset_cycles + 1) % ant_period != 0) begin
+          @(posedge clk);
+          phase++;
+        end
+        if (reset_open != 0 && u_mem.outstanding() == 0) aligned = 0;
+      end
+    end
+    $display("tb_top: reset asserted at cycle %0d with %0d memory bursts open", cycle,
+             u_mem.outstanding());
     rst_n <= 1'b0;
     reset_done = 1;
     repeat (reset_cycles) @(posedge clk);
+    if (reset_align != 0) begin
+      fork
+        begin
+          @(posedge clk);
+          if (!ant_tvalid[0] || ant_tready[0])
+            $fatal(
+                1,
+                "no sample refused in the first cycle after reset (valid %0d, ready %0d)",
+                ant_tvalid[0],
+                ant_tready[0]
+            );
+          $display("tb_top: antenna sample offered and refused in the first cycle after reset");
+        end
+      join_none
+    end
 
     // A read is presented in the first cycle out of reset and must be answered.
     u_host.set_delays(0, 0);
@@ -444,6 +482,8 @@ module tb_top;
     if (!$value$plusargs("dropped_pushes=%d", dropped_pushes)) dropped_pushes = 0;
     if (!$value$plusargs("expect_reads=%d", expect_reads)) expect_reads = -1;
     if (!$value$plusargs("early_write_data=%d", early_write_data)) early_write_data = 0;
+    if (!$value$plusargs("reset_open=%d", reset_open)) reset_open = 0;
+    if (!$value$plusargs("reset_align=%d", reset_align)) reset_align = 0;
     if (reset_cycles == 0) $fatal(1, "+reset_cycles must be at least 1");
     u_host.reseed(seed * 8 + 5);
     u_mem.reseed(seed * 8 + 6);

@@ -414,7 +414,7 @@ class Case:
         lines = ["# tag word0 mask0 ... word7 mask7"]
         lines += [host.completion_line(job.completion, [name for name in (CHECKED if job.admitted else IMMEDIATE)
                                                         if name not in job.unchecked])
-                  for job in self.jobs]
+                  for job in self.jobs if job.completion is not None]
         (outdir / "completions.txt").write_text("\n".join(lines) + "\n")
         buffers = ["# tag first last, the buffers each job writes"]
         for job in self.jobs:
@@ -434,6 +434,9 @@ class Case:
     def summary(self):
         for job in self.jobs:
             completion = job.completion
+            if completion is None:
+                print(f"tag {job.descriptor.tag:04x} ({job.note}): no completion expected")
+                continue
             outcome = "late" if job.late else f"reason {job.reason}" if job.reason else \
                 f"{completion.crc_pass} of {job.descriptor.num_cw} codewords pass"
             print(f"tag {job.descriptor.tag:04x} user {job.descriptor.user} frame {job.descriptor.frame_id} "
