@@ -1,0 +1,162 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from bnc_model import channel, detect, frame, front, host, receiver, scenario  # noqa: E402
+from gen_errors import (LEAD, POLL_TIMEOUT, SETUP_TIMEOUT, TAP_WINDOW, Case, FramePlan, expect_reason,  # noqa: E402
+                        plan)
+
+
+class CornerCase(Case):
+    """Case with its own SNR, fixed channel taps per frame and antennas whose samples are zero."""
+
+    def __init__(self, users, seed, snr_db, taps=None, dead=()):
+        super().__init__(users, seed)
+        self.snr_db = snr_db
+        self.fixed_taps = taps
+        self.dead = dead
+        self.estimates = {}
+
+    def transmit(self, frames):
+        self.frames = frames
+        signals = []
+        for plan_entry in frames:
+            on_air = [job.job for job in plan_entry.jobs if job.on_air]
+            grid, transmissions = frame.data_grid(plan_entry.config, on_air, self.rng)
+            taps = self.fixed_taps if self.fixed_taps is not None else channel.kronecker_taps(self.rng)
+            plan_entry.signal = frame.FrameSignal(plan_entry.config, taps, grid, transmissions)
+            signals.append(plan_entry.signal)
+        self.stream = frame.build_stream(signals, 10 ** (-self.snr_db / 10), self.rng, lead=LEAD)
+        for antenna in self.dead:
+            self.stream.samples[antenna] = 0
+        for plan_entry in frames:
+            config = plan_entry.config
+            spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
+            estimate = front.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc, config.root,
+                                      TAP_WINDOW)
+            self.estimates[plan_entry.frame_id] = estimate
+            sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, host.NOISE_FLOOR_RESET)
+            entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
+            outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
+            plan_entry.detected = (np.stack([output.s for output in outputs]), outputs[0].bias, outputs[0].noise)
+
+
+def one_frame(case, config, jobs):
+    frames = [FramePlan(1, config, jobs)]
+    case.transmit(frames)
+    for job in jobs:
+        expect_reason(case, job, config, host.REASON_NONE)
+    case.base_setup()
+    case.commit(case.setup, frames[0])
+    for job in jobs:
+        case.push(case.setup, job)
+    case.wait_queue(case.setup)
+    case.setup.read(host.ERR_STATUS, 0)
+    case.setup.write(host.CTRL, 1)
+    case.check_any_order(case.run, jobs, POLL_TIMEOUT)
+    case.finish()
+    return frames
+
+
+def case_dead_antenna(seed):
+    # antenna 3 delivers exact zeros and the other three see a flat channel with no noise beyond
+    # quantization, so sigma^2 is as small as the estimator makes it and H has a zero row
+    rng = np.random.default_rng(seed + 100)
+    matrix = channel.complex_gaussian(rng, (channel.NUM_ANT, 3)) / np.sqrt(3)
+    case = CornerCase({5: host.BUDGET_OFF, 6: host.BUDGET_OFF}, seed, snr_db=200.0, taps=channel.flat_taps(matrix),
+                      dead=(3,))
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=2, num_layers=3, nzc=389, root=5)
+    jobs = [plan("two layers, dead antenna", 5, 1, 0x5D01, [(0, 191)], 0b011, 2, 2, 768),
+            plan("third layer, dead antenna", 6, 1, 0x6D02, [(0, 383)], 0b100, 2, 2, 768)]
+    one_frame(case, config, jobs)
+    estimate = case.estimates[1]
+    if np.any(estimate.channel[:, 3, :]):
+        raise ValueError("the estimate of the dead antenna is not zero")
+    print(f"noise_var estimate {estimate.noise_var}, floor {host.NOISE_FLOOR_RESET}")
+    return case
+
+
+def case_zero_element(seed):
+    # layer 1 reaches no antenna, so at subcarriers where its whole estimate rounds to zero the
+    # Gram element between layers 0 and 1 is an exact zero that the QR must eliminate
+    matrix = np.zeros((channel.NUM_ANT, 2), dtype=complex)
+    matrix[:, 0] = [0.9 + 0.3j, -0.4 + 0.7j, 0.5 - 0.6j, -0.8 - 0.2j]
+    case = CornerCase({5: host.BUDGET_OFF}, seed, snr_db=200.0, taps=channel.flat_taps(matrix))
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=2, num_layers=2, nzc=389, root=5)
+    jobs = [plan("layer 0 beside an empty layer 1", 5, 1, 0x5D11, [(0, 383)], 0b01, 2, 2, 768)]
+    one_frame(case, config, jobs)
+    layer = case.estimates[1].channel[:, :, 1]
+    zero_columns = int(np.sum(np.all(layer == 0, axis=1)))
+    print(f"{zero_columns} subcarriers with an all-zero layer-1 estimate, "
+          f"{int(np.sum(layer == 0))} zero elements in H")
+    if zero_columns == 0:
+        raise ValueError("no subcarrier has an exact zero to eliminate")
+    return case
+
+
+def case_fft_change(seed):
+    # back-to-back frames of 2048, 512 and 1024 points, one data symbol each
+    case = CornerCase({4: host.BUDGET_OFF, 5: host.BUDGET_OFF, 6: host.BUDGET_OFF}, seed, snr_db=30.0)
+    configs = [frame.FrameConfig(n=2048, ncp=64, k=384, symbols=1, num_layers=1, nzc=389, root=5),
+               frame.FrameConfig(n=512, ncp=32, k=384, symbols=1, num_layers=1, nzc=389, root=5),
+               frame.FrameConfig(n=1024, ncp=64, k=384, symbols=1, num_layers=1, nzc=389, root=5)]
+    jobs = [plan(f"{config.n}-point frame", 4 + index, 1 + index, 0x4F01 + index, [(0, 383)], 0b1, 2, 1, 768)
+            for index, config in enumerate(configs)]
+    frames = [FramePlan(1 + index, config, [job]) for index, (config, job) in enumerate(zip(configs, jobs))]
+    case.transmit(frames)
+
+    case.base_setup()
+    setup = case.setup
+    case.commit(setup, frames[0])
+    expect_reason(case, jobs[0], configs[0], host.REASON_NONE)
+    case.push(setup, jobs[0])
+    case.wait_queue(setup)
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+
+    run = case.run
+    for index in (1, 2):
+        run.comment(f"frame {index + 1} is armed while frame {index} arrives")
+        run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | index, SETUP_TIMEOUT * 4)
+        case.commit(run, frames[index])
+        expect_reason(case, jobs[index], configs[index], host.REASON_NONE)
+        case.push(run, jobs[index])
+        case.wait_queue(run)
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 3, SETUP_TIMEOUT * 4)
+    case.check_any_order(run, jobs, POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
+CASES = {
+    "dead_antenna": case_dead_antenna,
+    "zero_element": case_zero_element,
+    "fft_change": case_fft_change,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="top-level corner cases")
+    parser.add_argument("outdir")
+    parser.add_argument("--case", choices=sorted(CASES), required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+
+    case = CASES[args.case](args.seed)
+    case.summary()
+    problems = case.fragile()
+    if problems:
+        print("\n".join(problems), file=sys.stderr)
+        return 1
+    case.write(args.outdir)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
