@@ -38,24 +38,48 @@ Top-level tests
 
 The generators in ``dv/tests/top/`` produce the antenna streams, register scripts and expected memory for each case, and ``dv/tests/top/tests.txt`` lists them.
 
-==================== =================================================================================================
-Test                 Case
-==================== =================================================================================================
-top_small            one user, one pass, N = 512, one layer, QPSK, decoded data and every completion field
-top_multi            four users, disjoint subcarriers and shared subcarriers on different layers
-top_full             N = 2048, K = 1600, four layers, 256-QAM, the target code, 32 codewords
-top_err_ranges       descending and overlapping ranges rejected beside a valid job
-top_err_binding      late jobs and a job that waits for its frame
-top_err_budget       a job over its user's decoding budget
-top_err_axi_write    SLVERR on one user's decoded-data writes
-top_err_overlap      overlapping allocations and a second job of one user
-top_err_window       buffers outside the user's window
-==================== =================================================================================================
+======================== =================================================================================================
+Test                     Case
+======================== =================================================================================================
+top_small                one user, one pass, N = 512, one layer, QPSK, decoded data and every completion field
+top_multi                four users, disjoint subcarriers and shared subcarriers on different layers
+top_full                 N = 2048, K = 1600, four layers, 256-QAM, the target code, 32 codewords
+top_err_ranges           descending and overlapping ranges rejected beside a valid job
+top_err_binding          late jobs and a job that waits for its frame
+top_err_budget           a job over its user's decoding budget
+top_err_axi_write        SLVERR on one user's decoded-data writes
+top_err_overlap          overlapping allocations and a second job of one user
+top_err_window           buffers outside the user's window
+top_err_abort            abort while the data symbols arrive, then an abort of a completed job (ABORT_MISS) (known failure)
+top_err_abort_decode     abort as the first decoded data of the job is written, no later write of the job (known failure)
+top_err_watchdog         watchdog expiring in the sweep, then a frame with the watchdog off (known failure)
+top_err_quota            quota of one codeword, two codewords dropped in mid-frame, the other user unaffected
+top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed (known failure)
+top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted (known failure)
+top_harq_retx            failing first transmission, two retransmissions with RV 2 and 3 combined with the previous
+                         HARQ output, HARQ outputs and decoded data bit-exact, no read for NEW_DATA 1 (known failure)
+top_harq_read_error      SLVERR on the first beat of each prior: prior discarded, READ_ERROR_COUNT, HARQ_VALID 0
+top_harq_window          window shrunk below the HARQ input after admission, and HARQ input validation
+top_regs_map             reset value and access type of every register, unmapped addresses, host-side ERR_STATUS
+                         bits and the error interrupt, a full job queue and a full completion ring
+top_regs_shadow          pending configuration rewritten after the commit, a refused commit of the same FRAME_ID
+top_reset_traffic        reset with a memory burst open and decodes in flight, a sample and a register read in
+                         the first cycle after it, then a frame decoded
+top_rand_init_small      top_small from random initial state (known failure)
+top_rand_init_multi      top_multi from random initial state (known failure)
+top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers
+top_corner_zero_element  layer 1 reaching no antenna, so 22 subcarriers have an exact zero between layers 0 and 1
+top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
+======================== =================================================================================================
+
+The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
+
+The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. The dead-antenna case reaches an estimated noise variance of 2815 (8 fraction bits), above NOISE_FLOOR, because the estimator's own leakage sets it.
 
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: interference-cancellation passes and versioned soft symbols (with the Murphi counterexamples as directed tests), deficit round robin and the fairness measurement, the isolation test per fault type, HARQ retransmission over two frames, a watchdog in mid-sweep, a quota exhausted mid-frame at the top level, the eight-frame full-load throughput and latency runs, reset under traffic at the top level, coverage measurement, and the scheduler's formal proofs in CI.
+The following have no test yet, because the logic they need is not built or the run has not been written: interference-cancellation passes and versioned soft symbols (with the Murphi counterexamples as directed tests), deficit round robin and the fairness measurement, the isolation test per fault type (the abort, quota and watchdog tests check one other user only), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, the retry of a codeword dropped for quota, the eight-frame full-load throughput and latency runs, coverage measurement, and the scheduler's formal proofs in CI.
 
 Mutants
 -------
