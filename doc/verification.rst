@@ -53,6 +53,7 @@ top_err_window           buffers outside the user's window
 top_err_abort            abort while the data symbols arrive, then an abort of a completed job (ABORT_MISS) (known failure)
 top_err_abort_decode     abort as the first decoded data of the job is written, no later write of the job (known failure)
 top_err_watchdog         watchdog expiring in the sweep, then a frame with the watchdog off (known failure)
+top_err_window_dma       window shrunk after admission under one codeword's output: request refused, data discarded
 top_err_quota            quota of one codeword, two codewords dropped in mid-frame, the other user unaffected
 top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed (known failure)
 top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted (known failure)
@@ -68,13 +69,14 @@ top_reset_traffic        reset with a memory burst open and decodes in flight, a
 top_rand_init_small      top_small from random initial state (known failure)
 top_rand_init_multi      top_multi from random initial state (known failure)
 top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers
-top_corner_zero_element  layer 1 reaching no antenna, so 22 subcarriers have an exact zero between layers 0 and 1
+top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
+                         exact zero between layers 0 and 1 (22 of 384, counted by the generator, which fails below 1)
 top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
 ======================== =================================================================================================
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
 
-The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. The dead-antenna case reaches an estimated noise variance of 2815 (8 fraction bits), above NOISE_FLOOR, because the estimator's own leakage sets it.
+The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. In the dead-antenna case the generator prints the estimated noise variance, 2815 with 8 fraction bits, which stays above NOISE_FLOOR because the estimator's own leakage sets it, so the floor itself is not reached at the top level.
 
 Requirements not yet covered
 ----------------------------

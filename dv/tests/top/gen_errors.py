@@ -901,6 +901,38 @@ def case_e_range(seed):
     return case
 
 
+def case_window_dma(seed):
+    # the window of user 6 shrinks after admission to end below the second codeword's output, so
+    # that request is refused at the DMA, its data discarded, and the first one still written
+    case = Case({6: host.BUDGET_OFF, 7: host.BUDGET_OFF}, seed)
+    config = small_config(2)
+    base6, _ = window(6)
+    stride = coding.decoded_stride(CODE)
+    refused = plan("window shrinks under its output", 6, 1, 0x6A01, [(0, 383)], 0b01, 2, 2, 768,
+                   out_addr=base6 + 0x8_0000, harq_out=base6)
+    other = plan("other user, same frame", 7, 1, 0x7A02, [(0, 383)], 0b10, 2, 2, 768)
+    frames = [FramePlan(1, config, [refused, other])]
+    case.transmit(frames)
+
+    case.base_setup()
+    setup = case.setup
+    setup.write(host.IRQ_ENABLE, 0xF)
+    start(case, setup, frames[0], [refused, other])
+    setup.comment("new window limit, below the output of codeword 1")
+    limit = refused.descriptor.out_addr + stride
+    setup.write(host.user_register(6, host.WINDOW_LIMIT_LO), limit & 0xFFFFFFFF)
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+    completion = refused.completion
+    completion.window_count = 1
+    completion.data_valid = 0
+    completion.status = host.completion_status(completion)
+    case.untouched_outputs[refused.descriptor.tag] = (1,)
+    case.check_any_order(case.run, [refused, other], POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
 CASES = {
     "ranges": case_ranges,
     "binding": case_binding,
@@ -914,6 +946,7 @@ CASES = {
     "quota": case_quota,
     "overflow": case_overflow,
     "e_range": case_e_range,
+    "window_dma": case_window_dma,
 }
 
 
