@@ -855,7 +855,7 @@ E_RANGE = 14
 
 
 def case_e_range(seed):
-    # E above 66 Ncb, or 61 Ncb with a prior, is refused; the frame is armed and never sent
+    # E above 66 Ncb, or 61 Ncb with a prior, is refused. The frame is armed and never sent.
     ncb = CODE.ncb
     case = Case({user: host.BUDGET_OFF for user in (1, 2, 3, 4)}, seed)
     config = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=12, num_layers=4, nzc=1601, root=7)

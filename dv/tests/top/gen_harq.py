@@ -10,8 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bnc_model import coding, detect, frame, host  # noqa: E402
-from gen_errors import (CHECKED, CODE, CODE_ENTRY, FRAME_GAP, POLL_TIMEOUT, SETUP_TIMEOUT, Case,  # noqa: E402
-                        FramePlan, expect_reason, plan, small_config, window)
+from gen_errors import (CODE, CODE_ENTRY, POLL_TIMEOUT, SETUP_TIMEOUT, Case, FramePlan, expect_reason, plan,  # noqa: E402
+                        small_config, window)
 
 # Codewords are sent with the reset polynomial. The block checks them against another one
 # where a pass must fail its CRC although the decoder converges, which keeps its input exact.
@@ -162,7 +162,7 @@ def case_retx(seed):
     return case
 
 
-def inverted_prior(job, index, sent):
+def inverted_prior(sent):
     """Full-strength prior against the codeword that was sent, which no decode survives."""
     positions = np.asarray(sent.codeword[:CODE.ncb], dtype=np.int64)
     values = np.where(positions == 1, 127, -127)
@@ -183,7 +183,7 @@ def prior_discarded(note, case, config, counter):
     sent = case.frame_of(1).signal.transmissions[0].codewords
     for index in range(job.descriptor.num_cw):
         address = job.descriptor.harq_in + index * coding.harq_stride(CODE)
-        case.preload_extra[address] = inverted_prior(job, index, sent[index])
+        case.preload_extra[address] = inverted_prior(sent[index])
     completion = job.completion
     setattr(completion, counter, job.descriptor.num_cw)
     completion.harq_valid = 0

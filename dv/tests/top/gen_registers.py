@@ -7,8 +7,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bnc_model import coding, frame, host  # noqa: E402
-from bnc_model.codes import table_writes  # noqa: E402
-from gen_errors import (CHECKED, CODE, CODE_ENTRY, IMMEDIATE, POLL_TIMEOUT, SETUP_TIMEOUT, Case,  # noqa: E402
+from gen_errors import (CODE_ENTRY, POLL_TIMEOUT, SETUP_TIMEOUT, Case,  # noqa: E402
                         FramePlan, expect_reason, plan, small_config)
 
 ALL = 0xFFFFFFFF
@@ -29,7 +28,7 @@ READ_WRITE = [
     (host.NOISE_FLOOR, host.NOISE_FLOOR_RESET, 0xFFFF),
 ]
 
-# fields of descriptor words 0 to 12; the bits between fields are not checked, because the
+# fields of descriptor words 0 to 12. The bits between fields are not checked, because the
 # register map gives the words as a whole
 DESCRIPTOR_FIELDS = [0x0FFFFFFF, 0x00FF3FFF, 0xFFFF01FF] + [0x07FF07FF] * 4 + [ALL, 0xFF] * 3
 
@@ -282,7 +281,7 @@ def write_map(case, outdir):
 
 def case_shadow(seed):
     """The pending configuration changes after the commit and before the frame, which still runs
-    with the committed one; a second commit of the same FRAME_ID is refused while its job is held."""
+    with the committed one. A second commit of the same FRAME_ID is refused while its job is held."""
     case = Case({5: host.BUDGET_OFF}, seed)
     config = small_config(1)
     job = plan("job of the committed frame", 5, 1, 0x5C01, [(0, 191)], 0b1, 2, 1, 768)
