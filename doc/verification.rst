@@ -54,6 +54,7 @@ top_err_abort            abort while the data symbols arrive, then an abort of a
 top_err_abort_decode     abort as the first decoded data of the job is written, no later write of the job (known failure)
 top_err_watchdog         watchdog expiring in the sweep, then a frame with the watchdog off (known failure)
 top_err_window_dma       window shrunk after admission under one codeword's output: request refused, data discarded
+top_err_decode_fail      channel at -3 dB SNR: every codeword fails, DECODE_FAIL counted, HARQ output written
 top_err_quota            quota of one codeword, two codewords dropped in mid-frame, the other user unaffected
 top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed (known failure)
 top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted (known failure)

@@ -96,6 +96,7 @@ class Case:
                                       window_limit=window(user)[1], decode_budget=budget)
                       for user, budget in users.items()}
         self.rng = np.random.default_rng(seed)
+        self.snr_db = SNR_DB
         self.frames = []
         self.jobs = []
         self.errors = []
@@ -124,7 +125,7 @@ class Case:
             taps = channel.kronecker_taps(self.rng)
             plan_entry.signal = frame.FrameSignal(plan_entry.config, taps, grid, transmissions)
             signals.append(plan_entry.signal)
-        self.stream = frame.build_stream(signals, 10 ** (-SNR_DB / 10), self.rng, lead=LEAD)
+        self.stream = frame.build_stream(signals, 10 ** (-self.snr_db / 10), self.rng, lead=LEAD)
         for plan_entry in frames:
             config = plan_entry.config
             spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
@@ -933,6 +934,34 @@ def case_window_dma(seed):
     return case
 
 
+# far below the threshold of the code, so that no pass can decode
+LOW_SNR_DB = -3.0
+
+
+def case_decode_fail(seed):
+    case = Case({5: host.BUDGET_OFF}, seed)
+    case.snr_db = LOW_SNR_DB
+    config = small_config(1)
+    failing = plan("channel far below the code's threshold", 5, 1, 0x5B01, [(0, 383)], 0b1, 2, 2, 768)
+    frames = [FramePlan(1, config, [failing])]
+    case.transmit(frames)
+    case.base_setup()
+    setup = case.setup
+    setup.write(host.IRQ_ENABLE, 0xF)
+    start(case, setup, frames[0], [failing])
+    if any(codeword.received.crc_pass for codeword in failing.codewords):
+        raise ValueError("a codeword decodes in the model")
+    for codeword in failing.codewords:
+        codeword.robust = True
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+    case.harq_expect[failing.descriptor.tag] = [None] * failing.descriptor.num_cw
+    unpredicted(failing, [])
+    case.check(case.run, failing.completion, POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
 CASES = {
     "ranges": case_ranges,
     "binding": case_binding,
@@ -947,6 +976,7 @@ CASES = {
     "overflow": case_overflow,
     "e_range": case_e_range,
     "window_dma": case_window_dma,
+    "decode_fail": case_decode_fail,
 }
 
 
