@@ -64,7 +64,8 @@ top_harq_read_error      SLVERR on the first beat of each prior: prior discarded
 top_harq_window          window shrunk below the HARQ input after admission, and HARQ input validation
 top_regs_map             reset value and access type of every register, unmapped addresses, host-side ERR_STATUS
                          bits and the error interrupt, a full job queue and a full completion ring
-top_regs_shadow          pending configuration rewritten after the commit, a refused commit of the same FRAME_ID
+top_regs_shadow          pending configuration rewritten after the commit, a refused commit of the same FRAME_ID,
+                         a dropped write to a code entry in use and a refused invalidate, then the frame decoded
 top_reset_traffic        reset with a memory burst open and decodes in flight, a sample and a register read in
                          the first cycle after it, then a frame decoded
 top_rand_init_small      top_small from random initial state (known failure)

@@ -302,6 +302,15 @@ def case_shadow(seed):
     setup.write(host.FRAME_COMMIT, 1)
     error_event(setup, COMMIT_REFUSED, "commit of a FRAME_ID with a job in the job table")
     setup.read(host.FRAME_ARMED, host.FRAME_VALID | 1)
+
+    setup.comment("code entry 0 is valid and in use while the job is held")
+    setup.read(host.CODE_STATUS, 1 << CODE_ENTRY | 1 << 8 + CODE_ENTRY, 0xFFFF)
+    setup.write(CODE_HEADER + CODE_ENTRY * CODE_STRIDE, 0)
+    error_event(setup, CODE_WRITE_DROPPED, "write to a valid entry")
+    setup.write(host.CODE_CTRL, CODE_ENTRY | host.CODE_INVALIDATE << 8)
+    setup.poll(host.CODE_STATUS, 0xF << 16, 5 << 16, 1000)
+    error_event(setup, CODE_REFUSED, "invalidate of an entry in use")
+    setup.read(host.CODE_STATUS, 1 << CODE_ENTRY, 0xFF)
     setup.comment("pending registers change, the armed configuration does not")
     for index, word in enumerate(pending):
         setup.write(host.FRAME_CFG0 + 4 * index, word)
