@@ -26,7 +26,8 @@ module bnc_axil_host #(
     input  logic [  DATA_WIDTH-1:0] i_rdata,
     input  logic [             1:0] i_rresp,
     input  logic                    i_event_valid,
-    input  logic [            63:0] i_event_value
+    input  logic [            63:0] i_event_value,
+    input  logic [             7:0] i_pins
 );
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -308,6 +309,23 @@ module bnc_axil_host #(
     end
   endtask
 
+  task automatic wait_pins(input logic [7:0] mask, input logic [7:0] value,
+                           input longint unsigned timeout, output bit matched);
+    longint unsigned deadline;
+    int unsigned     start_reset_count;
+    deadline          = cycle + timeout;
+    start_reset_count = reset_count;
+    matched           = 0;
+    while (reset_count == start_reset_count) begin
+      if ((i_pins & mask) == (value & mask)) begin
+        matched = 1;
+        return;
+      end
+      if (cycle >= deadline) return;
+      @(posedge i_clk);
+    end
+  endtask
+
   // completion records, one line each: tag word0 mask0 ... word7 mask7, hex
   task automatic load_completions(input string path);
     int                  file;
@@ -501,6 +519,7 @@ module bnc_axil_host #(
   //   C count timeout                  collect count completions in any order, decimal
   //   T tag timeout                    collect the next completion, which must carry tag
   //   E value timeout                  wait for an event with this value, hex, timeout decimal
+  //   I mask value timeout             wait until (pins & mask) == value, hex, timeout decimal
   // resp is one of OKAY, EXOKAY, SLVERR, DECERR
   task automatic script(input string path, input bit stop_on_mismatch, output int mismatches);
     int                  file;
@@ -564,6 +583,12 @@ module bnc_axil_host #(
           if (ok) ok = parse_number(tokens[1], 10, field[0]);
           if (ok) ok = parse_number(tokens[2], 10, field[1]);
         end
+        "I": begin
+          ok = tokens.size() == 4;
+          if (ok) ok = parse_number(tokens[1], 16, field[0]);
+          if (ok) ok = parse_number(tokens[2], 16, field[1]);
+          if (ok) ok = parse_number(tokens[3], 10, field[2]);
+        end
         "E": begin
           ok = tokens.size() == 3;
           if (ok) ok = parse_number(tokens[1], 16, field[0]);
@@ -613,6 +638,17 @@ module bnc_axil_host #(
             collect_one(field[1], -1, failure);
             if (last_aborted || failure != "") break;
           end
+        end
+        "I": begin
+          wait_pins(field[0][7:0], field[1][7:0], field[2], matched);
+          if (!matched && reset_count == start_reset_count)
+            failure = $sformatf(
+                "pins %b under mask %b did not reach %b within %0d cycles",
+                i_pins,
+                field[0][7:0],
+                field[1][7:0],
+                field[2]
+            );
         end
         "E": begin
           wait_event(field[0], field[1], matched);

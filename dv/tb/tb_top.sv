@@ -248,7 +248,8 @@ module tb_top;
       .i_rdata      (s_axil_rdata),
       .i_rresp      (s_axil_rresp),
       .i_event_valid(m_axi_awvalid && m_axi_awready),
-      .i_event_value(64'(m_axi_awaddr))
+      .i_event_value(64'(m_axi_awaddr)),
+      .i_pins       ({5'b0, irq_frame, irq_error, irq_completion})
   );
 
   bnc_axi_mem #(

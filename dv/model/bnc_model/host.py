@@ -448,6 +448,10 @@ class Script:
         """Drain count completions in any order, each compared with its TAG's record."""
         self.lines.append(f"C {count} {timeout}")
 
+    def wait_interrupts(self, mask, value, timeout):
+        """Wait until the interrupt outputs (bit 0 completion, 1 error, 2 frame) under mask equal value."""
+        self.lines.append(f"I {mask:02x} {value & mask:02x} {timeout}")
+
     def wait_write(self, address, timeout):
         """Wait until the memory port accepts a write burst at address."""
         self.lines.append(f"E {address:010x} {timeout}")

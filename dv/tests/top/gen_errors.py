@@ -691,10 +691,12 @@ def error_bit(script, bit):
     """ERR_STATUS shows exactly this bit, the error interrupt is raised, and a W1C clears both."""
     script.read(host.ERR_STATUS, 1 << bit)
     script.read(host.IRQ_STATUS, 1 << 1, 1 << 1)
+    script.wait_interrupts(1 << 1, 1 << 1, 2)
     script.write(host.ERR_STATUS, 1 << bit)
     script.read(host.ERR_STATUS, 0)
     script.write(host.IRQ_STATUS, 1 << 1)
     script.read(host.IRQ_STATUS, 0, 1 << 1)
+    script.wait_interrupts(1 << 1, 0, 2)
 
 
 def abort_case(seed):

@@ -75,6 +75,9 @@ CODE_REFUSED = 6
 IRQ_COMPLETION = 1 << 0
 IRQ_ERROR = 1 << 1
 
+# cycles within which an interrupt output follows IRQ_STATUS once a read has shown it
+PIN_DELAY = 2
+
 QUEUE_DEPTH = 16
 RING_DEPTH = 32
 FULL_FRAME = 5
@@ -86,12 +89,14 @@ def error_event(script, bit, note):
     script.comment(note)
     script.read(host.ERR_STATUS, 1 << bit)
     script.read(host.IRQ_STATUS, IRQ_ERROR, IRQ_ERROR)
+    script.wait_interrupts(IRQ_ERROR, IRQ_ERROR, PIN_DELAY)
     script.write(host.ERR_STATUS, ALL & ~(1 << bit))
     script.read(host.ERR_STATUS, 1 << bit)
     script.write(host.ERR_STATUS, 1 << bit)
     script.read(host.ERR_STATUS, 0)
     script.write(host.IRQ_STATUS, IRQ_ERROR)
     script.read(host.IRQ_STATUS, 0, IRQ_ERROR)
+    script.wait_interrupts(IRQ_ERROR, 0, PIN_DELAY)
 
 
 def reset_values(script):
@@ -246,12 +251,17 @@ def case_map(seed):
     setup.read(host.COMPL_LEVEL, RING_DEPTH)
     setup.read(host.STATUS, 1 << 5 | 1, 0x23)
     setup.read(host.IRQ_STATUS, IRQ_COMPLETION, IRQ_COMPLETION)
+    setup.wait_interrupts(IRQ_COMPLETION, 0, PIN_DELAY)
+    setup.write(host.IRQ_ENABLE, IRQ_COMPLETION | IRQ_ERROR)
+    setup.wait_interrupts(IRQ_COMPLETION, IRQ_COMPLETION, PIN_DELAY)
     setup.write(host.COMPL_THRESH, 0)
     setup.read(host.IRQ_STATUS, IRQ_COMPLETION, IRQ_COMPLETION)
     for tag in expected:
         setup.collect_tag(tag, SETUP_TIMEOUT)
     setup.read(host.COMPL_LEVEL, 0)
     setup.read(host.IRQ_STATUS, 0, IRQ_COMPLETION)
+    setup.wait_interrupts(IRQ_COMPLETION, 0, PIN_DELAY)
+    setup.write(host.IRQ_ENABLE, IRQ_ERROR)
     setup.write(host.COMPL_THRESH, 1)
     setup.read(host.ERR_STATUS, 0)
 
