@@ -110,11 +110,17 @@ module tb_top;
   int unsigned                                               mem_strict;
   int unsigned                                               mem_ready;
   int unsigned                                               dropped_pushes;
+  int                                                        expect_reads;
+  int unsigned                                               read_bursts;
+  int unsigned                                               early_write_data;
+  int unsigned                                               early_write_beats;
+  int unsigned                                               reset_open;
+  int unsigned                                               reset_align;
 
   bit                                                        antennas_go;
   bit              [         ANTENNAS-1:0]                   antenna_finished;
-  int unsigned                                               lost_in_operation[ANTENNAS];
-  int unsigned                                               lost_after_reset [ANTENNAS];
+  int unsigned                                               lost_in_operation [ANTENNAS];
+  int unsigned                                               lost_after_reset  [ANTENNAS];
   bit                                                        reset_done;
   bit                                                        probe_pending;
 
@@ -220,27 +226,30 @@ module tb_top;
       .ADDR_WIDTH(LITE_ADDR_WIDTH),
       .DATA_WIDTH(LITE_DATA_WIDTH)
   ) u_host (
-      .i_clk    (clk),
-      .i_rst_n  (rst_n),
-      .o_awvalid(s_axil_awvalid),
-      .i_awready(s_axil_awready),
-      .o_awaddr (s_axil_awaddr),
-      .o_awprot (s_axil_awprot),
-      .o_wvalid (s_axil_wvalid),
-      .i_wready (s_axil_wready),
-      .o_wdata  (s_axil_wdata),
-      .o_wstrb  (s_axil_wstrb),
-      .i_bvalid (s_axil_bvalid),
-      .o_bready (s_axil_bready),
-      .i_bresp  (s_axil_bresp),
-      .o_arvalid(s_axil_arvalid),
-      .i_arready(s_axil_arready),
-      .o_araddr (s_axil_araddr),
-      .o_arprot (s_axil_arprot),
-      .i_rvalid (s_axil_rvalid),
-      .o_rready (s_axil_rready),
-      .i_rdata  (s_axil_rdata),
-      .i_rresp  (s_axil_rresp)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .o_awvalid    (s_axil_awvalid),
+      .i_awready    (s_axil_awready),
+      .o_awaddr     (s_axil_awaddr),
+      .o_awprot     (s_axil_awprot),
+      .o_wvalid     (s_axil_wvalid),
+      .i_wready     (s_axil_wready),
+      .o_wdata      (s_axil_wdata),
+      .o_wstrb      (s_axil_wstrb),
+      .i_bvalid     (s_axil_bvalid),
+      .o_bready     (s_axil_bready),
+      .i_bresp      (s_axil_bresp),
+      .o_arvalid    (s_axil_arvalid),
+      .i_arready    (s_axil_arready),
+      .o_araddr     (s_axil_araddr),
+      .o_arprot     (s_axil_arprot),
+      .i_rvalid     (s_axil_rvalid),
+      .o_rready     (s_axil_rready),
+      .i_rdata      (s_axil_rdata),
+      .i_rresp      (s_axil_rresp),
+      .i_event_valid(m_axi_awvalid && m_axi_awready),
+      .i_event_value(64'(m_axi_awaddr)),
+      .i_pins       ({5'b0, irq_frame, irq_error, irq_completion})
   );
 
   bnc_axi_mem #(
@@ -324,6 +333,7 @@ module tb_top;
       .i_mem_awid    (m_axi_awid),
       .i_mem_awaddr  (m_axi_awaddr),
       .i_mem_awlen   (m_axi_awlen),
+      .i_ant_tready  (ant_tready),
       .i_mem_bvalid  (m_axi_bvalid),
       .i_mem_bready  (m_axi_bready),
       .i_mem_bid     (m_axi_bid)
@@ -367,13 +377,48 @@ module tb_top;
 
   // reset in mid-traffic
   task automatic reset_in_traffic();
-    logic [LITE_DATA_WIDTH-1:0] data;
-    logic [                1:0] resp;
+    logic        [LITE_DATA_WIDTH-1:0] data;
+    logic        [                1:0] resp;
+    int unsigned                       phase;
+    bit                                aligned;
     while (cycle < reset_at) @(posedge clk);
-    $display("tb_top: reset asserted at cycle %0d", cycle);
+
+    // With +reset_open, reset waits for a memory burst in flight. With +reset_align, it is placed
+    // so that antenna 0 offers a sample in the first cycle after it.
+    aligned = 0;
+    while (!aligned) begin
+      if (reset_open != 0) while (u_mem.outstanding() == 0) @(posedge clk);
+      aligned = 1;
+      if (reset_align != 0) begin
+        do @(posedge clk); while (!ant_tvalid[0]);
+        phase = 0;
+        while ((phase + reset_cycles + 1) % ant_period != 0) begin
+          @(posedge clk);
+          phase++;
+        end
+        if (reset_open != 0 && u_mem.outstanding() == 0) aligned = 0;
+      end
+    end
+    $display("tb_top: reset asserted at cycle %0d with %0d memory bursts open", cycle,
+             u_mem.outstanding());
     rst_n <= 1'b0;
     reset_done = 1;
     repeat (reset_cycles) @(posedge clk);
+    if (reset_align != 0) begin
+      fork
+        begin
+          @(posedge clk);
+          if (!ant_tvalid[0] || ant_tready[0])
+            $fatal(
+                1,
+                "no sample refused in the first cycle after reset (valid %0d, ready %0d)",
+                ant_tvalid[0],
+                ant_tready[0]
+            );
+          $display("tb_top: antenna sample offered and refused in the first cycle after reset");
+        end
+      join_none
+    end
 
     // A read is presented in the first cycle out of reset and must be answered.
     u_host.set_delays(0, 0);
@@ -436,6 +481,10 @@ module tb_top;
     if (!$value$plusargs("mem_strict=%d", mem_strict)) mem_strict = 1;
     if (!$value$plusargs("mem_ready=%d", mem_ready)) mem_ready = 80;
     if (!$value$plusargs("dropped_pushes=%d", dropped_pushes)) dropped_pushes = 0;
+    if (!$value$plusargs("expect_reads=%d", expect_reads)) expect_reads = -1;
+    if (!$value$plusargs("early_write_data=%d", early_write_data)) early_write_data = 0;
+    if (!$value$plusargs("reset_open=%d", reset_open)) reset_open = 0;
+    if (!$value$plusargs("reset_align=%d", reset_align)) reset_align = 0;
     if (reset_cycles == 0) $fatal(1, "+reset_cycles must be at least 1");
     u_host.reseed(seed * 8 + 5);
     u_mem.reseed(seed * 8 + 6);
@@ -472,7 +521,10 @@ module tb_top;
       $fatal(1, "%0d pushed jobs have no completion at the end of the run", u_jobs.open_jobs());
     if (u_host.collect_commands != 0 && u_host.missing_completions() != 0)
       $fatal(1, "completions.txt lists jobs that were never collected");
-    $display("tb_top: %0d jobs pushed, every one completed", u_jobs.push_count());
+    $display("tb_top: %0d jobs pushed, %0d of them dropped as expected, the others completed",
+             u_jobs.push_count(), dropped_pushes);
+    if (expect_reads >= 0 && read_bursts != expect_reads)
+      $fatal(1, "%0d read bursts issued, %0d expected", read_bursts, expect_reads);
     if (u_mem.outstanding() != 0)
       $fatal(1, "%0d memory bursts still open after the drain", u_mem.outstanding());
     if (file_exists({outdir, "/mem_expect.hex"})) begin
@@ -497,6 +549,12 @@ module tb_top;
     $display("tb_top: interrupts rose %0d completion, %0d error, %0d frame", u_irq.rise_count(
              u_irq.COMPLETION), u_irq.rise_count(u_irq.ERROR), u_irq.rise_count(u_irq.FRAME));
     u_mem.report();
+    if (early_write_beats != 0)
+      $fatal(
+          1,
+          "write data offered ahead of its address in %0d cycles, every other check passed",
+          early_write_beats
+      );
     $display("TEST PASSED");
     $finish;
   end
@@ -505,6 +563,11 @@ module tb_top;
   int unsigned writes_open     [2**AXI_ID_WIDTH];
   int unsigned write_data_owed;
   int unsigned reads_open;
+
+  initial begin
+    read_bursts       = 0;
+    early_write_beats = 0;
+  end
 
   always @(posedge clk) begin
     int unsigned writes_next[2**AXI_ID_WIDTH];
@@ -524,7 +587,10 @@ module tb_top;
       end
       if (m_axi_wvalid && m_axi_wready && m_axi_wlast) owed_next--;
       if (m_axi_bvalid && m_axi_bready) writes_next[m_axi_bid]--;
-      if (m_axi_arvalid && m_axi_arready) reads_next++;
+      if (m_axi_arvalid && m_axi_arready) begin
+        reads_next++;
+        read_bursts <= read_bursts + 1;
+      end
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_next--;
     end
     writes_open     <= writes_next;
@@ -546,10 +612,22 @@ module tb_top;
   a_w_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == '1)
   else $fatal(1, "write beat without every strobe");
+  // +early_write_data=1 defers this failure to the end of the run, so that a run can go on to
+  // its other checks while this fault is open
   a_w_after_aw :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_wvalid |-> write_data_owed != 0 || (m_axi_awvalid && m_axi_awready))
-  else $fatal(1, "write data ahead of its address");
+  else begin
+    if (early_write_data == 0)
+      $fatal(
+          1,
+          "write data ahead of its address (AWVALID %0d, ID %0d at cycle %0d)",
+          m_axi_awvalid,
+          m_axi_awid,
+          cycle
+      );
+    early_write_beats++;
+  end
   a_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_awvalid && m_axi_awready |-> writes_open[m_axi_awid] < STREAM_BURSTS)
