@@ -146,7 +146,7 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - ``o_decode``
      - per-codeword buffer addresses, ``pass`` 0 for the first pass, ``publish`` 0 (no extrinsic output while the remapper is not built), ``harq_combine`` set when NEW_DATA is 0
    * - ``i_result``
-     - exactly one result per decode command, after every HARQ read of that pass has ended. A result marked ``dropped`` issued no write
+     - exactly one result per decode command, after every HARQ read of that pass has ended. ``data_written`` and ``harq_written`` announce the writes of the pass, also on a dropped result whose writes had started before the abort
    * - ``i_dma_done``
      - ``client`` gives the write stream (0 and 1 for decoded data, 2 for HARQ) so that the scheduler can tell the two kinds of write apart
 

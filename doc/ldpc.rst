@@ -98,7 +98,7 @@ A pass that has finished decoding joins the drain queue. The drain handles one p
 2. The data beats on ``o_wr_data`` in the memory layout of the datapath specification, information bit i in bit i mod 128 of beat floor(i / 128), pad bits zero and ``last`` on the final beat. No beat is sent before the request has been accepted.
 3. After a pass whose CRC fails, the HARQ write-back stream on ``o_writeback``: ceil(Ncb / 16) beats carrying L_in of circular-buffer positions 0 to Ncb - 1 as loaded, position 16 b + j in bits [8 j + 7 : 8 j] of beat b, pad bytes zero and ``last`` on the final beat. Nothing is sent after a pass whose CRC passes.
 4. When ``cmd.publish`` is set, the extrinsic values on ``o_extrinsic``, whatever the CRC outcome and after the write-back when there is one: nb beats, column c in beat c, lane i holding sat(L(v) - L_in(v)) for v = c Z + i, lanes Z and above zero, ``cw`` = ``cmd.cw``, ``job`` = ``cmd.job`` and ``last`` on column nb - 1. The drain reads one column every two cycles, so a stream takes at least 2 nb cycles. Nothing is sent when ``publish`` is clear.
-5. The result on ``o_result``: ``cw``, ``job``, ``engine`` = ``ENGINE``, ``crc_ok``, ``iterations``, ``dropped`` = 0, ``harq_written`` set when the write-back stream was sent and ``extrinsic_sent`` set when the last extrinsic beat was taken. The remapper's publish report for the pass follows the result or comes before it.
+5. The result on ``o_result``: ``cw``, ``job``, ``engine`` = ``ENGINE``, ``crc_ok``, ``iterations``, ``dropped`` = 0, ``data_written`` set when the decoded-data write request was taken, ``harq_written`` set when the write-back stream was sent and ``extrinsic_sent`` set when the last extrinsic beat was taken. The remapper's publish report for the pass follows the result or comes before it.
 6. The pulse on ``o_done`` with ``cw``, ``job`` and ``engine``, in the cycle after the result is accepted. The bank is free for a new load from the next cycle.
 
 The CRC runs over the K_info hard decisions as the data beats are formed, with the polynomial on ``i_crc_poly``, and ``crc_ok`` is set when the remainder is zero. The polynomial must be stable while a pass drains, which in practice means it is changed only while both engines are idle.
@@ -108,7 +108,7 @@ Abort
 
 The engine registers ``i_abort_valid`` and ``i_abort_job``, so an abort acts in the cycle after the one in which it is offered, called the abort cycle below. It drops every pass of that job that the engine holds in the abort cycle, whether it is loading, waiting for a context, decoding or draining, including a pass whose first beat is accepted in the abort cycle. A loading pass must still receive all its beats, and the engine takes and discards them. A dropped pass sends no output that has not started by the abort cycle, then its result with ``dropped`` = 1, ``crc_ok`` = 0 and ``iterations`` = 0, and then ``o_done``.
 
-An output has started when its first transfer has taken place, before the abort cycle: the request for the data write, and the first beat for the write-back and extrinsic streams. A started output finishes, so a pass whose data write request was accepted sends all its data beats, ``harq_written`` reports a write-back that finished and ``extrinsic_sent`` an extrinsic stream that finished. A request or first beat that is presented but has not been taken is withdrawn, and its valid is low from the abort cycle on. A result that is valid in the abort cycle is not changed. Passes of other jobs are not affected.
+An output has started when its first transfer has taken place, before the abort cycle: the request for the data write, and the first beat for the write-back and extrinsic streams. A started output finishes, so a pass whose data write request was accepted sends all its data beats and reports ``data_written`` even when its result is dropped, ``harq_written`` reports a write-back that finished and ``extrinsic_sent`` an extrinsic stream that finished. A request or first beat that is presented but has not been taken is withdrawn, and its valid is low from the abort cycle on. A result that is valid in the abort cycle is not changed. Passes of other jobs are not affected.
 
 A pass whose first beat carries ``drop`` = 1 is handled exactly like a pass aborted in the cycle its first beat is accepted, whatever ``i_abort_valid`` and ``i_abort_job`` do. Its beats are taken and discarded, it sends no data write, write-back or extrinsic values, and its result has ``dropped`` = 1, ``crc_ok`` = 0, ``iterations`` = 0 and ``harq_written`` = 0. Like any other pass it holds a bank until its ``o_done`` and goes through a decoding context and the drain queue, so its result can come before those of passes loaded ahead of it.
 

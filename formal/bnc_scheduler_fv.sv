@@ -329,6 +329,7 @@ module bnc_scheduler_fv
       result[engine].crc_ok = i_result_crc_ok;
       result[engine].dropped = i_result_dropped;
       result[engine].harq_written = i_result_harq && !i_result_dropped;
+      result[engine].data_written = !i_result_dropped;
     end
   end
 

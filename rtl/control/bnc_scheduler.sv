@@ -567,8 +567,8 @@ module bnc_scheduler
         // Writes are counted when a result announces them and again when
         // their responses arrive, in either order.
         outstanding_r[job] <= outstanding_r[job] +
-            ((result_hit[job] && !result.dropped) ?
-            OUTSTANDING_W'(1) + OUTSTANDING_W'(result.harq_written) : '0) -
+            (result_hit[job] ?
+            OUTSTANDING_W'(result.data_written) + OUTSTANDING_W'(result.harq_written) : '0) -
             ((done_hit[job] && !i_dma_done.is_read) ? OUTSTANDING_W'(1) : '0);
 
         // write and read responses

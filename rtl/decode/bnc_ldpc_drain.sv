@@ -76,6 +76,7 @@ module bnc_ldpc_drain
   logic crc_ok_r;
   logic harq_written_r;
   logic extrinsic_sent_r;
+  logic data_written_r;
   logic aborted;
   logic [BITS_W-1:0] info_bits_r;
   logic [BITS_W-1:0] buffer_bits_r;
@@ -191,6 +192,7 @@ module bnc_ldpc_drain
       crc_ok_r <= 1'b0;
       harq_written_r <= 1'b0;
       extrinsic_sent_r <= 1'b0;
+      data_written_r <= 1'b0;
       aborted_at_result_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
@@ -203,6 +205,10 @@ module bnc_ldpc_drain
         crc_ok_r <= 1'b0;
         harq_written_r <= 1'b0;
         extrinsic_sent_r <= 1'b0;
+        data_written_r <= 1'b0;
+      end
+      if (o_wr_req_valid && i_wr_req_ready) begin
+        data_written_r <= 1'b1;
       end
       if (state_r == STATE_DATA && data_done && !aborted) begin
         crc_ok_r <= crc_remainder == '0;
@@ -446,6 +452,7 @@ module bnc_ldpc_drain
           crc_ok: crc_ok_r && !dropped_r && !aborted_at_result_r,
           dropped: dropped_r || aborted_at_result_r,
           iterations: (dropped_r || aborted_at_result_r) ? '0 : iterations_r,
+          data_written: data_written_r,
           harq_written: harq_written_r,
           extrinsic_sent: extrinsic_sent_r
       };

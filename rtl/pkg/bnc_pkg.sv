@@ -283,6 +283,7 @@ package bnc_pkg;
     logic              crc_ok;
     logic              dropped;
     logic [ITER_W-1:0] iterations;
+    logic              data_written;
     logic              harq_written;
     logic              extrinsic_sent;
   } decode_result_t;

@@ -597,8 +597,9 @@ module tb_scheduler;
           result[engine].job <= head.cmd.job;
           result[engine].engine <= 1'(engine);
           result[engine].crc_ok <= head.crc_ok;
-          result[engine].harq_written <= head.harq_written;
+          result[engine].harq_written <= head.harq_written && engine_queue[engine][0].writes_started;
           result[engine].dropped <= !engine_queue[engine][0].writes_started;
+          result[engine].data_written <= engine_queue[engine][0].writes_started;
         end
       end
     end
