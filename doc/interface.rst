@@ -75,6 +75,8 @@ Each antenna delivers 96 Msps, so at most one sample per antenna arrives every f
 
 TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one.
 
+The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. Within the eight-symbol queue, a time buffer (4096 samples per antenna) that is full drops samples, which are counted.
+
 Host port
 ---------
 
@@ -810,6 +812,9 @@ Errors
    * - early frame start
      - ingress
      - frame cut, its missing symbols are not detected, its jobs report INPUT_ERROR, ERR_STATUS.FRAME_CUT
+   * - symbol queue full (a stream far ahead of the FFT)
+     - ingress
+     - frame cut at that symbol, as for an early frame start
    * - frame start with nothing armed
      - ingress
      - frame dropped, FRAME_DROPS counted, ERR_STATUS.FRAME_DROP

@@ -113,6 +113,7 @@ class Case:
         self.untouched_outputs = {}
         # stream samples from first up to last that arrive at one a cycle
         self.fast = None
+        self.fast_period = 1
 
     # model
 
@@ -386,7 +387,7 @@ class Case:
             for index, value in enumerate(self.stream.samples[antenna]):
                 word = frame.pack_sample(value)
                 if index == fast_first:
-                    lines.append("P 1")
+                    lines.append(f"P {self.fast_period}")
                 if index == fast_last:
                     lines.append("P 4")
                 if index in starts:
@@ -821,14 +822,17 @@ def case_quota(seed):
 
 
 def case_overflow(seed):
-    # the data symbols of frame 1 arrive at one sample a cycle on every antenna, four times the
-    # rate that the time buffers drain, and frame 2 starts with nothing armed
+    # the data symbols of frame 1 arrive at one sample every two cycles on every antenna, twice
+    # the rate that the time buffers drain, and frame 2 starts with nothing armed; at N = 1024 a
+    # time buffer holds four symbols, so samples of queued symbols are dropped while the symbol
+    # queue (eight symbols) never fills and the frame is not cut
     case = Case({5: host.BUDGET_OFF}, seed)
-    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=13, num_layers=1, nzc=389, root=5)
+    config = frame.FrameConfig(n=1024, ncp=32, k=384, symbols=13, num_layers=1, nzc=389, root=5)
     flooded = plan("data symbols at four times the rate", 5, 1, 0x5F01, [(0, 191)], 0b1, 2, 6, 832)
     frames = [FramePlan(1, config, [flooded]), FramePlan(2, small_config(1), [], gap=FRAME_GAP)]
     case.transmit(frames)
     case.fast = (frames[0].signal.start + config.symbol_length, frames[0].signal.start + config.length)
+    case.fast_period = 2
 
     case.base_setup()
     setup = case.setup
