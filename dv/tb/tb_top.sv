@@ -455,6 +455,10 @@ module tb_top;
   initial begin
     int mismatches;
 
+    // From random initial state the design's registers hold junk until the first clock edge in
+    // reset, so RAM enables can carry an address out of range there; its assertions start once
+    // the first reset has ended.
+    $assertoff(0, u_dut);
     rst_n            = 1'b0;
     cycle            = 0;
     antennas_go      = 0;
@@ -505,6 +509,7 @@ module tb_top;
     repeat (START_RESET_CYCLES) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
+    $asserton(0, u_dut);
 
     u_host.run_script({outdir, "/setup.regs"});
     fork
