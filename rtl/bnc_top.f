@@ -74,6 +74,10 @@ rtl/decode/bnc_ldpc_engine.sv
 rtl/control/bnc_control_pkg.sv
 rtl/control/bnc_frame_table.sv
 rtl/control/bnc_edf_select.sv
+rtl/control/bnc_drr.sv
+rtl/control/bnc_cw_table.sv
+rtl/control/bnc_pass_select.sv
+rtl/control/bnc_pass_control.sv
 rtl/control/bnc_dispatch.sv
 rtl/control/bnc_scheduler.sv
 rtl/control/bnc_host_frame.sv

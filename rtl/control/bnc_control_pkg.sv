@@ -59,6 +59,15 @@ package bnc_control_pkg;
   localparam logic [1:0] CODE_CMD_VALIDATE = 2'd1;
   localparam logic [1:0] CODE_CMD_INVALIDATE = 2'd2;
 
+  // extra-pass sharing
+  localparam int PASS_COST = 16;
+  localparam int DEFICIT_W = 4;
+
+  // release rule, in data-symbol slots of at least SLOT_CYCLES each
+  localparam int SLOT_CYCLES = 2048;
+  localparam int DETECT_FIXED = 3328;
+  localparam int SLOTS_W = 5;
+
   localparam int CODE_HEADER_STORED = 4;
   localparam int DESC_STORED = 13;
 

@@ -17,6 +17,13 @@ module bnc_dispatch
     input  logic                                         i_mark,
     input  cw_t                                          i_mark_cw,
     input  logic                                         i_mark_dropped,
+    input  logic                                         i_queue_push,
+    input  cw_t                                          i_queue_cw,
+    input  job_t                                         i_queue_job,
+    input  logic        [                           3:0] i_queue_pass,
+    input  logic        [NUM_JOBS-1:0]                   i_release_due,
+    output logic                                         o_queue_taken,
+    output job_t                                         o_queue_taken_job,
     output logic        [NUM_JOBS-1:0]                   o_reserve,
     output logic        [NUM_JOBS-1:0]                   o_skip,
     output logic                                         o_decode_valid,
@@ -28,6 +35,13 @@ module bnc_dispatch
 
   localparam int ENGINE_LOAD_W = 8;
   localparam int OFFSET_W = 18;
+  localparam int QUEUE_DEPTH = 4;
+
+  typedef struct packed {
+    cw_t        cw;
+    job_t       job;
+    logic [3:0] pass;
+  } queue_entry_t;
 
   typedef enum logic [1:0] {
     DISPATCH_IDLE,
@@ -50,9 +64,18 @@ module bnc_dispatch
   logic [OFFSET_W-1:0] harq_offset_r;
   logic decode_valid_r;
   decode_cmd_t decode_r;
+  logic decode_queue_r;
   logic [NUM_ENGINES-1:0][ENGINE_LOAD_W-1:0] engine_load_r;
   logic engine_toggle_r;
   logic engine_choice;
+  logic queue_ready;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic queue_valid;
+  queue_entry_t queue_head;
+  logic queue_take;
+  logic from_queue_r;
+  logic [3:0] pass_r;
+  job_t read_job;
 
   // codewords whose LLRs were dropped are passed over, one per cycle
   always_ff @(posedge i_clk) begin
@@ -87,6 +110,27 @@ module bnc_dispatch
     end
   end
 
+  // Per-codeword passes wait behind every first pass that is ready, so an
+  // extra pass never overtakes a first-pass decode.
+  bnc_fifo #(
+      .WIDTH($bits(queue_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_queue_push),
+      .o_push_ready(queue_ready),
+      .i_push_data ({i_queue_cw, i_queue_job, i_queue_pass}),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (queue_take),
+      .o_pop_data  (queue_head),
+      .o_count     (queue_count)
+  );
+
+  assign queue_take = state_r == DISPATCH_IDLE && queue_valid && o_reserve == '0 &&
+      !(select_valid && i_candidate[select_job]);
+  assign read_job = queue_take ? queue_head.job : select_job;
+
   bnc_ram_1r1w #(
       .DEPTH(NUM_JOBS),
       .WIDTH($bits(job_param_t))
@@ -96,7 +140,7 @@ module bnc_dispatch
       .i_waddr(i_admit_slot),
       .i_wdata(i_admit_param),
       .i_re   (state_r == DISPATCH_IDLE),
-      .i_raddr(select_job),
+      .i_raddr(read_job),
       .o_rdata(param_read)
   );
 
@@ -113,7 +157,7 @@ module bnc_dispatch
     end else begin
       case (state_r)
         DISPATCH_IDLE: begin
-          if (o_reserve != '0) begin
+          if (o_reserve != '0 || queue_take) begin
             state_r <= DISPATCH_READ;
           end
         end
@@ -144,6 +188,14 @@ module bnc_dispatch
       job_r <= select_job;
       number_r <= i_next[select_job];
       cw_r <= select_cw;
+      pass_r <= '0;
+      from_queue_r <= 1'b0;
+    end else if (queue_take) begin
+      job_r <= queue_head.job;
+      number_r <= NUM_CW_JOB_W'(queue_head.cw - i_cw_base[queue_head.job]);
+      cw_r <= queue_head.cw;
+      pass_r <= queue_head.pass;
+      from_queue_r <= 1'b1;
     end
     if (state_r == DISPATCH_READ) begin
       param_r <= param_read;
@@ -159,25 +211,29 @@ module bnc_dispatch
       decode_r.rv <= param_r.rv;
       decode_r.e_len <= param_r.e_len;
       decode_r.bits <= bits_per_symbol(i_modulation[job_r]);
-      decode_r.pass <= '0;
+      decode_r.pass <= pass_r;
       decode_r.harq_combine <= !param_r.new_data;
       decode_r.harq_in_addr <= param_r.harq_in_addr + addr_t'({harq_offset_r, 4'b0});
       decode_r.harq_out_addr <= param_r.harq_out_addr + addr_t'({harq_offset_r, 4'b0});
       decode_r.out_addr <= param_r.out_addr + addr_t'({out_offset_r, 4'b0});
-      // no extrinsic output until the remapper consumes it, or the engine would wait for it
-      decode_r.publish <= 1'b0;
+      decode_r.publish <= !i_release_due[job_r];
+      decode_queue_r <= from_queue_r;
     end
   end
 
   assign o_decode_valid = decode_valid_r && i_rst_n;
+  assign o_queue_taken = decode_valid_r && i_decode_ready && decode_queue_r;
+  assign o_queue_taken_job = decode_r.job;
   assign o_decode = decode_r;
 
   logic unused_param;
 
-  assign unused_param = ^{param_r.out_beats, param_r.harq_beats};
+  assign unused_param = ^{param_r.out_beats, param_r.harq_beats, queue_count};
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_reserve | o_skip));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_queue_push |-> queue_ready);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_decode_valid && !i_decode_ready |=> o_decode_valid && $stable(

@@ -1,5 +1,6 @@
 module bnc_frame_table
   import bnc_pkg::*;
+  import bnc_control_pkg::*;
 #(
     parameter  int RECORDS  = 16,
     localparam int RECORD_W = $clog2(RECORDS)
@@ -31,6 +32,9 @@ module bnc_frame_table
     output logic         [    RECORD_W-1:0]       o_retire_record,
     output logic         [          CW_W:0]       o_retire_cw,
     output logic                                  o_weight_release,
+    output logic         [     RECORDS-1:0][SLOTS_W-1:0] o_slots_left,
+    output logic         [     RECORDS-1:0]       o_release_due,
+    output logic         [     RECORDS-1:0]       o_swept,
     output logic                                  o_full
 );
 
@@ -50,6 +54,11 @@ module bnc_frame_table
     logic [SYMBOL_W-1:0] swept;
     logic [CW_W:0]       cw_total;
     logic [15:0]         overflow;
+    sc_t                 num_sc;
+    logic                has_slot;
+    slot_t               first_slot;
+    logic                slot_due;
+    logic                weight_due;
   } frame_record_t;
 
   logic [RECORDS-1:0] valid_r;
@@ -71,6 +80,15 @@ module bnc_frame_table
   logic retire;
   logic [RECORDS-1:0] chan_hit;
   logic [RECORDS-1:0] sweep_hit;
+
+  // ring slots and weight-ring room
+  logic data_event;
+  slot_t ring_next_r;
+  logic [RECORDS-1:0][SLOT_W-1:0] slot_distance;
+  logic [RECORDS-1:0] weight_holder;
+  logic [RING_W+1:0] weight_sum;
+  logic [RING_W+1:0] weight_total_r;
+  logic weight_short_r;
 
   // deadline pipeline
   logic span_valid_r;
@@ -140,6 +158,46 @@ module bnc_frame_table
     end
   end
 
+  // Slot f of a record is written again after the writes of the slots from
+  // ring_next_r up to f - 1, so the distance counts the slots still ahead of it.
+  assign data_event = i_event.valid && i_event.kind == EVENT_SYMBOL_DONE;
+
+  always_comb begin
+    for (int index = 0; index < RECORDS; index++) begin
+      slot_distance[index] = records_r[index].first_slot - ring_next_r;
+      weight_holder[index] = valid_r[index] && records_r[index].started &&
+          records_r[index].chan_done && !records_r[index].lost;
+      o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due;
+      o_swept[index] = records_r[index].started &&
+          (records_r[index].lost || records_r[index].swept >= records_r[index].expected);
+      o_slots_left[index] = (!records_r[index].has_slot) ? '1 :
+          (o_release_due[index] ? '0 : SLOTS_W'(slot_distance[index]));
+    end
+  end
+
+  always_comb begin
+    weight_sum = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (weight_holder[index]) begin
+        weight_sum = weight_sum + (RING_W + 2)'(records_r[index].num_sc);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ring_next_r <= '0;
+      weight_total_r <= '0;
+      weight_short_r <= 1'b0;
+    end else begin
+      if (data_event) begin
+        ring_next_r <= i_event.slot + 1'b1;
+      end
+      weight_total_r <= weight_sum;
+      weight_short_r <= weight_total_r > (RING_W + 2)'(RING_ENTRIES);
+    end
+  end
+
   // oldest record leaves once its jobs and its use of the weights are over
   assign retire = valid_r[head_r] && !i_busy[head_r] && (records_r[head_r].orphan ||
       (records_r[head_r].started && records_r[head_r].chan_done &&
@@ -178,6 +236,7 @@ module bnc_frame_table
         end
         records_r[start_index].started  <= 1'b1;
         records_r[start_index].expected <= i_event.cfg.num_symbols;
+        records_r[start_index].num_sc <= i_event.cfg.num_sc;
       end
 
       // Symbol and cut events of a frame can arrive after the next frame
@@ -186,6 +245,13 @@ module bnc_frame_table
         if (event_hit[index] && symbol_event && i_event.overflow_count != '0) begin
           records_r[index].overflow <= overflow_sum[16] ? '1 : overflow_sum[15:0];
           records_r[index].input_error <= 1'b1;
+        end
+        if (event_hit[index] && data_event && !records_r[index].has_slot) begin
+          records_r[index].has_slot <= 1'b1;
+          records_r[index].first_slot <= i_event.slot - slot_t'(i_event.symbol) + 1'b1;
+        end
+        if (records_r[index].has_slot && slot_distance[index] <= SLOT_W'(1)) begin
+          records_r[index].slot_due <= 1'b1;
         end
         if (event_hit[index] && cut_event) begin
           records_r[index].input_error <= 1'b1;
@@ -205,6 +271,11 @@ module bnc_frame_table
         if (sweep_hit[index]) begin
           records_r[index].swept <= records_r[index].swept + 1'b1;
         end
+      end
+
+      // the oldest frame gives up its weights to a later frame short of room
+      if (weight_short_r && weight_holder[head_r]) begin
+        records_r[head_r].weight_due <= 1'b1;
       end
 
       // retire
@@ -257,7 +328,7 @@ module bnc_frame_table
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_event.slot, i_event.overflow, i_chan_frame.base,
+  assign unused_inputs = ^{i_event.overflow, i_chan_frame.base,
                            i_chan_frame.noise_var, i_chan_frame.cfg, i_sweep_done.symbol,
                            i_sweep_done.slot};
   assign o_start = start_event;

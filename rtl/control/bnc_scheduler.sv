@@ -94,6 +94,12 @@ module bnc_scheduler
     return (increment && value != '1) ? value + 1'b1 : value;
   endfunction
 
+  function automatic logic [15:0] saturate_add16(logic [15:0] value, logic [15:0] amount);
+    logic [16:0] total;
+    total = 17'(value) + 17'(amount);
+    return total[16] ? '1 : total[15:0];
+  endfunction
+
   // job table
   logic [NUM_JOBS-1:0] valid_r;
   phase_e [NUM_JOBS-1:0] phase_r;
@@ -120,6 +126,8 @@ module bnc_scheduler
   count_t [NUM_JOBS-1:0] final_r;
   count_t [NUM_JOBS-1:0] crc_r;
   logic [NUM_JOBS-1:0][15:0] passes_r;
+  logic [NUM_JOBS-1:0][15:0] extra_r;
+  count_t [NUM_JOBS-1:0] decoded_r;
   logic [NUM_JOBS-1:0][15:0] drops_r;
   logic [NUM_JOBS-1:0][COUNT_W:0] data_done_r;
   logic signed [NUM_JOBS-1:0][OUTSTANDING_W-1:0] outstanding_r;
@@ -160,6 +168,30 @@ module bnc_scheduler
   record_t retire_record;
   logic [CW_W:0] retire_cw;
   logic records_full;
+  logic [RECORDS-1:0][SLOTS_W-1:0] record_slots_left;
+  logic [RECORDS-1:0] record_release_due;
+  logic [RECORDS-1:0] record_swept;
+
+  // passes per codeword
+  logic [NUM_JOBS-1:0] job_wait;
+  logic [NUM_JOBS-1:0] job_run;
+  logic [NUM_JOBS-1:0] job_release_due;
+  logic [NUM_JOBS-1:0][SLOTS_W-1:0] job_slots_left;
+  logic [NUM_JOBS-1:0] job_sweeping;
+  logic extra_ready;
+  logic result_extra;
+  logic queue_push;
+  cw_t queue_cw;
+  job_t queue_job;
+  logic [3:0] queue_pass;
+  logic queue_taken;
+  job_t queue_taken_job;
+  logic [NUM_JOBS-1:0][1:0] final_add;
+  logic [NUM_JOBS-1:0] drop_add;
+  logic [NUM_JOBS-1:0] drop_undecoded;
+  logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_final;
+  logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_drops;
+  logic [NUM_JOBS-1:0] detect_open;
 
   // events per job
   logic [NUM_JOBS-1:0] ready_hit;
@@ -319,6 +351,9 @@ module bnc_scheduler
       .o_retire_record   (retire_record),
       .o_retire_cw       (retire_cw),
       .o_weight_release  (o_weight_release),
+      .o_slots_left      (record_slots_left),
+      .o_release_due     (record_release_due),
+      .o_swept           (record_swept),
       .o_full            (records_full)
   );
 
@@ -342,8 +377,8 @@ module bnc_scheduler
 
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
-      ready_hit[job] = i_cw_ready_valid && i_cw_ready.job == job_t'(job) && valid_r[job] &&
-          phase_r[job] == PHASE_RUN;
+      ready_hit[job] = i_cw_ready_valid && !i_cw_ready.extra && i_cw_ready.job == job_t'(job) &&
+          valid_r[job] && phase_r[job] == PHASE_RUN;
       result_hit[job] = result_take && result.job == job_t'(job);
       done_hit[job] = i_dma_done_valid && i_dma_done.job == job_t'(job) && valid_r[job];
       abort_hit[job] = i_abort_valid && valid_r[job] && tag_r[job] == i_abort_tag &&
@@ -423,7 +458,8 @@ module bnc_scheduler
             end
           end
           PHASE_DRAIN: begin
-            if (issued_r[job] == results_r[job] && outstanding_r[job] == '0) begin
+            if (issued_r[job] == results_r[job] && outstanding_r[job] == '0 &&
+                !detect_open[job]) begin
               phase_r[job] <= PHASE_DONE;
             end
           end
@@ -459,7 +495,7 @@ module bnc_scheduler
     decided = '0;
     for (int job = 0; job < NUM_JOBS; job++) begin
       finished[job] = final_r[job] == num_cw_r[job] && issued_r[job] == results_r[job] &&
-          outstanding_r[job] == '0;
+          outstanding_r[job] == '0 && !detect_open[job];
       if (valid_r[job] && (phase_r[job] == PHASE_WAIT || phase_r[job] == PHASE_RUN)) begin
         notify_set[job] = abort_hit[job] || watchdog_hit[job] || frame_end[record_r[job]];
         decided[job] = notify_set[job] || (phase_r[job] == PHASE_WAIT && orphan[record_r[job]]) ||
@@ -525,6 +561,8 @@ module bnc_scheduler
         final_r[job] <= '0;
         crc_r[job] <= '0;
         passes_r[job] <= '0;
+        extra_r[job] <= '0;
+        decoded_r[job] <= '0;
         drops_r[job] <= '0;
         data_done_r[job] <= '0;
         outstanding_r[job] <= '0;
@@ -538,31 +576,31 @@ module bnc_scheduler
         // codewords reported by rate recovery, in index order
         if (ready_hit[job]) begin
           ready_r[job] <= ready_r[job] + 1'b1;
-          if (i_cw_ready.dropped) begin
-            drops_r[job] <= saturate16(drops_r[job], 1'b1);
-          end
         end
+        drops_r[job] <= saturate_add16(drops_r[job], 16'(drop_add[job]) + 16'(closed_drops[job]));
 
         // dispatch
         if (reserve_hit[job] || skip_hit[job]) begin
           next_r[job] <= next_r[job] + 1'b1;
         end
-        if (reserve_hit[job]) begin
-          issued_r[job] <= issued_r[job] + 1'b1;
-        end
+        issued_r[job] <= issued_r[job] + count_t'(reserve_hit[job]) +
+            count_t'(queue_push && queue_job == job_t'(job));
 
         // decode results
         if (result_hit[job]) begin
           results_r[job] <= results_r[job] + 1'b1;
           if (!result.dropped) begin
             passes_r[job] <= saturate16(passes_r[job], 1'b1);
+            extra_r[job] <= saturate16(extra_r[job], result_extra);
+            if (!result_extra) begin
+              decoded_r[job] <= decoded_r[job] + 1'b1;
+            end
             if (result.crc_ok) begin
               crc_r[job] <= crc_r[job] + 1'b1;
             end
           end
         end
-        final_r[job] <= final_r[job] + count_t'(result_hit[job]) +
-            count_t'(ready_hit[job] && i_cw_ready.dropped);
+        final_r[job] <= final_r[job] + count_t'(final_add[job]) + closed_final[job];
 
         // Writes are counted when a result announces them and again when
         // their responses arrive, in either order.
@@ -595,7 +633,8 @@ module bnc_scheduler
             harq_bad_r[job] <= 1'b1;
           end
         end
-        if (ready_hit[job] && (i_cw_ready.dropped || i_cw_ready.partial)) begin
+        if ((i_cw_ready_valid && i_cw_ready.job == job_t'(job) && i_cw_ready.partial &&
+             valid_r[job]) || drop_undecoded[job] || closed_drops[job] != '0) begin
           harq_bad_r[job] <= 1'b1;
         end
         if (result_hit[job] && !result.dropped && !result.crc_ok && !result.harq_written) begin
@@ -648,6 +687,13 @@ module bnc_scheduler
       .i_mark         (i_cw_ready_valid && ready_hit != '0),
       .i_mark_cw      (i_cw_ready.cw),
       .i_mark_dropped (i_cw_ready.dropped),
+      .i_queue_push   (queue_push),
+      .i_queue_cw     (queue_cw),
+      .i_queue_job    (queue_job),
+      .i_queue_pass   (queue_pass),
+      .i_release_due  (job_release_due),
+      .o_queue_taken  (queue_taken),
+      .o_queue_taken_job(queue_taken_job),
       .o_reserve      (reserve_hit),
       .o_skip         (skip_hit),
       .o_decode_valid (o_decode_valid),
@@ -697,12 +743,11 @@ module bnc_scheduler
     job_compl.write_error_count = write_error_r[done_job];
     job_compl.invalid_reason = INVALID_NONE;
     job_compl.harq_valid = !harq_bad_r[done_job];
-    job_compl.data_valid = !data_bad_r[done_job] &&
-        data_done_r[done_job] >= (COUNT_W + 1)'(num_cw_r[done_job]);
+    job_compl.data_valid = !data_bad_r[done_job] && decoded_r[done_job] == num_cw_r[done_job];
     job_compl.input_error = input_error;
     job_compl.first_pass_time = first_time_r[done_job];
     job_compl.done_time = time_r[done_job];
-    job_compl.extra_passes = '0;
+    job_compl.extra_passes = extra_r[done_job];
     if (end_kind_r[done_job] == END_ABORT) begin
       job_compl.status = STATUS_ABORT;
     end else if (end_kind_r[done_job] == END_WATCHDOG) begin
@@ -752,7 +797,7 @@ module bnc_scheduler
       o_jobs[job].columns = columns_r[job];
       o_jobs[job].code = code_r[job];
       o_jobs[job].rv = rv_r[job];
-      o_jobs[job].release_due = 1'b0;
+      o_jobs[job].release_due = job_release_due[job];
       o_jobs[job].stopped = phase_r[job] == PHASE_STOPPED;
     end
   end
@@ -761,17 +806,77 @@ module bnc_scheduler
   assign o_abort_job_valid = abort_job_valid_r;
   assign o_abort_job = abort_job_r;
 
-  // inputs for extra passes and quotas, not used until those are built
+  // extra passes, retries and codeword states
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      job_wait[job] = phase_r[job] == PHASE_WAIT;
+      job_run[job] = phase_r[job] == PHASE_RUN;
+      job_release_due[job] = valid_r[job] && record_release_due[record_r[job]];
+      job_slots_left[job] = record_slots_left[record_r[job]];
+      job_sweeping[job] = phase_r[job] == PHASE_RUN && !record_swept[record_r[job]];
+    end
+  end
+
+  assign extra_ready = i_cw_ready_valid && i_cw_ready.extra && valid_r[i_cw_ready.job] &&
+      phase_r[i_cw_ready.job] != PHASE_STOPPED;
+
+  bnc_pass_control u_pass_control (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_admit          (admit),
+      .i_admit_slot     (slot),
+      .i_admit_base     (alloc_r),
+      .i_admit_count    (i_job.desc.num_cw),
+      .i_admit_user     (i_job.desc.user),
+      .i_admit_weight   (i_job.desc.pass_weight),
+      .i_admit_max      (i_job.desc.max_passes),
+      .i_valid          (valid_r),
+      .i_wait           (job_wait),
+      .i_run            (job_run),
+      .i_user           (user_r),
+      .i_columns        (columns_r),
+      .i_modulation     (modulation_r),
+      .i_deadline       (deadline_r),
+      .i_deadline_valid (deadline_valid_r),
+      .i_release_due    (job_release_due),
+      .i_slots_left     (job_slots_left),
+      .i_sweeping       (job_sweeping),
+      .i_oldest         (alloc_r + CW_W'(free_cw_r)),
+      .i_users          (i_users),
+      .i_notice_valid   (abort_job_valid_r),
+      .i_notice_job     (abort_job_r),
+      .i_first_ready    (ready_hit != '0),
+      .i_extra_ready    (extra_ready),
+      .i_cw_ready       (i_cw_ready),
+      .i_result_take    (result_take),
+      .i_result         (result),
+      .o_result_extra   (result_extra),
+      .i_publish_valid  (i_publish_valid),
+      .i_publish        (i_publish),
+      .i_pass_done_valid(i_pass_done_valid),
+      .i_pass_done      (i_pass_done),
+      .i_queue_taken    (queue_taken),
+      .i_queue_taken_job(queue_taken_job),
+      .o_queue_push     (queue_push),
+      .o_queue_cw       (queue_cw),
+      .o_queue_job      (queue_job),
+      .o_queue_pass     (queue_pass),
+      .o_final_add      (final_add),
+      .o_drop_add       (drop_add),
+      .o_drop_undecoded (drop_undecoded),
+      .o_closed_final   (closed_final),
+      .o_closed_drops   (closed_drops),
+      .o_detect_open    (detect_open),
+      .o_cw_soft        (o_cw_soft),
+      .o_pass_valid     (o_pass_valid),
+      .i_pass_ready     (i_pass_ready),
+      .o_pass           (o_pass)
+  );
+
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_users, i_weight_progress, i_publish_valid, i_publish, i_pass_ready,
-                           i_pass_done_valid, i_pass_done, i_cw_ready.extra, result.extrinsic_sent,
-                           i_dma_done.user, result.cw, result.engine, result.iterations};
-
-  // soft symbols and extra passes are not built yet
-  assign o_cw_soft = '0;
-  assign o_pass_valid = 1'b0;
-  assign o_pass = '0;
+  assign unused_inputs = ^{i_weight_progress, i_dma_done.user, result.cw, result.engine,
+                           result.iterations};
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

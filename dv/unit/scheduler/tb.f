@@ -1,8 +1,13 @@
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
-rtl/control/bnc_frame_table.sv
+rtl/lib/bnc_fifo.sv
 rtl/control/bnc_control_pkg.sv
+rtl/control/bnc_frame_table.sv
 rtl/control/bnc_edf_select.sv
+rtl/control/bnc_drr.sv
+rtl/control/bnc_cw_table.sv
+rtl/control/bnc_pass_select.sv
+rtl/control/bnc_pass_control.sv
 rtl/control/bnc_dispatch.sv
 rtl/control/bnc_scheduler.sv
 dv/bfm/bnc_watchdog.sv

@@ -814,7 +814,7 @@ module tb_scheduler;
         weight_release || abort_job_valid)) begin
       $fatal(1, "scheduler active in reset");
     end
-    if (rst_n && (pass_valid || cw_soft != '0)) $fatal(1, "extra-pass outputs driven");
+    if (rst_n && pass_valid) $fatal(1, "extra-pass outputs driven");
   end
 
   // helpers
@@ -924,6 +924,7 @@ module tb_scheduler;
     reset_all(4);
 
     // a late job offered in the first cycle after reset
+    $display("%0d: %s", cycle, "a late job offered in the first cycle after reset");
     frame_a = new_frame(8'd1, FFT_2048, 2);
     index = new_job(frame_a, 4'd0, 3);
     model[index].immediate = 1;
@@ -934,6 +935,7 @@ module tb_scheduler;
     wait_completions(200);
 
     // invalid jobs complete at once with their reason
+    $display("%0d: %s", cycle, "invalid jobs complete at once with their reason");
     for (int reason = 1; reason <= 13; reason++) begin
       index = new_job(frame_a, 4'(reason), 2);
       model[index].immediate = 1;
@@ -943,6 +945,7 @@ module tb_scheduler;
     wait_completions(2000);
 
     // one frame, three users
+    $display("%0d: %s", cycle, "one frame, three users");
     frame_a = new_frame(8'd2, FFT_2048, 2);
     for (int user = 0; user < 3; user++) void'(new_job(frame_a, 4'(user), 2 + 3 * user));
     for (int index = job_count - 3; index < job_count; index++) offer_queue.push_back(index);
@@ -954,6 +957,7 @@ module tb_scheduler;
     check_released();
 
     // earliest deadline first: a short frame started after a long one goes first
+    $display("%0d: %s", cycle, "earliest deadline first: a short frame started after a long one goes first");
     frame_a = new_frame(8'd3, FFT_2048, 13);
     for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 6));
     wait_admitted(frame_a);
@@ -978,6 +982,7 @@ module tb_scheduler;
     check_released();
 
     // jobs bound to a replaced configuration, a lost frame and a cut frame
+    $display("%0d: %s", cycle, "jobs bound to a replaced configuration, a lost frame and a cut frame");
     frame_a = new_frame(8'd5, FFT_1024, 3);
     for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 3));
     wait_admitted(frame_a);
@@ -1002,6 +1007,7 @@ module tb_scheduler;
     check_released();
 
     // watchdog on a job whose codewords never arrive
+    $display("%0d: %s", cycle, "watchdog on a job whose codewords never arrive");
     watchdog_limit = 32'd3000;
     frame_a = new_frame(8'd8, FFT_512, 1);
     index = new_job(frame_a, 4'd0, 2);
@@ -1017,6 +1023,7 @@ module tb_scheduler;
     check_released();
 
     // codeword indices run short, so admission waits for a release
+    $display("%0d: %s", cycle, "codeword indices run short, so admission waits for a release");
     frame_a = new_frame(8'd9, FFT_2048, 2);
     for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 150));
     wait_admitted(frame_a);
@@ -1035,6 +1042,7 @@ module tb_scheduler;
     check_released();
 
     // random frames with errors, aborts and backpressure
+    $display("%0d: %s", cycle, "random frames with errors, aborts and backpressure");
     error_percent = 6;
     for (int round = 0; round < 24; round++) begin
       int users_in_frame;
@@ -1066,6 +1074,7 @@ module tb_scheduler;
     end
 
     // aborts racing the normal end of a job
+    $display("%0d: %s", cycle, "aborts racing the normal end of a job");
     error_percent = 0;
     for (int round = 0; round < 10; round++) begin
       frame_a = new_frame(8'(60 + round), FFT_512, 1);
@@ -1084,6 +1093,7 @@ module tb_scheduler;
     check_released();
 
     // reset in mid-traffic, then a frame from the first cycle after it
+    $display("%0d: %s", cycle, "reset in mid-traffic, then a frame from the first cycle after it");
     frame_a = new_frame(8'd80, FFT_2048, 3);
     for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 10));
     wait_admitted(frame_a);
