@@ -48,6 +48,7 @@ module bnc_pass_control
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_final,
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_drops,
     output logic           [    NUM_JOBS-1:0]                o_detect_open,
+    output logic           [    NUM_JOBS-1:0]                o_closed,
     output cw_soft_t       [      NUM_CW-1:0]                o_cw_soft,
     output logic                                             o_pass_valid,
     input  logic                                             i_pass_ready,
@@ -485,6 +486,7 @@ module bnc_pass_control
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       o_detect_open[job] = detect_r[job] != '0;
+      o_closed[job] = extra_done_r[job] && retry_done_r[job];
     end
   end
 

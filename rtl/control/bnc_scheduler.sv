@@ -192,6 +192,7 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_final;
   logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_drops;
   logic [NUM_JOBS-1:0] detect_open;
+  logic [NUM_JOBS-1:0] closed;
 
   // events per job
   logic [NUM_JOBS-1:0] ready_hit;
@@ -459,7 +460,7 @@ module bnc_scheduler
           end
           PHASE_DRAIN: begin
             if (issued_r[job] == results_r[job] && outstanding_r[job] == '0 &&
-                !detect_open[job]) begin
+                !detect_open[job] && closed[job]) begin
               phase_r[job] <= PHASE_DONE;
             end
           end
@@ -867,6 +868,7 @@ module bnc_scheduler
       .o_closed_final   (closed_final),
       .o_closed_drops   (closed_drops),
       .o_detect_open    (detect_open),
+      .o_closed         (closed),
       .o_cw_soft        (o_cw_soft),
       .o_pass_valid     (o_pass_valid),
       .i_pass_ready     (i_pass_ready),

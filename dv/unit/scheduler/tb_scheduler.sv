@@ -43,7 +43,45 @@ module tb_scheduler;
     bit              completed;
     bit              presented;
     cycle_t          admit_cycle;
+    int              weight;
+    int              max_passes;
+    int              extra_passes;
+    int              extra_drops;
+    int              grants;
+    int              crc_percent;
+    cycle_t          release_cycle;
+    cycle_t          notice_cycle;
+    int              pass_open;
   } job_model_t;
+
+  // codeword state as seen at the ports
+  typedef struct {
+    int  job;
+    bit  in_flight;
+    bit  result_seen;
+    bit  publish_seen;
+    bit  extrinsic;
+    bit  published;
+    bit  crc;
+    int  pass;
+    bit  first_dropped;
+    bit  decoded;
+    bit  final_seen;
+  } cw_model_t;
+
+  typedef struct {
+    pass_cmd_t cmd;
+    int        job;
+    cycle_t    done_due;
+    cycle_t    report_due;
+    bit        done_sent;
+  } detect_t;
+
+  typedef struct {
+    cycle_t due;
+    int     job;
+    cw_t    cw;
+  } publish_event_t;
 
   typedef struct {
     frame_id_t id;
@@ -75,6 +113,13 @@ module tb_scheduler;
     bit          harq_written;
     bit          writes_started;
   } pass_t;
+
+  typedef struct {
+    int     job;
+    cw_t    cw;
+    int     pass;
+    cycle_t ready_cycle;
+  } extra_ready_t;
 
   typedef struct {
     cycle_t    due;
@@ -147,6 +192,26 @@ module tb_scheduler;
   int error_percent;
   logic [31:0] random_state;
 
+  // extra passes
+  cw_model_t cws[NUM_CW];
+  detect_t detect_list[$];
+  extra_ready_t extra_ready_list[$];
+  publish_event_t publish_events[$];
+  int pass_ready_percent;
+  int extra_drop_percent;
+  int user_weight[NUM_USERS];
+  int user_grants[NUM_USERS];
+  int undecoded_extra;
+  int drr_decisions;
+  int grants_checked;
+  int ref_deficit[NUM_USERS];
+  int ref_position;
+  bit drr_pending;
+  int drr_expected;
+  int ring_slot;
+  int publishes;
+  logic pass_done_valid;
+  pass_cmd_t pass_done;
   bnc_scheduler u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -183,8 +248,8 @@ module tb_scheduler;
       .o_pass_valid      (pass_valid),
       .i_pass_ready      (pass_ready),
       .o_pass            (pass),
-      .i_pass_done_valid (1'b0),
-      .i_pass_done       ('0),
+      .i_pass_done_valid (pass_done_valid),
+      .i_pass_done       (pass_done),
       .o_abort_job_valid (abort_job_valid),
       .o_abort_job       (abort_job),
       .o_compl_valid     (compl_valid),
@@ -248,6 +313,7 @@ module tb_scheduler;
     model[index].e_len = qm(model[index].modulation) * draw(20, 3000);
     model[index].harq_combine = chance(50);
     model[index].slot = -1;
+    model[index].crc_percent = 80;
     return index;
   endfunction
 
@@ -262,6 +328,8 @@ module tb_scheduler;
     word.desc.rv = 2'(index % 4);
     word.desc.new_data = !model[index].harq_combine;
     word.desc.layer_mask = 4'b0001;
+    word.desc.pass_weight = 4'(model[index].weight);
+    word.desc.max_passes = 4'(model[index].max_passes);
     word.desc.num_cw = 9'(model[index].num_cw);
     word.desc.e_len = 16'(model[index].e_len);
     word.desc.harq_in_addr = 40'h10_0000_0000 + addr_t'(index) * 40'h10_0000;
@@ -286,6 +354,7 @@ module tb_scheduler;
         if (!model[index].immediate) begin
           model[index].admitted = 1;
           model[index].admit_cycle = cycle;
+          user_weight[model[index].user] = model[index].weight;
         end
         job_valid <= 1'b0;
       end else if (!job_valid && offer_queue.size() != 0 && chance(40)) begin
@@ -313,6 +382,9 @@ module tb_scheduler;
               model[index].slot = slot;
               model[index].cw_base = int'(jobs[slot].cw_base);
               slot_job[slot] = index;
+              for (int number = 0; number < model[index].num_cw; number++) begin
+                cws[(model[index].cw_base + number) % NUM_CW] = '{job: index, default: 0};
+              end
               if (int'(jobs[slot].num_cw) != model[index].num_cw ||
                   int'(jobs[slot].columns) != model[index].e_len / qm(
                       model[index].modulation
@@ -391,9 +463,27 @@ module tb_scheduler;
   // overflow is reported per symbol, here split over the pilot and the last symbol
   task automatic end_frame(input int frame, input int overflow);
     send_event(EVENT_PILOT_DONE, frame, 0, overflow / 2);
-    send_event(EVENT_SYMBOL_DONE, frame, frames[frame].symbols, overflow - overflow / 2);
+    for (int symbol = 1; symbol < frames[frame].symbols; symbol++) send_symbol(frame, symbol, 0);
+    send_symbol(frame, frames[frame].symbols, overflow - overflow / 2);
     send_event(EVENT_FRAME_END, frame, frames[frame].symbols, 0);
     frames[frame].overflow = overflow;
+  endtask
+
+  // every data symbol takes the next ring slot
+  task automatic send_symbol(input int frame, input int symbol, input int overflow);
+    frame_event <= '0;
+    frame_event.valid <= 1'b1;
+    frame_event.kind <= EVENT_SYMBOL_DONE;
+    frame_event.cfg.frame_id <= frames[frame].id;
+    frame_event.cfg.fft_size <= frames[frame].fft_size;
+    frame_event.cfg.cp_len <= 10'(frames[frame].cp_len);
+    frame_event.cfg.num_symbols <= SYMBOL_W'(frames[frame].symbols);
+    frame_event.symbol <= SYMBOL_W'(symbol);
+    frame_event.slot <= slot_t'(ring_slot);
+    frame_event.overflow_count <= 16'(overflow);
+    ring_slot = (ring_slot + 1) % NUM_SLOTS;
+    @(posedge clk);
+    frame_event <= '0;
   endtask
 
   task automatic cut_frame(input int frame, input int symbols);
@@ -445,8 +535,45 @@ module tb_scheduler;
   endtask
 
   always @(posedge clk) begin
+    int extra_pick;
     cw_ready_valid <= 1'b0;
-    if (rst_n && env_on && report_queue.size() != 0 && chance(30)) begin
+    extra_pick = -1;
+    foreach (detect_list[entry]) begin
+      if (extra_pick < 0 && detect_list[entry].done_sent &&
+          detect_list[entry].report_due <= cycle) begin
+        extra_pick = entry;
+      end
+    end
+    if (rst_n && env_on && extra_pick >= 0) begin
+      detect_t entry;
+      int index;
+      entry = detect_list[extra_pick];
+      detect_list.delete(extra_pick);
+      index = entry.job;
+      // rate recovery reports nothing for a job after its stop notice
+      if (!model[index].notified) begin
+        bit dropped;
+        dropped = chance(extra_drop_percent);
+        cw_ready_valid <= 1'b1;
+        cw_ready <= '0;
+        cw_ready.job <= entry.cmd.job;
+        cw_ready.cw <= entry.cmd.cw;
+        cw_ready.extra <= 1'b1;
+        cw_ready.dropped <= dropped;
+        if (dropped) begin
+          model[index].pass_open--;
+          undecoded_extra--;
+          cws[entry.cmd.cw].in_flight = 0;
+          if (entry.cmd.pass != 0) begin
+            model[index].extra_drops++;
+            cws[entry.cmd.cw].final_seen = 1;
+          end
+        end else begin
+          extra_ready_list.push_back('{job: index, cw: entry.cmd.cw, pass: int'(entry.cmd.pass),
+                                     ready_cycle: cycle});
+        end
+      end
+    end else if (rst_n && env_on && report_queue.size() != 0 && chance(30)) begin
       int index;
       index = report_queue.pop_front();
       if (model[index].slot >= 0 && !model[index].notified &&
@@ -456,12 +583,13 @@ module tb_scheduler;
         dropped = chance(error_percent);
         partial = !dropped && chance(error_percent);
         cw_ready_valid <= 1'b1;
+        cw_ready <= '0;
         cw_ready.job <= job_t'(model[index].slot);
         cw_ready.cw <= cw_t'((model[index].cw_base + model[index].reported) % NUM_CW);
         cw_ready.dropped <= dropped;
         cw_ready.partial <= partial;
-        if (dropped) model[index].drops++;
-        if (dropped || partial) model[index].harq_bad = 1;
+        if (dropped) cws[(model[index].cw_base + model[index].reported) % NUM_CW].first_dropped = 1;
+        if (partial) model[index].harq_bad = 1;
         if (!dropped) begin
           ready_list.push_back('{job: index,
                                cw: (model[index].cw_base + model[index].reported) % NUM_CW,
@@ -492,9 +620,18 @@ module tb_scheduler;
         int position;
         int number;
         pass_t new_pass;
+        offered = offer_open ? offer_cycle : cycle;
         index = slot_job[decode.job];
         position = -1;
         if (index < 0) $fatal(1, "decode for an unknown job slot %0d", decode.job);
+        foreach (extra_ready_list[entry]) begin
+          if (extra_ready_list[entry].job == index && extra_ready_list[entry].cw == decode.cw) begin
+            position = entry;
+          end
+        end
+        if (position >= 0) begin
+          check_extra_decode(index, position);
+        end else begin
         foreach (ready_list[entry]) begin
           if (ready_list[entry].job == index && ready_list[entry].cw == int'(decode.cw)) begin
             position = entry;
@@ -528,12 +665,16 @@ module tb_scheduler;
           $fatal(1, "decode addresses wrong for job %0d codeword %0d", index, number);
         end
         ready_list.delete(position);
+        cws[decode.cw].in_flight = 1;
+        cws[decode.cw].pass = 0;
+        end
+        check_publish_bit(index);
         model[index].issued++;
         decode_count++;
         new_pass.cmd = decode;
         new_pass.job = index;
         new_pass.due = cycle + cycle_t'(draw(20, 150));
-        new_pass.crc_ok = chance(80);
+        new_pass.crc_ok = chance(model[index].crc_percent);
         new_pass.harq_written = !new_pass.crc_ok && !chance(error_percent);
         new_pass.writes_started = 0;
         engine_queue[decode.engine].push_back(new_pass);
@@ -544,6 +685,51 @@ module tb_scheduler;
       decode_ready <= chance(decode_ready_percent);
     end
   end
+
+  // a per-codeword pass decode, never ahead of a first pass that waits
+  cycle_t offered;
+
+  task automatic check_extra_decode(input int index, input int position);
+    extra_ready_t entry;
+    int number;
+    entry = extra_ready_list[position];
+    foreach (ready_list[other]) begin
+      if (!model[ready_list[other].job].notified && ready_list[other].ready_cycle + 12 < offered &&
+          frames[model[ready_list[other].job].frame].started) begin
+        $fatal(1, "per-codeword decode of job %0d ahead of a waiting first pass of job %0d", index,
+               ready_list[other].job);
+      end
+    end
+    number = (int'(decode.cw) - model[index].cw_base + NUM_CW) % NUM_CW;
+    if (int'(decode.pass) != entry.pass || decode.user !== model[index].user ||
+        decode.e_len !== 16'(model[index].e_len) ||
+        decode.harq_combine !== model[index].harq_combine ||
+        decode.out_addr !== 40'h30_0000_0000 + addr_t'(index) * 40'h10_0000 +
+        addr_t'(number * (1 + index % 39) * 16) ||
+        decode.harq_in_addr !== 40'h10_0000_0000 + addr_t'(index) * 40'h10_0000 +
+        addr_t'(number * (1 + index % 320) * 16)) begin
+      $fatal(1, "per-codeword decode fields wrong for job %0d codeword %0d pass %0d", index,
+             decode.cw, decode.pass);
+    end
+    extra_ready_list.delete(position);
+    if (!model[index].notified) begin
+      model[index].pass_open--;
+      undecoded_extra--;
+    end
+  endtask
+
+  // publish is cleared exactly when the frame's release was due at the offer
+  task automatic check_publish_bit(input int index);
+    cycle_t release_cycle;
+    release_cycle = model[index].release_cycle;
+    if (decode.publish && release_cycle != 0 && release_cycle + 4 < offered) begin
+      $fatal(1, "decode of job %0d publishes after its release was due", index);
+    end
+    if (!decode.publish && (release_cycle == 0 || release_cycle > offered)) begin
+      $fatal(1, "decode of job %0d without publish before its release (%0d, offer %0d, now %0d, %b)",
+             index, release_cycle, offered, cycle, jobs[decode.job].release_due);
+    end
+  endtask
 
   task automatic schedule_done(input int index, input cycle_t due, input bit is_read,
                                input logic [1:0] client);
@@ -572,8 +758,13 @@ module tb_scheduler;
           pass_t done_pass;
           done_pass = engine_queue[engine].pop_front();
           model[done_pass.job].results++;
+          cws[done_pass.cmd.cw].result_seen = 1;
+          cws[done_pass.cmd.cw].extrinsic = result[engine].extrinsic_sent;
           if (!result[engine].dropped) begin
             model[done_pass.job].passes++;
+            if (done_pass.cmd.pass != 0) model[done_pass.job].extra_passes++;
+            else cws[done_pass.cmd.cw].decoded = 1;
+            if (done_pass.crc_ok) cws[done_pass.cmd.cw].crc = 1;
             if (done_pass.crc_ok) model[done_pass.job].crc++;
             if (!done_pass.crc_ok && !done_pass.harq_written) model[done_pass.job].harq_bad = 1;
           end
@@ -599,7 +790,234 @@ module tb_scheduler;
           result[engine].crc_ok <= head.crc_ok;
           result[engine].harq_written <= head.harq_written;
           result[engine].dropped <= !engine_queue[engine][0].writes_started;
+          result[engine].extrinsic_sent <= engine_queue[engine][0].writes_started &&
+              head.cmd.publish;
+          if (engine_queue[engine][0].writes_started && head.cmd.publish) begin
+            publish_events.push_back('{due: cycle + cycle_t'(draw(0, 40)) - 20, job: head.job,
+                                       cw: head.cmd.cw});
+          end
         end
+      end
+    end
+  end
+
+  // a pass ends at its result, or at its result and publish report together
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int cw = 0; cw < NUM_CW; cw++) begin
+        if (cws[cw].in_flight && cws[cw].result_seen &&
+            (!cws[cw].extrinsic || cws[cw].publish_seen)) begin
+          cws[cw].in_flight = 0;
+        end
+      end
+    end
+  end
+
+  // remapper reports, dropping the flip once release is due or the job stopped
+  cw_t flip_cw;
+  int flip_check;
+  bit flip_expected;
+  logic flip_version;
+
+  always @(posedge clk) begin
+    publish_valid <= 1'b0;
+    if (flip_check == 1) begin
+      if (flip_expected && cw_soft[flip_cw] !== {SOFT_PUBLISHED, flip_version}) begin
+        $fatal(1, "codeword %0d not published after its flip", flip_cw);
+      end
+    end
+    if (flip_check > 0) flip_check--;
+    if (rst_n && env_on) begin
+      int pick;
+      pick = -1;
+      foreach (publish_events[entry]) begin
+        if (pick < 0 && publish_events[entry].due <= cycle) pick = entry;
+      end
+      if (pick >= 0) begin
+        publish_event_t entry;
+        int index;
+        bit flipped;
+        entry = publish_events[pick];
+        publish_events.delete(pick);
+        index = entry.job;
+        flipped = model[index].slot >= 0 && !jobs[model[index].slot].release_due &&
+            cw_soft[entry.cw].state != SOFT_ABORTED && !model[index].notified;
+        publish_valid <= 1'b1;
+        publish.cw <= entry.cw;
+        publish.job <= job_t'(model[index].slot);
+        publish.version <= !cw_soft[entry.cw].version;
+        publish.flipped <= flipped;
+        cws[entry.cw].publish_seen = 1;
+        cws[entry.cw].published = flipped;
+        publishes++;
+        flip_cw = entry.cw;
+        flip_check = 2;
+        flip_expected = flipped;
+        flip_version = !cw_soft[entry.cw].version;
+      end
+    end
+  end
+
+  // release due as seen by each job, and the states of a stopped job's codewords
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int slot = 0; slot < NUM_JOBS; slot++) begin
+        if (slot_job[slot] >= 0 && jobs[slot].release_due && model[slot_job[slot]].release_cycle == 0) begin
+          model[slot_job[slot]].release_cycle = cycle;
+        end
+        if (slot_job[slot] >= 0 && model[slot_job[slot]].notice_cycle != 0 &&
+            cycle == model[slot_job[slot]].notice_cycle + 2) begin
+          for (int number = 0; number < model[slot_job[slot]].num_cw; number++) begin
+            int cw;
+            cw = (model[slot_job[slot]].cw_base + number) % NUM_CW;
+            if (cw_soft[cw].state !== SOFT_ABORTED) begin
+              $fatal(1, "codeword %0d of stopped job %0d not aborted", cw, slot_job[slot]);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // detector, one pass at a time, with the legality of every grant checked
+  bit pass_offered;
+  bit pass_offer_release;
+
+  always @(posedge clk) begin
+    if (!rst_n || !env_on) begin
+      pass_ready <= 1'b0;
+      pass_offered = 0;
+    end else begin
+      if (pass_valid && !pass_offered) begin
+        pass_offered = 1;
+        pass_offer_release = jobs[pass.job].release_due;
+      end
+      if (pass_valid && pass_ready) begin
+        check_grant();
+        pass_offered = 0;
+      end
+      pass_ready <= chance(pass_ready_percent);
+    end
+  end
+
+  task automatic check_grant();
+    int index;
+    cw_model_t entry;
+    detect_t detection;
+    index = slot_job[pass.job];
+    if (index < 0) $fatal(1, "pass for an unknown job slot %0d", pass.job);
+    entry = cws[pass.cw];
+    if (entry.job != index) $fatal(1, "pass for codeword %0d outside job %0d", pass.cw, index);
+    if (pass_offer_release) $fatal(1, "pass granted to job %0d with its release due", index);
+    if (model[index].notified) $fatal(1, "pass granted to stopped job %0d", index);
+    if (entry.in_flight) $fatal(1, "pass granted to codeword %0d with a pass in flight", pass.cw);
+    if (pass.pass == '0) begin
+      if (!entry.first_dropped || entry.decoded) begin
+        $fatal(1, "retry of codeword %0d that was not dropped", pass.cw);
+      end
+    end else begin
+      if (!entry.published || entry.crc || int'(pass.pass) != entry.pass + 1 ||
+          int'(pass.pass) >= model[index].max_passes || model[index].weight == 0) begin
+        $fatal(1, "extra pass %0d of codeword %0d not eligible: published %0d crc %0d pass %0d",
+               pass.pass, pass.cw, entry.published, entry.crc, entry.pass);
+      end
+      if (drr_expected != int'(model[index].user)) begin
+        $fatal(1, "extra pass for user %0d, round robin granted %0d", model[index].user,
+               drr_expected);
+      end
+      user_grants[model[index].user]++;
+      drr_expected = -1;
+    end
+    cws[pass.cw].in_flight = 1;
+    cws[pass.cw].pass = int'(pass.pass);
+    cws[pass.cw].result_seen = 0;
+    cws[pass.cw].publish_seen = 0;
+    cws[pass.cw].published = 0;
+    model[index].grants++;
+    model[index].pass_open++;
+    undecoded_extra++;
+    grants_checked++;
+    if (undecoded_extra > NUM_ENGINES) begin
+      $fatal(1, "%0d per-codeword passes without a decode", undecoded_extra);
+    end
+    detection.cmd = pass;
+    detection.job = index;
+    detection.done_due = cycle + cycle_t'(draw(10, 120));
+    detection.report_due = detection.done_due + cycle_t'(draw(1, 30));
+    detection.done_sent = 0;
+    detect_list.push_back(detection);
+  endtask
+
+  always @(posedge clk) begin
+    pass_done_valid <= 1'b0;
+    if (rst_n && env_on) begin
+      foreach (detect_list[entry]) begin
+        if (!pass_done_valid && !detect_list[entry].done_sent &&
+            detect_list[entry].done_due <= cycle) begin
+          pass_done_valid <= 1'b1;
+          pass_done <= detect_list[entry].cmd;
+          detect_list[entry].done_sent = 1;
+          break;
+        end
+      end
+    end
+  end
+
+  // deficit round robin reference, fed the candidates of each decision
+  function automatic int reference_grant(input logic [NUM_USERS-1:0] candidate,
+                                         input logic [NUM_USERS-1:0][3:0] weight);
+    bit any;
+    any = 0;
+    for (int user = 0; user < NUM_USERS; user++) begin
+      if (candidate[user] && weight[user] != 0) any = 1;
+    end
+    if (!any) return -1;
+    forever begin
+      int user;
+      user = ref_position;
+      ref_position = (ref_position + 1) % NUM_USERS;
+      if (!candidate[user]) begin
+        ref_deficit[user] = 0;
+      end else begin
+        ref_deficit[user] += int'(weight[user]);
+        if (ref_deficit[user] >= 16) begin
+          ref_deficit[user] -= 16;
+          return user;
+        end
+      end
+    end
+  endfunction
+
+  int drr_reference;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_pass_control.u_pass_select.u_drr.o_done) begin
+        if (!drr_pending) $fatal(1, "round robin decision without a start");
+        if (u_dut.u_pass_control.u_pass_select.u_drr.o_granted !== (drr_reference >= 0) ||
+            (drr_reference >= 0 &&
+            int'(u_dut.u_pass_control.u_pass_select.u_drr.o_user) != drr_reference)) begin
+          $fatal(1, "round robin granted %0d/%0d, reference %0d",
+                 u_dut.u_pass_control.u_pass_select.u_drr.o_granted,
+                 u_dut.u_pass_control.u_pass_select.u_drr.o_user, drr_reference);
+        end
+        drr_pending = 0;
+        drr_decisions++;
+        if (drr_reference >= 0) drr_expected = drr_reference;
+      end
+      if (u_dut.u_pass_control.u_pass_select.drr_start) begin
+        logic [NUM_USERS-1:0] candidate;
+        logic [NUM_USERS-1:0][3:0] weight;
+        candidate = u_dut.u_pass_control.u_pass_select.candidate;
+        weight = u_dut.u_pass_control.weight_r;
+        for (int user = 0; user < NUM_USERS; user++) begin
+          if (candidate[user] && int'(weight[user]) != user_weight[user]) begin
+            $fatal(1, "user %0d round robin weight %0d, newest job's %0d", user, weight[user],
+                   user_weight[user]);
+          end
+        end
+        drr_reference = reference_grant(candidate, weight);
+        drr_pending = 1;
       end
     end
   end
@@ -648,6 +1066,9 @@ module tb_scheduler;
       index = slot_job[abort_job];
       if (index < 0) $fatal(1, "stop notice for an empty slot %0d", abort_job);
       model[index].notified = 1;
+      model[index].notice_cycle = cycle;
+      undecoded_extra -= model[index].pass_open;
+      model[index].pass_open = 0;
     end
   end
 
@@ -668,8 +1089,29 @@ module tb_scheduler;
     return STATUS_OK;
   endfunction
 
+  // drops are counted for extra passes and for codewords left without any decode
+  function automatic int job_drops(input int index);
+    int count;
+    count = model[index].extra_drops;
+    for (int number = 0; number < model[index].num_cw; number++) begin
+      cw_model_t entry;
+      entry = cws[(model[index].cw_base + number) % NUM_CW];
+      if (entry.first_dropped && !entry.decoded && !entry.in_flight) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic bit all_decoded(input int index);
+    for (int number = 0; number < model[index].num_cw; number++) begin
+      if (!cws[(model[index].cw_base + number) % NUM_CW].decoded) return 0;
+    end
+    return 1;
+  endfunction
+
   function automatic bit fields_match(input int index, input bit watchdog);
     bit same;
+    model[index].drops = job_drops(index);
+    if (model[index].drops > model[index].extra_drops) model[index].harq_bad = 1;
     same = compl.status === expected_status(index, watchdog);
     same &= int'(compl.crc_pass) == model[index].crc;
     same &= int'(compl.decode_fail) == model[index].num_cw - model[index].crc;
@@ -680,8 +1122,8 @@ module tb_scheduler;
     same &= int'(compl.write_error_count) == model[index].write_errors;
     same &= int'(compl.overflow_count) == frames[model[index].frame].overflow;
     same &= compl.harq_valid === !model[index].harq_bad;
-    same &= compl.data_valid === (!model[index].data_bad &&
-                                  model[index].data_done >= model[index].num_cw);
+    same &= compl.data_valid === (!model[index].data_bad && all_decoded(index));
+    same &= int'(compl.extra_passes) == model[index].extra_passes;
     same &= compl.first_pass_time === model[index].first_time;
     same &= compl.frame_id === frames[model[index].frame].id;
     same &= compl.user === model[index].user;
@@ -728,6 +1170,18 @@ module tb_scheduler;
           if (model[index].issued != model[index].results) begin
             $fatal(1, "job %0d completed with a pass in flight", index);
           end
+          foreach (detect_list[entry]) begin
+            if (detect_list[entry].job == index && !detect_list[entry].done_sent) begin
+              $fatal(1, "job %0d completed with a pass in detection", index);
+            end
+          end
+          if (!model[index].notified) begin
+            for (int number = 0; number < model[index].num_cw; number++) begin
+              if (cws[(model[index].cw_base + number) % NUM_CW].in_flight) begin
+                $fatal(1, "job %0d completed with codeword %0d in flight", index, number);
+              end
+            end
+          end
           if (!fields_match(index, watchdog)) begin
             $display("overflow %0d/%0d frame %0d/%0d user %0d/%0d cw %0d/%0d",
                      compl.overflow_count, frames[model[index].frame].overflow, compl.frame_id,
@@ -735,9 +1189,10 @@ module tb_scheduler;
                      model[index].num_cw);
             $fatal(
                 1,
-                "job %0d: status %0d/%0d crc %0d/%0d passes %0d/%0d drops %0d/%0d window %0d/%0d errors %0d,%0d/%0d,%0d harq %b data %b first %0d/%0d",
+                "job %0d: status %0d/%0d crc %0d/%0d passes %0d/%0d extra %0d/%0d drops %0d/%0d window %0d/%0d errors %0d,%0d/%0d,%0d harq %b data %b first %0d/%0d",
                 index, compl.status, expected_status(index, watchdog), compl.crc_pass,
-                model[index].crc, compl.passes, model[index].passes, compl.drop_count,
+                model[index].crc, compl.passes, model[index].passes, compl.extra_passes,
+                model[index].extra_passes, compl.drop_count,
                 model[index].drops, compl.window_count, model[index].window, compl.read_error_count,
                 compl.write_error_count, model[index].read_errors, model[index].write_errors,
                 compl.harq_valid, compl.data_valid, compl.first_pass_time, model[index].first_time);
@@ -814,7 +1269,6 @@ module tb_scheduler;
         weight_release || abort_job_valid)) begin
       $fatal(1, "scheduler active in reset");
     end
-    if (rst_n && pass_valid) $fatal(1, "extra-pass outputs driven");
   end
 
   // helpers
@@ -872,6 +1326,16 @@ module tb_scheduler;
     report_queue.delete();
     done_events.delete();
     for (int engine = 0; engine < NUM_ENGINES; engine++) engine_queue[engine].delete();
+    detect_list.delete();
+    extra_ready_list.delete();
+    publish_events.delete();
+    undecoded_extra = 0;
+    drr_pending = 0;
+    drr_expected = -1;
+    ref_position = 0;
+    ring_slot = 0;
+    for (int user = 0; user < NUM_USERS; user++) ref_deficit[user] = 0;
+    for (int cw = 0; cw < NUM_CW; cw++) cws[cw] = '{job: -1, default: 0};
     for (int slot = 0; slot < NUM_JOBS; slot++) slot_job[slot] = -1;
     for (int index = 0; index < job_count; index++) model[index].completed = 1;
     for (int index = 0; index < frame_count; index++) frames[index].released = 1;
@@ -914,9 +1378,13 @@ module tb_scheduler;
     job = '0;
     abort_tag = '0;
     weight_progress = '0;
-    publish_valid = 1'b0;
     publish = '0;
-    pass_ready = 1'b1;
+    pass_ready_percent = 60;
+    extra_drop_percent = 0;
+    drr_decisions = 0;
+    grants_checked = 0;
+    publishes = 0;
+    for (int user = 0; user < NUM_USERS; user++) user_weight[user] = 0;
     sweep_done = '0;
     cw_ready = '0;
     dma_done = '0;
@@ -1111,6 +1579,8 @@ module tb_scheduler;
 
     $display("scheduler: %0d completions, %0d decodes, %0d order checks, %0d frames released",
              completions, decode_count, edf_checks, released_frames);
+    $display("scheduler: %0d round robin decisions, %0d grants checked, %0d publish reports",
+             drr_decisions, grants_checked, publishes);
     $display("TEST PASSED");
     $finish;
   end
