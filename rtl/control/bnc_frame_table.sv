@@ -250,7 +250,7 @@ module bnc_frame_table
           records_r[index].has_slot <= 1'b1;
           records_r[index].first_slot <= i_event.slot - slot_t'(i_event.symbol) + 1'b1;
         end
-        if (records_r[index].has_slot && slot_distance[index] <= SLOT_W'(1)) begin
+        if (valid_r[index] && records_r[index].has_slot && slot_distance[index] <= SLOT_W'(1)) begin
           records_r[index].slot_due <= 1'b1;
         end
         if (event_hit[index] && cut_event) begin

@@ -49,6 +49,7 @@ module tb_scheduler;
     int              extra_drops;
     int              grants;
     int              crc_percent;
+    int              drop_percent;
     cycle_t          release_cycle;
     cycle_t          notice_cycle;
     int              pass_open;
@@ -580,7 +581,7 @@ module tb_scheduler;
           model[index].reported < model[index].num_cw) begin
         bit dropped;
         bit partial;
-        dropped = chance(error_percent);
+        dropped = chance(error_percent + model[index].drop_percent);
         partial = !dropped && chance(error_percent);
         cw_ready_valid <= 1'b1;
         cw_ready <= '0;
@@ -818,12 +819,18 @@ module tb_scheduler;
   int flip_check;
   bit flip_expected;
   logic flip_version;
+  cw_soft_t flip_before;
 
   always @(posedge clk) begin
     publish_valid <= 1'b0;
     if (flip_check == 1) begin
-      if (flip_expected && cw_soft[flip_cw] !== {SOFT_PUBLISHED, flip_version}) begin
+      if (flip_expected && cw_soft[flip_cw] !== {SOFT_PUBLISHED, flip_version} &&
+          !(cw_soft[flip_cw].state === SOFT_ABORTED && model[cws[flip_cw].job].notified)) begin
         $fatal(1, "codeword %0d not published after its flip", flip_cw);
+      end
+      if (!flip_expected && cw_soft[flip_cw] !== flip_before &&
+          cw_soft[flip_cw].state !== SOFT_ABORTED) begin
+        $fatal(1, "codeword %0d changed by a dropped flip", flip_cw);
       end
     end
     if (flip_check > 0) flip_check--;
@@ -853,6 +860,7 @@ module tb_scheduler;
         flip_cw = entry.cw;
         flip_check = 2;
         flip_expected = flipped;
+        flip_before = cw_soft[entry.cw];
         flip_version = !cw_soft[entry.cw].version;
       end
     end
@@ -1272,6 +1280,10 @@ module tb_scheduler;
   end
 
   // helpers
+  task automatic section(input string name);
+    $display("%0d: %s", cycle, name);
+  endtask
+
   task automatic wait_cycles(input int count);
     repeat (count) @(posedge clk);
   endtask
@@ -1356,8 +1368,61 @@ module tb_scheduler;
     end
   endtask
 
+  // a job whose codewords keep failing, for passes beyond the first
+  function automatic int extra_job(input int frame, input user_t user, input int num_cw,
+                                   input int weight, input int max_passes);
+    int index;
+    index = new_job(frame, user, num_cw);
+    model[index].modulation = MOD_QPSK;
+    model[index].e_len = 2 * 100;
+    model[index].weight = weight;
+    model[index].max_passes = max_passes;
+    model[index].crc_percent = 0;
+    return index;
+  endfunction
+
+  task automatic open_users(input int quota);
+    for (int user = 0; user < NUM_USERS; user++) begin
+      users[user].enable = 1'b1;
+      users[user].quota = QUOTA_W'(quota);
+    end
+  endtask
+
+  function automatic int grants_of(input int first, input int last);
+    int total;
+    total = 0;
+    for (int user = first; user <= last; user++) total += user_grants[user];
+    return total;
+  endfunction
+
+  function automatic int passes_in_flight(input int index);
+    int count;
+    count = 0;
+    for (int number = 0; number < model[index].num_cw; number++) begin
+      cw_model_t entry;
+      entry = cws[(model[index].cw_base + number) % NUM_CW];
+      if (entry.in_flight && entry.pass != 0) count++;
+    end
+    return count;
+  endfunction
+
+  task automatic wait_until_grants(input int first, input int last, input int count,
+                                   input int limit);
+    int guard;
+    guard = 0;
+    while (grants_of(first, last) < count) begin
+      @(posedge clk);
+      if (++guard > limit) begin
+        $fatal(1, "users %0d to %0d had %0d extra passes after %0d cycles", first, last,
+               grants_of(first, last), limit);
+      end
+    end
+  endtask
+
   int frame_a;
   int frame_b;
+  int jobs_of[$];
+  int counts[NUM_USERS];
   int index;
   int seed;
 
@@ -1392,7 +1457,7 @@ module tb_scheduler;
     reset_all(4);
 
     // a late job offered in the first cycle after reset
-    $display("%0d: %s", cycle, "a late job offered in the first cycle after reset");
+    section("a late job offered in the first cycle after reset");
     frame_a = new_frame(8'd1, FFT_2048, 2);
     index = new_job(frame_a, 4'd0, 3);
     model[index].immediate = 1;
@@ -1403,7 +1468,7 @@ module tb_scheduler;
     wait_completions(200);
 
     // invalid jobs complete at once with their reason
-    $display("%0d: %s", cycle, "invalid jobs complete at once with their reason");
+    section("invalid jobs complete at once with their reason");
     for (int reason = 1; reason <= 13; reason++) begin
       index = new_job(frame_a, 4'(reason), 2);
       model[index].immediate = 1;
@@ -1413,7 +1478,7 @@ module tb_scheduler;
     wait_completions(2000);
 
     // one frame, three users
-    $display("%0d: %s", cycle, "one frame, three users");
+    section("one frame, three users");
     frame_a = new_frame(8'd2, FFT_2048, 2);
     for (int user = 0; user < 3; user++) void'(new_job(frame_a, 4'(user), 2 + 3 * user));
     for (int index = job_count - 3; index < job_count; index++) offer_queue.push_back(index);
@@ -1425,7 +1490,7 @@ module tb_scheduler;
     check_released();
 
     // earliest deadline first: a short frame started after a long one goes first
-    $display("%0d: %s", cycle, "earliest deadline first: a short frame started after a long one goes first");
+    section("earliest deadline first: a short frame started after a long one goes first");
     frame_a = new_frame(8'd3, FFT_2048, 13);
     for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 6));
     wait_admitted(frame_a);
@@ -1450,7 +1515,7 @@ module tb_scheduler;
     check_released();
 
     // jobs bound to a replaced configuration, a lost frame and a cut frame
-    $display("%0d: %s", cycle, "jobs bound to a replaced configuration, a lost frame and a cut frame");
+    section("jobs bound to a replaced configuration, a lost frame and a cut frame");
     frame_a = new_frame(8'd5, FFT_1024, 3);
     for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 3));
     wait_admitted(frame_a);
@@ -1475,7 +1540,7 @@ module tb_scheduler;
     check_released();
 
     // watchdog on a job whose codewords never arrive
-    $display("%0d: %s", cycle, "watchdog on a job whose codewords never arrive");
+    section("watchdog on a job whose codewords never arrive");
     watchdog_limit = 32'd3000;
     frame_a = new_frame(8'd8, FFT_512, 1);
     index = new_job(frame_a, 4'd0, 2);
@@ -1491,7 +1556,7 @@ module tb_scheduler;
     check_released();
 
     // codeword indices run short, so admission waits for a release
-    $display("%0d: %s", cycle, "codeword indices run short, so admission waits for a release");
+    section("codeword indices run short, so admission waits for a release");
     frame_a = new_frame(8'd9, FFT_2048, 2);
     for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 150));
     wait_admitted(frame_a);
@@ -1510,7 +1575,7 @@ module tb_scheduler;
     check_released();
 
     // random frames with errors, aborts and backpressure
-    $display("%0d: %s", cycle, "random frames with errors, aborts and backpressure");
+    section("random frames with errors, aborts and backpressure");
     error_percent = 6;
     for (int round = 0; round < 24; round++) begin
       int users_in_frame;
@@ -1542,7 +1607,7 @@ module tb_scheduler;
     end
 
     // aborts racing the normal end of a job
-    $display("%0d: %s", cycle, "aborts racing the normal end of a job");
+    section("aborts racing the normal end of a job");
     error_percent = 0;
     for (int round = 0; round < 10; round++) begin
       frame_a = new_frame(8'(60 + round), FFT_512, 1);
@@ -1560,8 +1625,144 @@ module tb_scheduler;
     wait_cycles(20);
     check_released();
 
+    // extra passes shared by saturated users of weights 15, 10, 5 and 1
+    section("extra passes shared by saturated users of weights 15, 10, 5 and 1");
+    error_percent = 0;
+    decode_ready_percent = 80;
+    compl_ready_percent = 80;
+    open_users(1023);
+    for (int user = 0; user < NUM_USERS; user++) user_grants[user] = 0;
+    frame_a = new_frame(8'd90, FFT_512, 2);
+    jobs_of.delete();
+    jobs_of.push_back(extra_job(frame_a, 4'd0, 24, 15, 15));
+    jobs_of.push_back(extra_job(frame_a, 4'd1, 24, 10, 15));
+    jobs_of.push_back(extra_job(frame_a, 4'd2, 24, 5, 15));
+    jobs_of.push_back(extra_job(frame_a, 4'd3, 24, 1, 15));
+    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_until_grants(0, 3, 400, 200000);
+    for (int user = 0; user < 4; user++) counts[user] = user_grants[user];
+    begin
+      int weights[4] = '{15, 10, 5, 1};
+      int total;
+      total = counts[0] + counts[1] + counts[2] + counts[3];
+      for (int user = 0; user < 4; user++) begin
+        real share;
+        real target;
+        share = real'(counts[user]) / real'(total);
+        target = real'(weights[user]) / 31.0;
+        $display("user %0d weight %0d: %0d of %0d extra passes, share %0.4f, weight share %0.4f",
+                 user, weights[user], counts[user], total, share, target);
+        if (counts[user] < 10 || share < 0.9 * target || share > 1.1 * target) begin
+          $fatal(1, "user %0d share %0.4f outside 10%% of %0.4f", user, share, target);
+        end
+      end
+    end
+    // the users leave the round as their codewords pass
+    section("the users leave the round as their codewords pass");
+    foreach (jobs_of[entry]) model[jobs_of[entry]].crc_percent = 100;
+    wait_completions(200000);
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+
+    // weight 0 gets no extra pass, a maximum of two passes gives one each
+    section("weight 0 gets no extra pass, a maximum of two passes gives one each");
+    frame_a = new_frame(8'd91, FFT_1024, 3);
+    jobs_of.delete();
+    for (int user = 0; user < NUM_USERS; user++) user_grants[user] = 0;
+    jobs_of.push_back(extra_job(frame_a, 4'd4, 6, 0, 4));
+    jobs_of.push_back(extra_job(frame_a, 4'd5, 5, 8, 2));
+    jobs_of.push_back(extra_job(frame_a, 4'd6, 4, 3, 3));
+    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_completions(100000);
+    if (model[jobs_of[0]].extra_passes != 0 || model[jobs_of[1]].extra_passes != 5 ||
+        model[jobs_of[2]].extra_passes != 8 || user_grants[4] != 0) begin
+      $fatal(1, "extra passes %0d, %0d, %0d against 0, 5 and 8", model[jobs_of[0]].extra_passes,
+             model[jobs_of[1]].extra_passes, model[jobs_of[2]].extra_passes);
+    end
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+
+    // quota retry as a per-codeword pass, and a quota too small for any retry
+    section("quota retry as a per-codeword pass, and a quota too small for any retry");
+    frame_a = new_frame(8'd92, FFT_512, 2);
+    jobs_of.delete();
+    jobs_of.push_back(extra_job(frame_a, 4'd7, 12, 6, 3));
+    jobs_of.push_back(extra_job(frame_a, 4'd8, 6, 6, 3));
+    model[jobs_of[0]].drop_percent = 40;
+    model[jobs_of[1]].drop_percent = 50;
+    users[8].quota = '0;
+    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_completions(100000);
+    if (!all_decoded(jobs_of[0]) || job_drops(jobs_of[0]) != 0) begin
+      $fatal(1, "dropped codewords of job %0d not retried", jobs_of[0]);
+    end
+    if (job_drops(jobs_of[1]) == 0) $fatal(1, "no codeword of job %0d dropped", jobs_of[1]);
+    users[8].quota = 10'd1023;
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+
+    // a new frame's data symbols force the release with an extra pass in flight
+    section("a new frame's data symbols force the release with an extra pass in flight");
+    frame_a = new_frame(8'd93, FFT_512, 2);
+    index = extra_job(frame_a, 4'd9, 4, 15, 15);
+    offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    while (passes_in_flight(index) == 0 || model[index].grants < 6) @(posedge clk);
+    frame_b = new_frame(8'd94, FFT_512, 13);
+    start_frame(frame_b);
+    report_channel(frame_b, 1'b0);
+    end_frame(frame_b, 0);
+    wait_cycles(2);
+    if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
+    if (passes_in_flight(index) == 0) $fatal(1, "no extra pass in flight at the release");
+    wait_completions(100000);
+    sweep_frame(frame_a);
+    sweep_frame(frame_b);
+    wait_cycles(20);
+    check_released();
+
+    // abort with an extra pass in detection, and a watchdog in mid-pass
+    section("abort with an extra pass in detection, and a watchdog in mid-pass");
+    frame_a = new_frame(8'd95, FFT_512, 2);
+    index = extra_job(frame_a, 4'd10, 6, 15, 15);
+    offer_queue.push_back(index);
+    frame_b = index;
+    index = extra_job(frame_a, 4'd11, 6, 15, 15);
+    offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    watchdog_limit = 32'(cycle - model[index].admit_cycle) + 32'd6000;
+    run_frame(frame_a, 0);
+    begin
+      bit detecting;
+      detecting = 0;
+      while (!detecting) begin
+        @(posedge clk);
+        foreach (detect_list[entry]) begin
+          if (detect_list[entry].job == frame_b && !detect_list[entry].done_sent) detecting = 1;
+        end
+      end
+    end
+    abort(frame_b);
+    wait_completions(100000);
+    if (!model[frame_b].abort_hit) $fatal(1, "abort of job %0d missed", frame_b);
+    if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
+    watchdog_limit = 32'd1_000_000;
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+
     // reset in mid-traffic, then a frame from the first cycle after it
-    $display("%0d: %s", cycle, "reset in mid-traffic, then a frame from the first cycle after it");
+    section("reset in mid-traffic, then a frame from the first cycle after it");
     frame_a = new_frame(8'd80, FFT_2048, 3);
     for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 10));
     wait_admitted(frame_a);
