@@ -127,8 +127,7 @@ module bnc_dispatch
       .o_count     (queue_count)
   );
 
-  assign queue_take = state_r == DISPATCH_IDLE && queue_valid && o_reserve == '0 &&
-      !(select_valid && i_candidate[select_job]);
+  assign queue_take = state_r == DISPATCH_IDLE && queue_valid && i_candidate == '0;
   assign read_job = queue_take ? queue_head.job : select_job;
 
   bnc_ram_1r1w #(

@@ -49,6 +49,7 @@ module bnc_pass_control
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_drops,
     output logic           [    NUM_JOBS-1:0]                o_detect_open,
     output logic           [    NUM_JOBS-1:0]                o_closed,
+    output logic           [    NUM_JOBS-1:0]                o_publish_open,
     output cw_soft_t       [      NUM_CW-1:0]                o_cw_soft,
     output logic                                             o_pass_valid,
     input  logic                                             i_pass_ready,
@@ -89,6 +90,7 @@ module bnc_pass_control
   count_t [NUM_JOBS-1:0] retry_r;
   logic [NUM_JOBS-1:0][OPEN_W-1:0] detect_r;
   logic [NUM_JOBS-1:0][OPEN_W-1:0] pending_r;
+  logic signed [NUM_JOBS-1:0][OPEN_W-1:0] publish_open_r;
   held_t [NUM_JOBS-1:0] held_r;
   logic [NUM_JOBS-1:0] noticed_r;
   logic [NUM_JOBS-1:0] extra_closed_r;
@@ -225,6 +227,7 @@ module bnc_pass_control
       retry_r <= '0;
       detect_r <= '0;
       pending_r <= '0;
+      publish_open_r <= '0;
       held_r <= '0;
       noticed_r <= '0;
       extra_closed_r <= '0;
@@ -241,6 +244,7 @@ module bnc_pass_control
           retry_r[job] <= '0;
           detect_r[job] <= '0;
           pending_r[job] <= '0;
+          publish_open_r[job] <= '0;
           held_r[job] <= '0;
           noticed_r[job] <= 1'b0;
           extra_closed_r[job] <= 1'b0;
@@ -278,6 +282,12 @@ module bnc_pass_control
                 count_t'((first_dropped || retry_dropped) && i_cw_ready.job == job_t'(job) &&
                 !retry_close[job] && !retry_closed_r[job]);
           end
+
+          // Extrinsic streams whose publish report is still due, negative while
+          // a report runs ahead of its result.
+          publish_open_r[job] <= publish_open_r[job] +
+              OPEN_W'(i_result_take && i_result.extrinsic_sent && i_result.job == job_t'(job)) -
+              OPEN_W'(i_publish_valid && i_publish.job == job_t'(job));
 
           // passes granted and not yet through detection
           detect_r[job] <= detect_r[job] + OPEN_W'(commit_here) -
@@ -487,6 +497,7 @@ module bnc_pass_control
     for (int job = 0; job < NUM_JOBS; job++) begin
       o_detect_open[job] = detect_r[job] != '0;
       o_closed[job] = extra_done_r[job] && retry_done_r[job];
+      o_publish_open[job] = publish_open_r[job] != '0;
     end
   end
 

@@ -179,6 +179,8 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0][SLOTS_W-1:0] job_slots_left;
   logic [NUM_JOBS-1:0] job_sweeping;
   logic extra_ready;
+  logic first_report;
+  logic [NUM_JOBS-1:0] publish_open;
   logic result_extra;
   logic queue_push;
   cw_t queue_cw;
@@ -460,7 +462,7 @@ module bnc_scheduler
           end
           PHASE_DRAIN: begin
             if (issued_r[job] == results_r[job] && outstanding_r[job] == '0 &&
-                !detect_open[job] && closed[job]) begin
+                !detect_open[job] && closed[job] && !publish_open[job]) begin
               phase_r[job] <= PHASE_DONE;
             end
           end
@@ -496,7 +498,7 @@ module bnc_scheduler
     decided = '0;
     for (int job = 0; job < NUM_JOBS; job++) begin
       finished[job] = final_r[job] == num_cw_r[job] && issued_r[job] == results_r[job] &&
-          outstanding_r[job] == '0 && !detect_open[job];
+          outstanding_r[job] == '0 && !detect_open[job] && !publish_open[job];
       if (valid_r[job] && (phase_r[job] == PHASE_WAIT || phase_r[job] == PHASE_RUN)) begin
         notify_set[job] = abort_hit[job] || watchdog_hit[job] || frame_end[record_r[job]];
         decided[job] = notify_set[job] || (phase_r[job] == PHASE_WAIT && orphan[record_r[job]]) ||
@@ -821,6 +823,11 @@ module bnc_scheduler
   assign extra_ready = i_cw_ready_valid && i_cw_ready.extra && valid_r[i_cw_ready.job] &&
       phase_r[i_cw_ready.job] != PHASE_STOPPED;
 
+  // A report can still arrive between a job's outcome and its stop notice,
+  // and a dropped one is then counted.
+  assign first_report = i_cw_ready_valid && !i_cw_ready.extra && valid_r[i_cw_ready.job] &&
+      (phase_r[i_cw_ready.job] == PHASE_RUN || phase_r[i_cw_ready.job] == PHASE_DRAIN);
+
   bnc_pass_control u_pass_control (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -846,7 +853,7 @@ module bnc_scheduler
       .i_users          (i_users),
       .i_notice_valid   (abort_job_valid_r),
       .i_notice_job     (abort_job_r),
-      .i_first_ready    (ready_hit != '0),
+      .i_first_ready    (first_report),
       .i_extra_ready    (extra_ready),
       .i_cw_ready       (i_cw_ready),
       .i_result_take    (result_take),
@@ -869,6 +876,7 @@ module bnc_scheduler
       .o_closed_drops   (closed_drops),
       .o_detect_open    (detect_open),
       .o_closed         (closed),
+      .o_publish_open   (publish_open),
       .o_cw_soft        (o_cw_soft),
       .o_pass_valid     (o_pass_valid),
       .i_pass_ready     (i_pass_ready),

@@ -823,6 +823,7 @@ module tb_scheduler;
 
   always @(posedge clk) begin
     publish_valid <= 1'b0;
+    if (!rst_n || in_reset) flip_check = 0;
     if (flip_check == 1) begin
       if (flip_expected && cw_soft[flip_cw] !== {SOFT_PUBLISHED, flip_version} &&
           !(cw_soft[flip_cw].state === SOFT_ABORTED && model[cws[flip_cw].job].notified)) begin
@@ -1340,6 +1341,7 @@ module tb_scheduler;
     for (int engine = 0; engine < NUM_ENGINES; engine++) engine_queue[engine].delete();
     detect_list.delete();
     extra_ready_list.delete();
+    flip_check = 0;
     publish_events.delete();
     undecoded_extra = 0;
     drr_pending = 0;
@@ -1695,7 +1697,7 @@ module tb_scheduler;
     jobs_of.push_back(extra_job(frame_a, 4'd7, 12, 6, 3));
     jobs_of.push_back(extra_job(frame_a, 4'd8, 6, 6, 3));
     model[jobs_of[0]].drop_percent = 40;
-    model[jobs_of[1]].drop_percent = 50;
+    model[jobs_of[1]].drop_percent = 100;
     users[8].quota = '0;
     foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
     wait_admitted(frame_a);
