@@ -1,7 +1,7 @@
 Control units
 =============
 
-The control path is made of three units. The host unit (``bnc_host``) holds the registers, binds and validates job descriptors and keeps the completion ring. The scheduler (``bnc_scheduler``) admits validated jobs into the job table, allocates codeword indices, tracks frames, issues first-pass decodes in earliest-deadline order, accounts for every write and forms exactly one completion per job. The DMA (``bnc_dma``) is the AXI4 master for the decoders' output writes and for HARQ reads and write-backs. What software and the memory system see is specified in the interface section (doc/interface.rst). This section describes how the units work inside and what they expect from the units around them.
+The control path is made of three units. The host unit (``bnc_host``) holds the registers, binds and validates job descriptors and keeps the completion ring. The scheduler (``bnc_scheduler``) admits validated jobs into the job table, allocates codeword indices, tracks frames and their release, issues first-pass decodes in earliest-deadline order, grants further passes by deficit round robin, keeps the published state of every codeword, accounts for every write and forms exactly one completion per job. The DMA (``bnc_dma``) is the AXI4 master for the decoders' output writes and for HARQ reads and write-backs. What software and the memory system see is specified in the interface section (doc/interface.rst). This section describes how the units work inside and what they expect from the units around them.
 
 Host unit
 ---------
@@ -64,11 +64,19 @@ Scheduler
    * - ``bnc_scheduler``
      - admission, job table, per-job accounting, watchdog, abort, stop notices, completions
    * - ``bnc_frame_table``
-     - 16 frame records in start order, deadlines, input errors, release
+     - 16 frame records in start order, deadlines, input errors, ring slots, weight-ring use, release
    * - ``bnc_dispatch``
-     - first-pass decode commands, with the job parameter RAM and the dropped-codeword map
+     - decode commands, with the job parameter RAM, the dropped-codeword map and the queue of per-codeword passes
    * - ``bnc_edf_select``
      - earliest-deadline choice among 32 jobs in three register stages
+   * - ``bnc_pass_control``
+     - per-job pass counters, closing of jobs for further passes, page estimate and room per user, engine room
+   * - ``bnc_cw_table``
+     - state of every codeword index in registers, published version, pass in flight and its end
+   * - ``bnc_pass_select``
+     - choice of the next per-codeword pass, retries first, and the grant on ``o_pass``
+   * - ``bnc_drr``
+     - deficit round robin over the 16 users in closed form, three register stages
 
 Job table
 ~~~~~~~~~
@@ -92,7 +100,7 @@ A job slot is taken at admission and given back when the job's frame record is r
    * - STOPPED
      - completion formed, slot held until the frame is released
 
-A RUN job is finished when every codeword is final (decoded or reported as dropped), every dispatched pass has its result and every write its result announced has ended. A DRAIN job moves on when its passes and writes have ended. Writes are counted up when a result announces them (one decoded-data write unless the result is marked dropped, and one HARQ write when ``harq_written`` is set) and down when ``i_dma_done`` reports them. The count is signed, because a write can end before its result is taken.
+A RUN job is finished when every codeword is final, every decode command has its result, every granted pass has been reported done by the detector, every extrinsic stream has its publish report and every write its result announced has ended. A DRAIN job moves on when the same holds for its passes and writes and its waiting codewords have been closed, whatever its codewords' state. Writes are counted up when a result announces them (one decoded-data write unless the result is marked dropped, and one HARQ write when ``harq_written`` is set) and down when ``i_dma_done`` reports them. The count is signed, because a write can end before its result is taken.
 
 Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record. It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
 
@@ -105,10 +113,66 @@ A record is created by the first admission for a frame, or by a frame start that
 
 The oldest record is released when none of its jobs is waiting for its completion to be formed, and either it is an orphan, its channel estimate was lost, or its estimate was stored and every data symbol has been swept (the count from the cut event for a cut frame). ``o_weight_release`` pulses when a record whose estimate was stored is released.
 
+A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record leaves. While the sum exceeds the ring's 3200 entries, the oldest record is due if it holds weights. ``o_jobs[j].release_due`` shows the flag of the job's record.
+
 Dispatch
 ~~~~~~~~
 
-A job is a candidate while it is in RUN, has its deadline and has reported codewords not yet dispatched. ``bnc_edf_select`` compares all pairs of each group of four in parallel, so one 32-bit subtraction lies between registers, and ties go to the lower slot. Its choice is three cycles old, so ``bnc_dispatch`` checks the job again. Codewords are dispatched in index order within a job. A codeword reported as dropped is passed over in one cycle. Otherwise the job's parameters are read, the codeword's offsets (number times beats times 16) are formed in the next cycle and its addresses in the one after, and the command is held on ``o_decode`` until it is taken. The engine with fewer commands outstanding is chosen, alternating on a tie.
+A job is a candidate while it is in RUN, has its deadline and has reported first-pass codewords not yet dispatched. ``bnc_edf_select`` compares all pairs of each group of four in parallel, so one 32-bit subtraction lies between registers, and ties go to the lower slot. Its choice is three cycles old, so ``bnc_dispatch`` checks the job again. Codewords are dispatched in index order within a job. A codeword reported as dropped is passed over in one cycle. Otherwise the job's parameters are read, the codeword's offsets (number times beats times 16) are formed in the next cycle and its addresses in the one after, and the command is held on ``o_decode`` until it is taken. The engine with fewer commands outstanding is chosen, alternating on a tie.
+
+A per-codeword pass (an extra pass or a retry) enters a four-entry queue when rate recovery reports it (``extra`` = 1, not dropped). The queue is served only in a cycle in which no job is a first-pass candidate, so a per-codeword decode never overtakes a first pass that is waiting. Its command carries the pass number and is built like a first-pass command. ``publish`` is set unless the job's release is due when the command is formed.
+
+Passes beyond the first
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every codeword index has its own registers in ``bnc_cw_table``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - state, version
+     - SOFT_NONE, SOFT_PUBLISHED or SOFT_ABORTED and the published version bit, driven on ``o_cw_soft``
+   * - job, user
+     - owner, written for the job's C indices at admission
+   * - in flight
+     - set by a first-pass report or a grant, cleared when the pass ends
+   * - result seen, publish seen, flipped
+     - progress of the pass in flight
+   * - CRC
+     - a result of the codeword passed its CRC
+   * - pass
+     - number of the pass in flight or last ended (0 for a first pass and a retry)
+   * - waiting
+     - the codeword waits for an extra pass (eligible)
+   * - retry
+     - the codeword's first-pass LLRs were dropped and it waits for a retry
+
+Allocation sets the state to SOFT_NONE and keeps the version bit. A publish report with ``flipped`` = 1 sets SOFT_PUBLISHED and its version in one update, unless the codeword is aborted or its job's stop notice is sent in the same cycle. The stop notice of a job (abort, watchdog or input error, one job per cycle on ``o_abort_job``) sets every codeword of the job to SOFT_ABORTED in that cycle.
+
+A pass is in flight from its grant, or from the first-pass report, until its result arrives with ``extrinsic_sent`` = 0, or until both its result and its publish report have arrived, in either order or together. At its end the codeword becomes waiting when its CRC has not passed, the pass was flipped, pass + 1 is below MAX_PASSES and its job is open for extra passes. Otherwise the codeword is final. A first-pass report with ``dropped`` set makes the codeword wait for a retry, and a retry whose LLRs are dropped again waits again. An extra pass whose LLRs are dropped ends the codeword with its previous outcome and counts in DROP_COUNT.
+
+A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
+
+``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. A choice whose codeword was closed meanwhile is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
+
+Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. The estimate never falls below the pages rate recovery holds, because pages are freed before the result.
+
+Deficit round robin
+~~~~~~~~~~~~~~~~~~~
+
+``bnc_drr`` decides in three cycles and takes a new decision only when the previous one is done, so it makes one decision every three cycles. The eligible set and the weights are sampled in the first cycle. For each eligible user with weight w > 0 and deficit d (0 to 15), stage one looks up the visits it needs, v = ceil((16 - d) / w), from a 256-entry constant table. Stage two orders users by the key {v - 1, (u - position) mod 16} and takes the smallest, which is the first user in visit order to reach 16. Stage three applies every visited user's update: the winner's deficit becomes d + v w - 16, every other eligible user visited k times (v - 1, or v when it lies before the winner in the last round) gains k w, and a visited user without an eligible codeword drops to zero. The position moves to the winner plus one. Weight-0 users are visited but never gain. The result is the one the visit-by-visit rule gives for the same eligible set, and an assertion checks that no other eligible user would have reached 16 first.
+
+A user's weight is the PASS_WEIGHT of its most recently admitted job.
+
+Release and slot reuse
+~~~~~~~~~~~~~~~~~~~~~~
+
+The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and the 64-slot yield (128 cycles). A pass of the job is granted only while ceil(B / 2048) + 1 <= d, and a job with a larger bound is closed for further passes. A codeword of 256-QAM with E = 3072 (C = 384, B = 4864) therefore needs d >= 4. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot. The bound assumes that the sweep is never more than one symbol behind the ingress. A longer sweep backlog is not covered.
+
+A record's slot or weight region is reused only after its jobs have completed, and a job completes only after every granted pass of it, started or not, has its ``i_pass_done``. Codeword indices are freed when the record leaves, so only after every job of the frame has completed.
 
 Outcomes
 ~~~~~~~~
@@ -117,10 +181,10 @@ The watchdog compares one slot per cycle over three stages, so an expiry is seen
 
 Completions come from jobs in DONE, lowest slot first, and then from the immediate-completion register. The record is formed from the job's counters in the cycle it is loaded into the output register, and the job is STOPPED from then on.
 
-Not yet built
-~~~~~~~~~~~~~
+Limits
+~~~~~~
 
-Passes beyond the first (deficit round robin, ``o_pass``) are not built, so ``o_pass_valid`` is held low and every codeword is final after its first result. ``o_cw_soft`` reads SOFT_NONE for every index until the remapper's publish protocol is connected. A codeword whose LLRs were dropped for quota is final without a decode, and its retry is part of the extra-pass work. The forced release of a frame whose data slots are about to be reused is not built, and ``i_users``, ``i_weight_progress`` and ``i_publish`` are not used yet.
+``i_weight_progress`` is not used. A decision of the deficit round robin whose user's codeword is closed between the decision and the commit is not granted, but the deficits keep the decision.
 
 Rules for the neighbouring units
 --------------------------------
@@ -142,11 +206,15 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - ``i_sweep_done``
      - one report per data symbol of every frame whose estimate was stored, jobs or none
    * - ``i_cw_ready``
-     - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped and ``partial`` when some were lost, and none after the job's stop notice
+     - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped and ``partial`` when some were lost, and none after the job's stop notice. One report with ``extra`` = 1 for every per-codeword pass taken on ``o_pass``, unless the job's stop notice came first
    * - ``o_decode``
-     - per-codeword buffer addresses, ``pass`` 0 for the first pass, ``publish`` 0 (no extrinsic output while the remapper is not built), ``harq_combine`` set when NEW_DATA is 0
+     - per-codeword buffer addresses, ``pass`` 0 for a first pass and a retry and n for extra pass n, ``publish`` unless the job's release was due when the command was formed, ``harq_combine`` set when NEW_DATA is 0
    * - ``i_result``
      - exactly one result per decode command, after every HARQ read of that pass has ended. A result marked ``dropped`` issued no write
+   * - ``i_publish``
+     - exactly one report per extrinsic stream, that is per result with ``extrinsic_sent`` = 1, before or after the result, with the job of the command
+   * - ``o_pass``, ``i_pass_done``
+     - the detector takes a pass when ``i_pass_ready`` is high and reports it done once, after all its reads have returned and before the next data symbol takes its frame's first slot
    * - ``i_dma_done``
      - ``client`` gives the write stream (0 and 1 for decoded data, 2 for HARQ) so that the scheduler can tell the two kinds of write apart
 
@@ -186,7 +254,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - ``dv/unit/host``
      - reset value and access type of every register and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, interrupts, abort forwarding and miss, reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 

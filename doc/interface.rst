@@ -570,13 +570,13 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - DECODE_FAIL, C - CRC_PASS for an admitted job, 0 for INVALID and LATE
    * - 2
      - [31:16]
-     - PASSES, decoder passes that produced a result, over all codewords
+     - PASSES, decoder passes that produced a result not marked dropped, over all codewords and passes
    * - 3
      - [15:0]
      - OVERFLOW_COUNT, input overflow samples in the job's frame
    * - 3
      - [31:16]
-     - DROP_COUNT, codewords whose LLRs were dropped for lack of quota
+     - DROP_COUNT, codewords left without any decode because their LLRs were dropped for lack of quota, plus extra passes whose LLRs were dropped
    * - 4
      - [7:0]
      - WINDOW_COUNT, DMA requests refused by the window check
@@ -594,7 +594,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - HARQ_VALID, the HARQ output buffer holds the decoder input of every codeword that failed its CRC
    * - 4
      - [29]
-     - DATA_VALID, every codeword had its decoded data written without an error
+     - DATA_VALID, every codeword had a first pass or retry decoded and no decoded-data write had an error
    * - 4
      - [30]
      - INPUT_ERROR, the job's frame was cut, lost, never arrived or had an input overflow
@@ -606,7 +606,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - DONE_TIME, CYCLE when the outcome was decided
    * - 7
      - [15:0]
-     - EXTRA_PASSES, passes beyond the first per codeword
+     - EXTRA_PASSES, passes with a pass number of 1 or more that produced a result not marked dropped
 
 The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count is reported whatever the status. For INVALID and LATE jobs every field other than TAG, USER, STATUS, FRAME_ID, NUM_CW, INVALID_REASON and DONE_TIME is zero. A job that ends early reports the counts of the work done before its completion was formed.
 
@@ -653,7 +653,9 @@ When several apply the status is the first of ABORT, WATCHDOG, INVALID, LATE, IN
 Job lifetime, abort and watchdog
 --------------------------------
 
-An admitted job ends normally when every codeword is final and every write of the job has its response. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
+An admitted job ends normally when every codeword is final and every write of the job has its response. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response, every pass granted to it has finished detection and every extrinsic stream of it has been reported by the remapper.
+
+A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, when its job is closed for further passes (weight 0, the frame's release due, the job ended) and no pass of it is in flight, or when an extra pass of it was dropped. A job that ends normally completes when all its codewords are final. The release of a frame becomes due when a later frame needs one of its data-symbol ring slots or its weight-ring region (see Pass scheduling). From then on no pass of the frame is granted, and a pass still in flight writes its data and HARQ output but publishes no soft symbols. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
 
 Code table
 ----------
@@ -822,7 +824,7 @@ Errors
      - completion with status LATE
    * - LLR quota exhausted
      - rate recovery
-     - the codeword's LLRs are dropped and counted in DROP_COUNT, the codeword gets no decoded data
+     - the codeword's LLRs are dropped and the codeword is retried once the quota has room, or counted in DROP_COUNT if it gets no decode before its frame's release
    * - window violation
      - DMA, before issue
      - request not issued, WINDOW_COUNT, DATA_VALID or HARQ_VALID 0
@@ -847,6 +849,14 @@ The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_C
 Pass scheduling
 ---------------
 
-Every codeword gets one first pass. First-pass decodes are issued in earliest-deadline order, where the deadline of a job is the end of its frame's last data symbol plus LATENCY. The end of the last data symbol is taken as frame start + 4 (D + 1)(N + CP_LEN) cycles, whatever the samples' actual arrival, and LATENCY is read at the frame start. Among codewords with one deadline the order is free.
+Every codeword gets one first pass. First-pass decodes are issued in earliest-deadline order, where the deadline of a job is the end of its frame's last data symbol plus LATENCY. The end of the last data symbol is taken as frame start + 4 (D + 1)(N + CP_LEN) cycles, whatever the samples' actual arrival, and LATENCY is read at the frame start. Among codewords with one deadline the order is free. A decode of a later pass is issued only while no first-pass decode waits.
 
-Further passes (interference-cancellation passes) are shared among users by deficit round robin. Users are visited in turn. At each visit a backlogged user's deficit grows by its job's PASS_WEIGHT, a pass costs 16, and one pass is granted, and its cost deducted, only when the deficit covers it. A user with weight 0 gets no further passes, and a user with no eligible codeword has its deficit set to zero. A codeword is eligible when its previous pass has been published, no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES and its frame is not due for release. A pass is granted only when a decoder has room for it (at most one detected but undecoded extra pass per decoder), when its detection can finish before its frame's release and when the user's quota leaves room for the pages its sweep needs next. Among a user's eligible codewords the oldest is taken. Passes beyond the first are not yet implemented, so every codeword currently gets exactly one pass and EXTRA_PASSES is 0.
+A codeword whose first-pass LLRs were dropped for lack of quota is retried as a per-codeword pass with pass number 0. Retries come before extra passes and are chosen in earliest-deadline order among jobs whose user has quota room, the oldest codeword of the job first. A codeword whose frame's release becomes due before its retry, or whose user's quota is smaller than one codeword, is final without a decode and counts in DROP_COUNT.
+
+Further passes (interference-cancellation passes) are shared among users by deficit round robin. Each decision visits users in ascending cyclic order, starting after the user granted last, until one is granted. A visit of a user with an eligible codeword adds the user's weight to its deficit and grants one pass when the deficit reaches 16, deducting 16. A visit of a user without an eligible codeword sets its deficit to zero. A user's weight is the PASS_WEIGHT of its most recently admitted job, and a user with weight 0 is never granted. No decision is made while no eligible user has a nonzero weight, and none is made while a pass cannot be issued, so deficits do not grow then. Deficits and the position start at zero after reset.
+
+A codeword is eligible when its previous pass has been published (the remapper flipped its version), no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES, its job is running and its frame's release is not due. A user takes part in a decision only when it has an eligible codeword and quota room. Among a user's eligible codewords the oldest (first allocated) is taken. A per-codeword pass is granted only while fewer than two per-codeword passes (one per decoder) are granted and without a decode command.
+
+Quota room is judged from pages the block can account for. A codeword of a job takes n = ceil(Qm ceil(C / 16) / 32) pages. A user's pages count n for every first-pass codeword reported and not yet decoded and for every per-codeword pass granted and not yet decoded or dropped. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's live jobs.
+
+The release of a frame becomes due when a later frame needs its weight region or one of its data slots. The weight ring is needed when the frames whose channel estimate was stored take more than its 3200 entries together, and the oldest frame is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.

@@ -35,6 +35,7 @@ module bnc_frame_table
     output logic         [     RECORDS-1:0][SLOTS_W-1:0] o_slots_left,
     output logic         [     RECORDS-1:0]       o_release_due,
     output logic         [     RECORDS-1:0]       o_swept,
+    output logic         [     RECORDS-1:0]       o_slot_reused,
     output logic                                  o_full
 );
 
@@ -86,7 +87,9 @@ module bnc_frame_table
   slot_t ring_next_r;
   logic [RECORDS-1:0][SLOT_W-1:0] slot_distance;
   logic [RECORDS-1:0] weight_holder;
-  logic [RING_W+1:0] weight_sum;
+  logic chan_store;
+  logic chan_record_started;
+  sc_t chan_sc;
   logic [RING_W+1:0] weight_total_r;
   logic weight_short_r;
 
@@ -158,6 +161,19 @@ module bnc_frame_table
     end
   end
 
+  always_comb begin
+    chan_store = 1'b0;
+    chan_record_started = 1'b0;
+    chan_sc = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (chan_hit[index] && !i_chan_frame.lost) begin
+        chan_store = 1'b1;
+        chan_record_started = records_r[index].started;
+        chan_sc = records_r[index].num_sc;
+      end
+    end
+  end
+
   // Slot f of a record is written again after the writes of the slots from
   // ring_next_r up to f - 1, so the distance counts the slots still ahead of it.
   assign data_event = i_event.valid && i_event.kind == EVENT_SYMBOL_DONE;
@@ -168,19 +184,12 @@ module bnc_frame_table
       weight_holder[index] = valid_r[index] && records_r[index].started &&
           records_r[index].chan_done && !records_r[index].lost;
       o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due;
+      o_slot_reused[index] = valid_r[index] && records_r[index].has_slot &&
+          records_r[index].first_slot == ring_next_r;
       o_swept[index] = records_r[index].started &&
           (records_r[index].lost || records_r[index].swept >= records_r[index].expected);
       o_slots_left[index] = (!records_r[index].has_slot) ? '1 :
           (o_release_due[index] ? '0 : SLOTS_W'(slot_distance[index]));
-    end
-  end
-
-  always_comb begin
-    weight_sum = '0;
-    for (int index = 0; index < RECORDS; index++) begin
-      if (weight_holder[index]) begin
-        weight_sum = weight_sum + (RING_W + 2)'(records_r[index].num_sc);
-      end
     end
   end
 
@@ -193,7 +202,10 @@ module bnc_frame_table
       if (data_event) begin
         ring_next_r <= i_event.slot + 1'b1;
       end
-      weight_total_r <= weight_sum;
+      // weight-ring entries of the frames whose estimate was stored
+      weight_total_r <= weight_total_r +
+          ((chan_store && chan_record_started) ? (RING_W + 2)'(chan_sc) : '0) -
+          ((retire && weight_holder[head_r]) ? (RING_W + 2)'(records_r[head_r].num_sc) : '0);
       weight_short_r <= weight_total_r > (RING_W + 2)'(RING_ENTRIES);
     end
   end

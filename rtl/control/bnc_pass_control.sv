@@ -343,22 +343,31 @@ module bnc_pass_control
     end
   end
 
+  // at most five page events in a cycle, each for one job and so one user
   always_comb begin
+    job_t report_job;
+    job_t notice_job;
+    report_job = i_cw_ready.job;
+    notice_job = i_notice_job;
     for (int user = 0; user < NUM_USERS; user++) begin
       held_t change;
       change = '0;
-      for (int job = 0; job < NUM_JOBS; job++) begin
-        if (i_user[job] == user_t'(user)) begin
-          if (counting[job] && held_add[job]) begin
-            change = change + held_t'(pages_r[job]);
-          end
-          if (counting[job] && held_sub[job]) begin
-            change = change - held_t'(pages_r[job]);
-          end
-          if (i_notice_valid && i_notice_job == job_t'(job) && !noticed_r[job]) begin
-            change = change - held_r[job];
-          end
+      if (pending_add[commit_job] && counting[commit_job] && i_user[commit_job] == user_t'(user)) begin
+        change = change + held_t'(pages_r[commit_job]);
+      end
+      if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
+        if (i_first_ready && !i_cw_ready.dropped) begin
+          change = change + held_t'(pages_r[report_job]);
         end
+        if (i_extra_ready && i_cw_ready.dropped) begin
+          change = change - held_t'(pages_r[report_job]);
+        end
+      end
+      if (i_result_take && counting[i_result.job] && i_user[i_result.job] == user_t'(user)) begin
+        change = change - held_t'(pages_r[i_result.job]);
+      end
+      if (i_notice_valid && !noticed_r[notice_job] && i_user[notice_job] == user_t'(user)) begin
+        change = change - held_r[notice_job];
       end
       user_held_next[user] = user_held_r[user] + change;
     end
@@ -401,13 +410,17 @@ module bnc_pass_control
   // engine room, at most one detected but undecoded pass per engine
   always_comb begin
     pending_total_next = pending_total_r;
-    for (int job = 0; job < NUM_JOBS; job++) begin
-      if (counting[job]) begin
-        pending_total_next = pending_total_next + (OPEN_W + 1)'(pending_add[job]) -
-            (OPEN_W + 1)'(pending_sub[job]);
-      end else if (!noticed_r[job]) begin
-        pending_total_next = pending_total_next - (OPEN_W + 1)'(pending_r[job]);
-      end
+    if (commit && counting[commit_job]) begin
+      pending_total_next = pending_total_next + 1'b1;
+    end
+    if (i_queue_taken && counting[i_queue_taken_job]) begin
+      pending_total_next = pending_total_next - 1'b1;
+    end
+    if (i_extra_ready && i_cw_ready.dropped && counting[i_cw_ready.job]) begin
+      pending_total_next = pending_total_next - 1'b1;
+    end
+    if (i_notice_valid && !noticed_r[i_notice_job]) begin
+      pending_total_next = pending_total_next - (OPEN_W + 1)'(pending_r[i_notice_job]);
     end
   end
 

@@ -45,6 +45,7 @@ module bnc_pass_select
   user_t target_user_r;
 
   // per-user candidates, one cycle behind the codeword table
+  logic [NUM_USERS-1:0] eligible;
   logic [NUM_USERS-1:0] eligible_r;
   logic [NUM_USERS-1:0] candidate;
 
@@ -74,18 +75,23 @@ module bnc_pass_select
   logic pass_valid_r;
   pass_cmd_t pass_r;
 
+  for (genvar user = 0; user < NUM_USERS; user++) begin : g_user_eligible
+    logic [NUM_CW-1:0] waiting;
+
+    always_comb begin
+      for (int cw = 0; cw < NUM_CW; cw++) begin
+        waiting[cw] = i_wait_extra[cw] && i_cw_user[cw] == user_t'(user);
+      end
+    end
+
+    assign eligible[user] = waiting != '0;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       eligible_r <= '0;
     end else begin
-      for (int user = 0; user < NUM_USERS; user++) begin
-        logic any;
-        any = 1'b0;
-        for (int cw = 0; cw < NUM_CW; cw++) begin
-          any |= i_wait_extra[cw] && i_cw_user[cw] == user_t'(user);
-        end
-        eligible_r[user] <= any;
-      end
+      eligible_r <= eligible;
     end
   end
 

@@ -171,6 +171,7 @@ module bnc_scheduler
   logic [RECORDS-1:0][SLOTS_W-1:0] record_slots_left;
   logic [RECORDS-1:0] record_release_due;
   logic [RECORDS-1:0] record_swept;
+  logic [RECORDS-1:0] record_slot_reused;
 
   // passes per codeword
   logic [NUM_JOBS-1:0] job_wait;
@@ -357,6 +358,7 @@ module bnc_scheduler
       .o_slots_left      (record_slots_left),
       .o_release_due     (record_release_due),
       .o_swept           (record_swept),
+      .o_slot_reused     (record_slot_reused),
       .o_full            (records_full)
   );
 
@@ -925,6 +927,10 @@ module bnc_scheduler
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[job] |-> issued_r[job] >= results_r[job] && final_r[job] <= num_cw_r[job]);
+
+    // the next data symbol overwrites the frame's first slot only after its detection reads
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[job] && record_slot_reused[record_r[job]] |-> !detect_open[job]);
 
     // a job that left the job table never completes again
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

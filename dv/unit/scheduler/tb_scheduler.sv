@@ -1646,7 +1646,7 @@ module tb_scheduler;
     wait_until_grants(0, 3, 400, 200000);
     for (int user = 0; user < 4; user++) counts[user] = user_grants[user];
     begin
-      int weights[4] = '{15, 10, 5, 1};
+      automatic int weights[4] = '{15, 10, 5, 1};
       int total;
       total = counts[0] + counts[1] + counts[2] + counts[3];
       for (int user = 0; user < 4; user++) begin
@@ -1760,6 +1760,31 @@ module tb_scheduler;
     if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
     watchdog_limit = 32'd1_000_000;
     sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+
+    // slot reuse before a granted pass starts: the held grant keeps its job open
+    section("slot reuse before a granted pass starts: the held grant keeps its job open");
+    frame_a = new_frame(8'd96, FFT_512, 2);
+    index = extra_job(frame_a, 4'd12, 4, 15, 15);
+    offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    while (model[index].grants < 3) @(posedge clk);
+    pass_ready_percent = 0;
+    while (!(pass_valid && slot_job[pass.job] == index)) @(posedge clk);
+    frame_b = new_frame(8'd97, FFT_512, 13);
+    start_frame(frame_b);
+    report_channel(frame_b, 1'b0);
+    end_frame(frame_b, 0);
+    wait_cycles(300);
+    if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
+    if (model[index].presented) $fatal(1, "job %0d completed with its grant not started", index);
+    if (!pass_valid) $fatal(1, "granted pass withdrawn");
+    pass_ready_percent = 60;
+    wait_completions(100000);
+    sweep_frame(frame_a);
+    sweep_frame(frame_b);
     wait_cycles(20);
     check_released();
 
