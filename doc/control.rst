@@ -270,7 +270,7 @@ Each unit has its own testbench with an independent model of the rules above and
      - passed, 851 register and job checks per seed
    * - scheduler
      - 1 to 16
-     - passed, 135 to 165 completions and 1,830 to 2,170 decodes checked for order per seed
+     - passed, 160 to 203 completions, 2,640 to 3,090 decodes, about 600 round robin decisions against the reference and 605 to 609 grants checked per seed. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 128, 65 and 13 of 400 extra passes (shares 0.485, 0.320, 0.163 and 0.033 against 0.484, 0.323, 0.161 and 0.032)
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed

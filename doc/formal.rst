@@ -1,7 +1,7 @@
 Formal proofs
 =============
 
-The scheduler (``bnc_scheduler`` with ``bnc_frame_table``, ``bnc_dispatch`` and ``bnc_edf_select``) is checked with SymbiYosys on the wrapper ``formal/bnc_scheduler_fv.sv``. The wrapper drives the scheduler's ports from a small environment model, tracks one job by its tag and states the properties on the scheduler's ports. The scheduler's sizes come from ``bnc_pkg`` and are not parameters, so the proofs run at full size (32 job slots, 512 codeword indices, 16 frame records) and the state space is cut down by constraining the inputs instead.
+The scheduler (``bnc_scheduler`` with ``bnc_frame_table``, ``bnc_dispatch``, ``bnc_edf_select``, ``bnc_pass_control``, ``bnc_cw_table``, ``bnc_pass_select`` and ``bnc_drr``) is checked with SymbiYosys on the wrapper ``formal/bnc_scheduler_fv.sv``. The wrapper drives the scheduler's ports from a small environment model, tracks one job by its tag and states the properties on the scheduler's ports. The scheduler's sizes come from ``bnc_pkg`` and are not parameters, so the proofs run at full size (32 job slots, 512 codeword indices, 16 frame records) and the state space is cut down by constraining the inputs instead.
 
 The RTL is read with ``read_slang --ignore-assertions``, because Yosys takes only a clocked assertion of one expression and the units' own assertions use implication. The wrapper is then read on its own, with its assertions. Registers without a reset start at zero in the proofs (``setundef -zero -init``).
 
@@ -139,7 +139,7 @@ The proofs and the random run do not cover the following.
 
 * Only slots 0 and 1 are used, so the completion order among many DONE jobs, the earliest-deadline choice among more than two candidates and running out of codeword indices are not covered.
 * Every admissible job names the next frame, so no orphaned record is made. Symbol events with overflow and dropped frames are not produced, and each frame has one data symbol.
-* The descriptor fields other than tag, frame, codeword count, ``late`` and ``reason`` are zero, and tags have two bits.
+* The descriptor fields other than tag, frame, codeword count, ``late`` and ``reason`` are zero, and tags have two bits. PASS_WEIGHT and MAX_PASSES are therefore zero and every user's quota is zero, so no extra pass or retry is granted. The detector's pass ports, the publish reports and ``extrinsic_sent`` are held at zero. The codeword table and the pass choice are in the proofs but stay idle, and passes beyond the first are covered only by ``dv/unit/scheduler``.
 * Reset is applied only in the first cycle, so a reset in mid-traffic is not covered.
 * The decoders hold one command at a time, no HARQ reads are reported, and a write response never arrives before the result that announces it, so the signed write count never goes below zero.
 * Registers without a reset start at zero.
