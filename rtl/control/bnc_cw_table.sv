@@ -1,43 +1,43 @@
 module bnc_cw_table
   import bnc_pkg::*;
 (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_admit,
-    input  cw_t                                       i_admit_base,
-    input  logic           [NUM_CW_JOB_W-1:0]         i_admit_count,
-    input  job_t                                      i_admit_job,
-    input  user_t                                     i_admit_user,
-    input  logic           [    NUM_JOBS-1:0][   3:0] i_max_passes,
-    input  logic           [    NUM_JOBS-1:0]         i_extra_closed,
-    input  logic           [    NUM_JOBS-1:0]         i_retry_closed,
-    input  logic                                      i_ready_valid,
-    input  cw_ready_t                                 i_ready,
-    output logic           [             3:0]         o_ready_pass,
-    input  logic                                      i_grant_valid,
-    input  cw_t                                       i_grant_cw,
-    input  logic                                      i_grant_retry,
-    output logic           [             3:0]         o_grant_pass,
-    input  logic                                      i_result_valid,
-    input  decode_result_t                            i_result,
-    output logic           [             3:0]         o_result_pass,
-    input  logic                                      i_publish_valid,
-    input  publish_t                                  i_publish,
-    input  logic                                      i_close_valid,
-    input  job_t                                      i_close_job,
-    input  logic                                      i_close_extra,
-    input  logic                                      i_close_retry,
-    input  logic                                      i_abort_valid,
-    input  job_t                                      i_abort_job,
-    output logic           [             1:0]         o_end_valid,
-    output job_t           [             1:0]         o_end_job,
-    output logic           [             1:0]         o_end_final,
-    output cw_soft_t       [      NUM_CW-1:0]         o_cw_soft,
-    output logic           [      NUM_CW-1:0]         o_wait_extra,
-    output logic           [      NUM_CW-1:0]         o_retry,
-    output logic           [      NUM_CW-1:0]         o_in_flight,
-    output user_t          [      NUM_CW-1:0]         o_user,
-    output job_t           [      NUM_CW-1:0]         o_job
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_admit,
+    input  cw_t                                    i_admit_base,
+    input  logic           [NUM_CW_JOB_W-1:0]      i_admit_count,
+    input  job_t                                   i_admit_job,
+    input  user_t                                  i_admit_user,
+    input  logic           [    NUM_JOBS-1:0][3:0] i_max_passes,
+    input  logic           [    NUM_JOBS-1:0]      i_extra_closed,
+    input  logic           [    NUM_JOBS-1:0]      i_retry_closed,
+    input  logic                                   i_ready_valid,
+    input  cw_ready_t                              i_ready,
+    output logic           [             3:0]      o_ready_pass,
+    input  logic                                   i_grant_valid,
+    input  cw_t                                    i_grant_cw,
+    input  logic                                   i_grant_retry,
+    output logic           [             3:0]      o_grant_pass,
+    input  logic                                   i_result_valid,
+    input  decode_result_t                         i_result,
+    output logic           [             3:0]      o_result_pass,
+    input  logic                                   i_publish_valid,
+    input  publish_t                               i_publish,
+    input  logic                                   i_close_valid,
+    input  job_t                                   i_close_job,
+    input  logic                                   i_close_extra,
+    input  logic                                   i_close_retry,
+    input  logic                                   i_abort_valid,
+    input  job_t                                   i_abort_job,
+    output logic           [             1:0]      o_end_valid,
+    output job_t           [             1:0]      o_end_job,
+    output logic           [             1:0]      o_end_final,
+    output cw_soft_t       [      NUM_CW-1:0]      o_cw_soft,
+    output logic           [      NUM_CW-1:0]      o_wait_extra,
+    output logic           [      NUM_CW-1:0]      o_retry,
+    output logic           [      NUM_CW-1:0]      o_in_flight,
+    output user_t          [      NUM_CW-1:0]      o_user,
+    output job_t           [      NUM_CW-1:0]      o_job
 );
 
   localparam int END_RESULT = 0;
@@ -162,7 +162,7 @@ module bnc_cw_table
             result_seen_r[cw] <= 1'b1;
             crc_r[cw] <= result_crc;
             if (result_end) begin
-              in_flight_r[cw] <= 1'b0;
+              in_flight_r[cw]  <= 1'b0;
               wait_extra_r[cw] <= result_park;
             end
           end
@@ -174,7 +174,7 @@ module bnc_cw_table
               version_r[cw] <= i_publish.version;
             end
             if (publish_end) begin
-              in_flight_r[cw] <= 1'b0;
+              in_flight_r[cw]  <= 1'b0;
               wait_extra_r[cw] <= publish_park;
             end
           end
@@ -197,13 +197,13 @@ module bnc_cw_table
     end
   end
 
-  assign o_ready_pass = pass_r[i_ready.cw];
-  assign o_grant_pass = pass_r[i_grant_cw] + 1'b1;
+  assign o_ready_pass  = pass_r[i_ready.cw];
+  assign o_grant_pass  = pass_r[i_grant_cw] + 1'b1;
   assign o_result_pass = pass_r[i_result.cw];
 
   always_comb begin
     for (int cw = 0; cw < NUM_CW; cw++) begin
-      o_cw_soft[cw].state = state_r[cw];
+      o_cw_soft[cw].state   = state_r[cw];
       o_cw_soft[cw].version = version_r[cw];
     end
   end

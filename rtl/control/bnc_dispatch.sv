@@ -20,7 +20,7 @@ module bnc_dispatch
     input  logic                                         i_queue_push,
     input  cw_t                                          i_queue_cw,
     input  job_t                                         i_queue_job,
-    input  logic        [                           3:0] i_queue_pass,
+    input  logic        [         3:0]                   i_queue_pass,
     input  logic        [NUM_JOBS-1:0]                   i_release_due,
     output logic                                         o_queue_taken,
     output job_t                                         o_queue_taken_job,
@@ -128,7 +128,7 @@ module bnc_dispatch
   );
 
   assign queue_take = state_r == DISPATCH_IDLE && queue_valid && i_candidate == '0;
-  assign read_job = queue_take ? queue_head.job : select_job;
+  assign read_job   = queue_take ? queue_head.job : select_job;
 
   bnc_ram_1r1w #(
       .DEPTH(NUM_JOBS),

@@ -1,15 +1,15 @@
 module bnc_drr
   import bnc_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_start,
-    input  logic  [NUM_USERS-1:0]         i_candidate,
-    input  logic  [NUM_USERS-1:0][   3:0] i_weight,
-    output logic                          o_busy,
-    output logic                          o_done,
-    output logic                          o_granted,
-    output user_t                         o_user
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_start,
+    input  logic  [NUM_USERS-1:0]      i_candidate,
+    input  logic  [NUM_USERS-1:0][3:0] i_weight,
+    output logic                       o_busy,
+    output logic                       o_done,
+    output logic                       o_granted,
+    output user_t                      o_user
 );
 
   import bnc_control_pkg::*;
@@ -88,10 +88,10 @@ module bnc_drr
   always_ff @(posedge i_clk) begin
     if (i_start && stage_r == '0) begin
       eligible_r <= i_candidate;
-      weight_r <= i_weight;
+      weight_r   <= i_weight;
       for (int user = 0; user < NUM_USERS; user++) begin
         weighted_r[user] <= i_candidate[user] && i_weight[user] != '0;
-        rounds_r[user] <= 4'(VISITS[{deficit_r[user], i_weight[user]}] - 1'b1);
+        rounds_r[user]   <= 4'(VISITS[{deficit_r[user], i_weight[user]}] - 1'b1);
       end
     end
   end
@@ -102,20 +102,20 @@ module bnc_drr
     key_t [NUM_USERS-1:0] keys;
     for (int user = 0; user < NUM_USERS; user++) begin
       keys[user].valid = weighted_r[user];
-      keys[user].key = {rounds_r[user], user_t'(user_t'(user) - position_r)};
-      keys[user].user = user_t'(user);
+      keys[user].key   = {rounds_r[user], user_t'(user_t'(user) - position_r)};
+      keys[user].user  = user_t'(user);
     end
     for (int group = 0; group < NUM_USERS / 4; group++) begin
-      quarter[group] = lower(lower(keys[4*group], keys[4*group+1]),
-                             lower(keys[4*group+2], keys[4*group+3]));
+      quarter[group] =
+          lower(lower(keys[4*group], keys[4*group+1]), lower(keys[4*group+2], keys[4*group+3]));
     end
     winner = lower(lower(quarter[0], quarter[1]), lower(quarter[2], quarter[3]));
   end
 
   always_ff @(posedge i_clk) begin
     if (stage_r[0]) begin
-      win_valid_r <= winner.valid;
-      win_user_r <= winner.user;
+      win_valid_r  <= winner.valid;
+      win_user_r   <= winner.user;
       win_offset_r <= winner.key[USER_W-1:0];
       win_rounds_r <= winner.key[KEY_W-1-:4];
     end
@@ -141,7 +141,7 @@ module bnc_drr
           logic [DEFICIT_W+4:0] total;
           offset = user_t'(user) - position_r;
           visits = {1'b0, win_rounds_r} + 5'(offset <= win_offset_r);
-          total = (DEFICIT_W + 5)'(deficit_r[user]) + (DEFICIT_W + 5)'(visits * weight_r[user]);
+          total  = (DEFICIT_W + 5)'(deficit_r[user]) + (DEFICIT_W + 5)'(visits * weight_r[user]);
           if (user_t'(user) == win_user_r) begin
             deficit_r[user] <= deficit_t'(total - (DEFICIT_W + 5)'(PASS_COST));
           end else if (visits != '0) begin
@@ -160,8 +160,7 @@ module bnc_drr
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stage_r));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      granted_r |-> stage_r[2]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_r |-> stage_r[2]);
 
   for (genvar user = 0; user < NUM_USERS; user++) begin : g_user_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

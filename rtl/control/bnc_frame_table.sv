@@ -5,38 +5,38 @@ module bnc_frame_table
     parameter  int RECORDS  = 16,
     localparam int RECORD_W = $clog2(RECORDS)
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  cycle_t                                i_cycle,
-    input  cycle_t                                i_latency,
-    input  frame_event_t                          i_event,
-    input  chan_frame_t                           i_chan_frame,
-    input  logic                                  i_sweep_done_valid,
-    input  sweep_done_t                           i_sweep_done,
-    input  logic                                  i_admit,
-    input  frame_id_t                             i_admit_frame,
-    input  logic         [NUM_CW_JOB_W-1:0]       i_admit_cw,
-    output logic                                  o_admit_room,
-    output logic         [    RECORD_W-1:0]       o_admit_record,
-    input  logic         [     RECORDS-1:0]       i_busy,
-    output logic                                  o_start,
-    output logic         [    RECORD_W-1:0]       o_start_record,
-    output logic         [     RECORDS-1:0]       o_orphan,
-    output logic         [     RECORDS-1:0]       o_end,
-    output logic                                  o_deadline_valid,
-    output logic         [    RECORD_W-1:0]       o_deadline_record,
-    output cycle_t                                o_deadline,
-    output logic         [     RECORDS-1:0]       o_input_error,
-    output logic         [     RECORDS-1:0][15:0] o_overflow,
-    output logic                                  o_retire,
-    output logic         [    RECORD_W-1:0]       o_retire_record,
-    output logic         [          CW_W:0]       o_retire_cw,
-    output logic                                  o_weight_release,
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  cycle_t                                       i_cycle,
+    input  cycle_t                                       i_latency,
+    input  frame_event_t                                 i_event,
+    input  chan_frame_t                                  i_chan_frame,
+    input  logic                                         i_sweep_done_valid,
+    input  sweep_done_t                                  i_sweep_done,
+    input  logic                                         i_admit,
+    input  frame_id_t                                    i_admit_frame,
+    input  logic         [NUM_CW_JOB_W-1:0]              i_admit_cw,
+    output logic                                         o_admit_room,
+    output logic         [    RECORD_W-1:0]              o_admit_record,
+    input  logic         [     RECORDS-1:0]              i_busy,
+    output logic                                         o_start,
+    output logic         [    RECORD_W-1:0]              o_start_record,
+    output logic         [     RECORDS-1:0]              o_orphan,
+    output logic         [     RECORDS-1:0]              o_end,
+    output logic                                         o_deadline_valid,
+    output logic         [    RECORD_W-1:0]              o_deadline_record,
+    output cycle_t                                       o_deadline,
+    output logic         [     RECORDS-1:0]              o_input_error,
+    output logic         [     RECORDS-1:0][       15:0] o_overflow,
+    output logic                                         o_retire,
+    output logic         [    RECORD_W-1:0]              o_retire_record,
+    output logic         [          CW_W:0]              o_retire_cw,
+    output logic                                         o_weight_release,
     output logic         [     RECORDS-1:0][SLOTS_W-1:0] o_slots_left,
-    output logic         [     RECORDS-1:0]       o_release_due,
-    output logic         [     RECORDS-1:0]       o_swept,
-    output logic         [     RECORDS-1:0]       o_slot_reused,
-    output logic                                  o_full
+    output logic         [     RECORDS-1:0]              o_release_due,
+    output logic         [     RECORDS-1:0]              o_swept,
+    output logic         [     RECORDS-1:0]              o_slot_reused,
+    output logic                                         o_full
 );
 
   localparam int COUNT_W = $clog2(RECORDS + 1);
@@ -248,7 +248,7 @@ module bnc_frame_table
         end
         records_r[start_index].started  <= 1'b1;
         records_r[start_index].expected <= i_event.cfg.num_symbols;
-        records_r[start_index].num_sc <= i_event.cfg.num_sc;
+        records_r[start_index].num_sc   <= i_event.cfg.num_sc;
       end
 
       // Symbol and cut events of a frame can arrive after the next frame
@@ -259,7 +259,7 @@ module bnc_frame_table
           records_r[index].input_error <= 1'b1;
         end
         if (event_hit[index] && data_event && !records_r[index].has_slot) begin
-          records_r[index].has_slot <= 1'b1;
+          records_r[index].has_slot   <= 1'b1;
           records_r[index].first_slot <= i_event.slot - slot_t'(i_event.symbol) + 1'b1;
         end
         if (valid_r[index] && records_r[index].has_slot && slot_distance[index] <= SLOT_W'(1)) begin

@@ -2,58 +2,58 @@ module bnc_pass_control
   import bnc_pkg::*;
   import bnc_control_pkg::*;
 (
-    input  logic                                             i_clk,
-    input  logic                                             i_rst_n,
-    input  logic                                             i_admit,
-    input  job_t                                             i_admit_slot,
-    input  cw_t                                              i_admit_base,
-    input  logic           [NUM_CW_JOB_W-1:0]                i_admit_count,
-    input  user_t                                            i_admit_user,
-    input  logic           [             3:0]                i_admit_weight,
-    input  logic           [             3:0]                i_admit_max,
-    input  logic           [    NUM_JOBS-1:0]                i_valid,
-    input  logic           [    NUM_JOBS-1:0]                i_wait,
-    input  logic           [    NUM_JOBS-1:0]                i_run,
-    input  user_t          [    NUM_JOBS-1:0]                i_user,
-    input  logic           [    NUM_JOBS-1:0][COLUMN_W-1:0]  i_columns,
-    input  modulation_e    [    NUM_JOBS-1:0]                i_modulation,
-    input  cycle_t         [    NUM_JOBS-1:0]                i_deadline,
-    input  logic           [    NUM_JOBS-1:0]                i_deadline_valid,
-    input  logic           [    NUM_JOBS-1:0]                i_release_due,
-    input  logic           [    NUM_JOBS-1:0][ SLOTS_W-1:0]  i_slots_left,
-    input  logic           [    NUM_JOBS-1:0]                i_sweeping,
-    input  cw_t                                              i_oldest,
-    input  user_cfg_t      [   NUM_USERS-1:0]                i_users,
-    input  logic                                             i_notice_valid,
-    input  job_t                                             i_notice_job,
-    input  logic                                             i_first_ready,
-    input  logic                                             i_extra_ready,
-    input  cw_ready_t                                        i_cw_ready,
-    input  logic                                             i_result_take,
-    input  decode_result_t                                   i_result,
-    output logic                                             o_result_extra,
-    input  logic                                             i_publish_valid,
-    input  publish_t                                         i_publish,
-    input  logic                                             i_pass_done_valid,
-    input  pass_cmd_t                                        i_pass_done,
-    input  logic                                             i_queue_taken,
-    input  job_t                                             i_queue_taken_job,
-    output logic                                             o_queue_push,
-    output cw_t                                              o_queue_cw,
-    output job_t                                             o_queue_job,
-    output logic           [             3:0]                o_queue_pass,
-    output logic           [    NUM_JOBS-1:0][         1:0]  o_final_add,
-    output logic           [    NUM_JOBS-1:0]                o_drop_add,
-    output logic           [    NUM_JOBS-1:0]                o_drop_undecoded,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_admit,
+    input  job_t                                                i_admit_slot,
+    input  cw_t                                                 i_admit_base,
+    input  logic           [NUM_CW_JOB_W-1:0]                   i_admit_count,
+    input  user_t                                               i_admit_user,
+    input  logic           [             3:0]                   i_admit_weight,
+    input  logic           [             3:0]                   i_admit_max,
+    input  logic           [    NUM_JOBS-1:0]                   i_valid,
+    input  logic           [    NUM_JOBS-1:0]                   i_wait,
+    input  logic           [    NUM_JOBS-1:0]                   i_run,
+    input  user_t          [    NUM_JOBS-1:0]                   i_user,
+    input  logic           [    NUM_JOBS-1:0][    COLUMN_W-1:0] i_columns,
+    input  modulation_e    [    NUM_JOBS-1:0]                   i_modulation,
+    input  cycle_t         [    NUM_JOBS-1:0]                   i_deadline,
+    input  logic           [    NUM_JOBS-1:0]                   i_deadline_valid,
+    input  logic           [    NUM_JOBS-1:0]                   i_release_due,
+    input  logic           [    NUM_JOBS-1:0][     SLOTS_W-1:0] i_slots_left,
+    input  logic           [    NUM_JOBS-1:0]                   i_sweeping,
+    input  cw_t                                                 i_oldest,
+    input  user_cfg_t      [   NUM_USERS-1:0]                   i_users,
+    input  logic                                                i_notice_valid,
+    input  job_t                                                i_notice_job,
+    input  logic                                                i_first_ready,
+    input  logic                                                i_extra_ready,
+    input  cw_ready_t                                           i_cw_ready,
+    input  logic                                                i_result_take,
+    input  decode_result_t                                      i_result,
+    output logic                                                o_result_extra,
+    input  logic                                                i_publish_valid,
+    input  publish_t                                            i_publish,
+    input  logic                                                i_pass_done_valid,
+    input  pass_cmd_t                                           i_pass_done,
+    input  logic                                                i_queue_taken,
+    input  job_t                                                i_queue_taken_job,
+    output logic                                                o_queue_push,
+    output cw_t                                                 o_queue_cw,
+    output job_t                                                o_queue_job,
+    output logic           [             3:0]                   o_queue_pass,
+    output logic           [    NUM_JOBS-1:0][             1:0] o_final_add,
+    output logic           [    NUM_JOBS-1:0]                   o_drop_add,
+    output logic           [    NUM_JOBS-1:0]                   o_drop_undecoded,
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_final,
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_drops,
-    output logic           [    NUM_JOBS-1:0]                o_detect_open,
-    output logic           [    NUM_JOBS-1:0]                o_closed,
-    output logic           [    NUM_JOBS-1:0]                o_publish_open,
-    output cw_soft_t       [      NUM_CW-1:0]                o_cw_soft,
-    output logic                                             o_pass_valid,
-    input  logic                                             i_pass_ready,
-    output pass_cmd_t                                        o_pass
+    output logic           [    NUM_JOBS-1:0]                   o_detect_open,
+    output logic           [    NUM_JOBS-1:0]                   o_closed,
+    output logic           [    NUM_JOBS-1:0]                   o_publish_open,
+    output cw_soft_t       [      NUM_CW-1:0]                   o_cw_soft,
+    output logic                                                o_pass_valid,
+    input  logic                                                i_pass_ready,
+    output pass_cmd_t                                           o_pass
 );
 
   localparam int PAGES_W = 8;
@@ -177,12 +177,12 @@ module bnc_pass_control
   // one closed job per cycle moves its waiting codewords to final
   always_comb begin
     close_valid = 1'b0;
-    close_job = '0;
+    close_job   = '0;
     for (int job = NUM_JOBS - 1; job >= 0; job--) begin
       if ((extra_closed_r[job] && !extra_done_r[job]) ||
           (retry_closed_r[job] && !retry_done_r[job])) begin
         close_valid = 1'b1;
-        close_job = job_t'(job);
+        close_job   = job_t'(job);
       end
     end
     close_extra = extra_closed_r[close_job] && !extra_done_r[close_job];

@@ -596,7 +596,7 @@ module bnc_scheduler
           results_r[job] <= results_r[job] + 1'b1;
           if (!result.dropped) begin
             passes_r[job] <= saturate16(passes_r[job], 1'b1);
-            extra_r[job] <= saturate16(extra_r[job], result_extra);
+            extra_r[job]  <= saturate16(extra_r[job], result_extra);
             if (!result_extra) begin
               decoded_r[job] <= decoded_r[job] + 1'b1;
             end
@@ -677,35 +677,35 @@ module bnc_scheduler
   end
 
   bnc_dispatch u_dispatch (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_candidate    (candidate),
-      .i_deadline     (deadline_r),
-      .i_next         (next_r),
-      .i_cw_base      (cw_base_r),
-      .i_user         (user_r),
-      .i_code         (code_r),
-      .i_modulation   (modulation_r),
-      .i_admit        (admit),
-      .i_admit_slot   (slot),
-      .i_admit_param  (admit_param),
-      .i_mark         (i_cw_ready_valid && ready_hit != '0),
-      .i_mark_cw      (i_cw_ready.cw),
-      .i_mark_dropped (i_cw_ready.dropped),
-      .i_queue_push   (queue_push),
-      .i_queue_cw     (queue_cw),
-      .i_queue_job    (queue_job),
-      .i_queue_pass   (queue_pass),
-      .i_release_due  (job_release_due),
-      .o_queue_taken  (queue_taken),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_candidate      (candidate),
+      .i_deadline       (deadline_r),
+      .i_next           (next_r),
+      .i_cw_base        (cw_base_r),
+      .i_user           (user_r),
+      .i_code           (code_r),
+      .i_modulation     (modulation_r),
+      .i_admit          (admit),
+      .i_admit_slot     (slot),
+      .i_admit_param    (admit_param),
+      .i_mark           (i_cw_ready_valid && ready_hit != '0),
+      .i_mark_cw        (i_cw_ready.cw),
+      .i_mark_dropped   (i_cw_ready.dropped),
+      .i_queue_push     (queue_push),
+      .i_queue_cw       (queue_cw),
+      .i_queue_job      (queue_job),
+      .i_queue_pass     (queue_pass),
+      .i_release_due    (job_release_due),
+      .o_queue_taken    (queue_taken),
       .o_queue_taken_job(queue_taken_job),
-      .o_reserve      (reserve_hit),
-      .o_skip         (skip_hit),
-      .o_decode_valid (o_decode_valid),
-      .i_decode_ready (i_decode_ready),
-      .o_decode       (o_decode),
-      .i_result_take  (result_take),
-      .i_result_engine(result_engine)
+      .o_reserve        (reserve_hit),
+      .o_skip           (skip_hit),
+      .o_decode_valid   (o_decode_valid),
+      .i_decode_ready   (i_decode_ready),
+      .o_decode         (o_decode),
+      .i_result_take    (result_take),
+      .i_result_engine  (result_engine)
   );
 
   // completions
