@@ -104,6 +104,8 @@ Results
      - abc pdr
      - not proved, no result after 16 minutes
 
+The results above were obtained before the codeword table and the pass choice joined the scheduler. With them, on a loaded host, ``bmc`` was stopped at the 600-second task limit while Yosys was still building the model, and ``bmc_one`` had passed steps 0 to 18 when it was stopped at the same limit, short of its depth of 28. Neither task passes at its stated depth now.
+
 ``formal/run.sh`` runs the ``bmc``, ``bmc_one`` and ``cover`` tasks and then the random run described below, in about 12 minutes. The other tasks take longer than five minutes and are run by name (``formal/run.sh progress``).
 
 The depth is the number of cycles from the reset cycle. The solver time per step grows quickly past step 14, because two live jobs, the tracked tag and the free result and response fields multiply the cases, so depth 18 is the deepest that stays under five minutes with two jobs and depth 28 with one. At depth 18 the tracked job can be admitted, decoded, written and completed once (the cover point for STATUS_OK is reached at step 16), but a watchdog expiry is out of reach. The scan reaches slot 0 or 1 only every 32 cycles and the first scan after reset passes before the job is admitted, so an expiry takes at least about 36 cycles. Every order of abort, cut and normal finish within the depth is checked, including their meeting in one cycle, but no cover point shows that meeting. A watchdog expiry lies beyond both passing depths, so its meeting with an abort or a normal finish is covered only by the random run and by ``dv/unit/scheduler``.
