@@ -104,7 +104,7 @@ Results
      - abc pdr
      - not proved, no result after 16 minutes
 
-The results above were obtained before the codeword table and the pass choice joined the scheduler. With them, on a loaded host, ``bmc`` was stopped at the 600-second task limit while Yosys was still building the model, and ``bmc_one`` had passed steps 0 to 18 when it was stopped at the same limit, short of its depth of 28. Neither task passes at its stated depth now.
+The results above were obtained before the codeword table and the pass choice joined the scheduler. With them, on a loaded host, ``bmc`` was stopped at the 600-second task limit while Yosys was still building the model, and ``bmc_one`` had passed steps 0 to 18 when it was stopped at the same limit, short of its depth of 28. ``cover`` reached three of its four cover points (at steps 4, 8 and 16) before the same limit stopped it. None of the three tasks passes now. The random run passed seeds 1 to 50 with the new modules.
 
 ``formal/run.sh`` runs the ``bmc``, ``bmc_one`` and ``cover`` tasks and then the random run described below, in about 12 minutes. The other tasks take longer than five minutes and are run by name (``formal/run.sh progress``).
 
