@@ -598,7 +598,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - INVALID_REASON (0 unless STATUS is INVALID)
    * - 4
      - [28]
-     - HARQ_VALID, the HARQ output buffer holds the decoder input of every codeword that failed its CRC
+     - HARQ_VALID, the HARQ output buffer holds the decoder input of every codeword that failed its CRC; a codeword that got no decode counts as failed, so HARQ_VALID is 0 when any codeword of the job was never decoded
    * - 4
      - [29]
      - DATA_VALID, every codeword had a first pass or retry decoded and no decoded-data write had an error

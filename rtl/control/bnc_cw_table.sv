@@ -216,7 +216,7 @@ module bnc_cw_table
 
   logic unused_fields;
 
-  assign unused_fields = ^{i_ready.job, i_ready.partial, i_result.job, i_result.engine,
+  assign unused_fields = ^{i_ready.job, i_ready.partial, i_result.job, i_result.engine, i_result.data_written,
                            i_result.iterations, i_result.harq_written};
 
   // assertions

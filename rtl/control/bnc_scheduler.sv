@@ -747,7 +747,7 @@ module bnc_scheduler
     job_compl.read_error_count = read_error_r[done_job];
     job_compl.write_error_count = write_error_r[done_job];
     job_compl.invalid_reason = INVALID_NONE;
-    job_compl.harq_valid = !harq_bad_r[done_job];
+    job_compl.harq_valid = !harq_bad_r[done_job] && decoded_r[done_job] == num_cw_r[done_job];
     job_compl.data_valid = !data_bad_r[done_job] && decoded_r[done_job] == num_cw_r[done_job];
     job_compl.input_error = input_error;
     job_compl.first_pass_time = first_time_r[done_job];
