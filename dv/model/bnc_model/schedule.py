@@ -1,0 +1,275 @@
+from dataclasses import dataclass, field
+
+from .host import DeficitRoundRobin, edf_order
+
+NUM_USERS = 16
+NUM_CW = 512
+
+# how many cycles a grant decision may trail the eligibility it was made from
+GRANT_LAG = 8
+
+
+@dataclass
+class CodewordTrack:
+    cw: int
+    job: int
+    user: int
+    age: int
+    passes: int = 0
+    published: int = 0
+    in_flight: bool = False
+    crc_pass: bool = False
+    dropped: bool = False
+    granted: list = field(default_factory=list)
+
+
+@dataclass
+class JobTrack:
+    slot: int
+    user: int
+    frame_id: int
+    cw_base: int
+    num_cw: int
+    weight: int
+    max_passes: int
+    tag: int = 0
+    stopped: bool = False
+    release_due: bool = False
+    released: bool = False
+    admitted: int = 0
+
+
+class PassState:
+    """Codeword and job state that decides which codewords may take an extra pass."""
+
+    def __init__(self):
+        self.jobs = {}
+        self.codewords = {}
+        self.age = 0
+
+    def admit(self, job):
+        self.jobs[job.slot] = job
+        for index in range(job.num_cw):
+            cw = (job.cw_base + index) % NUM_CW
+            self.codewords[cw] = CodewordTrack(cw, job.slot, job.user, self.age)
+            self.age += 1
+
+    def retire(self, slot):
+        job = self.jobs.pop(slot, None)
+        if job is None:
+            return
+        for index in range(job.num_cw):
+            cw = (job.cw_base + index) % NUM_CW
+            if cw in self.codewords and self.codewords[cw].job == slot:
+                del self.codewords[cw]
+
+    def eligible(self, track):
+        job = self.jobs.get(track.job)
+        if job is None or job.stopped or job.release_due or job.weight == 0:
+            return False
+        return (track.passes >= 1 and track.published == track.passes and not track.in_flight
+                and not track.crc_pass and not track.dropped and track.passes < job.max_passes)
+
+    def eligible_by_user(self):
+        users = {}
+        for track in self.codewords.values():
+            if self.eligible(track):
+                users.setdefault(track.user, []).append(track)
+        return users
+
+    def weights(self):
+        weights = {user: 0 for user in range(NUM_USERS)}
+        for job in self.jobs.values():
+            if not job.stopped:
+                weights[job.user] = job.weight
+        return weights
+
+    def oldest(self, user):
+        candidates = self.eligible_by_user().get(user, [])
+        return min(candidates, key=lambda track: track.age) if candidates else None
+
+
+# monitor log
+
+@dataclass
+class Event:
+    cycle: int
+    kind: str
+    fields: list
+
+
+def read_log(path):
+    events = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            events.append(Event(int(parts[1]), parts[0], [int(value, 0) for value in parts[2:]]))
+    return events
+
+
+@dataclass
+class Replay:
+    grants: int = 0
+    errors: list = field(default_factory=list)
+    extra_by_user: dict = field(default_factory=dict)
+    lags: dict = field(default_factory=dict)
+    timeline: list = field(default_factory=list)
+
+
+def replay(events, descriptors, lag=GRANT_LAG):
+    """Check every extra-pass grant of a monitor log against eligibility and deficit round robin.
+
+    descriptors maps (user, frame_id) to (tag, weight, max_passes) of the job pushed for it.
+    Each grant is checked against the eligible users as they stood between its decision cycle
+    and `lag` cycles before, and the deficits move as the first matching snapshot says.
+    """
+    state = PassState()
+    drr = DeficitRoundRobin({user: 0 for user in range(NUM_USERS)})
+    result = Replay()
+    history = []
+
+    def snapshot():
+        eligible = state.eligible_by_user()
+        return {user: bool(tracks) for user, tracks in eligible.items()}, state.weights()
+
+    def error(cycle, text):
+        result.errors.append(f"cycle {cycle}: {text}")
+
+    pending = {}
+    for event in events:
+        cycle, values = event.cycle, event.fields
+        # keep the eligibility of recent cycles for the lag window
+        while history and history[0][0] < cycle - lag - 1:
+            history.pop(0)
+
+        if event.kind == "J":
+            slot, valid, user, frame_id, cw_base, num_cw, stopped, release_due = values
+            job = state.jobs.get(slot)
+            if valid and (job is None or job.frame_id != frame_id or job.user != user or job.cw_base != cw_base):
+                if job is not None:
+                    state.retire(slot)
+                tag, weight, max_passes = descriptors.get((user, frame_id), (0, 0, 1))
+                state.admit(JobTrack(slot, user, frame_id, cw_base, num_cw, weight, max_passes, tag,
+                                     admitted=cycle))
+            elif not valid and job is not None:
+                state.retire(slot)
+            job = state.jobs.get(slot)
+            if job is not None:
+                job.stopped = bool(stopped)
+                job.release_due = bool(release_due)
+        elif event.kind == "K":
+            cw, job, extra, dropped, partial = values
+            track = state.codewords.get(cw)
+            if track is not None and dropped:
+                track.dropped = True
+            elif track is not None and extra:
+                track.dropped = False
+        elif event.kind == "D":
+            cw, job, user, engine, pass_number, publish = values
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"decode of codeword {cw} that no job owns")
+                continue
+            if pass_number != track.passes:
+                error(cycle, f"codeword {cw} decoded as pass {pass_number} after {track.passes} passes")
+            track.in_flight = True
+            track.dropped = False
+        elif event.kind == "R":
+            engine, cw, job, crc_ok, dropped, harq_written, extrinsic_sent = values
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"result of codeword {cw} that no job owns")
+                continue
+            track.in_flight = False
+            if not dropped:
+                track.passes += 1
+                track.crc_pass = track.crc_pass or bool(crc_ok)
+        elif event.kind == "P":
+            cw, job, version, flipped = values
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"publish of codeword {cw} that no job owns")
+                continue
+            owner = state.jobs.get(track.job)
+            if flipped and owner is not None and owner.release_due:
+                error(cycle, f"codeword {cw} flipped its version after its frame was due for release")
+            if flipped:
+                track.published = track.passes
+        elif event.kind == "V":
+            # decision of an extra pass, with its request raised in this cycle
+            cw, job, pass_number = values
+            pending[cw] = cycle
+        elif event.kind == "G":
+            cw, job, pass_number = values
+            decided = pending.pop(cw, cycle)
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"extra pass of codeword {cw} that no job owns")
+                continue
+            if pass_number == 0:
+                # a quota retry is a first pass and takes no part in the round robin
+                track.in_flight = True
+                continue
+            if track.in_flight:
+                error(cycle, f"codeword {cw} granted while a pass of it is in flight")
+            result.grants += 1
+            result.extra_by_user[track.user] = result.extra_by_user.get(track.user, 0) + 1
+            candidates = [entry for entry in history if entry[0] >= decided - lag and entry[0] <= decided]
+            candidates.append((cycle, snapshot(), oldest_map(state)))
+            chosen = None
+            for when, (eligible, weights), oldest in reversed(candidates):
+                trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
+                if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
+                    chosen = (when, trial, oldest)
+                    break
+            if chosen is None:
+                eligible, weights = candidates[-1][1]
+                trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
+                expected = trial.grant(eligible)
+                error(cycle, f"grant of codeword {cw} (user {track.user}, pass {pass_number}); the round robin "
+                             f"grants user {expected} from the eligible users "
+                             f"{sorted(user for user, flag in eligible.items() if flag)}")
+                # follow the design so that one error does not cascade
+                drr.position = (track.user + 1) % NUM_USERS
+                drr.deficit = {user: 0 for user in range(NUM_USERS)}
+            else:
+                when, trial, _ = chosen
+                drr.deficit, drr.position = trial.deficit, trial.position
+                result.lags[decided - when] = result.lags.get(decided - when, 0) + 1
+            if pass_number != track.passes:
+                error(cycle, f"codeword {cw} granted pass {pass_number} after {track.passes} passes")
+            if not state.eligible(track) and chosen is None:
+                error(cycle, f"codeword {cw} granted while not eligible")
+            track.in_flight = True
+            track.granted.append(cycle)
+            result.timeline.append((cycle, track.user, cw, pass_number))
+        history.append((cycle, snapshot(), oldest_map(state)))
+    return result
+
+
+def oldest_map(state):
+    return {user: min(tracks, key=lambda track: track.age).cw
+            for user, tracks in state.eligible_by_user().items() if tracks}
+
+
+# a behavioural scheduler, for expected shares
+
+def simulate_shares(weights, passes, backlog):
+    """Extra passes per user when `passes` grants are made and every user in backlog stays eligible.
+
+    backlog maps user to True while it has an eligible codeword.
+    """
+    drr = DeficitRoundRobin({user: weights.get(user, 0) for user in range(NUM_USERS)})
+    counts = {user: 0 for user in weights}
+    for _ in range(passes):
+        user = drr.grant(backlog)
+        if user is None:
+            break
+        counts[user] += 1
+    return counts
+
+
+def first_pass_order(jobs):
+    return edf_order(jobs)

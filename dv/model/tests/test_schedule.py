@@ -1,0 +1,114 @@
+import numpy as np
+
+from bnc_model import schedule
+from bnc_model.host import DeficitRoundRobin
+
+WEIGHTS = {1: 15, 4: 10, 6: 5, 9: 1}
+
+
+def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, skew=None):
+    """Events of a scheduler that follows the rules exactly, with random decode times.
+
+    skew, when given, is (grant number, user) and replaces that grant's user by another
+    eligible one, which the replay must reject.
+    """
+    events = []
+    descriptors = {}
+    cycle = 0
+    tracks = {}
+    for slot, (user, weight) in enumerate(sorted(weights.items())):
+        base = slot * codewords
+        descriptors[(user, 7)] = (0x100 + slot, weight, max_passes)
+        events.append(schedule.Event(cycle, "J", [slot, 1, user, 7, base, codewords, 0, 0]))
+        for index in range(codewords):
+            tracks[base + index] = dict(user=user, slot=slot, passes=0, published=0, busy=False)
+    # first passes
+    finish = []
+    for cw, track in tracks.items():
+        cycle += 1
+        events.append(schedule.Event(cycle, "D", [cw, track["slot"], track["user"], 0, 0, 1]))
+        track["busy"] = True
+        finish.append((cycle + int(rng.integers(5, 40)), cw))
+    drr = DeficitRoundRobin({user: weights.get(user, 0) for user in range(16)})
+    made = 0
+    while made < grants:
+        cycle += 1
+        assert cycle < 100000, "synthetic scheduler ran out of eligible codewords"
+        for done in sorted(item for item in finish if item[0] <= cycle):
+            finish.remove(done)
+            cw = done[1]
+            track = tracks[cw]
+            track["busy"] = False
+            track["passes"] += 1
+            events.append(schedule.Event(cycle, "R", [0, cw, track["slot"], 0, 0, 1, 1]))
+            track["published"] = track["passes"]
+            events.append(schedule.Event(cycle, "P", [cw, track["slot"], track["passes"] & 1, 1]))
+        if len(finish) >= 2:
+            continue
+        eligible = {}
+        for cw, track in tracks.items():
+            if not track["busy"] and track["published"] == track["passes"] and track["passes"] < max_passes:
+                eligible[track["user"]] = True
+        user = drr.grant(eligible)
+        if user is None:
+            continue
+        if skew is not None and made == skew[0]:
+            user = skew[1]
+        cw = min(cw for cw, track in tracks.items() if track["user"] == user and not track["busy"]
+                 and track["passes"] < max_passes)
+        track = tracks[cw]
+        events.append(schedule.Event(cycle, "V", [cw, track["slot"], track["passes"]]))
+        events.append(schedule.Event(cycle, "G", [cw, track["slot"], track["passes"]]))
+        events.append(schedule.Event(cycle + 2, "D", [cw, track["slot"], user, 0, track["passes"], 1]))
+        track["busy"] = True
+        finish.append((cycle + int(rng.integers(10, 60)), cw))
+        made += 1
+    events.sort(key=lambda event: event.cycle)
+    return events, descriptors
+
+
+def test_replay_accepts_a_scheduler_that_follows_the_rules(rng):
+    events, descriptors = synthetic_log(rng)
+    result = schedule.replay(events, descriptors)
+    assert result.errors == []
+    assert result.grants == 200
+    assert sum(result.extra_by_user.values()) == 200
+
+
+def test_replay_rejects_a_grant_out_of_turn(rng):
+    events, descriptors = synthetic_log(rng, skew=(50, 9))
+    result = schedule.replay(events, descriptors, lag=0)
+    assert result.errors
+    assert "round robin grants user" in result.errors[0]
+
+
+def test_replay_rejects_a_flip_after_release(rng):
+    events, descriptors = synthetic_log(rng, grants=20)
+    last = events[-1].cycle
+    events.append(schedule.Event(last + 1, "J", [0, 1, 1, 7, 0, 3, 0, 1]))
+    events.append(schedule.Event(last + 2, "P", [0, 0, 1, 1]))
+    result = schedule.replay(events, descriptors)
+    assert any("due for release" in text for text in result.errors)
+
+
+def test_replay_rejects_a_second_pass_in_flight(rng):
+    events, descriptors = synthetic_log(rng, weights={3: 8}, codewords=1, grants=5)
+    grant = next(event for event in events if event.kind == "G")
+    events.append(schedule.Event(grant.cycle, "G", list(grant.fields)))
+    events.sort(key=lambda event: event.cycle)
+    result = schedule.replay(events, descriptors)
+    assert result.errors
+
+
+def test_shares_stay_within_one_pass(rng):
+    total = 620
+    counts = schedule.simulate_shares(WEIGHTS, total, {user: True for user in WEIGHTS})
+    weight_sum = sum(WEIGHTS.values())
+    for user, weight in WEIGHTS.items():
+        assert abs(counts[user] - total * weight / weight_sum) <= 1.0
+    assert sum(counts.values()) == total
+
+
+def test_weight_zero_takes_no_pass():
+    counts = schedule.simulate_shares({2: 0, 5: 3}, 30, {2: True, 5: True})
+    assert counts == {2: 0, 5: 30}
