@@ -4,4 +4,6 @@ dv/bfm/bnc_axi_mem.sv
 dv/bfm/bnc_watchdog.sv
 dv/bfm/bnc_irq_monitor.sv
 dv/tb/bnc_top_monitor.sv
+dv/tb/bnc_pass_monitor.sv
+dv/tb/bnc_write_monitor.sv
 dv/tb/tb_top.sv
