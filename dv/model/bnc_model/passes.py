@@ -179,6 +179,8 @@ class PassJob:
     prior: list = None
     poly: int = coding.CRC_POLY_RESET
     elements: tuple = None
+    # sent symbols in element order, for margins taken around them
+    truth: np.ndarray = None
 
 
 class PassReceiver:
@@ -247,7 +249,15 @@ class PassReceiver:
             output = ic_detect(weights.w[subcarrier], weights.g[subcarrier], weights.noise_gain[subcarrier],
                                self.symbols[symbol, subcarrier], layer, mean, var)
             s, bias, noise = detector_format(output, self.layers)
-        if noise_factor != 1.0:
+        if noise_factor != 1.0 and job.truth is not None:
+            # scale the detector error around the sent symbols, so a margin can be taken both ways
+            per = job.length // job.qm
+            sent = job.truth[state.index * per:(state.index + 1) * per] * bias * 2.0 ** (detect.SYM_FRAC
+                                                                                        - detect.BIAS_FRAC)
+            s = sent + (s - sent) * np.sqrt(noise_factor)
+            s = np.clip(np.round(s.real), -32768, 32767) + 1j * np.clip(np.round(s.imag), -32768, 32767)
+            noise = np.clip(np.ceil(noise * noise_factor), 1, (1 << detect.NOISE_FRAC) - 1).astype(np.int64)
+        elif noise_factor != 1.0:
             # extra detector noise, for the margin check
             extra = (noise_factor - 1) * noise * 2.0 ** (2 * detect.SYM_FRAC - detect.NOISE_FRAC)
             s = s + np.sqrt(extra / 2) * (rng.standard_normal(len(s)) + 1j * rng.standard_normal(len(s)))
