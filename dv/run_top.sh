@@ -31,9 +31,15 @@ if [ ! -x "$obj/tb_top" ]; then
   echo "build failed" > "$out/run.log"
 elif ! $python "$generator" "$out" "${options[@]}" > "$out/gen.log" 2>&1; then
   echo "generator failed" > "$out/run.log"
-elif timeout 3000 "$obj/tb_top" +outdir="$out" "${plusargs[@]}" > "$out/run.log" 2>&1 \
+elif timeout ${TOP_TIMEOUT:-3000} "$obj/tb_top" +outdir="$out" "${plusargs[@]}" > "$out/run.log" 2>&1 \
     && grep -q '^TEST PASSED' "$out/run.log"; then
   status=PASS
+fi
+
+# a generator that leaves post_check in the test folder also checks the run's monitor logs
+if [ "$status" = PASS ] && [ -f "$out/post_check" ] \
+    && ! $python "$generator" "$out" --check > "$out/check.log" 2>&1; then
+  status=FAIL
 fi
 
 mkdir -p build/unit/$name
