@@ -4,6 +4,7 @@ module bnc_pass_monitor
     input logic                                 i_clk,
     input logic                                 i_rst_n,
     input cycle_t                               i_cycle,
+    input frame_event_t                         i_event,
     input job_alloc_t      [       NUM_JOBS-1:0] o_jobs,
     input logic                                 i_cw_ready_valid,
     input cw_ready_t                            i_cw_ready,
@@ -66,7 +67,7 @@ module bnc_pass_monitor
   always_ff @(posedge i_clk) begin
     if (i_rst_n && log_file != 0) begin
       // time stamps let the write log be placed on the cycle count
-      if (i_cycle[15:0] == '0) $fdisplay(log_file, "T %0d %0t", i_cycle, $time);
+      if (i_cycle[11:0] == '0) $fdisplay(log_file, "T %0d %0t", i_cycle, $time);
       for (int slot = 0; slot < NUM_JOBS; slot++) begin
         if (!jobs_seen[slot] || job_changed(o_jobs[slot], jobs_r[slot])) begin
           $fdisplay(log_file, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d", i_cycle, slot,
@@ -105,10 +106,17 @@ module bnc_pass_monitor
         $fdisplay(log_file, "X %0d %0d", i_cycle, o_abort_job);
       end
       if (o_compl_valid && i_compl_ready) begin
-        $fdisplay(log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", i_cycle, o_compl.tag,
-                  o_compl.user, o_compl.status, o_compl.crc_pass, o_compl.passes,
-                  o_compl.extra_passes, o_compl.first_pass_time, o_compl.drop_count,
-                  o_compl.done_time);
+        $fdisplay(log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                  i_cycle, o_compl.tag, o_compl.user, o_compl.status, o_compl.frame_id,
+                  o_compl.num_cw, o_compl.crc_pass, o_compl.decode_fail, o_compl.passes,
+                  o_compl.overflow_count, o_compl.drop_count, o_compl.window_count,
+                  o_compl.read_error_count, o_compl.write_error_count, o_compl.invalid_reason,
+                  o_compl.harq_valid, o_compl.data_valid, o_compl.input_error,
+                  o_compl.first_pass_time, o_compl.done_time, o_compl.extra_passes);
+      end
+      if (i_event.valid) begin
+        $fdisplay(log_file, "F %0d %0d %0d %0d", i_cycle, i_event.kind, i_event.cfg.frame_id,
+                  i_event.symbol);
       end
     end
   end
