@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test elab model formal mutants clean unit-%
+.PHONY: all lint test elab model formal mutants load clean unit-%
 
 all: lint test elab
 
@@ -33,6 +33,15 @@ unit-%:
 
 test: | $(BUILD)
 	@dv/run_tests.sh $(UNIT_TESTS)
+
+# full-load throughput, latency and fairness runs, each up to four hours
+load: | $(BUILD)
+	@status=0; while read -r name rest; do \
+	  case "$$name" in ''|'#'*) continue ;; esac; \
+	  TOP_TIMEOUT=14400 dv/run_top.sh $$name $$rest || status=1; \
+	  grep -q PASS build/top/$$name/result || status=1; \
+	  cat build/top/$$name/check.log 2>/dev/null | grep -v '^CHECK FAILED' | tail -8; \
+	done < dv/tests/top/load.txt; exit $$status
 
 model:
 	@command -v rumur > /dev/null || { echo "rumur is missing: apt-get install rumur"; exit 1; }

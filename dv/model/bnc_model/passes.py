@@ -302,23 +302,28 @@ class PassReceiver:
         """Every codeword's first pass, then rounds of extra passes until none is eligible.
 
         With order "jacobi" every pass of a round reads the soft values published before the
-        round, and with "serial" each pass sees the passes before it in the same round.
+        round, and with "serial" (or "reverse", in descending codeword order) each pass sees the
+        passes before it in the same round.
         """
-        for index, state in enumerate(self.codewords):
-            if not state.dropped:
-                self.run_pass(index, noise_factor, rng, publish=order == "serial")
-        if order != "serial":
+        serial = order in ("serial", "reverse")
+        sequence = list(range(len(self.codewords)))
+        if order == "reverse":
+            sequence.reverse()
+        for index in sequence:
+            if not self.codewords[index].dropped:
+                self.run_pass(index, noise_factor, rng, publish=serial)
+        if not serial:
             for index, state in enumerate(self.codewords):
                 if state.history:
                     self.publish(index, state.history[-1])
         count = 0
         while rounds is None or count < rounds:
-            chosen = [index for index in range(len(self.codewords)) if self.eligible(index)]
+            chosen = [index for index in sequence if self.eligible(index)]
             if not chosen:
                 break
             for index in chosen:
-                self.run_pass(index, noise_factor, rng, publish=order == "serial")
-            if order != "serial":
+                self.run_pass(index, noise_factor, rng, publish=serial)
+            if not serial:
                 for index in chosen:
                     self.publish(index, self.codewords[index].history[-1])
             count += 1

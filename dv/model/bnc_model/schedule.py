@@ -116,6 +116,7 @@ class Replay:
     extra_by_user: dict = field(default_factory=dict)
     lags: dict = field(default_factory=dict)
     timeline: list = field(default_factory=list)
+    released_in_flight: int = 0
 
 
 def replay(events, descriptors, lag=GRANT_LAG):
@@ -157,6 +158,9 @@ def replay(events, descriptors, lag=GRANT_LAG):
                 state.retire(slot)
             job = state.jobs.get(slot)
             if job is not None:
+                if release_due and not job.release_due:
+                    result.released_in_flight += sum(
+                        1 for track in state.codewords.values() if track.job == slot and track.in_flight)
                 job.stopped = bool(stopped)
                 job.release_due = bool(release_due)
         elif event.kind == "K":

@@ -5,6 +5,8 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
+import numpy as np  # noqa: E402
+
 import pass_tests  # noqa: E402
 from pass_tests import FramePlan, Plan, channel, frame, host, job_plan  # noqa: E402
 from bnc_model.codes import project_code  # noqa: E402
@@ -12,29 +14,39 @@ from bnc_model.codes import project_code  # noqa: E402
 CODE_ENTRY = 0
 CODE = project_code("bg_4x24_z30")
 MAX_PASSES = 4
-SNR_DB = 10.0
-MARGIN_DB = 1.0
+SNR_DB = 19.0
+MARGIN_DB = 0.5
 
 # receive and transmit correlation of the test channel
-CORRELATION = (0.9, 0.5)
+CORRELATION = (0.9, 0.9)
 
-# user, ranges, layer mask, Qm, E, pass weight
+# user, ranges, layer mask, Qm, E, pass weight: one user per layer over the whole band
 USERS = [
-    (1, [(0, 191)], 0b01, 2, 1536, 4),
-    (2, [(0, 191)], 0b10, 4, 1536, 8),
-    (3, [(192, 383)], 0b01, 2, 1536, 4),
-    (4, [(192, 383)], 0b10, 4, 1536, 8),
+    (1, [(0, 383)], 0b0001, 2, 1536, 4),
+    (2, [(0, 383)], 0b0010, 4, 1536, 8),
+    (3, [(0, 383)], 0b0100, 2, 1536, 4),
+    (4, [(0, 383)], 0b1000, 4, 1536, 8),
 ]
+
+DEAD_SNR_DB = 40.0
+DEAD_USERS = [
+    (1, [(0, 383)], 0b0001, 2, 1536, 4),
+    (2, [(0, 383)], 0b0010, 2, 1536, 4),
+    (3, [(0, 383)], 0b0100, 4, 1536, 8),
+    (4, [(0, 383)], 0b1000, 4, 1536, 8),
+]
+
 
 # (order, noise factor) of the model variants that every checked outcome must agree on
 def variants(margin_db):
     factor = 10 ** (margin_db / 10)
-    return [("jacobi", 1.0, 1), ("serial", 1.0, 2), ("jacobi", factor, 3), ("serial", 1 / factor, 4),
-            ("jacobi", 1 / factor, 5), ("serial", factor, 6)]
+    return [("jacobi", 1.0, 1), ("serial", 1.0, 2), ("reverse", 1.0, 3), ("jacobi", factor, 4),
+            ("serial", 1 / factor, 5), ("reverse", factor, 6), ("jacobi", 1 / factor, 7), ("serial", factor, 8),
+            ("reverse", 1 / factor, 9)]
 
 
-def build(seed, symbols=4, snr_db=SNR_DB, max_passes=MAX_PASSES, users=USERS, frames=1):
-    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=2, nzc=389, root=5)
+def build(seed, symbols=2, snr_db=SNR_DB, max_passes=MAX_PASSES, users=USERS, frames=1, layers=4, dead=None):
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=layers, nzc=389, root=5)
     config.check()
     table = {}
     for user, *_ in users:
@@ -47,9 +59,11 @@ def build(seed, symbols=4, snr_db=SNR_DB, max_passes=MAX_PASSES, users=USERS, fr
                          config, weight=weight, max_passes=max_passes, slot=index)
                 for user, ranges, mask, qm, length, weight in users]
         receive, transmit = CORRELATION
-        taps = channel.kronecker_taps(__import__("numpy").random.default_rng(seed * 100 + index),
+        taps = channel.kronecker_taps(np.random.default_rng(seed * 100 + index),
                                       channel.exponential_correlation(4, receive),
                                       channel.exponential_correlation(4, transmit))
+        if dead is not None:
+            taps = channel.dead_antenna(taps, dead)
         plan_frames.append(FramePlan(frame_id, config, jobs, taps=taps))
     return Plan(frames=plan_frames, users=table, codes={CODE_ENTRY: CODE}, snr_db=snr_db, seed=seed,
                 tap_window=32, pop_lag=1)
@@ -116,21 +130,31 @@ def fill_checks(job, outcomes):
 def main():
     parser = argparse.ArgumentParser(description="interference-cancellation pass test files")
     parser.add_argument("outdir")
-    parser.add_argument("--seed", type=int, default=3)
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--case", choices=("ic", "dead"), default="ic")
     parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
     args = parser.parse_args()
     if args.check:
         return pass_tests.main_check(args.outdir)
 
-    plan = build(args.seed)
+    if args.case == "dead":
+        # antenna 3 carries nothing and the noise is tiny, so the four layers cannot be separated
+        # by the filter alone and later passes must cancel
+        plan = build(4 if args.seed is None else args.seed, snr_db=DEAD_SNR_DB, dead=3, users=DEAD_USERS)
+        plan.noise_floor = 1
+        wanted = 2
+    else:
+        plan = build(2 if args.seed is None else args.seed)
+        wanted = 1
     pass_tests.transmit(plan)
     pass_tests.first_pass(plan)
     summary = classify(plan)
-    extra = [item for item in summary if item[2].startswith("after")]
     for user, index, kind, passes, crc in summary:
         print(f"user {user} codeword {index}: decodes {kind} (passes {passes}, CRC {crc})")
-    if len(extra) < 2:
-        print(f"only {len(extra)} codewords decode after extra passes with {MARGIN_DB} dB margin")
+    # the first variant is the nominal one
+    deepest = max((passes[0] - 1 for _, _, kind, passes, _ in summary if kind.startswith("after")), default=0)
+    if deepest < wanted:
+        print(f"no codeword decodes after {wanted} extra passes with {MARGIN_DB} dB margin")
         return 1
     pass_tests.write_files(plan, args.outdir, pass_tests.expectations(plan))
     return 0

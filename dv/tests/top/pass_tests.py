@@ -315,7 +315,11 @@ def memory_files(plan):
             harq_address = descriptor.harq_out + index * harq_stride
             label = f"# tag {descriptor.tag:04x} codeword {index}"
             data, harq = job.checks.get(("memory", index), (None, None))
-            if data is not None:
+            if isinstance(data, str):
+                expected.append(f"{label}: data untouched")
+                expected += scenario.memory_lines(address, scenario.fill_pattern(address, data_stride),
+                                                  b"\xff" * data_stride)
+            elif data is not None:
                 expected.append(f"{label}: transmitted bits")
                 expected += scenario.memory_lines(address, coding.decoded_image(data), b"\xff" * data_stride)
             else:
@@ -478,6 +482,11 @@ def check(outdir, report=print):
         result = schedule.replay(events, descriptors)
         report(f"{result.grants} extra-pass grants replayed, lags {dict(sorted(result.lags.items()))}, "
                f"per user {dict(sorted(result.extra_by_user.items()))}")
+        if expect.get("release_in_flight"):
+            report(f"{result.released_in_flight} passes were in flight when their frame became due for release")
+            if result.released_in_flight == 0:
+                failures.append("no pass was in flight when its frame became due for release, so the case "
+                                "under test did not arise")
         failures += result.errors[:20]
         if len(result.errors) > 20:
             failures.append(f"{len(result.errors) - 20} more replay errors")

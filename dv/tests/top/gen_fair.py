@@ -1,0 +1,160 @@
+#!/usr/bin/env python3
+import argparse
+import json
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import pass_tests  # noqa: E402
+from pass_tests import FramePlan, Plan, frame, host, job_plan  # noqa: E402
+from bnc_model.codes import project_code  # noqa: E402
+
+CODE_ENTRY = 0
+CODE = project_code("bg_4x24_z30")
+WEIGHTS = {"unequal": {2: 15, 5: 10, 8: 5, 11: 1}, "equal": {2: 8, 5: 8, 8: 8, 11: 8}}
+MAX_PASSES = 15
+TOLERANCE = 0.10
+MIN_SHARE = 10
+
+
+def build(frames, weights, seed, symbols=13):
+    """Saturated users: every codeword is sent with redundancy version 0 and decoded as version 2,
+    so it never passes its CRC and stays eligible until its frame is released."""
+    users = {}
+    for user in weights:
+        base, limit = pass_tests.window(user)
+        users[user] = host.User(enable=1, quota=32, window_base=base, window_limit=limit)
+    plan_frames = []
+    for index in range(frames + 1):
+        frame_id = 21 + index
+        config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=1, nzc=389, root=5)
+        config.check()
+        jobs = []
+        if index < frames:
+            # the last frame carries no job and only forces the release of the one before it
+            for position, (user, weight) in enumerate(sorted(weights.items())):
+                first = position * 96
+                jobs.append(job_plan(user, frame_id, 0x3000 + frame_id * 16 + user, [(first, first + 95)], 0b1, 2,
+                                     CODE_ENTRY, CODE, 624, config, weight=weight, max_passes=MAX_PASSES, rv=0,
+                                     decode_rv=2, slot=index % 8))
+        plan_frames.append(FramePlan(frame_id, config, jobs))
+    return Plan(frames=plan_frames, users=users, codes={CODE_ENTRY: CODE}, snr_db=25.0, seed=seed, tap_window=32,
+                pop_lag=1)
+
+
+def build_release(seed):
+    """Short frames at K = 1600, so the weight ring holds two frames and a frame is due for release
+    when the frame two behind it needs its region, while its saturated codewords still take passes.
+    The last two frames carry no job."""
+    weights = {3: 8, 6: 8}
+    users = {}
+    for user in weights:
+        base, limit = pass_tests.window(user)
+        users[user] = host.User(enable=1, quota=64, window_base=base, window_limit=limit)
+    plan_frames = []
+    for index in range(4):
+        frame_id = 31 + index
+        config = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=1, num_layers=2, nzc=1601, root=7)
+        config.check()
+        jobs = []
+        if index < 2:
+            for layer, user in enumerate(sorted(weights)):
+                jobs.append(job_plan(user, frame_id, 0x3800 + frame_id * 16 + user, [(0, 1599)], 1 << layer, 2,
+                                     CODE_ENTRY, CODE, 800, config, weight=weights[user], max_passes=MAX_PASSES,
+                                     rv=0, decode_rv=2, slot=index))
+        plan_frames.append(FramePlan(frame_id, config, jobs))
+    return Plan(frames=plan_frames, users=users, codes={CODE_ENTRY: CODE}, snr_db=25.0, seed=seed, tap_window=64,
+                pop_lag=2), weights
+
+
+def expect(plan):
+    for job in plan.jobs:
+        descriptor = job.descriptor
+        num_cw = descriptor.num_cw
+        job.checks.update(
+            user=(descriptor.user,) * 2, frame_id=(descriptor.frame_id,) * 2, num_cw=(num_cw,) * 2,
+            crc_pass=(0, 0), decode_fail=(num_cw, num_cw), status=(host.DECODE_FAIL,) * 2,
+            passes=(num_cw, num_cw * MAX_PASSES), extra_passes=(0, num_cw * (MAX_PASSES - 1)),
+            overflow_count=(0, 0), drop_count=(0, 0), window_count=(0, 0), read_error_count=(0, 0),
+            write_error_count=(0, 0), invalid_reason=(0, 0), input_error=(0, 0), data_valid=(1, 1),
+            harq_valid=(1, 1))
+
+
+def shares(outdir, report=print):
+    """Extra passes per user from the completions against the users' weight shares."""
+    outdir = Path(outdir)
+    expect_data = json.loads((outdir / "expect.json").read_text())
+    fairness = expect_data["fairness"]
+    events, _ = pass_tests.read_logs(outdir)
+    extra = {}
+    capped = {}
+    for event in events:
+        if event.kind != "C":
+            continue
+        record = dict(zip(pass_tests.COMPLETION_ORDER, event.fields))
+        job = expect_data["jobs"].get(str(record["tag"]))
+        if job is None:
+            continue
+        extra[record["user"]] = extra.get(record["user"], 0) + record["extra_passes"]
+        if record["extra_passes"] >= record["num_cw"] * (job["max_passes"] - 1):
+            capped[record["user"]] = capped.get(record["user"], 0) + 1
+    weights = {int(user): weight for user, weight in fairness["weights"].items()}
+    total = sum(extra.values())
+    weight_sum = sum(weights.values())
+    failures = []
+    for user, weight in sorted(weights.items()):
+        target = total * weight / weight_sum
+        got = extra.get(user, 0)
+        error = got / target - 1 if target else float("inf")
+        report(f"user {user} weight {weight}: {got} extra passes of {total}, weight share {target:.1f}, "
+               f"error {100 * error:+.1f} %" + (f", {capped[user]} jobs at MAX_PASSES" if user in capped else ""))
+        if not fairness["measure"]:
+            continue
+        if target < fairness["min_share"]:
+            failures.append(f"user {user}: weight share {target:.1f} passes, below the {fairness['min_share']} "
+                            "passes the target needs")
+        elif abs(error) > fairness["tolerance"]:
+            failures.append(f"user {user}: share {got} against {target:.1f}, outside "
+                            f"{100 * fairness['tolerance']:.0f} %")
+        if user in capped:
+            failures.append(f"user {user}: {capped[user]} jobs reached MAX_PASSES, so the user was not saturated")
+    return failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description="extra-pass fairness files")
+    parser.add_argument("outdir")
+    parser.add_argument("--frames", type=int, default=8)
+    parser.add_argument("--weights", choices=sorted(WEIGHTS), default="unequal")
+    parser.add_argument("--measure", action="store_true", help="fail when a share misses the 10 % target")
+    parser.add_argument("--release", action="store_true",
+                        help="short frames whose release falls while their passes are in flight")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
+    args = parser.parse_args()
+    if args.check:
+        failures = pass_tests.check(args.outdir) + shares(args.outdir)
+        for text in failures:
+            print(f"CHECK FAILED: {text}")
+        print("POST CHECK PASSED" if not failures else f"POST CHECK FAILED ({len(failures)})")
+        return 0 if not failures else 1
+
+    if args.release:
+        plan, weights = build_release(args.seed)
+    else:
+        weights = WEIGHTS[args.weights]
+        plan = build(args.frames, weights, args.seed)
+    pass_tests.transmit(plan)
+    expect(plan)
+    fairness = dict(weights={str(user): weight for user, weight in weights.items()}, tolerance=TOLERANCE,
+                    min_share=MIN_SHARE, measure=args.measure)
+    extra = dict(fairness=fairness, release_in_flight=args.release)
+    pass_tests.write_files(plan, args.outdir, pass_tests.expectations(plan, extra))
+    print(f"{len(plan.frames)} frames, users and weights {weights}, every codeword decoded with the wrong "
+          "redundancy version")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+import argparse
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import gen_ic  # noqa: E402
+import pass_tests  # noqa: E402
+from pass_tests import coding, host  # noqa: E402
+
+# the faulty user, whose codewords never decode, so its soft symbols carry little and the others
+# keep their outcome whether they see them or a zero prior
+FAULTY = 2
+FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi")
+
+# cycles after the frame start at which the abort is written
+ABORT_DELAY = 3000
+
+
+def build(fault, seed):
+    plan = gen_ic.build(seed)
+    job = next(job for job in plan.frames[0].jobs if job.descriptor.user == FAULTY)
+    descriptor = job.descriptor
+    if fault == "invalid":
+        # ranges out of order, so the descriptor fails validation while the user stays on air
+        descriptor.ranges = [(200, 383), (0, 199)]
+        job.note = "ranges out of order"
+    elif fault == "window":
+        descriptor.out_addr = plan.users[FAULTY].window_limit - 16
+        job.note = "output buffer past the window"
+    elif fault == "abort":
+        plan.aborts.append((plan.frames[0].frame_id, descriptor.tag, ABORT_DELAY))
+    elif fault == "watchdog":
+        # every other job ends within a few frame lengths, the faulty one runs to MAX_PASSES
+        descriptor.max_passes = 15
+        plan.watchdog = 24000
+    elif fault == "quota":
+        plan.users[FAULTY].quota = coding.llr_pages(descriptor.length, descriptor.qm)
+    elif fault == "axi":
+        stride = coding.decoded_stride(job.job.code)
+        plan.errors.append((descriptor.out_addr, descriptor.out_addr + stride - 1, "W"))
+    return plan, job
+
+
+def faulty_checks(fault, job):
+    descriptor = job.descriptor
+    num_cw = descriptor.num_cw
+    common = dict(user=(FAULTY, FAULTY), frame_id=(descriptor.frame_id,) * 2, num_cw=(num_cw, num_cw))
+    job.checks.clear()
+    job.checks.update(common)
+    if fault in ("invalid", "window"):
+        reason = host.REASON_RANGES if fault == "invalid" else host.REASON_WINDOW
+        job.checks.update(status=(host.INVALID,) * 2, invalid_reason=(reason, reason), passes=(0, 0))
+        # a rejected job writes nothing
+        for index in range(num_cw):
+            job.checks[("memory", index)] = ("untouched", "untouched")
+        job.checks["codewords"] = [dict(passes=[0, 0], failed=[0, 0])] * num_cw
+    elif fault == "abort":
+        job.checks.update(status=(host.ABORT,) * 2, crc_pass=(0, 0))
+    elif fault == "watchdog":
+        job.checks.update(status=(host.WATCHDOG_STATUS,) * 2, crc_pass=(0, 0))
+    elif fault == "quota":
+        job.checks.update(status=(host.QUOTA,) * 2, drop_count=(1, num_cw - 1), crc_pass=(0, 0))
+    elif fault == "axi":
+        job.checks.update(status=(host.AXI_ERROR,) * 2, write_error_count=(1, 255), data_valid=(0, 0))
+
+
+def classify(plan, faulty_tag, margin_db=gen_ic.MARGIN_DB):
+    """Outcomes of the other users, which must not depend on whether the faulty user's soft symbols
+    are seen or read as zero prior."""
+    plan_frame = plan.frames[0]
+    plain = pass_tests.predict(plan, plan_frame, gen_ic.variants(margin_db))
+    faulty = pass_tests.predict(plan, plan_frame, gen_ic.variants(margin_db), aborted=(faulty_tag,))
+    problems = []
+    summary = []
+    for job, first, second in zip(plan_frame.jobs, plain, faulty):
+        if job.tag == faulty_tag:
+            continue
+        merged = [pass_tests.Outcome(a.passes + b.passes, a.crc + b.crc, a.info + b.info, a.harq + b.harq)
+                  for a, b in zip(first, second)]
+        summary += gen_ic.fill_checks(job, merged)
+        for index, (outcome, alone, hit) in enumerate(zip(merged, first, second)):
+            # a pass count without margin is checked as a range, a decode outcome never
+            if not outcome.crc_certain or alone.passes[0] != hit.passes[0]:
+                problems.append(f"user {job.descriptor.user} codeword {index} depends on the fault or lacks "
+                                f"margin (passes {outcome.passes}, CRC {outcome.crc})")
+    return summary, problems
+
+
+def main():
+    parser = argparse.ArgumentParser(description="isolation test files, one fault per run")
+    parser.add_argument("outdir")
+    parser.add_argument("--fault", choices=FAULTS, required=True)
+    parser.add_argument("--seed", type=int, default=2)
+    parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
+    args = parser.parse_args()
+    if args.check:
+        return pass_tests.main_check(args.outdir)
+
+    plan, job = build(args.fault, args.seed)
+    pass_tests.transmit(plan)
+    pass_tests.first_pass(plan)
+    summary, problems = classify(plan, job.tag)
+    for user, index, kind, passes, crc in summary:
+        print(f"user {user} codeword {index}: decodes {kind}")
+    for text in problems:
+        print(text)
+    if problems:
+        return 1
+    faulty_checks(args.fault, job)
+    expectations = pass_tests.expectations(plan)
+    pass_tests.write_files(plan, args.outdir, expectations)
+    print(f"fault {args.fault} on user {FAULTY}, tag {job.tag:04x}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
