@@ -71,6 +71,42 @@ def quantize_soft(mean, variance):
     return re, im, var
 
 
+# remapper constants: 2^16 times the QAM scale, and 2^16 times its square
+REMAP_SCALE = {2: 46341, 4: 20724, 6: 10112, 8: 5026}
+REMAP_POWER = {2: 32768, 4: 6554, 6: 1560, 8: 386}
+
+
+def remap(llrs, qm):
+    """Soft-store values (re, im, variance) of resource elements from their extrinsic LLRs, shape (..., qm),
+    in the remapper's integer arithmetic."""
+    llrs = np.asarray(llrs, dtype=np.int64)
+    magnitude = np.minimum(np.abs(llrs), 8)
+    g = np.sign(llrs) * (16 * magnitude - magnitude * magnitude)
+    k = qm // 2
+    scale = REMAP_SCALE.get(qm, REMAP_SCALE[8])
+    power = REMAP_POWER.get(qm, REMAP_POWER[8])
+    components = []
+    variance_sum = 0
+    for axis in range(2):
+        bits = g[..., axis::2]
+        t = np.full(llrs.shape[:-1], 1 << 18, dtype=np.int64)
+        u = t.copy()
+        for n in range(k - 1, 0, -1):
+            step = k - n
+            product = bits[..., n] * t
+            assert np.all(product % 64 == 0)
+            product //= 64
+            t = (1 << (step + 18)) - product
+            u = (1 << (2 * step + 18)) - (product << (step + 1)) + u
+        amplitude = bits[..., 0] * t
+        mean = (amplitude + (1 << 11)) >> 12
+        components.append(np.clip((mean * scale + (1 << 21)) >> 22, -128, 127))
+        variance_sum = variance_sum + np.maximum((u << 6) - mean * mean, 0)
+    q = np.minimum(variance_sum >> 12, (1 << 21) - 1)
+    variance = np.minimum((q * power + (1 << 22)) >> 23, (1 << VAR_W) - 1)
+    return components[0], components[1], variance
+
+
 def soft_values(re, im, var):
     return (np.asarray(re) + 1j * np.asarray(im)) / (1 << SOFT_FRAC), np.asarray(var) / (1 << VAR_FRAC)
 
@@ -83,10 +119,9 @@ def codeword_soft(code, extrinsic, rv, length, qm, exact=False, quantize=True):
     """
     positions = coding.circular_positions(code, rv, length)
     bits = coding.interleave(np.asarray(extrinsic)[positions], qm).reshape(-1, qm)
-    mean, variance = soft_symbols(bits, qm, exact)
-    if not quantize:
-        return mean, variance
-    return soft_values(*quantize_soft(mean, variance))
+    if quantize:
+        return soft_values(*remap(bits, qm))
+    return soft_symbols(bits, qm, exact)
 
 
 # interference-cancelling detection

@@ -57,6 +57,29 @@ def test_zero_llrs_are_the_zero_prior(qm):
     assert np.all(var == passes.VAR_ONE)
 
 
+@pytest.mark.parametrize("qm", [2, 4, 6, 8])
+def test_remapper_integers_follow_the_float_model(qm, rng):
+    llrs = rng.integers(-127, 128, (3000, qm))
+    llrs[:40] = 0
+    re, im, var = passes.remap(llrs, qm)
+    mean, variance = passes.soft_symbols(llrs, qm)
+    # the remapper's specified accuracy against floating point with the same G
+    assert np.max(np.abs(re / 64 - np.clip(mean.real, -2, 127 / 64))) <= 0.0079 + 1 / 128
+    assert np.max(np.abs(im / 64 - np.clip(mean.imag, -2, 127 / 64))) <= 0.0079 + 1 / 128
+    assert np.max(np.abs(var / 32 - np.minimum(variance, 63 / 32))) <= 0.0166 + 1 / 64
+    assert np.all(re[:40] == 0) and np.all(im[:40] == 0) and np.all(var[:40] == passes.VAR_ONE)
+
+
+def test_remapper_certain_bits(rng):
+    for qm in (2, 4, 6, 8):
+        bits = rng.integers(0, 2, (64, qm), dtype=np.uint8)
+        re, im, var = passes.remap(np.where(bits == 0, 100, -100), qm)
+        points = coding.modulate(bits.reshape(-1), qm)
+        assert np.all(np.abs(re - points.real * 64) <= 0.5 + 1e-9)
+        assert np.all(np.abs(im - points.imag * 64) <= 0.5 + 1e-9)
+        assert np.all(var == 0)
+
+
 def test_soft_store_formats_saturate():
     re, im, var = passes.quantize_soft(np.array([3 + 3j, -3 - 3j, 0.5 - 0.25j]), np.array([5.0, -1.0, 1.0]))
     assert list(re) == [127, -128, 32] and list(im) == [127, -128, -16]
