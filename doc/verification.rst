@@ -50,7 +50,50 @@ top_err_budget       a job over its user's decoding budget
 top_err_axi_write    SLVERR on one user's decoded-data writes
 top_err_overlap      overlapping allocations and a second job of one user
 top_err_window       buffers outside the user's window
+top_ic               four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at once,
+                     after one extra pass and never, with every grant replayed against deficit round robin
+top_dead             antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third pass
+top_fair_short       two frames of saturated users with weights 15, 10, 5 and 1, grants replayed, shares reported
+top_release          frames due for release while their passes are in flight: no version flip after release, every
+                     write answered before its job's completion
+top_load_short       two frames of the full load with D = 1: no overflow, every first pass, latency within 4 T
+top_iso_invalid,     the isolation invariant, one run per fault type on one user (ranges out of order, output
+top_iso_window,      past the window, abort, watchdog, LLR quota, SLVERR on its output) while the others need
+top_iso_abort,       extra passes: their data and completion fields as without the fault
+top_iso_watchdog,
+top_iso_quota,
+top_iso_axi
 ==================== =================================================================================================
+
+Pass tests
+----------
+
+The pass tests share ``dv/tests/top/pass_tests.py``. Their generators run the model's pass loop (``bnc_model.passes``), which detects extra passes in double precision from the soft symbols that the remapper model makes of the decoder's extrinsic LLRs, and decodes bit for bit. Because the detector is not modelled bit for bit and the order in which passes publish is free, every outcome is taken over nine variants: three pass orders (all passes of a round see the previous round, or each sees the ones before it in ascending or descending codeword order), each at the nominal detector error and with the error scaled by 0.5 dB up and down around the sent symbols. A codeword's data is checked only when every variant decodes it, and its pass count is checked as the range over the variants. The generators refuse a seed whose case does not arise with that margin.
+
+Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the scheduler's ports and logs job slots, codeword reports, decode commands, results, publish reports, extra-pass requests, frame events and completions. ``bnc_write_monitor`` logs the write bursts and responses of the memory port. After a run that passes, ``dv/run_top.sh`` calls the generator with ``--check``, which checks from the logs:
+
+* every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
+* decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
+* every write response of a job before its completion,
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility from the logged events and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles earlier,
+* for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T.
+
+Load runs
+---------
+
+``make load`` runs the long cases of ``dv/tests/top/load.txt`` outside ``make test``. The full load is N = 2048, K = 1600, four layers, 256-QAM and the 4 x 24, Z = 128 code, with eight users of 200 subcarriers each and E = 3200.
+
+================ ===========================================================================================
+Run              Case
+================ ===========================================================================================
+top_load_d13     eight frames of D = 13, first passes only
+top_load_d1      eight frames of D = 1, first passes only
+top_load_fail    eight frames of D = 13, every codeword decoded with the wrong redundancy version so that it
+                 fails, MAX_PASSES 4 and weight 4 (the load of DR-9)
+top_fair         eight frames of saturated users with weights 15, 10, 5 and 1, each user's share of extra
+                 passes within 10 % of its weight share
+top_fair_equal   the same with equal weights
+================ ===========================================================================================
 
 Requirements not yet covered
 ----------------------------

@@ -103,6 +103,8 @@ def shares(outdir, report=print):
     total = sum(extra.values())
     weight_sum = sum(weights.values())
     failures = []
+    if total == 0:
+        failures.append("no extra pass was granted, so the round robin was never exercised")
     for user, weight in sorted(weights.items()):
         target = total * weight / weight_sum
         got = extra.get(user, 0)

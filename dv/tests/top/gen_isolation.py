@@ -91,7 +91,7 @@ def classify(plan, faulty_tag, margin_db=gen_ic.MARGIN_DB):
 def main():
     parser = argparse.ArgumentParser(description="isolation test files, one fault per run")
     parser.add_argument("outdir")
-    parser.add_argument("--fault", choices=FAULTS, required=True)
+    parser.add_argument("--fault", choices=FAULTS, default="invalid")
     parser.add_argument("--seed", type=int, default=2)
     parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
     args = parser.parse_args()
