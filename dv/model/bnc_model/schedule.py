@@ -67,7 +67,7 @@ class PassState:
         job = self.jobs.get(track.job)
         if job is None or job.stopped or job.release_due or job.weight == 0:
             return False
-        return (track.passes >= 1 and track.published == track.passes and not track.in_flight
+        return (track.passes >= 1 and track.published >= track.passes and not track.in_flight
                 and not track.crc_pass and not track.dropped and track.passes < job.max_passes)
 
     def eligible_by_user(self):
@@ -200,7 +200,8 @@ def replay(events, descriptors, lag=GRANT_LAG):
             if flipped and owner is not None and owner.release_due:
                 error(cycle, f"codeword {cw} flipped its version after its frame was due for release")
             if flipped:
-                track.published = track.passes
+                # counted rather than copied, so a report that overtakes its pass's result still counts
+                track.published += 1
         elif event.kind == "V":
             # decision of an extra pass, with its request raised in this cycle
             cw, job, pass_number = values
