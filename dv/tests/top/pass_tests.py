@@ -247,10 +247,27 @@ def push(script, job):
 
 
 def pop(script, count, timeout):
-    """Pop completions whose order is free; their fields are checked from the monitor log."""
-    for _ in range(count):
-        script.poll(host.COMPL_LEVEL, 0x3F, 1, timeout)
-        script.write(host.COMPL_POP, 1)
+    """Collect completions whose order is free, each against its TAG's exact fields; the ranges
+    are checked from the monitor log."""
+    if count:
+        script.collect(count, timeout)
+
+
+def completion_lines(plan):
+    lines = ["# tag word0 mask0 ... word7 mask7, fields the model predicts exactly"]
+    for job in plan.jobs:
+        exact = {name: value[0] for name, value in job.checks.items()
+                 if isinstance(name, str) and name != "codewords" and value[0] == value[1]}
+        completion = host.Completion(tag=job.tag, **exact)
+        lines.append(host.completion_line(completion, ["tag"] + sorted(exact)))
+    return lines
+
+
+def buffer_lines(plan):
+    lines = ["# tag first last, the buffers each job writes"]
+    for job in plan.jobs:
+        lines += host.buffer_lines(job.descriptor, job.job.code)
+    return lines
 
 
 def frame_cycles(config):
@@ -346,6 +363,8 @@ def write_files(plan, outdir, expectations):
     (outdir / "mem_expect.hex").write_text("\n".join(["# expected after the run"] + expected) + "\n")
     lines = ["# no error ranges"] + [f"{low:010x} {high:010x} {kind}" for low, high, kind in plan.errors]
     (outdir / "errors.txt").write_text("\n".join(lines) + "\n")
+    (outdir / "completions.txt").write_text("\n".join(completion_lines(plan)) + "\n")
+    (outdir / "buffers.txt").write_text("\n".join(buffer_lines(plan)) + "\n")
     (outdir / "expect.json").write_text(json.dumps(expectations, indent=1, sort_keys=True) + "\n")
     (outdir / "post_check").write_text("the generator checks the monitor logs after the run\n")
 
