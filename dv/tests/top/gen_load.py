@@ -63,6 +63,13 @@ def expect(plan, fail, margin_db=3.0):
                           read_error_count=(0, 0), write_error_count=(0, 0), invalid_reason=(0, 0),
                           input_error=(0, 0), data_valid=(1, 1), harq_valid=(1, 1))
             job.checks.update(common)
+            # every codeword's decoded data is written once per pass, so at least once
+            max_passes = job.descriptor.max_passes
+            if fail:
+                job.checks["codewords"] = [dict(passes=[1, max_passes], failed=[1, max_passes])] * num_cw
+            else:
+                job.checks["codewords"] = [dict(passes=[1, 1], failed=[0, 0] if result.robust and result.received.crc_pass
+                                                else [1, 1] if result.robust else [0, 1]) for result in results]
             if fail:
                 if any(result.received.crc_pass for result in results):
                     raise RuntimeError("a codeword meant to fail passes its CRC in the model")
