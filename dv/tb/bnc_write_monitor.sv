@@ -8,6 +8,9 @@ module bnc_write_monitor
     input logic [  AXI_ID_W-1:0] o_m_axi_awid,
     input logic [    ADDR_W-1:0] o_m_axi_awaddr,
     input logic [           7:0] o_m_axi_awlen,
+    input logic                  o_m_axi_wvalid,
+    input logic                  i_m_axi_wready,
+    input logic                  o_m_axi_wlast,
     input logic                  i_m_axi_bvalid,
     input logic                  o_m_axi_bready,
     input logic [  AXI_ID_W-1:0] i_m_axi_bid,
@@ -16,6 +19,8 @@ module bnc_write_monitor
 
   int    log_file;
   string outdir;
+  int    bursts_owed;
+  logic  awvalid_r;
 
   initial begin
     log_file = 0;
@@ -29,8 +34,28 @@ module bnc_write_monitor
     if (log_file != 0) $fclose(log_file);
   end
 
+  // write bursts whose address was taken and whose last beat was not
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bursts_owed <= 0;
+      awvalid_r   <= 1'b0;
+    end else begin
+      bursts_owed <= bursts_owed + int'(o_m_axi_awvalid && i_m_axi_awready) -
+          int'(o_m_axi_wvalid && i_m_axi_wready && o_m_axi_wlast);
+      awvalid_r <= o_m_axi_awvalid && !i_m_axi_awready;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_rst_n && log_file != 0) begin
+      if (o_m_axi_awvalid && !awvalid_r) begin
+        $fdisplay(log_file, "AV %0t %0d 0x%0h %0d", $time, o_m_axi_awid, o_m_axi_awaddr,
+                  o_m_axi_awlen);
+      end
+      if (o_m_axi_wvalid && bursts_owed == 0 && !(o_m_axi_awvalid && i_m_axi_awready)) begin
+        $fdisplay(log_file, "WE %0t %0d %0d %0d", $time, i_m_axi_wready, o_m_axi_awvalid,
+                  o_m_axi_wlast);
+      end
       if (o_m_axi_awvalid && i_m_axi_awready) begin
         $fdisplay(log_file, "AW %0t %0d 0x%0h %0d", $time, o_m_axi_awid, o_m_axi_awaddr,
                   o_m_axi_awlen);

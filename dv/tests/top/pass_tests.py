@@ -526,6 +526,8 @@ def check_writes(expect, events, writes, completions):
     last_response = {}
     beats = {}
     for kind, time, values in writes:
+        if kind not in ("AW", "B"):
+            continue
         if kind == "AW":
             identifier, address, length = values
             owner = next((tag for low, high, tag in buffers if low <= address < high), None)
