@@ -56,7 +56,8 @@ top_dead             antenna 3 dead and sigma^2 at its floor, four layers: a cod
 top_fair_short       two frames of saturated users with weights 15, 10, 5 and 1, grants replayed, shares reported
 top_release          frames due for release while their passes are in flight: no version flip after release, every
                      write answered before its job's completion
-top_load_short       two frames of the full load with D = 1: no overflow, every first pass, latency within 4 T
+top_load_short       two frames of the full load with D = 1: no overflow, every codeword's first pass written,
+                     latency within 4 T
 top_iso_invalid,     the isolation invariant, one run per fault type on one user (ranges out of order, output
 top_iso_window,      past the window, abort, watchdog, LLR quota, SLVERR on its output) while the others need
 top_iso_abort,       extra passes: their data and completion fields as without the fault
@@ -98,7 +99,7 @@ top_fair_equal   the same with equal weights
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: interference-cancellation passes and versioned soft symbols (with the Murphi counterexamples as directed tests), deficit round robin and the fairness measurement, the isolation test per fault type, HARQ retransmission over two frames, a watchdog in mid-sweep, a quota exhausted mid-frame at the top level, the eight-frame full-load throughput and latency runs, reset under traffic at the top level, coverage measurement, and the scheduler's formal proofs in CI.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests, HARQ retransmission over two frames, a watchdog in mid-sweep, a quota exhausted mid-frame at the top level, reset under traffic at the top level, coverage measurement, and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests above exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
 
 Mutants
 -------
