@@ -118,6 +118,7 @@ module bnc_pass_monitor
         $fdisplay(log_file, "F %0d %0d %0d %0d", i_cycle, i_event.kind, i_event.cfg.frame_id,
                   i_event.symbol);
       end
+      $fflush(log_file);
     end
   end
 

@@ -63,6 +63,7 @@ module bnc_write_monitor
       if (i_m_axi_bvalid && o_m_axi_bready) begin
         $fdisplay(log_file, "B %0t %0d %0d", $time, i_m_axi_bid, i_m_axi_bresp);
       end
+      $fflush(log_file);
     end
   end
 
