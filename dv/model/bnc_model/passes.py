@@ -196,6 +196,9 @@ class CodewordState:
     crc_pass: bool = False
     dropped: bool = False
     soft: tuple = None
+    # what other passes read when publishing lags by a round
+    visible: tuple = None
+    lagging: tuple = None
     published: int = 0
     history: list = field(default_factory=list)
     decoded: list = field(default_factory=list)
@@ -234,6 +237,7 @@ class PassReceiver:
         d, k, _ = symbols.shape
         self.owner = np.full((d, k, 4), NO_OWNER, dtype=np.int64)
         self.aborted = set()
+        self.stale = False
         self.codewords = []
         for job_index, job in enumerate(jobs):
             symbol, subcarrier, layer = job.elements
@@ -258,12 +262,13 @@ class PassReceiver:
                 if owner == NO_OWNER:
                     continue
                 other = self.codewords[owner]
-                if other.soft is None or self.codewords[owner].job in self.aborted:
+                soft = other.visible if self.stale else other.soft
+                if soft is None or other.job in self.aborted:
                     continue
                 rows = np.flatnonzero(owners == owner)
                 position = self.position_of(other, symbol[rows], subcarrier[rows], layer)
-                mean[rows, layer] = other.soft[0][position]
-                var[rows, layer] = other.soft[1][position]
+                mean[rows, layer] = soft[0][position]
+                var[rows, layer] = soft[1][position]
         return mean, var
 
     @staticmethod
@@ -340,6 +345,9 @@ class PassReceiver:
         round, and with "serial" (or "reverse", in descending codeword order) each pass sees the
         passes before it in the same round.
         """
+        # with "stale" every pass reads the soft values published two rounds before it, so the
+        # first extra passes see none of the first passes, as when they are granted ahead of them
+        self.stale = order == "stale"
         serial = order in ("serial", "reverse")
         sequence = list(range(len(self.codewords)))
         if order == "reverse":
@@ -356,6 +364,9 @@ class PassReceiver:
             chosen = [index for index in sequence if self.eligible(index)]
             if not chosen:
                 break
+            if self.stale:
+                for state in self.codewords:
+                    state.visible, state.lagging = state.lagging, state.soft
             for index in chosen:
                 self.run_pass(index, noise_factor, rng, publish=serial)
             if not serial:

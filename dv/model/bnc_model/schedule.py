@@ -221,10 +221,12 @@ def replay(events, descriptors, lag=GRANT_LAG):
                 error(cycle, f"codeword {cw} granted while a pass of it is in flight")
             result.grants += 1
             result.extra_by_user[track.user] = result.extra_by_user.get(track.user, 0) + 1
-            candidates = [entry for entry in history if entry[0] >= decided - lag and entry[0] <= decided]
+            # from the decision cycle back, then the state at the handshake
+            candidates = [entry for entry in history if decided - lag <= entry[0] <= decided]
+            candidates.reverse()
             candidates.append((cycle, snapshot(), oldest_map(state)))
             chosen = None
-            for when, (eligible, weights), oldest in reversed(candidates):
+            for when, (eligible, weights), oldest in candidates:
                 trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
                 if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
                     chosen = (when, trial, oldest)

@@ -29,6 +29,7 @@ USERS = [
 ]
 
 DEAD_SNR_DB = 40.0
+DEAD_MAX_PASSES = 6
 DEAD_USERS = [
     (1, [(0, 383)], 0b0001, 2, 1536, 4),
     (2, [(0, 383)], 0b0010, 2, 1536, 4),
@@ -42,7 +43,7 @@ def variants(margin_db):
     factor = 10 ** (margin_db / 10)
     return [("jacobi", 1.0, 1), ("serial", 1.0, 2), ("reverse", 1.0, 3), ("jacobi", factor, 4),
             ("serial", 1 / factor, 5), ("reverse", factor, 6), ("jacobi", 1 / factor, 7), ("serial", factor, 8),
-            ("reverse", 1 / factor, 9)]
+            ("reverse", 1 / factor, 9), ("stale", 1.0, 10), ("stale", factor, 11), ("stale", 1 / factor, 12)]
 
 
 def build(seed, symbols=2, snr_db=SNR_DB, max_passes=MAX_PASSES, users=USERS, frames=1, layers=4, dead=None):
@@ -140,7 +141,8 @@ def main():
     if args.case == "dead":
         # antenna 3 carries nothing and the noise is tiny, so the four layers cannot be separated
         # by the filter alone and later passes must cancel
-        plan = build(4 if args.seed is None else args.seed, snr_db=DEAD_SNR_DB, dead=3, users=DEAD_USERS)
+        plan = build(4 if args.seed is None else args.seed, snr_db=DEAD_SNR_DB, dead=3, users=DEAD_USERS,
+                     max_passes=DEAD_MAX_PASSES)
         plan.noise_floor = 1
         wanted = 2
     else:
