@@ -465,10 +465,12 @@ def check(outdir, report=print):
             if not low <= value <= high:
                 failures.append(f"tag {tag:04x} user {job['user']}: {name} is {value}, expected "
                                 + (f"{low}" if low == high else f"{low} to {high}"))
-        if record["passes"] != record["num_cw"] - record["drop_count"] + record["extra_passes"] \
+        # a codeword dropped for quota may still get its first pass as a retry
+        first_passes = record["passes"] - record["extra_passes"]
+        if not record["num_cw"] - record["drop_count"] <= first_passes <= record["num_cw"] \
                 and record["status"] not in (host.ABORT, host.WATCHDOG_STATUS, host.INVALID, host.LATE):
-            failures.append(f"tag {tag:04x}: PASSES {record['passes']} is not NUM_CW less drops plus "
-                            f"EXTRA_PASSES {record['extra_passes']}")
+            failures.append(f"tag {tag:04x}: PASSES {record['passes']} less EXTRA_PASSES {record['extra_passes']} "
+                            f"is not between NUM_CW less DROP_COUNT and NUM_CW")
         timing = expect["frames"][str(job["frame_id"])]
         if expect.get("latency_limit") is not None:
             start = starts.get(job["frame_id"])
