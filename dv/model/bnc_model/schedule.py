@@ -141,8 +141,9 @@ def replay(events, descriptors, lag=GRANT_LAG):
     pending = {}
     for event in events:
         cycle, values = event.cycle, event.fields
-        # keep the eligibility of recent cycles for the lag window
-        while history and history[0][0] < cycle - lag - 1:
+        # keep the eligibility of the lag window before every decision still waiting for its handshake
+        oldest_needed = min([cycle] + list(pending.values())) - lag - 1
+        while history and history[0][0] < oldest_needed:
             history.pop(0)
 
         if event.kind == "J":

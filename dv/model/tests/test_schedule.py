@@ -6,7 +6,7 @@ from bnc_model.host import DeficitRoundRobin
 WEIGHTS = {1: 15, 4: 10, 6: 5, 9: 1}
 
 
-def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, skew=None):
+def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, skew=None, hold=0):
     """Events of a scheduler that follows the rules exactly, with random decode times.
 
     skew, when given, is (grant number, user) and replaces that grant's user by another
@@ -57,8 +57,9 @@ def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, 
         cw = min(cw for cw, track in tracks.items() if track["user"] == user and not track["busy"]
                  and track["passes"] < max_passes)
         track = tracks[cw]
+        # the detector takes the pass some time after the decision
         events.append(schedule.Event(cycle, "V", [cw, track["slot"], track["passes"]]))
-        events.append(schedule.Event(cycle, "G", [cw, track["slot"], track["passes"]]))
+        events.append(schedule.Event(cycle + hold, "G", [cw, track["slot"], track["passes"]]))
         events.append(schedule.Event(cycle + 2, "D", [cw, track["slot"], user, 0, track["passes"], 1]))
         track["busy"] = True
         finish.append((cycle + int(rng.integers(10, 60)), cw))
@@ -73,6 +74,13 @@ def test_replay_accepts_a_scheduler_that_follows_the_rules(rng):
     assert result.errors == []
     assert result.grants == 200
     assert sum(result.extra_by_user.values()) == 200
+
+
+def test_replay_uses_the_decision_cycle_when_the_handshake_is_late(rng):
+    events, descriptors = synthetic_log(rng, hold=1)
+    result = schedule.replay(events, descriptors)
+    assert result.errors == []
+    assert set(result.lags) == {0}
 
 
 def test_replay_rejects_a_grant_out_of_turn(rng):
