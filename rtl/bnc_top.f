@@ -45,11 +45,20 @@ rtl/weights/bnc_weight_ring.sv
 rtl/detect/bnc_detect_frames.sv
 rtl/detect/bnc_detect_sequencer.sv
 rtl/detect/bnc_detect_datapath.sv
+rtl/detect/bnc_detect_pass.sv
 rtl/detect/bnc_owner_map.sv
 rtl/detect/bnc_cw_start.sv
 rtl/detect/bnc_detector.sv
 rtl/detect/bnc_demap_lane.sv
 rtl/detect/bnc_demapper.sv
+rtl/detect/bnc_remap_pkg.sv
+rtl/detect/bnc_remap_codes.sv
+rtl/detect/bnc_remap_starts.sv
+rtl/detect/bnc_remap_divide.sv
+rtl/detect/bnc_remap_setup.sv
+rtl/detect/bnc_remap_walk.sv
+rtl/detect/bnc_remap_soft.sv
+rtl/detect/bnc_remap_output.sv
 rtl/detect/bnc_remapper.sv
 rtl/detect/bnc_soft_store.sv
 rtl/decode/bnc_rr_pkg.sv

@@ -313,5 +313,6 @@
 #define BNC_INVALID_BUDGET      11u
 #define BNC_INVALID_DUPLICATE   12u
 #define BNC_INVALID_COUNT       13u
+#define BNC_INVALID_E_RANGE     14u
 
 #endif
