@@ -14,29 +14,33 @@ CODE_ENTRY = 0
 CODE = project_code("bg_4x24_z30")
 WEIGHTS = {"unequal": {2: 15, 5: 10, 8: 5, 11: 1}, "equal": {2: 8, 5: 8, 8: 8, 11: 8}}
 MAX_PASSES = 15
+LENGTH = 192
+SYMBOLS = 2
+TRAILING = 8
 TOLERANCE = 0.10
 MIN_SHARE = 10
 
 
-def build(frames, weights, seed, symbols=13):
+def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING):
     """Saturated users: every codeword is sent with redundancy version 0 and decoded as version 2,
-    so it never passes its CRC and stays eligible until its frame is released."""
+    so it never passes its CRC and stays eligible until its frame is released. Short frames keep
+    every codeword of several frames open at once, so each user always has one eligible. The
+    trailing frames carry no job and only force the release of the last frames with jobs."""
     users = {}
     for user in weights:
         base, limit = pass_tests.window(user)
-        users[user] = host.User(enable=1, quota=32, window_base=base, window_limit=limit)
+        users[user] = host.User(enable=1, quota=64, window_base=base, window_limit=limit)
     plan_frames = []
-    for index in range(frames + 1):
+    for index in range(frames + trailing):
         frame_id = 21 + index
-        config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=1, nzc=389, root=5)
+        config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=2, nzc=389, root=5)
         config.check()
         jobs = []
         if index < frames:
-            # the last frame carries no job and only forces the release of the one before it
             for position, (user, weight) in enumerate(sorted(weights.items())):
                 first = position * 96
-                jobs.append(job_plan(user, frame_id, 0x3000 + frame_id * 16 + user, [(first, first + 95)], 0b1, 2,
-                                     CODE_ENTRY, CODE, 624, config, weight=weight, max_passes=MAX_PASSES, rv=0,
+                jobs.append(job_plan(user, frame_id, 0x3000 + frame_id * 16 + user, [(first, first + 95)], 0b11, 2,
+                                     CODE_ENTRY, CODE, LENGTH, config, weight=weight, max_passes=MAX_PASSES, rv=0,
                                      decode_rv=2, slot=index % 8))
         plan_frames.append(FramePlan(frame_id, config, jobs))
     return Plan(frames=plan_frames, users=users, codes={CODE_ENTRY: CODE}, snr_db=25.0, seed=seed, tap_window=32,
@@ -128,6 +132,7 @@ def main():
     parser = argparse.ArgumentParser(description="extra-pass fairness files")
     parser.add_argument("outdir")
     parser.add_argument("--frames", type=int, default=8)
+    parser.add_argument("--trailing", type=int, default=TRAILING, help="frames without jobs after the last")
     parser.add_argument("--weights", choices=sorted(WEIGHTS), default="unequal")
     parser.add_argument("--measure", action="store_true", help="fail when a share misses the 10 % target")
     parser.add_argument("--release", action="store_true",
@@ -146,7 +151,7 @@ def main():
         plan, weights = build_release(args.seed)
     else:
         weights = WEIGHTS[args.weights]
-        plan = build(args.frames, weights, args.seed)
+        plan = build(args.frames, weights, args.seed, trailing=args.trailing)
     pass_tests.transmit(plan)
     expect(plan)
     fairness = dict(weights={str(user): weight for user, weight in weights.items()}, tolerance=TOLERANCE,
