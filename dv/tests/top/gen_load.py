@@ -107,7 +107,7 @@ def main():
     pass_tests.transmit(plan)
     pass_tests.first_pass(plan)
     decodable, robust = expect(plan, args.fail)
-    pass_tests.write_files(plan, args.outdir, pass_tests.expectations(plan))
+    pass_tests.write_files(plan, args.outdir, pass_tests.expectations(plan, dict(require_extra=args.fail)))
     total = sum(job.descriptor.num_cw for job in plan.jobs)
     print(f"{len(plan.frames)} frames of D = {args.symbols}, {len(plan.jobs)} jobs, {total} codewords, "
           f"{decodable} decode in the model, {robust} with margin")

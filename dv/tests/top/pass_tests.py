@@ -490,6 +490,9 @@ def check(outdir, report=print):
         if str(tag) not in expect["jobs"]:
             failures.append(f"completion of unknown tag {tag:04x}")
 
+    if expect.get("require_extra") and not sum(record["extra_passes"] for record in completions.values()):
+        failures.append("no extra pass was granted, so first passes were never under extra-pass pressure")
+
     if latencies:
         worst = max(latencies.items(), key=lambda item: item[1][2])
         report(f"worst first-pass latency {worst[1][2]:.2f} T (tag {worst[0]:04x}, user {worst[1][1]}, "
