@@ -1,3 +1,4 @@
+import itertools
 from dataclasses import dataclass, field
 
 from .host import DeficitRoundRobin, edf_order
@@ -21,6 +22,8 @@ class CodewordTrack:
     crc_pass: bool = False
     dropped: bool = False
     granted: list = field(default_factory=list)
+    # pages the block counts against the user's quota for this codeword
+    holding: int = 0
 
 
 @dataclass
@@ -33,6 +36,7 @@ class JobTrack:
     weight: int
     max_passes: int
     tag: int = 0
+    pages: int = 0
     stopped: bool = False
     release_due: bool = False
     released: bool = False
@@ -42,10 +46,12 @@ class JobTrack:
 class PassState:
     """Codeword and job state that decides which codewords may take an extra pass."""
 
-    def __init__(self):
+    def __init__(self, quotas=None):
         self.jobs = {}
         self.codewords = {}
         self.age = 0
+        self.quotas = quotas or {}
+        self.sweeping = {}
 
     def admit(self, job):
         self.jobs[job.slot] = job
@@ -78,11 +84,28 @@ class PassState:
         return users
 
     def weights(self):
+        # a user's weight is that of its most recently admitted job
         weights = {user: 0 for user in range(NUM_USERS)}
-        for job in self.jobs.values():
-            if not job.stopped:
-                weights[job.user] = job.weight
+        for job in sorted(self.jobs.values(), key=lambda job: job.admitted):
+            weights[job.user] = job.weight
         return weights
+
+    def room(self, user):
+        """True or False when the user's quota room is certain, None when it depends on whether one
+        of its frames is still being swept, which the log tells only roughly."""
+        quota = self.quotas.get(user)
+        if quota is None:
+            return True
+        jobs = [job for job in self.jobs.values() if job.user == user and not job.released]
+        if not jobs:
+            return True
+        largest = max(job.pages for job in jobs)
+        held = sum(track.holding for track in self.codewords.values() if track.user == user)
+        if held + 3 * largest <= quota:
+            return True
+        if held + largest > quota:
+            return False
+        return None
 
     def oldest(self, user):
         candidates = self.eligible_by_user().get(user, [])
@@ -119,21 +142,25 @@ class Replay:
     released_in_flight: int = 0
 
 
-def replay(events, descriptors, lag=GRANT_LAG):
+def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
     """Check every extra-pass grant of a monitor log against eligibility and deficit round robin.
 
-    descriptors maps (user, frame_id) to (tag, weight, max_passes) of the job pushed for it.
+    descriptors maps (user, frame_id) to (tag, weight, max_passes, pages) of the job pushed for it,
+    and quotas maps a user to its QUOTA. A user whose quota room is uncertain is tried both ways.
     Each grant is checked against the eligible users as they stood between its decision cycle
     and `lag` cycles before, and the deficits move as the first matching snapshot says.
     """
-    state = PassState()
+    state = PassState(quotas)
     drr = DeficitRoundRobin({user: 0 for user in range(NUM_USERS)})
     result = Replay()
     history = []
 
     def snapshot():
-        eligible = state.eligible_by_user()
-        return {user: bool(tracks) for user, tracks in eligible.items()}, state.weights()
+        eligible = {user: bool(tracks) for user, tracks in state.eligible_by_user().items()}
+        rooms = {user: state.room(user) for user in eligible}
+        firm = {user: flag and rooms[user] is True for user, flag in eligible.items()}
+        unsure = sorted(user for user, flag in eligible.items() if flag and rooms[user] is None)[:4]
+        return firm, unsure, state.weights()
 
     def error(cycle, text):
         result.errors.append(f"cycle {cycle}: {text}")
@@ -152,9 +179,9 @@ def replay(events, descriptors, lag=GRANT_LAG):
             if valid and (job is None or job.frame_id != frame_id or job.user != user or job.cw_base != cw_base):
                 if job is not None:
                     state.retire(slot)
-                tag, weight, max_passes = descriptors.get((user, frame_id), (0, 0, 1))
+                tag, weight, max_passes, *rest = descriptors.get((user, frame_id), (0, 0, 1))
                 state.admit(JobTrack(slot, user, frame_id, cw_base, num_cw, weight, max_passes, tag,
-                                     admitted=cycle))
+                                     pages=rest[0] if rest else 0, admitted=cycle))
             elif not valid and job is not None:
                 state.retire(slot)
             job = state.jobs.get(slot)
@@ -171,6 +198,8 @@ def replay(events, descriptors, lag=GRANT_LAG):
                 track.dropped = True
             elif track is not None and extra:
                 track.dropped = False
+            elif track is not None:
+                track.holding = state.jobs[track.job].pages
         elif event.kind == "D":
             cw, job, user, engine, pass_number, publish = values
             track = state.codewords.get(cw)
@@ -181,6 +210,7 @@ def replay(events, descriptors, lag=GRANT_LAG):
                 error(cycle, f"codeword {cw} decoded as pass {pass_number} after {track.passes} passes")
             track.in_flight = True
             track.dropped = False
+            track.holding = 0
         elif event.kind == "R":
             engine, cw, job, crc_ok, dropped, harq_written, extrinsic_sent = values
             track = state.codewords.get(cw)
@@ -188,6 +218,7 @@ def replay(events, descriptors, lag=GRANT_LAG):
                 error(cycle, f"result of codeword {cw} that no job owns")
                 continue
             track.in_flight = False
+            track.holding = 0
             if not dropped:
                 track.passes += 1
                 track.crc_pass = track.crc_pass or bool(crc_ok)
@@ -214,6 +245,7 @@ def replay(events, descriptors, lag=GRANT_LAG):
             if track is None:
                 error(cycle, f"extra pass of codeword {cw} that no job owns")
                 continue
+            track.holding = state.jobs[track.job].pages if track.job in state.jobs else 0
             if pass_number == 0:
                 # a quota retry is a first pass and takes no part in the round robin
                 track.in_flight = True
@@ -227,13 +259,20 @@ def replay(events, descriptors, lag=GRANT_LAG):
             candidates.reverse()
             candidates.append((cycle, snapshot(), oldest_map(state)))
             chosen = None
-            for when, (eligible, weights), oldest in candidates:
-                trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
-                if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
-                    chosen = (when, trial, oldest)
+            for when, (firm, unsure, weights), oldest in candidates:
+                for choice in itertools.product((False, True), repeat=len(unsure)):
+                    eligible = dict(firm)
+                    eligible.update(zip(unsure, choice))
+                    trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
+                    if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
+                        chosen = (when, trial, oldest)
+                        break
+                if chosen is not None:
                     break
             if chosen is None:
-                eligible, weights = candidates[-1][1]
+                firm, unsure, weights = candidates[-1][1]
+                eligible = dict(firm)
+                eligible.update({user: True for user in unsure})
                 trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
                 expected = trial.grant(eligible)
                 error(cycle, f"grant of codeword {cw} (user {track.user}, pass {pass_number}); the round robin "

@@ -381,13 +381,21 @@ def expectations(plan, extra=None):
                                   harq_out=job.descriptor.harq_out,
                                   out_stride=coding.decoded_stride(job.job.code),
                                   harq_stride=coding.harq_stride(job.job.code), fields=fields,
-                                  codewords=job.checks.get("codewords"))
+                                  codewords=job.checks.get("codewords"),
+                                  pages=pages_per_codeword(job.descriptor))
     frames = {f"{plan_frame.frame_id}": dict(symbols=plan_frame.config.symbols, n=plan_frame.config.n,
                                              ncp=plan_frame.config.ncp)
               for plan_frame in plan.frames}
-    result = dict(jobs=jobs, frames=frames, latency_limit=plan.latency_limit, replay=plan.replay)
+    quotas = {str(user): entry.quota for user, entry in plan.users.items()}
+    result = dict(jobs=jobs, frames=frames, latency_limit=plan.latency_limit, replay=plan.replay, quotas=quotas)
     result.update(extra or {})
     return result
+
+
+def pages_per_codeword(descriptor):
+    """Pages the scheduler counts for one codeword: ceil(Qm ceil(C / 16) / 32) with C = E / Qm."""
+    columns = descriptor.length // descriptor.qm
+    return -(-descriptor.qm * -(-columns // 16) // 32)
 
 
 # post-run check
@@ -501,9 +509,11 @@ def check(outdir, report=print):
     failures += check_writes(expect, events, writes, completions)
 
     if expect.get("replay"):
-        descriptors = {(job["user"], job["frame_id"]): (int(tag), job["weight"], job["max_passes"])
+        descriptors = {(job["user"], job["frame_id"]): (int(tag), job["weight"], job["max_passes"],
+                                                        job.get("pages", 0))
                        for tag, job in expect["jobs"].items()}
-        result = schedule.replay(events, descriptors)
+        quotas = {int(user): quota for user, quota in expect.get("quotas", {}).items()}
+        result = schedule.replay(events, descriptors, quotas=quotas)
         report(f"{result.grants} extra-pass grants replayed, lags {dict(sorted(result.lags.items()))}, "
                f"per user {dict(sorted(result.extra_by_user.items()))}")
         if expect.get("release_in_flight"):
