@@ -98,14 +98,14 @@ The HARQ tests keep every pass bit-exact by sending each codeword with the reset
 Pass tests
 ----------
 
-The pass tests share ``dv/tests/top/pass_tests.py``. Their generators run the model's pass loop (``bnc_model.passes``), which detects extra passes in double precision from the soft symbols that the remapper model makes of the decoder's extrinsic LLRs, and decodes bit for bit. Because the detector is not modelled bit for bit and the order in which passes publish is free, every outcome is taken over nine variants: three pass orders (all passes of a round see the previous round, or each sees the ones before it in ascending or descending codeword order), each at the nominal detector error and with the error scaled by 0.5 dB up and down around the sent symbols. A codeword's data is checked only when every variant decodes it, and its pass count is checked as the range over the variants. The generators refuse a seed whose case does not arise with that margin.
+The pass tests share ``dv/tests/top/pass_tests.py``. Their generators run the model's pass loop (``bnc_model.passes``), which detects extra passes in double precision from the soft symbols that the remapper model makes of the decoder's extrinsic LLRs, and decodes bit for bit. The remapper model follows the remapper's integer arithmetic. Because the detector is not modelled bit for bit and the order in which passes publish is free, every outcome is taken over twelve variants: four pass orders (all passes of a round see the previous round, each sees the ones before it in ascending or descending codeword order, or every pass sees the round before the previous one, as when extra passes are granted ahead of the other codewords' first publishes), each at the nominal detector error and with the error scaled by 0.5 dB up and down around the sent symbols. A codeword's data is checked only when every variant decodes it, and its pass count is checked as the range over the variants. The generators refuse a seed whose case does not arise with that margin.
 
 Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the scheduler's ports and logs job slots, codeword reports, decode commands, results, publish reports, extra-pass requests, frame events and completions. ``bnc_write_monitor`` logs the write bursts and responses of the memory port. After a run that passes, ``dv/run_top.sh`` calls the generator with ``--check``, which checks from the logs:
 
 * every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
-* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility from the logged events and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles earlier,
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T.
 
 Load runs
@@ -120,8 +120,8 @@ top_load_d13     eight frames of D = 13, first passes only
 top_load_d1      eight frames of D = 1, first passes only
 top_load_fail    eight frames of D = 13, every codeword decoded with the wrong redundancy version so that it
                  fails, MAX_PASSES 4 and weight 4 (the load of DR-9)
-top_fair         eight frames of saturated users with weights 15, 10, 5 and 1, each user's share of extra
-                 passes within 10 % of its weight share
+top_fair         eight two-symbol frames of saturated users with weights 15, 10, 5 and 1 (eight frames without
+                 jobs follow), each user's share of extra passes within 10 % of its weight share
 top_fair_equal   the same with equal weights
 ================ ===========================================================================================
 
