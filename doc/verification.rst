@@ -74,16 +74,61 @@ top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no n
 top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
                          exact zero between layers 0 and 1 (22 of 384, counted by the generator, which fails below 1)
 top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
+top_ic                   four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at
+                         once, after one extra pass and never, with every grant replayed against deficit round robin
+top_dead                 antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third
+                         pass
+top_fair_short           two frames of saturated users with weights 15, 10, 5 and 1, grants replayed, shares reported
+top_release              frames due for release while their passes are in flight: no version flip after release,
+                         every write answered before its job's completion
+top_load_short           two frames of the full load with D = 1: no overflow, every codeword's first pass written,
+                         latency within 4 T
+top_iso_invalid,         the isolation invariant, one run per fault type on one user (ranges out of order, output
+top_iso_window,          past the window, abort, watchdog, LLR quota, SLVERR on its output) while the others need
+top_iso_abort,           extra passes: their data and completion fields as without the fault
+top_iso_watchdog,
+top_iso_quota,
+top_iso_axi
 ======================== =================================================================================================
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
 
 The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. In the dead-antenna case the generator prints the estimated noise variance, 2815 with 8 fraction bits, which stays above NOISE_FLOOR because the estimator's own leakage sets it, so the floor itself is not reached at the top level.
 
+Pass tests
+----------
+
+The pass tests share ``dv/tests/top/pass_tests.py``. Their generators run the model's pass loop (``bnc_model.passes``), which detects extra passes in double precision from the soft symbols that the remapper model makes of the decoder's extrinsic LLRs, and decodes bit for bit. The remapper model follows the remapper's integer arithmetic. Because the detector is not modelled bit for bit and the order in which passes publish is free, every outcome is taken over twelve variants: four pass orders (all passes of a round see the previous round, each sees the ones before it in ascending or descending codeword order, or every pass sees the round before the previous one, as when extra passes are granted ahead of the other codewords' first publishes), each at the nominal detector error and with the error scaled by 0.5 dB up and down around the sent symbols. A codeword's data is checked only when every variant decodes it, and its pass count is checked as the range over the variants. The generators refuse a seed whose case does not arise with that margin.
+
+Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the scheduler's ports and logs job slots, codeword reports, decode commands, results, publish reports, extra-pass requests, frame events and completions. ``bnc_write_monitor`` logs the write bursts and responses of the memory port. After a run that passes, ``dv/run_top.sh`` calls the generator with ``--check``, which checks from the logs:
+
+* every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
+* decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
+* every write response of a job before its completion,
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
+* for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T.
+
+Load runs
+---------
+
+``make load`` runs the long cases of ``dv/tests/top/load.txt`` outside ``make test``. The full load is N = 2048, K = 1600, four layers, 256-QAM and the 4 x 24, Z = 128 code, with eight users of 200 subcarriers each and E = 3200.
+
+================ ===========================================================================================
+Run              Case
+================ ===========================================================================================
+top_load_d13     eight frames of D = 13, first passes only
+top_load_d1      eight frames of D = 1, first passes only
+top_load_fail    eight frames of D = 13, every codeword decoded with the wrong redundancy version so that it
+                 fails, MAX_PASSES 4 and weight 4 (the load of DR-9)
+top_fair         eight two-symbol frames of saturated users with weights 15, 10, 5 and 1 (eight frames without
+                 jobs follow), each user's share of extra passes within 10 % of its weight share
+top_fair_equal   the same with equal weights
+================ ===========================================================================================
+
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: interference-cancellation passes and versioned soft symbols (with the Murphi counterexamples as directed tests), deficit round robin and the fairness measurement, the isolation test per fault type (the abort, quota and watchdog tests check one other user only), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, the retry of a codeword dropped for quota, the eight-frame full-load throughput and latency runs, coverage measurement, and the scheduler's formal proofs in CI.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests, a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, coverage measurement, and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
 
 Mutants
 -------

@@ -1,0 +1,322 @@
+import itertools
+from dataclasses import dataclass, field
+
+from .host import DeficitRoundRobin, edf_order
+
+NUM_USERS = 16
+NUM_CW = 512
+
+# how many cycles a grant decision may trail the eligibility it was made from
+GRANT_LAG = 8
+
+
+@dataclass
+class CodewordTrack:
+    cw: int
+    job: int
+    user: int
+    age: int
+    passes: int = 0
+    published: int = 0
+    in_flight: bool = False
+    crc_pass: bool = False
+    dropped: bool = False
+    granted: list = field(default_factory=list)
+    # pages the block counts against the user's quota for this codeword
+    holding: int = 0
+
+
+@dataclass
+class JobTrack:
+    slot: int
+    user: int
+    frame_id: int
+    cw_base: int
+    num_cw: int
+    weight: int
+    max_passes: int
+    tag: int = 0
+    pages: int = 0
+    stopped: bool = False
+    release_due: bool = False
+    released: bool = False
+    admitted: int = 0
+
+
+class PassState:
+    """Codeword and job state that decides which codewords may take an extra pass."""
+
+    def __init__(self, quotas=None):
+        self.jobs = {}
+        self.codewords = {}
+        self.age = 0
+        self.quotas = quotas or {}
+        self.sweeping = {}
+
+    def admit(self, job):
+        self.jobs[job.slot] = job
+        for index in range(job.num_cw):
+            cw = (job.cw_base + index) % NUM_CW
+            self.codewords[cw] = CodewordTrack(cw, job.slot, job.user, self.age)
+            self.age += 1
+
+    def retire(self, slot):
+        job = self.jobs.pop(slot, None)
+        if job is None:
+            return
+        for index in range(job.num_cw):
+            cw = (job.cw_base + index) % NUM_CW
+            if cw in self.codewords and self.codewords[cw].job == slot:
+                del self.codewords[cw]
+
+    def eligible(self, track):
+        job = self.jobs.get(track.job)
+        if job is None or job.stopped or job.release_due or job.weight == 0:
+            return False
+        return (track.passes >= 1 and track.published >= track.passes and not track.in_flight
+                and not track.crc_pass and not track.dropped and track.passes < job.max_passes)
+
+    def eligible_by_user(self):
+        users = {}
+        for track in self.codewords.values():
+            if self.eligible(track):
+                users.setdefault(track.user, []).append(track)
+        return users
+
+    def weights(self):
+        # a user's weight is that of its most recently admitted job
+        weights = {user: 0 for user in range(NUM_USERS)}
+        for job in sorted(self.jobs.values(), key=lambda job: job.admitted):
+            weights[job.user] = job.weight
+        return weights
+
+    def room(self, user):
+        """True or False when the user's quota room is certain, None when it depends on whether one
+        of its frames is still being swept, which the log tells only roughly."""
+        quota = self.quotas.get(user)
+        if quota is None:
+            return True
+        jobs = [job for job in self.jobs.values() if job.user == user and not job.released]
+        if not jobs:
+            return True
+        largest = max(job.pages for job in jobs)
+        held = sum(track.holding for track in self.codewords.values() if track.user == user)
+        if held + 3 * largest <= quota:
+            return True
+        if held + largest > quota:
+            return False
+        return None
+
+    def oldest(self, user):
+        candidates = self.eligible_by_user().get(user, [])
+        return min(candidates, key=lambda track: track.age) if candidates else None
+
+
+# monitor log
+
+@dataclass
+class Event:
+    cycle: int
+    kind: str
+    fields: list
+
+
+def read_log(path):
+    events = []
+    with open(path) as handle:
+        for line in handle:
+            parts = line.split()
+            if not parts or parts[0].startswith("#"):
+                continue
+            events.append(Event(int(parts[1]), parts[0], [int(value, 0) for value in parts[2:]]))
+    return events
+
+
+@dataclass
+class Replay:
+    grants: int = 0
+    errors: list = field(default_factory=list)
+    extra_by_user: dict = field(default_factory=dict)
+    lags: dict = field(default_factory=dict)
+    timeline: list = field(default_factory=list)
+    released_in_flight: int = 0
+
+
+def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
+    """Check every extra-pass grant of a monitor log against eligibility and deficit round robin.
+
+    descriptors maps (user, frame_id) to (tag, weight, max_passes, pages) of the job pushed for it,
+    and quotas maps a user to its QUOTA. A user whose quota room is uncertain is tried both ways.
+    Each grant is checked against the eligible users as they stood between its decision cycle
+    and `lag` cycles before, and the deficits move as the first matching snapshot says.
+    """
+    state = PassState(quotas)
+    drr = DeficitRoundRobin({user: 0 for user in range(NUM_USERS)})
+    result = Replay()
+    history = []
+
+    def snapshot():
+        eligible = {user: bool(tracks) for user, tracks in state.eligible_by_user().items()}
+        rooms = {user: state.room(user) for user in eligible}
+        firm = {user: flag and rooms[user] is True for user, flag in eligible.items()}
+        unsure = sorted(user for user, flag in eligible.items() if flag and rooms[user] is None)[:4]
+        return firm, unsure, state.weights()
+
+    def error(cycle, text):
+        result.errors.append(f"cycle {cycle}: {text}")
+
+    pending = {}
+    for event in events:
+        cycle, values = event.cycle, event.fields
+        # keep the eligibility of the lag window before every decision still waiting for its handshake
+        oldest_needed = min([cycle] + list(pending.values())) - lag - 1
+        while history and history[0][0] < oldest_needed:
+            history.pop(0)
+
+        if event.kind == "J":
+            slot, valid, user, frame_id, cw_base, num_cw, stopped, release_due = values
+            job = state.jobs.get(slot)
+            if valid and (job is None or job.frame_id != frame_id or job.user != user or job.cw_base != cw_base):
+                if job is not None:
+                    state.retire(slot)
+                tag, weight, max_passes, *rest = descriptors.get((user, frame_id), (0, 0, 1))
+                state.admit(JobTrack(slot, user, frame_id, cw_base, num_cw, weight, max_passes, tag,
+                                     pages=rest[0] if rest else 0, admitted=cycle))
+            elif not valid and job is not None:
+                state.retire(slot)
+            job = state.jobs.get(slot)
+            if job is not None:
+                if release_due and not job.release_due:
+                    result.released_in_flight += sum(
+                        1 for track in state.codewords.values() if track.job == slot and track.in_flight)
+                job.stopped = bool(stopped)
+                job.release_due = bool(release_due)
+        elif event.kind == "K":
+            cw, job, extra, dropped, partial = values
+            track = state.codewords.get(cw)
+            if track is not None and dropped:
+                track.dropped = True
+            elif track is not None and extra:
+                track.dropped = False
+            elif track is not None:
+                track.holding = state.jobs[track.job].pages
+        elif event.kind == "D":
+            cw, job, user, engine, pass_number, publish = values
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"decode of codeword {cw} that no job owns")
+                continue
+            if pass_number != track.passes:
+                error(cycle, f"codeword {cw} decoded as pass {pass_number} after {track.passes} passes")
+            track.in_flight = True
+            track.dropped = False
+            track.holding = 0
+        elif event.kind == "R":
+            engine, cw, job, crc_ok, dropped, harq_written, extrinsic_sent = values
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"result of codeword {cw} that no job owns")
+                continue
+            track.in_flight = False
+            track.holding = 0
+            if not dropped:
+                track.passes += 1
+                track.crc_pass = track.crc_pass or bool(crc_ok)
+        elif event.kind == "P":
+            cw, job, version, flipped = values
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"publish of codeword {cw} that no job owns")
+                continue
+            owner = state.jobs.get(track.job)
+            if flipped and owner is not None and owner.release_due:
+                error(cycle, f"codeword {cw} flipped its version after its frame was due for release")
+            if flipped:
+                # counted rather than copied, so a report that overtakes its pass's result still counts
+                track.published += 1
+        elif event.kind == "V":
+            # decision of an extra pass, with its request raised in this cycle
+            cw, job, pass_number = values
+            pending[cw] = cycle
+        elif event.kind == "G":
+            cw, job, pass_number = values
+            decided = pending.pop(cw, cycle)
+            track = state.codewords.get(cw)
+            if track is None:
+                error(cycle, f"extra pass of codeword {cw} that no job owns")
+                continue
+            track.holding = state.jobs[track.job].pages if track.job in state.jobs else 0
+            if pass_number == 0:
+                # a quota retry is a first pass and takes no part in the round robin
+                track.in_flight = True
+                continue
+            if track.in_flight:
+                error(cycle, f"codeword {cw} granted while a pass of it is in flight")
+            result.grants += 1
+            result.extra_by_user[track.user] = result.extra_by_user.get(track.user, 0) + 1
+            # from the decision cycle back, then the state at the handshake
+            candidates = [entry for entry in history if decided - lag <= entry[0] <= decided]
+            candidates.reverse()
+            candidates.append((cycle, snapshot(), oldest_map(state)))
+            chosen = None
+            for when, (firm, unsure, weights), oldest in candidates:
+                for choice in itertools.product((False, True), repeat=len(unsure)):
+                    eligible = dict(firm)
+                    eligible.update(zip(unsure, choice))
+                    trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
+                    if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
+                        chosen = (when, trial, oldest)
+                        break
+                if chosen is not None:
+                    break
+            if chosen is None:
+                firm, unsure, weights = candidates[-1][1]
+                eligible = dict(firm)
+                eligible.update({user: True for user in unsure})
+                trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
+                expected = trial.grant(eligible)
+                error(cycle, f"grant of codeword {cw} (user {track.user}, pass {pass_number}); the round robin "
+                             f"grants user {expected} from the eligible users "
+                             f"{sorted(user for user, flag in eligible.items() if flag)}")
+                # follow the design so that one error does not cascade
+                drr.position = (track.user + 1) % NUM_USERS
+                drr.deficit = {user: 0 for user in range(NUM_USERS)}
+            else:
+                when, trial, _ = chosen
+                drr.deficit, drr.position = trial.deficit, trial.position
+                result.lags[decided - when] = result.lags.get(decided - when, 0) + 1
+            if pass_number != track.passes:
+                error(cycle, f"codeword {cw} granted pass {pass_number} after {track.passes} passes")
+            if not state.eligible(track) and chosen is None:
+                error(cycle, f"codeword {cw} granted while not eligible")
+            track.in_flight = True
+            track.granted.append(cycle)
+            result.timeline.append((cycle, track.user, cw, pass_number))
+        history.append((cycle, snapshot(), oldest_map(state)))
+    return result
+
+
+def oldest_map(state):
+    return {user: min(tracks, key=lambda track: track.age).cw
+            for user, tracks in state.eligible_by_user().items() if tracks}
+
+
+# a behavioural scheduler, for expected shares
+
+def simulate_shares(weights, passes, backlog):
+    """Extra passes per user when `passes` grants are made and every user in backlog stays eligible.
+
+    backlog maps user to True while it has an eligible codeword.
+    """
+    drr = DeficitRoundRobin({user: weights.get(user, 0) for user in range(NUM_USERS)})
+    counts = {user: 0 for user in weights}
+    for _ in range(passes):
+        user = drr.grant(backlog)
+        if user is None:
+            break
+        counts[user] += 1
+    return counts
+
+
+def first_pass_order(jobs):
+    return edf_order(jobs)
