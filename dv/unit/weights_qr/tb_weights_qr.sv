@@ -33,6 +33,70 @@ module tb_weights_qr;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // lone cordic cores, set up as cordic 1 and cordic 4 of the rotation sub-unit
+  localparam int CORDIC_LATENCY = CORDIC_LAT_COMP;
+  localparam int CORDIC_CASES = 400;
+  localparam real ANGLE_LSB = 3.14159265358979323846 / real'(1 << (ANGLE_W - 1));
+  localparam real COEF_LSB = 1.0 / real'(1 << COEF_FRAC);
+  localparam real CORDIC_TOLERANCE_LSB = 8.0;
+  localparam real ANGLE_TOLERANCE_LSB = 64.0;
+
+  logic signed [MANT_W-1:0] vector_x;
+  logic signed [MANT_W-1:0] vector_y;
+  logic signed [MANT_W-1:0] vector_magnitude;
+  logic signed [MANT_W-1:0] vector_residue;
+  logic signed [ANGLE_W-1:0] vector_phase;
+  logic signed [COEF_W-1:0] rotate_x;
+  logic signed [COEF_W-1:0] rotate_y;
+  logic signed [ANGLE_W-1:0] rotate_angle;
+  logic signed [COEF_W-1:0] rotated_x;
+  logic signed [COEF_W-1:0] rotated_y;
+  logic signed [ANGLE_W-1:0] rotated_angle;
+  logic unused_vector_side;
+  logic unused_rotate_side;
+
+  bnc_cordic #(
+      .VECTORING (1'b1),
+      .PREROTATE (1'b1),
+      .COMPENSATE(1'b1),
+      .IO_W      (MANT_W),
+      .IN_FRAC   (MANT_FRAC),
+      .OUT_FRAC  (MANT_FRAC),
+      .SIDE_W    (1)
+  ) u_vector (
+      .i_clk    (clk),
+      .i_advance(1'b1),
+      .i_x      (vector_x),
+      .i_y      (vector_y),
+      .i_z      ('0),
+      .i_side   (1'b0),
+      .o_x      (vector_magnitude),
+      .o_y      (vector_residue),
+      .o_z      (vector_phase),
+      .o_side   (unused_vector_side)
+  );
+
+  bnc_cordic #(
+      .VECTORING (1'b0),
+      .PREROTATE (1'b1),
+      .COMPENSATE(1'b1),
+      .IO_W      (COEF_W),
+      .IN_FRAC   (COEF_FRAC),
+      .OUT_FRAC  (COEF_FRAC),
+      .SIDE_W    (1)
+  ) u_rotate (
+      .i_clk    (clk),
+      .i_advance(1'b1),
+      .i_x      (rotate_x),
+      .i_y      (rotate_y),
+      .i_z      (rotate_angle),
+      .i_side   (1'b0),
+      .o_x      (rotated_x),
+      .o_y      (rotated_y),
+      .o_z      (rotated_angle),
+      .o_side   (unused_rotate_side)
+  );
+
   // cases
   int num_cases;
   qr_in_t case_in[MAX_CASES];
@@ -201,6 +265,125 @@ module tb_weights_qr;
     checked++;
   endtask
 
+  // cordic cases: full-scale corners first, then random vectors up to full scale
+  logic signed [MANT_W-1:0] cordic_in_x[CORDIC_CASES];
+  logic signed [MANT_W-1:0] cordic_in_y[CORDIC_CASES];
+  logic signed [ANGLE_W-1:0] cordic_in_angle[CORDIC_CASES];
+  int cordic_saturated_high;
+  int cordic_saturated_low;
+  real worst_cordic;
+
+  function automatic real clamp(real value, real low, real high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  function automatic real wrap_angle(real value);
+    real turn;
+    turn = real'(1 << ANGLE_W);
+    while (value >= turn / 2.0) value -= turn;
+    while (value < -turn / 2.0) value += turn;
+    return value;
+  endfunction
+
+  task automatic build_cordic_cases();
+    logic signed [MANT_W-1:0] top;
+    logic signed [MANT_W-1:0] bottom;
+    logic signed [MANT_W-1:0] corner_x[8];
+    logic signed [MANT_W-1:0] corner_y[8];
+    top = {1'b0, {(MANT_W - 1) {1'b1}}};
+    bottom = {1'b1, {(MANT_W - 1) {1'b0}}};
+    corner_x = '{top, bottom, top, bottom, top, top, bottom, '0};
+    corner_y = '{top, bottom, bottom, top, '0, MANT_W'(1), '0, bottom};
+    for (int n = 0; n < CORDIC_CASES; n++) begin
+      if (n < 8) begin
+        cordic_in_x[n] = corner_x[n];
+        cordic_in_y[n] = corner_y[n];
+      end else begin
+        int bits;
+        bits = 10 + $urandom_range(MANT_W - 10);
+        cordic_in_x[n] = MANT_W'($signed($urandom) >>> (32 - bits));
+        cordic_in_y[n] = MANT_W'($signed($urandom) >>> (32 - bits));
+      end
+      cordic_in_angle[n] = ANGLE_W'($urandom);
+    end
+  endtask
+
+  task automatic check_cordic_value(string name, int n, real hardware, real ideal, real low,
+                                    real high, real tolerance);
+    real expected;
+    real error;
+    expected = clamp(ideal, low, high);
+    error = hardware - expected;
+    if (error < 0.0) error = -error;
+    if (error > worst_cordic) worst_cordic = error;
+    if (error > tolerance) begin
+      $fatal(1, "cordic case %0d: %s is %0.0f, expected %0.1f", n, name, hardware, expected);
+    end
+    if (ideal > high + tolerance && hardware == high) cordic_saturated_high++;
+    if (ideal < low - tolerance && hardware == low) cordic_saturated_low++;
+  endtask
+
+  // both cores take a case every cycle, and case n leaves CORDIC_LATENCY cycles later
+  task automatic run_cordic();
+    real mant_high;
+    real mant_low;
+    real coef_high;
+    real coef_low;
+    mant_high = real'((1 << (MANT_W - 1)) - 1);
+    mant_low = -real'(1 << (MANT_W - 1));
+    coef_high = real'((1 << (COEF_W - 1)) - 1);
+    coef_low = -real'(1 << (COEF_W - 1));
+    cordic_saturated_high = 0;
+    cordic_saturated_low = 0;
+    worst_cordic = 0.0;
+    for (int step = 0; step < CORDIC_CASES + CORDIC_LATENCY; step++) begin
+      @(negedge clk);
+      if (step >= CORDIC_LATENCY) begin
+        int  n;
+        real x;
+        real y;
+        real angle;
+        n = step - CORDIC_LATENCY;
+        x = real'(cordic_in_x[n]);
+        y = real'(cordic_in_y[n]);
+        check_cordic_value("magnitude", n, real'(vector_magnitude), $sqrt(x * x + y * y), mant_low,
+                           mant_high, CORDIC_TOLERANCE_LSB);
+        check_cordic_value("residue", n, real'(vector_residue), 0.0, mant_low, mant_high,
+                           CORDIC_TOLERANCE_LSB);
+        if (cordic_in_x[n] != '0 || cordic_in_y[n] != '0) begin
+          real phase_error;
+          real phase_tolerance;
+          // a short vector resolves its phase more coarsely
+          phase_tolerance = ANGLE_TOLERANCE_LSB +
+              2.0 * CORDIC_TOLERANCE_LSB / $sqrt(x * x + y * y) / ANGLE_LSB;
+          phase_error = wrap_angle(real'(vector_phase) - $atan2(y, x) / ANGLE_LSB);
+          if (phase_error > phase_tolerance || phase_error < -phase_tolerance) begin
+            $fatal(1, "cordic case %0d: phase off by %0.0f angle LSBs", n, phase_error);
+          end
+        end
+        angle = real'(cordic_in_angle[n]) * ANGLE_LSB;
+        check_cordic_value("rotated x", n, real'(rotated_x), x * $cos(angle) - y * $sin(angle),
+                           coef_low, coef_high, CORDIC_TOLERANCE_LSB);
+        check_cordic_value("rotated y", n, real'(rotated_y), x * $sin(angle) + y * $cos(angle),
+                           coef_low, coef_high, CORDIC_TOLERANCE_LSB);
+      end
+      if (step < CORDIC_CASES) begin
+        vector_x = cordic_in_x[step];
+        vector_y = cordic_in_y[step];
+        rotate_x = cordic_in_x[step];
+        rotate_y = cordic_in_y[step];
+        rotate_angle = cordic_in_angle[step];
+      end
+    end
+    if (cordic_saturated_high == 0 || cordic_saturated_low == 0) begin
+      $fatal(1, "cordic saturation not reached (%0d high, %0d low)", cordic_saturated_high,
+             cordic_saturated_low);
+    end
+    $display(
+        "cordic: %0d cases, worst error %0.1f LSB, %0d outputs at the upper limit, %0d at the lower",
+        CORDIC_CASES, worst_cordic, cordic_saturated_high, cordic_saturated_low);
+  endtask
+
   // stimulus control
   int send_index;
   int expect_queue[$];
@@ -274,6 +457,7 @@ module tb_weights_qr;
     string outdir;
     if (!$value$plusargs("outdir=%s", outdir)) outdir = ".";
     load_cases({outdir, "/qr_cases.txt"});
+    build_cordic_cases();
     worst_recon = 0.0;
     worst_x = 0.0;
     checked = 0;
@@ -318,6 +502,9 @@ module tb_weights_qr;
     wait (expect_queue.size() == 0);
     repeat (600) @(posedge clk);
     if (out_valid) $fatal(1, "output after the last expected result");
+
+    // cordic cores alone, outputs to both saturation limits
+    run_cordic();
 
     $display(
         "worst R^H R error against A^H A %0.2f LSB, worst relative error of R^-1 Z %g (condition %0.0f)",
