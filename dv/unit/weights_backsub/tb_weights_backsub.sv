@@ -2,15 +2,22 @@ module tb_weights_backsub;
   import bnc_pkg::*;
   import bnc_weights_pkg::*;
 
-  localparam int CASES = 64;
-  localparam longint WATCHDOG_CYCLES = 20000;
+  localparam int DIRECTED_CASES = 64;
+  localparam int BIAS_CASES = 256;
+  localparam int CASES = DIRECTED_CASES + BIAS_CASES;
+  localparam longint WATCHDOG_CYCLES = 60000;
   localparam real LSB = 1.0 / real'(1 << MANT_FRAC);
   localparam real X_LIMIT = real'((1 << (X_W - 1)) - 1) / real'(1 << X_FRAC);
   localparam real W_TOLERANCE = 2.0e-4;
+  localparam real X_LSB = 1.0 / real'(1 << X_FRAC);
+  // Rounding Z half up from 21 to 18 fraction bits on entry leaves a mean error of about +0.1 LSB.
+  // Truncation in the internal cells would add half an LSB per cell, about -0.75 LSB over the rows.
+  localparam real BIAS_BOUND_LSB = 0.2;
   localparam int KIND_RANDOM = 0;
   localparam int KIND_ZERO = 1;
   localparam int KIND_LARGE = 2;
   localparam int KIND_SINGULAR = 3;
+  localparam int KIND_BIAS = 4;
 
   logic clk;
   logic rst_n;
@@ -82,7 +89,7 @@ module tb_weights_backsub;
   task automatic build_cases();
     for (int n = 0; n < CASES; n++) begin
       int kind;
-      kind = n < 4 ? n : KIND_RANDOM;
+      kind = n < 4 ? n : (n < DIRECTED_CASES ? KIND_RANDOM : KIND_BIAS);
       case_kind[n] = kind;
       case_qr[n] = '0;
       case_h[n] = '0;
@@ -117,6 +124,20 @@ module tb_weights_backsub;
           case_h[n].noise_var  = q21(1.0);
         end
         KIND_SINGULAR: case_qr[n].r_diag[3] = '0;
+        KIND_BIAS: begin
+          // well conditioned, and W small enough to keep every fraction bit of the solution
+          for (int i = 0; i < 4; i++) begin
+            case_qr[n].r_diag[i] = q21(uniform(0.5, 1.0));
+            for (int ant = 0; ant < 4; ant++) begin
+              case_qr[n].z[i][ant].re = q21(uniform(-0.1, 0.1));
+              case_qr[n].z[i][ant].im = q21(uniform(-0.1, 0.1));
+            end
+          end
+          for (int k = 0; k < OFFDIAG; k++) begin
+            case_qr[n].r_offdiag[k].re = q21(uniform(-0.25, 0.25));
+            case_qr[n].r_offdiag[k].im = q21(uniform(-0.25, 0.25));
+          end
+        end
         default: ;
       endcase
       case_qr[n].tag.frame_id = 8'd7;
@@ -176,9 +197,11 @@ module tb_weights_backsub;
   endfunction
 
 
-  int checked;
-  int saturated_ngain;
-  int saturated_gain;
+  int  checked;
+  real bias_sum;
+  int  bias_count;
+  int  saturated_ngain;
+  int  saturated_gain;
 
   task automatic check(int n, weight_entry_t entry);
     real x_re[4][4];
@@ -219,6 +242,10 @@ module tb_weights_backsub;
             ) > W_TOLERANCE * (1.0 + largest)) begin
           $fatal(1, "case %0d: w(%0d,%0d) is (%f, %f), expected (%f, %f)", n, i, ant, hw_re, hw_im,
                  x_re[i][ant], x_im[i][ant]);
+        end
+        if (case_kind[n] == KIND_BIAS) begin
+          bias_sum += (hw_re - x_re[i][ant] + hw_im - x_im[i][ant]) / X_LSB;
+          bias_count += 2;
         end
         norm += x_re[i][ant] ** 2 + x_im[i][ant] ** 2;
       end
@@ -315,6 +342,8 @@ module tb_weights_backsub;
     send_qr = 0;
     send_h = 0;
     read_next = 0;
+    bias_sum = 0.0;
+    bias_count = 0;
     gap_percent = 30;
     stall_percent = 50;
     rst_n = 1'b0;
@@ -323,6 +352,11 @@ module tb_weights_backsub;
     rst_n = 1'b1;
     while (checked < CASES) @(posedge clk);
     if (saturated_ngain == 0 || saturated_gain == 0) $fatal(1, "saturation was not reached");
+    $display("mean signed W error %0.3f LSB of the solution over %0d values",
+             bias_sum / bias_count, bias_count);
+    if (bias_sum / bias_count > BIAS_BOUND_LSB || bias_sum / bias_count < -BIAS_BOUND_LSB) begin
+      $fatal(1, "W is biased by %0.3f LSB", bias_sum / bias_count);
+    end
     $display("%0d cases checked, %0d noise gains and %0d gains saturated", checked,
              saturated_ngain, saturated_gain);
     $display("TEST PASSED");
