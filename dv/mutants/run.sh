@@ -1,5 +1,6 @@
 #!/bin/bash
 # apply each mutant of dv/mutants/mutants.tsv whose test is enabled to a copy and run that test
+# dv/mutants/run.sh [id ...] runs only the rows named
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled.txt
@@ -8,6 +9,7 @@ known=dv/mutants/known_survivors.txt
 root=$PWD
 work=$root/build/mutants
 jobs=${JOBS:-$(nproc)}
+only="$*"
 mkdir -p "$work"
 
 if [ ! -f "$table" ]; then
@@ -49,6 +51,9 @@ export -f run_one
 export work root
 
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+  if [ -n "$only" ] && ! grep -qw -- "$id" <<< "$only"; then
+    continue
+  fi
   if grep -qx "$test" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
