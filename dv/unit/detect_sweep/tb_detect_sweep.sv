@@ -282,6 +282,22 @@ module tb_detect_sweep;
     return -1;
   endfunction
 
+  // Until the weight path writes again, the report stays invalid but names the lost frame as
+  // complete. Its fields must be ignored, or the lost frame is swept with unwritten weights.
+  function automatic weight_progress_t idle_report();
+    weight_progress_t report;
+    report = '0;
+    for (int frame = 0; frame < frame_count; frame++) begin
+      if (late_stop_job >= 0 && frame_id[frame] == int'(jobs[late_stop_job].frame_id)) begin
+        report.frame_id = frame_id_t'(frame_id[frame]);
+        report.base = ring_addr_t'(frame_base[frame]);
+        report.written = sc_t'(frame_sc[frame]);
+        report.complete = 1'b1;
+      end
+    end
+    return report;
+  endfunction
+
   // events of one run, the second run starts with a SYMBOL_DONE in its first cycle
   function automatic frame_event_t event_at(int run, int run_cycle);
     frame_event_t result;
@@ -531,7 +547,7 @@ module tb_detect_sweep;
     end else if (run == 1 && beats_seen == RESET_AFTER_BEATS && rst_n) begin
       $display("run 1: reset after %0d beats checked", beats_seen);
       rst_next = 1'b0;
-      progress <= '0;
+      progress <= idle_report();
       reset_left = RESET_CYCLES;
     end
     rst_n <= rst_next;
