@@ -6,6 +6,7 @@ table=dv/mutants/mutants.tsv
 enabled=dv/mutants/enabled.txt
 waivers=dv/mutants/waivers.txt
 known=dv/mutants/known_survivors.txt
+equivalent=dv/mutants/equivalent.txt
 root=$PWD
 work=$root/build/mutants
 jobs=${JOBS:-$(nproc)}
@@ -67,6 +68,8 @@ unwaived=0
 for id in $survivors; do
   if grep -q "^$id " "$waivers" 2>/dev/null; then
     echo "waived survivor: $(grep "^$id " "$waivers")"
+  elif grep -q "^$id " "$equivalent" 2>/dev/null; then
+    echo "equivalent survivor: $(grep "^$id " "$equivalent")"
   elif grep -q "^$id " "$known" 2>/dev/null; then
     echo "known survivor: $(grep "^$id " "$known")"
   else
