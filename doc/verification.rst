@@ -88,4 +88,18 @@ The following have no test yet, because the logic they need is not built or the 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs: one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test. A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. Survivors still waiting for either are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic.
+``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs: one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test (``dv/mutants/run.sh M15 M21`` runs only the rows named). A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic.
+
+A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it. The survivors of the first full run ended as follows (``dv/mutants/run.sh M15 M21 M27`` and ``dv/mutants/equiv.sh`` with the row named, the full ``make mutants`` not rerun since).
+
+===== ============================= ======================================================================
+Row   Module                        Result
+===== ============================= ======================================================================
+M15   ``bnc_detect_frames``         killed by ``detect_sweep``, whose invalid weight report after the mid-run reset names the lost frame as complete
+M21   ``bnc_cordic``                killed by ``weights_qr``, which drives two lone cores to both output saturation limits
+M27   ``bnc_backsub_cell``          killed by ``weights_backsub``, whose mean signed W error over 256 cases is bounded by 0.2 LSB (-0.94 LSB with truncation, +0.10 LSB on the product)
+M16   ``bnc_ingress``               proved equivalent by eqy on 7 partitions
+M18   ``bnc_backsub_post``          not proved, the ``magnitude_or`` partition did not finish and the other 80 passed
+M20   ``bnc_backsub_post``          not equivalent to eqy, because the added iteration reads outside ``w_r`` (X in four-state simulation, zero in Verilator)
+M10   ``bnc_fft_delay``             not proved and not run, the flop and RAM lines differ in ``o_data`` before the line fills
+===== ============================= ======================================================================
