@@ -99,7 +99,7 @@ M15   ``bnc_detect_frames``         killed by ``detect_sweep``, whose invalid we
 M21   ``bnc_cordic``                killed by ``weights_qr``, which drives two lone cores to both output saturation limits
 M27   ``bnc_backsub_cell``          killed by ``weights_backsub``, whose mean signed W error over 256 cases is bounded by 0.2 LSB (-0.94 LSB with truncation, +0.10 LSB on the product)
 M16   ``bnc_ingress``               proved equivalent by eqy on 7 partitions
-M18   ``bnc_backsub_post``          not proved, the ``magnitude_or`` partition did not finish and the other 80 passed
+M18   ``bnc_backsub_post``          proved equivalent by eqy on 81 partitions
 M20   ``bnc_backsub_post``          not equivalent to eqy, because the added iteration reads outside ``w_r`` (X in four-state simulation, zero in Verilator)
 M10   ``bnc_fft_delay``             not proved and not run, the flop and RAM lines differ in ``o_data`` before the line fills
 ===== ============================= ======================================================================

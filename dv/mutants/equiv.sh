@@ -50,6 +50,7 @@ for id in $ids; do
   sed "s|^rtl/|$dir/gate/|" "$root/rtl/bnc_top.f" > "$dir/gate.f"
 
   # every net joined into the partition of its driver keeps the partition count near one per register
+  # a partition left unknown by a strategy goes on to the next
   cat > "$dir/$id.eqy" << EOF
 [gold]
 read_slang --ignore-assertions --top $top $options -f $dir/gold.f
@@ -62,14 +63,16 @@ prep -top $top
 [collect *]
 join *
 
-[strategy sat]
-use sat
-depth 5
+[strategy bitwuzla]
+use sby
+engine smtbmc bitwuzla
+depth 2
 timeout 300
 
 [strategy pdr]
 use sby
 engine abc pdr
+timeout 900
 EOF
 
   (cd "$dir" && timeout "${EQY_TIMEOUT:-3600}" eqy -f -j "$jobs" "$id.eqy" > eqy.log 2>&1)
