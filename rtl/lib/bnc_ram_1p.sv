@@ -16,8 +16,33 @@ module bnc_ram_1p #(
 
   assign read = i_en & ~i_we;
 
-  // the layout build adds tiled fakeram macros here under BNC_ASAP7_MACROS
-`ifndef BNC_ASAP7_MACROS
+  // storage. The layout build tiles every large array with fakeram macros.
+`ifdef BNC_ASAP7_MACROS
+  if (DEPTH * WIDTH > bnc_ram_macro_pkg::MACRO_MIN_BITS) begin : g_macros
+    bnc_ram_1p_macros #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .i_clk  (i_clk),
+        .i_read (read),
+        .i_write(i_en & i_we),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(array_rdata)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem[i_addr] <= i_wdata;
+      end
+      if (read) begin
+        array_rdata <= mem[i_addr];
+      end
+    end
+  end
+`else
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge i_clk) begin

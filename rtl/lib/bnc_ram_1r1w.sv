@@ -14,11 +14,37 @@ module bnc_ram_1r1w #(
 
   logic [WIDTH-1:0] array_rdata;
 
-  // the layout build adds tiled fakeregfile macros here under BNC_ASAP7_MACROS
-`ifndef BNC_ASAP7_MACROS
+  // storage, where a read of the address being written returns the old word.
+  // The layout build tiles every large array with fakeregfile macros.
+`ifdef BNC_ASAP7_MACROS
+  if (DEPTH * WIDTH > bnc_ram_macro_pkg::MACRO_MIN_BITS) begin : g_macros
+    bnc_ram_1r1w_macros #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macros (
+        .i_clk  (i_clk),
+        .i_we   (i_we),
+        .i_waddr(i_waddr),
+        .i_wdata(i_wdata),
+        .i_re   (i_re),
+        .i_raddr(i_raddr),
+        .o_rdata(array_rdata)
+    );
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_we) begin
+        mem[i_waddr] <= i_wdata;
+      end
+      if (i_re) begin
+        array_rdata <= mem[i_raddr];
+      end
+    end
+  end
+`else
   logic [WIDTH-1:0] mem[DEPTH];
 
-  // a read of the address being written returns the old word
   always_ff @(posedge i_clk) begin
     if (i_we) begin
       mem[i_waddr] <= i_wdata;
