@@ -27,3 +27,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_frames.sv"
 
 // the whole-band estimator does not use the allocations
 lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest.sv" -match "*'i_jobs'*"
+
+// a macro tile can be wider than the array it holds, and its spare output bits are dropped
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/bnc_ram_1*_macros.sv" -match "*'selected_line'*"
