@@ -1,0 +1,33 @@
+# OpenROAD flow configuration for Bancroft-IDD on ASAP7, read by syn/synth.sh.
+# BNC_ROOT is the copy of the repository that the run reads.
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= bnc_top
+export DESIGN_NICKNAME = bancroft
+
+export VERILOG_FILES = $(addprefix $(BNC_ROOT)/,$(shell cat $(BNC_ROOT)/syn/macros.f $(BNC_ROOT)/rtl/bnc_top.f))
+export VERILOG_DEFINES = -D BNC_ASAP7_MACROS
+export SDC_FILE = $(BNC_ROOT)/syn/asap7.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+# Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram
+# unit without finishing, so it is turned off.
+export SYNTH_ARGS = -noabc -noshare
+export ADDER_MAP_FILE =
+
+# The sine tables are 30,720-bit ROMs that become logic, so the flow's memory
+# limit sits above them. Every writable array over 4,096 bits is a macro, and
+# syn/synth_report.py fails the run if a RAM wrapper still holds one in flops.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+BNC_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 \
+             fakeram_256x64 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*

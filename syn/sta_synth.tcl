@@ -1,0 +1,28 @@
+# timing of a synthesized unit before placement, run by syn/synth.sh through the flow's run target
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+proc report_paths { stage count } {
+  set paths [find_timing_paths -path_delay max -scenes WC -group_path_count $count \
+    -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $paths {
+    set start [get_full_name [lindex [[$path_end path] pins] end]]
+    set end [get_full_name [$path_end pin]]
+    puts "bnc_path $stage [sta::format_time [$path_end slack] 1] $start $end"
+  }
+}
+
+proc report_stage { stage } {
+  puts [format "bnc_setup_slack %s %.1f" $stage [sta::worst_slack -scene WC -max]]
+  puts [format "bnc_setup_tns %s %.1f" $stage [sta::total_negative_slack -scene WC -max]]
+  puts [format "bnc_setup_violations %s %d" $stage [sta::endpoint_violation_count max]]
+  puts [format "bnc_hold_slack %s %.1f" $stage [sta::worst_slack -scene BC -min]]
+  report_paths $stage 40
+}
+
+report_stage netlist
+
+# buffer the high-fanout nets as the floorplan step of the flow does
+repair_design -pre_placement
+report_stage buffered
+report_checks -path_delay max -scenes WC -digits 1 -format full

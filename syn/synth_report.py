@@ -1,0 +1,177 @@
+#!/usr/bin/env python3
+"""Summary of make synth: python3 syn/synth_report.py WORK UNIT...
+
+Reads the flow's statistics, memory list and the timing log of every unit and
+prints the tables of doc/synthesis.rst. Exits non-zero when a unit's cell
+count, area, macro list or slack is missing or cannot be parsed, or when a RAM
+wrapper still holds an array over 4,096 bits in flip-flops.
+"""
+
+import json
+import os
+import re
+import sys
+from pathlib import Path
+
+MACRO_BITS = {
+    "fakeram7_2048x39": 2048 * 39,
+    "fakeram7_256x256": 256 * 256,
+    "fakeram7_64x256": 64 * 256,
+    "fakeram_256x128": 256 * 128,
+    "fakeram_256x64": 256 * 64,
+    "fakeram7_128x64": 128 * 64,
+    "fakeregfile_128x64": 128 * 64,
+    "fakeregfile_64x64": 64 * 64,
+    "fakeregfile_32x46": 32 * 46,
+}
+MACRO_MIN_BITS = 4096
+ENGINE_COUNT = 2
+
+
+class Missing(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise Missing(f"{path} is missing")
+    return path.read_text(errors="replace")
+
+
+def macro_area(name):
+    lib = Path(os.environ["FLOW_HOME"]) / "platforms" / "asap7" / "lib" / "NLDM" / f"{name}.lib"
+    found = re.findall(r"^\s*area\s*:\s*([0-9.]+)", read(lib), re.M)
+    if not found:
+        raise Missing(f"no area in {lib}")
+    return float(found[0])
+
+
+def parse_stat(text, unit):
+    cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
+    area = re.findall(r"Chip area for (?:top )?module '\\?%s':\s+([0-9.]+)" % re.escape(unit), text)
+    if not cells or not area:
+        raise Missing(f"{unit}: cell count or chip area not found in synth_stat.txt")
+    macros = {}
+    for name in MACRO_BITS:
+        found = re.findall(r"^\s*(\d+)\s+\S+\s+%s\s*$" % name, text, re.M)
+        if found:
+            macros[name] = int(found[0])
+    area_of_macros = sum(count * macro_area(name) for name, count in macros.items())
+    return int(cells[0]), float(area[0]), macros, area_of_macros
+
+
+def parse_timing(text, unit):
+    result = {}
+    for stage in ("netlist", "buffered"):
+        slack = re.findall(r"^bnc_setup_slack %s (\S+)" % stage, text, re.M)
+        tns = re.findall(r"^bnc_setup_tns %s (\S+)" % stage, text, re.M)
+        count = re.findall(r"^bnc_setup_violations %s (\d+)" % stage, text, re.M)
+        hold = re.findall(r"^bnc_hold_slack %s (\S+)" % stage, text, re.M)
+        if not (slack and tns and count and hold):
+            raise Missing(f"{unit}: {stage} slack not found in the timing log")
+        try:
+            paths = [
+                (float(m[0]), m[1], m[2])
+                for m in re.findall(r"^bnc_path %s (\S+) (\S+) (\S+)" % stage, text, re.M)
+            ]
+            result[stage] = (float(slack[0]), float(tns[0]), int(count[0]), float(hold[0]), paths)
+        except ValueError as error:
+            raise Missing(f"{unit}: {stage} slack cannot be parsed ({error})")
+    return result
+
+
+def flop_arrays(memory_json, unit):
+    data = json.loads(read(memory_json))
+    arrays = []
+    for module, info in data["modules"].items():
+        for cell in info["cells"].values():
+            if not cell["type"].startswith("$mem"):
+                continue
+            size = int(cell["parameters"]["SIZE"], 2)
+            width = int(cell["parameters"]["WIDTH"], 2)
+            if size * width > MACRO_MIN_BITS:
+                arrays.append((module, size, width, int(cell["parameters"]["WR_PORTS"], 2)))
+    return arrays
+
+
+def peak_memory(path):
+    text = read(path)
+    rss = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    wall = re.findall(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
+    return (int(rss[0]) / 1e6 if rss else None, wall[0] if wall else "?")
+
+
+def main():
+    work = Path(sys.argv[1])
+    units = sys.argv[2:]
+    failures = []
+    rows = []
+    totals = {"cells": 0, "area": 0.0, "macro_area": 0.0}
+    macro_totals = {}
+    failing = []
+    for unit in units:
+        base = Path("asap7") / "bancroft" / unit
+        copies = ENGINE_COUNT if unit == "bnc_ldpc_engine" else 1
+        try:
+            cells, area, macros, macro_area = parse_stat(
+                read(work / "reports" / base / "synth_stat.txt"), unit)
+            timing = parse_timing(read(work / "logs" / base / "sta_synth.log"), unit)
+            arrays = flop_arrays(work / "results" / base / "mem.json", unit)
+        except Missing as error:
+            failures.append(str(error))
+            continue
+        for module, size, width, writes in arrays:
+            kind = "ROM" if writes == 0 else "array"
+            print(f"note: {unit} keeps a {size}x{width} {kind} in logic ({module})")
+            if module.startswith("bnc_ram_1"):
+                failures.append(f"{unit}: RAM wrapper {module} holds {size}x{width} in flip-flops")
+        gigabytes, wall = peak_memory(work / f"{unit}.time")
+        rows.append((unit, copies, cells, area, macro_area, macros, timing, gigabytes, wall))
+        totals["cells"] += copies * cells
+        totals["area"] += copies * area
+        totals["macro_area"] += copies * macro_area
+        for name, count in macros.items():
+            macro_totals[name] = macro_totals.get(name, 0) + copies * count
+        worst_pair = {}
+        for slack, start, end in timing["buffered"][4]:
+            pair = (re.sub(r"\[\d+\]", "[*]", start), re.sub(r"\[\d+\]", "[*]", end))
+            if slack < 0 and (pair not in worst_pair or slack < worst_pair[pair]):
+                worst_pair[pair] = slack
+        for (start, end), slack in worst_pair.items():
+            failing.append((slack, unit, start, end))
+
+    print()
+    print(f"{'Unit':<20} {'Copies':>6} {'Cells':>10} {'Area um^2':>11} {'Macro um^2':>11} "
+          f"{'Macros':>6} {'Slack netlist':>13} {'Slack buffered':>14} {'TNS buffered':>13} "
+          f"{'Failing':>7} {'Hold BC':>8} {'Peak GB':>7} {'Time':>8}")
+    for unit, copies, cells, area, macro_area, macros, timing, gigabytes, wall in rows:
+        netlist = timing["netlist"]
+        buffered = timing["buffered"]
+        memory = f"{gigabytes:.1f}" if gigabytes is not None else "?"
+        print(f"{unit:<20} {copies:>6} {cells:>10} {area:>11.0f} {macro_area:>11.0f} "
+              f"{sum(macros.values()):>6} {netlist[0]:>13.1f} {buffered[0]:>14.1f} "
+              f"{buffered[1]:>13.1f} {buffered[2]:>7} {buffered[3]:>8.1f} {memory:>7} {wall:>8}")
+    print()
+    print(f"total cells {totals['cells']}, area {totals['area']:.0f} um^2, "
+          f"of which macros {totals['macro_area']:.0f} um^2")
+    bits = sum(MACRO_BITS[name] * count for name, count in macro_totals.items())
+    for name in sorted(macro_totals):
+        print(f"macro {name} {macro_totals[name]}")
+    print(f"macros {sum(macro_totals.values())}, SRAM bits {bits}")
+    if rows:
+        worst = min(rows, key=lambda row: row[6]["buffered"][0])
+        print(f"worst setup slack at WC after buffering {worst[6]['buffered'][0]:.1f} ps ({worst[0]})")
+        worst = min(rows, key=lambda row: row[6]["netlist"][0])
+        print(f"worst setup slack at WC in the netlist {worst[6]['netlist'][0]:.1f} ps ({worst[0]})")
+    print()
+    for slack, unit, start, end in sorted(failing):
+        print(f"failing {slack:9.1f} {unit} {start} -> {end}")
+
+    for failure in failures:
+        print(f"FAIL {failure}")
+    if failures or not rows:
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
