@@ -6,7 +6,14 @@ proc report_paths { stage count } {
   set paths [find_timing_paths -path_delay max -scenes WC -group_path_count $count \
     -endpoint_path_count 1 -sort_by_slack]
   foreach path_end $paths {
-    set start [get_full_name [lindex [[$path_end path] pins] end]]
+    # the path starts at the clock port, so name the first pin after it
+    set start ""
+    foreach pin [lreverse [[$path_end path] pins]] {
+      set start [get_full_name $pin]
+      if {$start ne "i_clk"} {
+        break
+      }
+    }
     set end [get_full_name [$path_end pin]]
     puts "bnc_path $stage [sta::format_time [$path_end slack] 1] $start $end"
   }

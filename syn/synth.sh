@@ -1,12 +1,11 @@
 #!/bin/bash
-# make synth: the OpenROAD flow's synthesis of every unit of bnc_top, then timing and the report
-set -eu
-root=$(pwd)
+# make synth: the OpenROAD flow's synthesis of every unit instance of bnc_top, then timing and the summary
+set -eu -o pipefail
 work=${SYNTH_WORK:-/tmp/bnc_synth}
 parallel=${SYNTH_PARALLEL:-3}
 units=${SYNTH_UNITS:-"bnc_ldpc_engine bnc_weight_ring bnc_rate_recovery bnc_detector bnc_chest bnc_ingress
   bnc_backsub bnc_qr bnc_demapper bnc_host bnc_symbol_store bnc_channel_ring bnc_gram bnc_scheduler
-  bnc_dma bnc_remapper bnc_soft_store bnc_top"}
+  bnc_dma bnc_remapper bnc_soft_store"}
 python=${PYTHON:-python3}
 
 # the flow writes thousands of files, so it runs on a copy outside the repository
@@ -23,31 +22,24 @@ slang --top bnc_top -D BNC_ASAP7_MACROS -f syn/macros.f -f rtl/bnc_top.f -f syn/
   > "$work/lint_slang.log" 2>&1
 ! grep -q 'warning:' "$work/lint_slang.log"
 
-# bnc_top is synthesized with its units as black boxes
-blackboxes=$(echo $units | tr ' ' '\n' | grep -v '^bnc_top$' | tr '\n' ' ')
-
 run_unit() {
   unit=$1
-  extra=()
-  if [ "$unit" = bnc_top ]; then
-    extra=("SYNTH_BLACKBOXES=$blackboxes")
-  fi
   rm -rf "$work"/{logs,objects,reports,results}/asap7/bancroft/$unit
   if ! /usr/bin/time -v -o "$work/$unit.time" nice -n 10 make -C "$FLOW_HOME" \
       DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" WORK_HOME="$work" \
-      DESIGN_NAME=$unit FLOW_VARIANT=$unit NUM_CORES=1 "${extra[@]}" synth \
+      DESIGN_NAME=$unit FLOW_VARIANT=$unit NUM_CORES=1 synth \
       > "$work/$unit.flow.log" 2>&1; then
     echo "FAIL synthesis $unit (see $work/$unit.flow.log)"
     return 0
   fi
   nice -n 10 make -C "$FLOW_HOME" DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" \
-    WORK_HOME="$work" DESIGN_NAME=$unit FLOW_VARIANT=$unit NUM_CORES=1 "${extra[@]}" run \
+    WORK_HOME="$work" DESIGN_NAME=$unit FLOW_VARIANT=$unit NUM_CORES=1 run \
     RUN_SCRIPT="$work/src/syn/sta_synth.tcl" RUN_LOG_NAME_STEM=sta_synth > "$work/$unit.sta.log" 2>&1 ||
     echo "FAIL timing $unit (see $work/$unit.sta.log)"
   echo "done $unit"
 }
 export -f run_unit
-export work blackboxes FLOW_HOME
+export work FLOW_HOME
 
 echo $units | tr ' ' '\n' | grep . | xargs -P "$parallel" -I{} bash -c 'run_unit {}'
-$python syn/synth_report.py "$work" $units
+$python syn/synth_report.py "$work" $units | tee "$work/report.txt"

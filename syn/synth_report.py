@@ -94,6 +94,22 @@ def flop_arrays(memory_json, unit):
     return arrays
 
 
+def macro_instances(netlist):
+    """Macros per RAM wrapper instance, from the synthesized netlist."""
+    groups = {}
+    pattern = re.compile(r"^\s*(fakeram\w+|fakeregfile\w+)\s+\\?(\S+)")
+    with open(netlist, errors="replace") as lines:
+        for line in lines:
+            match = pattern.match(line)
+            if match:
+                wrapper = match.group(2).split(".g_macros.")[0]
+                key = (re.sub(r"\[\d+\]", "[*]", wrapper), match.group(1))
+                names, count = groups.get(key, (set(), 0))
+                names.add(wrapper)
+                groups[key] = (names, count + 1)
+    return groups
+
+
 def peak_memory(path):
     text = read(path)
     rss = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", text)
@@ -117,6 +133,9 @@ def main():
                 read(work / "reports" / base / "synth_stat.txt"), unit)
             timing = parse_timing(read(work / "logs" / base / "sta_synth.log"), unit)
             arrays = flop_arrays(work / "results" / base / "mem.json", unit)
+            netlist = work / "results" / base / "1_2_yosys.v"
+            read(netlist)
+            instances = macro_instances(netlist)
         except Missing as error:
             failures.append(str(error))
             continue
@@ -125,6 +144,8 @@ def main():
             print(f"note: {unit} keeps a {size}x{width} {kind} in logic ({module})")
             if module.startswith("bnc_ram_1"):
                 failures.append(f"{unit}: RAM wrapper {module} holds {size}x{width} in flip-flops")
+        for (wrapper, name), (names, count) in sorted(instances.items()):
+            print(f"instance {unit} {wrapper} x{len(names)} {name} {count // len(names)} each")
         gigabytes, wall = peak_memory(work / f"{unit}.time")
         rows.append((unit, copies, cells, area, macro_area, macros, timing, gigabytes, wall))
         totals["cells"] += copies * cells
