@@ -117,6 +117,11 @@ def peak_memory(path):
     return (int(rss[0]) / 1e6 if rss else None, wall[0] if wall else "?")
 
 
+def slack_text(value):
+    # OpenSTA reports 1e30 when a unit has no constrained path
+    return "none" if abs(value) > 1e20 else f"{value:.1f}"
+
+
 def main():
     work = Path(sys.argv[1])
     units = sys.argv[2:]
@@ -164,14 +169,14 @@ def main():
     print()
     print(f"{'Unit':<20} {'Copies':>6} {'Cells':>10} {'Area um^2':>11} {'Macro um^2':>11} "
           f"{'Macros':>6} {'Slack netlist':>13} {'Slack buffered':>14} {'TNS buffered':>13} "
-          f"{'Failing':>7} {'Hold BC':>8} {'Peak GB':>7} {'Time':>8}")
+          f"{'Failing':>7} {'Hold BC':>8} {'Peak GB':>7} {'Synth':>8}")
     for unit, copies, cells, area, macro_area, macros, timing, gigabytes, wall in rows:
         netlist = timing["netlist"]
         buffered = timing["buffered"]
         memory = f"{gigabytes:.1f}" if gigabytes is not None else "?"
         print(f"{unit:<20} {copies:>6} {cells:>10} {area:>11.0f} {macro_area:>11.0f} "
-              f"{sum(macros.values()):>6} {netlist[0]:>13.1f} {buffered[0]:>14.1f} "
-              f"{buffered[1]:>13.1f} {buffered[2]:>7} {buffered[3]:>8.1f} {memory:>7} {wall:>8}")
+              f"{sum(macros.values()):>6} {slack_text(netlist[0]):>13} {slack_text(buffered[0]):>14} "
+              f"{buffered[1]:>13.1f} {buffered[2]:>7} {slack_text(buffered[3]):>8} {memory:>7} {wall:>8}")
     print()
     print(f"total cells {totals['cells']}, area {totals['area']:.0f} um^2, "
           f"of which macros {totals['macro_area']:.0f} um^2")

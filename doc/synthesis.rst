@@ -1,0 +1,137 @@
+Synthesis
+=========
+
+The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured so far already add up to about 1.04 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
+
+Flow
+----
+
+``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when a RAM wrapper still holds an array of more than 4,096 bits in flip-flops.
+
+==================================== ========================================================================
+Setting                              Value
+==================================== ========================================================================
+Front end                            slang, with ``BNC_ASAP7_MACROS`` defined
+``SYNTH_ARGS``                       ``-noabc -noshare`` (the flow maps the netlist with its own ABC script)
+``ADDER_MAP_FILE``                   empty
+Corners                              WC (SS, 0.63 V, 100 C) for setup and BC (FF, 0.77 V, 25 C) for hold
+Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the nine shapes below
+``SYNTH_MEMORY_MAX_BITS``            32,768
+==================================== ========================================================================
+
+Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are 30,720-bit ROMs that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
+
+Constraints
+-----------
+
+``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk``. Every other input has a maximum input delay of 100 ps and a minimum of 20 ps, and every output a maximum output delay of 100 ps and a minimum of 0 ps. The budget assumes that a register sits just outside every port, so a unit's outputs must come from registers. The reset input is a false path, because the reset net is unbuffered before placement and is built as a tree in layout, and only data pins are timed here. A unit's hold enable ``i_advance`` is treated the same way, since it reaches every register of its unit from one register in the parent.
+
+Paths between units are not timed, because each unit is synthesized alone. The port budget stands in for them.
+
+RAM macros
+----------
+
+Under ``BNC_ASAP7_MACROS`` the two RAM wrappers place every array of more than 4,096 bits in ASAP7 macros and keep smaller arrays in flip-flops. ``bnc_ram_1p`` uses the one-port fakeram macros and ``bnc_ram_1r1w`` the one-read-one-write fakeregfile macros. Without the define both wrappers keep their behavioural arrays, which every simulation uses.
+
+============================ ========== ================ =====================
+Macro                        Ports      Size (um)        Area (um^2)
+============================ ========== ================ =====================
+``fakeram7_2048x39``         one        20.33 x 166.60   3353.9
+``fakeram7_256x256``         one        33.25 x 84.00    2751.9
+``fakeram7_64x256``          one        33.25 x 46.80    1517.4
+``fakeram_256x128``          one        16.72 x 84.00    1375.9
+``fakeram_256x64``           one        16.72 x 42.00    688.0
+``fakeram7_128x64``          one        16.72 x 21.60    344.0
+``fakeregfile_128x64``       1R1W       8.36 x 33.60     275.2
+``fakeregfile_64x64``        1R1W       8.36 x 28.00     229.3
+``fakeregfile_32x46``        1R1W       6.08 x 16.80     82.4
+============================ ========== ================ =====================
+
+An array is tiled with one macro shape, with banks in depth and slices in width. The shape is chosen at elaboration by ``bnc_ram_macro_pkg`` as the one with the smallest footprint, counting a 2 um halo around each macro and an extra 200 um^2 per macro for its pins and wiring, so that a few large macros win over many small ones. The upper address bits select a bank, and the bank of the last read is registered to select the read data. Width slices share the address, and unused bits of the last slice are tied off.
+
+The fakeram macros have no write mask, and no wrapper instance needs one, because the wrappers write whole words. The fakeregfile macros have a bit write mask, which ``bnc_ram_1r1w`` uses to fold narrow arrays. With a fold of F, F consecutive words share one macro row, a write enables only its own word in the mask, and the read selects its word with the registered low address bits. A 3200 x 32 channel ring bank therefore fits 13 macros of 128 x 64 instead of 25. No array is built by read-modify-write, and every wrapper keeps its throughput of one access per cycle (one-port) or one read and one write per cycle (one-read-one-write).
+
+The mapping relies on two properties of the macros that their Liberty files do not describe, and a real memory compiler must provide them or the wrappers change:
+
+* the read data holds until the next read of the same macro, through writes and idle cycles, which gives the wrapper output its hold behaviour;
+* a fakeregfile read of the row being written in the same cycle returns the old row, which is the wrapper's collision rule.
+
+Simulation models of the nine macros with these properties are in ``syn/models/`` (``syn/models.f``). The testbench ``dv/unit/lib_ram_macros`` runs the RAM wrapper checks of ``dv/unit/lib_ram`` on the mapped wrappers for thirteen shapes: one array of each kind that stays in flip-flops, single macros, banks, slices, folds of 2, 4 and 8, depths that are not a power of two and an array shallower than its macro. ``make unit-lib_ram_macros`` passes.
+
+Instances
+~~~~~~~~~
+
+================================================ ======== ======================== ================
+Wrapper instance                                 Count    Macro                    Macros each
+================================================ ======== ======================== ================
+``u_weight_ring.g_bank[*].u_ram`` (1600 x 1232)  2        ``fakeram7_256x256``     35 (7 x 5)
+``u_symbol_store.g_slot[*].g_antenna[*].u_ram``  64       ``fakeram7_2048x39``     1
+``u_ingress.u_output.g_bank[*].u_ram``           2        ``fakeram7_2048x39``     1
+``u_ingress.u_buffer.g_ram[*].u_ram``            4        ``fakeram_256x128``      4
+FFT delay banks of 256 and 512 words             4        ``fakeram_256x64``       1
+FFT delay banks of 128 words                     2        ``fakeram7_128x64``      1
+``u_channel_ring`` banks (3200 x 32, fold 2)     16       ``fakeregfile_128x64``   13
+LDPC ``u_banks.g_bank[*].u_input`` (40 x 1024)   4        ``fakeram7_64x256``      4
+LDPC ``u_banks.g_bank[*].u_app`` (40 x 1024)     4        ``fakeregfile_64x64``    16
+LDPC ``u_core.u_check_state`` (32 x 2688)        1        ``fakeregfile_32x46``    59
+LDPC ``u_core.u_queue`` (64 x 1180)              1        ``fakeregfile_64x64``    19
+LDPC ``u_core.u_signs`` (512 x 128)              1        ``fakeregfile_128x64``   8
+LDPC ``u_code_table.u_circulants`` (2048 x 17)   1        ``fakeregfile_128x64``   6 (fold 8)
+``u_detector.u_out_fifo``                        1        ``fakeregfile_64x64``    4
+``u_scheduler.u_dispatch.u_params``              1        ``fakeregfile_32x46``    4
+``u_host.u_compl_ring``                          1        ``fakeregfile_32x46``    5
+``u_host.u_job_check.u_queue``                   1        ``fakeregfile_32x46``    7
+================================================ ======== ======================== ================
+
+The LDPC rows are per engine. The table lists the instances of the units whose synthesis has finished (see Results). The detector's owner map (16 arrays of 1600 x 40) and codeword start records (two of 512 x 21) are written but not yet read by any logic, so synthesis removes them together with their macros.
+
+Results
+-------
+
+The table gives the figures of ``make synth`` for every unit whose run has finished. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a shared machine.
+
+==================== ====== ======= =========== ====== =================== ==================== ================= ============= ==============
+Unit                 Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time
+==================== ====== ======= =========== ====== =================== ==================== ================= ============= ==============
+``bnc_ldpc_engine``  2      245,998 83,451      172    +80                 +876                 0                 -30           34:47
+``bnc_weight_ring``  1      41,909  197,593     70     +1153               +1830                0                 +8            5:25
+``bnc_detector``     1      129,138 17,658      4      +697                +343                 0                 +24           37:52
+``bnc_ingress``      1      135,888 52,392      26     +756                +587                 0                 +11           24:24
+``bnc_scheduler``    1      113,732 15,460      4      +1252               +1132                0                 -30           11:17
+``bnc_host``         1      69,743  9,566       12     +1361               +1301                0                 -30           5:26
+``bnc_dma``          1      22,969  2,698       0      +1779               +1708                0                 +25           1:32
+``bnc_channel_ring`` 1      25,554  59,685      208    -209996             +1996                0                 -30           1:35
+``bnc_symbol_store`` 1      6,076   215,210     64     +2153               +2079                0                 -30           0:39
+``bnc_remapper``     1      81      6           0      none                none                 0                 none          0:24
+``bnc_soft_store``   1      193     14          0      none                none                 0                 none          0:23
+==================== ====== ======= =========== ====== =================== ==================== ================= ============= ==============
+
+The eleven units above, with the LDPC engine counted twice, hold 1,037,279 cells and 737,186 um^2, of which 604,347 um^2 are macros. They use 732 macros with 13,849,216 bits:
+
+======================== =======
+Macro                    Count
+======================== =======
+``fakeram7_2048x39``     66
+``fakeram7_256x256``     70
+``fakeram7_64x256``      32
+``fakeram_256x128``      16
+``fakeram_256x64``       6
+``fakeram7_128x64``      2
+``fakeregfile_128x64``   236
+``fakeregfile_64x64``    170
+``fakeregfile_32x46``    134
+======================== =======
+
+The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of these units apart from the channel ring (below), and +343 ps after buffering (the detector). A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
+
+No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. The worst netlist slack belongs to the channel ring, where the low write address bit selects the half-word mask of all 208 fakeregfile macros through one unbuffered net of 13,312 pins. Buffering brings it to +1996 ps. The remapper and the soft store are not built yet and have no constrained path.
+
+Hold slack at the fast corner is at worst -30 ps in five units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis.
+
+Not run
+~~~~~~~
+
+The figures come from one ``make synth`` run whose unit queue was resumed by hand, in a different order and with up to four units at a time, after ``bnc_top`` had left the list. Six units have no figures yet. The runs of rate recovery, the channel estimator and the Gram unit were still in ABC's mapping after 50 to 100 minutes on the shared machine, and the QR, the back substitution and the demapper were not started. Their RAM instances are mapped by the same wrappers and checked by the same lint, but their macro counts, cells and slack are not measured. The LDPC engine and the detector took 35 and 38 minutes each, and rate recovery more than 100, so a complete ``make synth`` takes more than two hours with three units at a time on a shared machine.
+
+Nothing here is placed or routed, so wire delay, clock skew and the cross-unit paths remain to be timed by the layout flow.
+
