@@ -19,7 +19,7 @@ Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``
 ``SYNTH_MEMORY_MAX_BITS``            32,768
 ==================================== ========================================================================
 
-Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are 30,720-bit ROMs that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
+Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are ROMs of up to 30,720 bits that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
 
 Constraints
 -----------

@@ -15,7 +15,7 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -noshare
 export ADDER_MAP_FILE =
 
-# The sine tables are 30,720-bit ROMs that become logic, so the flow's memory
+# The sine tables are ROMs of up to 30,720 bits that become logic, so the memory
 # limit sits above them. Every writable array over 4,096 bits is a macro, and
 # syn/synth_report.py fails the run if a RAM wrapper still holds one in flops.
 export SYNTH_MEMORY_MAX_BITS = 32768
