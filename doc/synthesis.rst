@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured so far already add up to about 1.04 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
+The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured so far already add up to about 1.2 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
 
 Flow
 ----
@@ -78,6 +78,7 @@ LDPC ``u_core.u_queue`` (64 x 1180)              1        ``fakeregfile_64x64`` 
 LDPC ``u_core.u_signs`` (512 x 128)              1        ``fakeregfile_128x64``   8
 LDPC ``u_code_table.u_circulants`` (2048 x 17)   1        ``fakeregfile_128x64``   6 (fold 8)
 ``u_detector.u_out_fifo``                        1        ``fakeregfile_64x64``    4
+``u_gram.u_pending_fifo``                        1        ``fakeregfile_128x64``   2
 ``u_scheduler.u_dispatch.u_params``              1        ``fakeregfile_32x46``    4
 ``u_host.u_compl_ring``                          1        ``fakeregfile_32x46``    5
 ``u_host.u_job_check.u_queue``                   1        ``fakeregfile_32x46``    7
@@ -99,6 +100,7 @@ Unit                 Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack
 ``bnc_ingress``      1      135,888 52,392      26     +756                +587                 0                 +11           24:24
 ``bnc_scheduler``    1      113,732 15,460      4      +1252               +1132                0                 -30           11:17
 ``bnc_host``         1      69,743  9,566       12     +1361               +1301                0                 -30           5:26
+``bnc_gram``         1      173,414 21,020      2      +490                +85                  0                 +11           23:15
 ``bnc_dma``          1      22,969  2,698       0      +1779               +1708                0                 +25           1:32
 ``bnc_channel_ring`` 1      25,554  59,685      208    -209996             +1996                0                 -30           1:35
 ``bnc_symbol_store`` 1      6,076   215,210     64     +2153               +2079                0                 -30           0:39
@@ -106,7 +108,7 @@ Unit                 Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack
 ``bnc_soft_store``   1      193     14          0      none                none                 0                 none          0:23
 ==================== ====== ======= =========== ====== =================== ==================== ================= ============= ==============
 
-The eleven units above, with the LDPC engine counted twice, hold 1,037,279 cells and 737,186 um^2, of which 604,347 um^2 are macros. They use 732 macros with 13,849,216 bits:
+The twelve units above, with the LDPC engine counted twice, hold 1,210,693 cells and 758,206 um^2, of which 604,898 um^2 are macros. They use 734 macros with 13,865,600 bits:
 
 ======================== =======
 Macro                    Count
@@ -117,12 +119,12 @@ Macro                    Count
 ``fakeram_256x128``      16
 ``fakeram_256x64``       6
 ``fakeram7_128x64``      2
-``fakeregfile_128x64``   236
+``fakeregfile_128x64``   238
 ``fakeregfile_64x64``    170
 ``fakeregfile_32x46``    134
 ======================== =======
 
-The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of these units apart from the channel ring (below), and +343 ps after buffering (the detector). A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
+The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of these units apart from the channel ring (below), and +85 ps after buffering (the Gram unit, from its exponent register to the off-diagonal products). A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
 
 No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. The worst netlist slack belongs to the channel ring, where the low write address bit selects the half-word mask of all 208 fakeregfile macros through one unbuffered net of 13,312 pins. Buffering brings it to +1996 ps. The remapper and the soft store are not built yet and have no constrained path.
 
@@ -131,7 +133,7 @@ Hold slack at the fast corner is at worst -30 ps in five units. It is measured w
 Not run
 ~~~~~~~
 
-The figures come from one ``make synth`` run whose unit queue was resumed by hand, in a different order and with up to four units at a time, after ``bnc_top`` had left the list. Six units have no figures yet. The runs of rate recovery, the channel estimator and the Gram unit were still in ABC's mapping after 50 to 100 minutes on the shared machine, and the QR, the back substitution and the demapper were not started. Their RAM instances are mapped by the same wrappers and checked by the same lint, but their macro counts, cells and slack are not measured. The LDPC engine and the detector took 35 and 38 minutes each, and rate recovery more than 100, so a complete ``make synth`` takes more than two hours with three units at a time on a shared machine.
+The figures come from one ``make synth`` run whose unit queue was resumed by hand, in a different order and with up to four units at a time, after ``bnc_top`` had left the list. Five units have no figures yet. The runs of rate recovery and the channel estimator were stopped in ABC's mapping after 117 and 72 minutes on the shared machine, and the QR, the back substitution and the demapper were not started. Their RAM instances are mapped by the same wrappers and checked by the same lint, but their macro counts, cells and slack are not measured. The LDPC engine and the detector took 35 and 38 minutes each, and rate recovery more than 100, so a complete ``make synth`` takes more than two hours with three units at a time on a shared machine.
 
 Nothing here is placed or routed, so wire delay, clock skew and the cross-unit paths remain to be timed by the layout flow.
 
