@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test elab model formal mutants mutants-equiv load clean unit-%
+.PHONY: all lint test elab model formal mutants mutants-equiv load synth clean unit-%
 
 all: lint test elab
 
@@ -55,6 +55,10 @@ mutants:
 
 mutants-equiv:
 	dv/mutants/equiv.sh
+
+# outside CI: the OpenROAD flow's synthesis of every unit, timing and the summary
+synth:
+	@syn/synth.sh
 
 $(BUILD):
 	mkdir -p $(BUILD)
