@@ -1,0 +1,230 @@
+"""Per-interval channel estimator, bit-exact to the rules of doc/front.rst."""
+
+from dataclasses import dataclass
+
+import numpy as np
+
+from .channel import NUM_LAYERS
+from .front import (ANGLES, DESPREAD_WIDTH, LAYER_WIDTH, STAGES, bitreverse, cos_sin, despread, saturate,
+                    sdf_fft, twiddle)
+
+INTERVAL_MIN = 24
+INTERVALS_MAX = 64
+BLOCK_MIN = 64
+PAD_MIN = 16
+BRIDGE_FRAC = 20
+RECIPROCAL_56 = 299593
+RECIPROCAL_56_SHIFT = 24
+CURVE_TAPS = (5, -1, -4, -4, -1, 5)
+NOISE_VAR_MAX = (1 << 32) - 1
+
+# validation reasons of the estimator rules
+REASON_INTERVAL_SHORT = 14
+REASON_INTERVAL_COUNT = 15
+REASON_ESTIMATOR_LOAD = 16
+
+
+def cuts(k, ranges):
+    """Allocation boundaries: band edges, DC and the first and last + 1 of every range."""
+    points = {0, k // 2, k}
+    for first, last in ranges:
+        points.add(first)
+        points.add(last + 1)
+    return sorted(points)
+
+
+def intervals(k, ranges):
+    """Runs of allocated subcarriers between consecutive boundaries, as (first, last)."""
+    allocated = np.zeros(k + 1, dtype=np.int64)
+    for first, last in ranges:
+        allocated[first] += 1
+        allocated[last + 1] -= 1
+    covered = np.cumsum(allocated)[:k] > 0
+    bounds = cuts(k, ranges)
+    return [(a, b - 1) for a, b in zip(bounds[:-1], bounds[1:]) if covered[a:b].all()]
+
+
+def block_size(length):
+    """Smallest power of two, at least 64, that holds the interval and its padding."""
+    size = BLOCK_MIN
+    while size < length + max(PAD_MIN, -(-length // 8)):
+        size *= 2
+    return size
+
+
+def load(k, ranges):
+    return sum(block_size(last - first + 1) for first, last in intervals(k, ranges))
+
+
+def check(n, k, ranges):
+    """Estimator reason for the frame's ranges (all admitted jobs plus the new one), 0 when they pass."""
+    found = intervals(k, ranges)
+    if any(last - first + 1 < INTERVAL_MIN for first, last in found):
+        return REASON_INTERVAL_SHORT
+    if len(found) > INTERVALS_MAX:
+        return REASON_INTERVAL_COUNT
+    if load(k, ranges) > 2 * n:
+        return REASON_ESTIMATOR_LOAD
+    return 0
+
+
+def window_taps(tap_window, n, size):
+    """Window width in taps of a block: tap_window scaled by size / N, rounded up, at most a quarter."""
+    shift = (n // size).bit_length() - 1
+    return min((tap_window + (1 << shift) - 1) >> shift, size // 4)
+
+
+def _ends(values):
+    """Value, twice the slope and 28 times the curvature at values[0], along the order given."""
+    y = values
+    slope2 = 3 * y[0] - 4 * y[1] + y[2]
+    curve28 = sum(weight * y[i] for i, weight in enumerate(CURVE_TAPS))
+    return y[0], slope2, curve28
+
+
+def bridge(u, length, size):
+    """Fill positions length to size - 1 of one component (Python ints) per residue class."""
+    round_half = 1 << BRIDGE_FRAC - 1
+    for c in range(4):
+        last = c + 4 * ((length - 1 - c) // 4)
+        steps = (c + size - last) // 4
+        p0, g0, c0 = _ends([u[last - 4 * i] for i in range(6)])
+        p1, g1, c1 = _ends([u[c + 4 * i] for i in range(6)])
+        g1 = -g1
+        v0, v1 = g0 * steps, g1 * steps
+        a0, a1 = c0 * steps * steps, c1 * steps * steps
+        delta = p1 - p0
+        coefficients = [
+            56 * p0,
+            28 * v0,
+            a0,
+            560 * delta - 168 * v0 - 112 * v1 - (3 * a0 - a1),
+            -840 * delta + 224 * v0 + 196 * v1 + 3 * a0 - 2 * a1,
+            336 * delta - 84 * (v0 + v1) - (a0 - a1),
+        ]
+        ratio = (1 << BRIDGE_FRAC) // steps
+        for j in range(1, steps):
+            t = j * ratio
+            acc = coefficients[5]
+            for coefficient in reversed(coefficients[:5]):
+                acc = coefficient + ((acc * t + round_half) >> BRIDGE_FRAC)
+            value = (acc * RECIPROCAL_56 + (1 << RECIPROCAL_56_SHIFT - 1)) >> RECIPROCAL_56_SHIFT
+            u[last + 4 * j] = int(saturate(value, DESPREAD_WIDTH))
+
+
+def block_input(d_re, d_im, length, size):
+    """Transform input of one antenna's block: the interval's despread values, then the bridge."""
+    result = []
+    for values in (d_re, d_im):
+        u = [int(v) for v in values[:length]] + [0] * (size - length)
+        bridge(u, length, size)
+        result.append(np.array(u, dtype=np.int64))
+    return result
+
+
+def noise_mask(size, width):
+    """Middle third of the gap between consecutive windows, in every quarter."""
+    quarter = size // 4
+    lead = width // 2
+    offset = (np.arange(size) + lead) % quarter
+    gap = quarter - width
+    return (offset >= width + gap // 3) & (offset < width + (2 * gap) // 3)
+
+
+@dataclass
+class Block:
+    first: int
+    length: int
+    size: int
+    width: int
+    noise_taps: int
+
+
+@dataclass
+class IntervalEstimate:
+    channel: np.ndarray
+    noise_var: int
+    blocks: list
+    energy: int
+    weight: int
+
+
+def _inverse(u_re, u_im, size):
+    widths = (DESPREAD_WIDTH,) * STAGES
+    swapped_re, swapped_im = sdf_fft(u_im, u_re, size, "S" * STAGES, widths)
+    order = bitreverse(np.arange(size), int(np.log2(size)))
+    t_re = np.empty_like(swapped_im)
+    t_im = np.empty_like(swapped_re)
+    t_re[..., order] = swapped_im
+    t_im[..., order] = swapped_re
+    return t_re, t_im
+
+
+def _layer(t_re, t_im, size, width, layer, first_bin):
+    """Estimate of one layer in block positions 0 to size - 1, 16-bit, for every antenna."""
+    quarter = size // 4
+    lead = width // 2
+    q = np.arange(quarter)
+    source = (layer * quarter - lead + q) % size
+    keep = q < width
+    v_re = np.where(keep, t_re[:, source], 0)
+    v_im = np.where(keep, t_im[:, source], 0)
+    spectrum_re = np.zeros(t_re.shape, dtype=np.int64)
+    spectrum_im = np.zeros(t_re.shape, dtype=np.int64)
+    log_quarter = int(np.log2(quarter))
+    for block in range(4):
+        x_re, x_im = twiddle(v_re, v_im, q * block * (ANGLES // size), LAYER_WIDTH)
+        y_re, y_im = sdf_fft(x_re, x_im, quarter, "T" * STAGES, (LAYER_WIDTH,) * STAGES)
+        bins = block + 4 * bitreverse(q, log_quarter)
+        spectrum_re[:, bins] = y_re
+        spectrum_im[:, bins] = y_im
+
+    # undo the window lead and the layer's phase at the block's first bin, round once
+    m = np.arange(size)
+    cosine, sine = cos_sin(((-m * lead) % size) * (ANGLES // size))
+    product_re = spectrum_re * cosine + spectrum_im * sine
+    product_im = spectrum_im * cosine - spectrum_re * sine
+    for _ in range((-layer * first_bin) % 4):
+        product_re, product_im = product_im, -product_re
+    half = 1 << 17
+    return saturate((product_re + half) >> 18, 16), saturate((product_im + half) >> 18, 16)
+
+
+def estimate(pilot, n, k, layers, nzc, root, tap_window, ranges):
+    """Bit-exact estimate from integer pilot spectra (antennas, K) for the frame's ranges.
+
+    Returns channel values (K, antennas, 4 layers), zero on unallocated subcarriers and
+    unused layers, and noise_var with 8 fraction bits.
+    """
+    pilot = np.asarray(pilot)
+    antennas = pilot.shape[0]
+    d_re, d_im = despread(pilot.real.astype(np.int64), pilot.imag.astype(np.int64), nzc, root)
+    channel = np.zeros((k, antennas, NUM_LAYERS), dtype=complex)
+    blocks = []
+    energy = 0
+    weight = 0
+    for first, last in intervals(k, ranges):
+        length = last - first + 1
+        size = block_size(length)
+        width = window_taps(tap_window, n, size)
+        first_bin = n - k // 2 + first if first < k // 2 else first - k // 2 + 1
+        u_re = np.zeros((antennas, size), dtype=np.int64)
+        u_im = np.zeros((antennas, size), dtype=np.int64)
+        for antenna in range(antennas):
+            u_re[antenna], u_im[antenna] = block_input(d_re[antenna, first:last + 1], d_im[antenna, first:last + 1],
+                                                       length, size)
+        t_re, t_im = _inverse(u_re, u_im, size)
+
+        noise = noise_mask(size, width)
+        count = int(noise.sum())
+        if count:
+            block_energy = int(np.sum(t_re[:, noise] ** 2 + t_im[:, noise] ** 2))
+            energy += block_energy << (2 * (size.bit_length() - 1))
+            weight += count * length
+        blocks.append(Block(first, length, size, width, count))
+
+        for layer in range(layers):
+            h_re, h_im = _layer(t_re, t_im, size, width, layer, first_bin)
+            channel[first:last + 1, :, layer] = (h_re + 1j * h_im)[:, :length].T
+    noise_var = min(energy // (4 * weight), NOISE_VAR_MAX) if weight else 0
+    return IntervalEstimate(channel, int(noise_var), blocks, energy, weight)

@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+"""Edge corrections for the per-interval channel estimator, measured against the estimator's figures."""
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "top"))
+
+from bnc_model import channel, chest_interval, frame, front, receiver, scenario  # noqa: E402
+
+LIMIT_DB = -25.0
+NOISE_LIMIT_DB = 1.0
+# cubic: per-residue cubic bridge with one-difference end slopes, floating point
+# quintic: the fixed-point model, per-residue quintic bridge
+# fit: per-residue line subtracted, residual zero-padded, lines added back per layer, floating point
+CANDIDATES = ("cubic", "quintic", "fit")
+
+
+def pilot_values(config):
+    bins = frame.used_bins(config.k, config.n)
+    sequence = frame.zadoff_chu(config.nzc, config.root)[np.arange(config.k) % config.nzc]
+    return np.stack([sequence * (-1j) ** ((layer * bins) % 4) for layer in range(4)])
+
+
+def cubic_bridge(values, length, size):
+    u = np.zeros(size, dtype=complex)
+    u[:length] = values
+    for c in range(4):
+        last = c + 4 * ((length - 1 - c) // 4)
+        steps = (c + size - last) // 4
+        p0, p1 = u[last], u[c]
+        m0 = (u[last] - u[last - 4]) * steps
+        m1 = (u[c + 4] - u[c]) * steps
+        t = np.arange(1, steps) / steps
+        u[last + 4 * np.arange(1, steps)] = ((2 * t ** 3 - 3 * t ** 2 + 1) * p0 + (3 * t ** 2 - 2 * t ** 3) * p1
+                                             + (t ** 3 - 2 * t ** 2 + t) * m0 + (t ** 3 - t ** 2) * m1)
+    return u, None
+
+
+def fit_residual(values, length, size):
+    u = np.zeros(size, dtype=complex)
+    lines = []
+    for c in range(4):
+        position = np.arange(c, length, 4)
+        slope, offset = np.polyfit(position, values[position], 1)
+        lines.append((offset, slope))
+        u[position] = values[position] - offset - slope * position
+    return u, lines
+
+
+def float_estimate(config, pilot, ranges, tap_window, candidate):
+    """Floating-point per-interval estimate with the cubic or fit edge correction."""
+    n, k = config.n, config.k
+    bins = frame.used_bins(k, n)
+    despread = receiver.despread(config, pilot.T).T
+    estimate = np.zeros((k, pilot.shape[0], 4), dtype=complex)
+    energy = weight = 0.0
+    for first, last in chest_interval.intervals(k, ranges):
+        length = last - first + 1
+        size = chest_interval.block_size(length)
+        width = chest_interval.window_taps(tap_window, n, size)
+        quarter, lead = size // 4, width // 2
+        prepare = cubic_bridge if candidate == "cubic" else fit_residual
+        rows = [prepare(despread[a, first:last + 1], length, size) for a in range(pilot.shape[0])]
+        taps = np.fft.ifft(np.stack([row[0] for row in rows]), axis=1)
+        noise = chest_interval.noise_mask(size, width)
+        energy += np.sum(np.abs(taps[:, noise]) ** 2) * size * size / pilot.shape[0]
+        weight += noise.sum() * length
+        shifted = (np.arange(size) + lead) % size
+        inside = shifted % quarter < width
+        m = np.arange(length)
+        for layer in config.layers:
+            kept = np.where((inside & (shifted // quarter == layer))[None, :], taps, 0)
+            turn = 1j ** ((layer * (bins[first] + m)) % 4)
+            values = np.fft.fft(kept, axis=1)[:, :length] * turn[None, :]
+            if candidate == "fit":
+                for a, row in enumerate(rows):
+                    for c, (offset, slope) in enumerate(row[1]):
+                        values[a] += 0.25 * 1j ** ((layer * (c + bins[first])) % 4) * (offset + slope * m)
+            estimate[first:last + 1, :, layer] = values.T
+    return estimate, energy / weight if weight else 0.0
+
+
+def run(candidate, config, pilot, ranges, tap_window):
+    """Channel (K, antennas, 4) and noise variance in FFT-output LSB^2."""
+    if candidate == "quintic":
+        result = chest_interval.estimate(pilot, config.n, config.k, config.num_layers, config.nzc, config.root,
+                                         tap_window, ranges)
+        return result.channel, result.noise_var / 256
+    return float_estimate(config, pilot, ranges, tap_window, candidate)
+
+
+def frequency_case(users, layers, n=2048, k=1600, nzc=1597, root=25):
+    """Pilot spectra from per-user channels on each layer, noise-free and rounded like the unit tests."""
+    config = frame.FrameConfig(n=n, ncp=n // 16, k=k, symbols=1, num_layers=layers, nzc=nzc, root=root)
+    truth = np.zeros((k, 4, 4), dtype=complex)
+    for layer, first, last, response in users:
+        truth[first:last + 1, :, layer] = response[first:last + 1]
+    spectra = np.einsum("kal,lk->ak", truth, pilot_values(config))
+    return config, truth, np.round(spectra.real) + 1j * np.round(spectra.imag)
+
+
+def boundary_case():
+    users = []
+    for first, last, value in ((0, 399, 1.0), (400, 799, -1.0), (800, 1599, 0.7 + 0.7j)):
+        response = np.full((1600, 4), 1000.0, dtype=complex)
+        response[:, 0] = value * 1000
+        users.append((0, first, last, response))
+    return users, 1, 256
+
+
+def layered_case(seed):
+    """Different users on every layer, each with its own Kronecker channel."""
+    rng = np.random.default_rng(seed)
+    bins = frame.used_bins(1600, 2048)
+    edges = {0: (0, 400, 800, 1600), 1: (0, 256, 800, 1200, 1600), 2: (0, 600, 1000, 1600),
+             3: (0, 136, 800, 1448, 1600)}
+    users = []
+    for layer, points in edges.items():
+        for first, end in zip(points[:-1], points[1:]):
+            response = channel.kronecker_taps(rng).frequency_response(bins, 2048)[:, :, layer] * 1000
+            users.append((layer, first, end - 1, response))
+    return users, 4, 256
+
+
+def limit_failures(candidate, users, layers, tap_window):
+    config, truth, spectra = frequency_case(users, layers)
+    ranges = [(first, last) for _, first, last, _ in users]
+    estimate, _ = run(candidate, config, spectra, ranges, tap_window)
+    failing, worst = 0, -np.inf
+    for layer, first, last, _ in users:
+        error = np.abs(estimate[first:last + 1, :, layer] - truth[first:last + 1, :, layer]) ** 2
+        error_db = 10 * np.log10(error / np.abs(truth[first:last + 1, :, layer]) ** 2 + 1e-30)
+        failing += int(np.sum(error_db > LIMIT_DB))
+        worst = max(worst, float(error_db.max()))
+    return failing, worst
+
+
+def isolation(candidate, seed):
+    """Largest change of other users' estimates when one user's channel changes.
+
+    Returns the change for users on other subcarriers and for users that share
+    subcarriers with the changed one on other layers.
+    """
+    users, layers, tap_window = layered_case(seed)
+    ranges = [(first, last) for _, first, last, _ in users]
+    config, _, spectra = frequency_case(users, layers)
+    before, _ = run(candidate, config, spectra, ranges, tap_window)
+    changed = list(users)
+    layer, first, last, response = changed[4]
+    changed[4] = (layer, first, last, response * np.exp(1j) * 0.5)
+    _, _, spectra = frequency_case(changed, layers)
+    after, _ = run(candidate, config, spectra, ranges, tap_window)
+    apart = shared = 0.0
+    for index, (other_layer, other_first, other_last, _) in enumerate(users):
+        if index == 4:
+            continue
+        change = float(np.abs(after[other_first:other_last + 1, :, other_layer]
+                              - before[other_first:other_last + 1, :, other_layer]).max())
+        if other_last < first or other_first > last:
+            apart = max(apart, change)
+        else:
+            shared = max(shared, change)
+    return apart, shared
+
+
+def pilot_frame(rng, n, k, snr_db):
+    """Pilot spectra through the bit-exact ingress FFT; draws that clip or saturate are skipped."""
+    nzc = k + 1
+    while not frame.is_prime(nzc):
+        nzc += 1
+    config = frame.FrameConfig(n=n, ncp=n // 16, k=k, symbols=1, num_layers=4, nzc=nzc, root=5)
+    while True:
+        taps = channel.kronecker_taps(rng)
+        signal = frame.FrameSignal(config, taps, np.zeros((1, k, 4), dtype=complex), [])
+        stream = frame.build_stream([signal], channel.noise_variance(snr_db), rng, lead=10)
+        body = stream.samples[:, 10 + config.ncp:10 + config.ncp + n]
+        pilot = front.ingress_fft(body, n)[:, frame.used_bins(k, n)]
+        if stream.clipped == 0 and np.abs(pilot.real).max() < 32767 and np.abs(pilot.imag).max() < 32767:
+            truth = receiver.true_channel(config, taps, receiver.fft_scale(config, stream.gain))
+            return config, truth, pilot
+
+
+def noise_errors(candidate, n, k, snr_db, draws):
+    """noise_var against the noise actually present in the pilot spectrum, in dB."""
+    rng = np.random.default_rng(1000 * n + 10 * snr_db + k)
+    errors = []
+    for _ in range(draws):
+        config, truth, pilot = pilot_frame(rng, n, k, snr_db)
+        present = np.mean(np.abs(pilot - np.einsum("kal,lk->ak", truth, pilot_values(config))) ** 2)
+        _, noise = run(candidate, config, pilot, [(0, k - 1)], n // 8)
+        errors.append(10 * np.log10(noise / present))
+    return errors
+
+
+def band_edge(candidate, seed):
+    """Allocations touching both guard bands at N = 512, 40 dB: error of the 16 outermost subcarriers."""
+    rng = np.random.default_rng(seed)
+    config, truth, pilot = pilot_frame(rng, 512, 448, 40)
+    ranges = [(0, 99), (348, 447)]
+    estimate, _ = run(candidate, config, pilot, ranges, 64)
+    outer = np.r_[0:16, 432:448]
+    return receiver.error_db(estimate[outer], truth[outer])
+
+
+def decode_full(candidate, seed):
+    """Codewords of the full-size single-user case at 40 dB that pass CRC, with the estimate and with the truth."""
+    import gen_single_user
+
+    setup = gen_single_user.build("full", seed)
+    config = setup.config
+    original = front.estimate
+    build_stream = frame.build_stream
+    streams = []
+
+    def keep_stream(*args, **kwargs):
+        streams.append(build_stream(*args, **kwargs))
+        return streams[-1]
+
+    def estimator(use_truth):
+        def replaced(pilot, n, k, layers, nzc, root, tap_window):
+            fixed = original(pilot, n, k, layers, nzc, root, tap_window)
+            if use_truth:
+                gain = streams[-1].gain
+                values = receiver.true_channel(config, setup.taps, receiver.fft_scale(config, gain))
+                noise_var = fixed.noise_var
+            else:
+                values, noise = run(candidate, config, pilot, [(0, k - 1)], tap_window)
+                noise_var = int(noise * 256)
+            values = np.round(values.real) + 1j * np.round(values.imag)
+            return front.FixedEstimate(values, noise_var, None)
+        return replaced
+
+    passed = []
+    try:
+        frame.build_stream = keep_stream
+        for use_truth in (False, True):
+            front.estimate = estimator(use_truth)
+            result = scenario.run_model(setup)
+            passed.append(result.jobs[0].completion.crc_pass)
+    finally:
+        front.estimate = original
+        frame.build_stream = build_stream
+    return passed
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--candidates", nargs="+", default=list(CANDIDATES), choices=CANDIDATES)
+    parser.add_argument("--draws", type=int, default=3)
+    parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
+    args = parser.parse_args()
+
+    noise_shapes = [(2048, 1600), (1024, 896), (512, 400), (512, 448)]
+    for candidate in args.candidates:
+        print(f"{candidate}:")
+        failing, worst = limit_failures(candidate, *boundary_case())
+        print(f"  boundary case: {failing} of 6400 estimates above {LIMIT_DB} dB, worst {worst:.1f} dB")
+        failing, worst = limit_failures(candidate, *layered_case(5))
+        print(f"  users on every layer: {failing} of 25600 estimates above {LIMIT_DB} dB, worst {worst:.1f} dB")
+        apart, shared = isolation(candidate, 5)
+        print(f"  one user's channel changed: other users' estimates change by at most {apart:.3g} on other "
+              f"subcarriers and {shared:.3g} on shared subcarriers (LSB)")
+        for n, k in noise_shapes:
+            row = []
+            for snr_db in (10, 20, 30, 40):
+                errors = noise_errors(candidate, n, k, snr_db, args.draws)
+                row.append(f"{snr_db} dB {min(errors):+.2f}/{max(errors):+.2f}")
+            print(f"  noise_var N={n} K={k}: " + ", ".join(row))
+        print(f"  band-edge allocations N=512, 16 outermost subcarriers: {band_edge(candidate, 7):.1f} dB")
+        for seed in args.seeds:
+            estimated, true = decode_full(candidate, seed)
+            print(f"  full-size case seed {seed}: {estimated} codewords pass with the estimate, {true} with the truth")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
