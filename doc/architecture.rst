@@ -33,9 +33,11 @@ Ingress             Frame alignment and CP removal per antenna, a circular time 
                     2 x 2048 samples per antenna, one shared FFT that takes the four
                     antennas of a symbol in turn, the data-symbol ring, and the pilot
                     spectrum to the channel estimator
-Channel estimator   Least-squares despreading by the conjugate Zadoff-Chu sequence, one IFFT  four output points per cycle
-                    per antenna, one tap window per layer, four FFTs, the noise variance from
-                    the taps outside every window, writes the channel ring
+Channel estimator   Least-squares despreading by the conjugate Zadoff-Chu sequence, then per  two lanes, each one block point and
+                    interval between allocation boundaries (DC and band edges included) a     four estimate points per cycle
+                    power-of-two block with a smooth bridge, IFFT, one tap window per layer
+                    and four FFTs, the noise variance pooled from the taps between the
+                    windows of every block, writes the channel ring
 Gram                A = H^H H + sigma^2 I with a floored sigma^2, a per-subcarrier power of   8 cycles per subcarrier
                     two normalization, H passed on for G
 CORDIC QR           The four-CORDIC Givens scheme with seven complex row multipliers that     8 cycles per matrix
@@ -58,6 +60,8 @@ Host unit           Registers, shadowed frame configuration, descriptor validati
                     completion rings, interrupts
 DMA                 AXI4 128-bit master for decoded data and HARQ buffers, window checks
 =================== ========================================================================= ===========================================
+
+The channel estimator works on intervals, the runs of allocated subcarriers between consecutive allocation boundaries of the frame's jobs, taken over all layers, with DC and the band edges as boundaries too. Each interval is estimated from its own pilot values only, in a block of 64 to 1024 points whose padding bridges the interval's end back to its start, so one user's estimate never depends on the pilots of users on other subcarriers. Validation limits a frame to 64 intervals of at least 24 subcarriers whose blocks add up to at most 2N points. The estimator section of the front-end specification gives the arithmetic, the sequencing and the budget.
 
 Shared definitions (formats, descriptor and completion layouts, enumerations and the structures passed between units) are in the package ``bnc_pkg``, with one package per unit group for the structures that stay inside it. RAMs sit behind two wrappers, a one-port RAM and a one-read-one-write RAM, so that the layout flow can map them to the ASAP7 macros. The platform macros are one-port with no write mask, so any storage that must read and write in the same cycle is banked or time-shared.
 
@@ -98,9 +102,9 @@ AXI4 writes (HARQ write-back of every failed     about 4200 beats       50%
 pass plus decoded data)
 ================================================ ====================== =====
 
-Per frame, the channel estimate takes about 1.25 T, and Gram, QR and back substitution take 12,800 cycles plus about 1000 of latency (1.6 T). Each fits the shortest frame (2 T), and they overlap on different frames through the channel ring.
+Per frame, the channel estimator spends at most 2N cycles per antenna in each of its two lanes, which validation guarantees by limiting the frame's intervals, so it keeps pace with the pilot at every FFT size. Gram, QR and back substitution take 12,800 cycles plus about 1000 of latency (1.6 T). Each fits the shortest frame (2 T), and they overlap on different frames through the channel ring.
 
-Latency is counted from the end of the last data symbol. With D = 13 the last symbol's FFT ends after about 1.2 T, its sweep after 1.6 T, and the EDF backlog of 16.7 codewords is decoded by about 2.4 T, against a 4 T target. With D = 1 the weights are the critical path: the estimate is stored about 1.7 T after the pilot ends, Gram, QR and back substitution take 1.6 T, and decoding ends at about 3.2 T. The decoders must meet 1.1 cycles per circulant and the QR its 8 cycles per matrix, or the D = 1 latency fails. The four-row target code shares most columns between consecutive layers, so an engine that decoded one codeword at a time would stall at every layer boundary. Interleaving the layers of two codewords hides the pipeline depth.
+Latency is counted from the end of the last data symbol. With D = 13 the last symbol's FFT ends after about 1.2 T, its sweep after 1.6 T, and the EDF backlog of 16.7 codewords is decoded by about 2.4 T, against a 4 T target. With D = 1 the weights are the critical path: the last pilot spectrum leaves the FFT 1.41 T after the pilot ends and the estimate is stored 0.25 to 0.59 T later (0.44 T for one user over the whole band), Gram, QR and back substitution take 1.6 T, and decoding ends at about 3.2 T. The decoders must meet 1.1 cycles per circulant and the QR its 8 cycles per matrix, or the D = 1 latency fails. The four-row target code shares most columns between consecutive layers, so an engine that decoded one codeword at a time would stall at every layer boundary. Interleaving the layers of two codewords hides the pipeline depth.
 
 Codewords, jobs and passes
 --------------------------

@@ -149,7 +149,9 @@ Data-symbol ring
 Channel estimator
 -----------------
 
-The estimator follows the frequency-domain least-squares method with time-domain truncation of the "Hardware implementation of MIMO transceiver" dissertation (Paper I, section 4.1, "Channel estimator"), with one Zadoff-Chu sequence for all layers and one cyclic shift per layer.
+The estimator follows the frequency-domain least-squares method with time-domain truncation of the "Hardware implementation of MIMO transceiver" dissertation (Paper I, section 4.1, "Channel estimator"), with one Zadoff-Chu sequence for all layers and one cyclic shift per layer. It estimates each interval of the band separately. An interval is a run of allocated subcarriers between two consecutive allocation boundaries, taken over all layers together, and the band edges and DC count as boundaries. Every estimate therefore depends only on the pilot values of its own interval, and a user's estimate never changes when the channel of a user on other subcarriers changes. Users that share subcarriers on different layers share their pilots, so their estimates depend on each other through the residual leakage between layer windows.
+
+Each interval is placed at the start of a power-of-two block. The rest of the block holds a smooth bridge from the interval's end back to its start, so the periodic block has no jump for the inverse transform to spread. The block then passes through an inverse FFT, one tap window per layer and the layer transforms. The noise variance is pooled over the noise taps of every block of the frame.
 
 Pilot input
 ~~~~~~~~~~~
@@ -165,21 +167,62 @@ For each antenna the Zadoff-Chu sequence is generated from k = 0. With m = k mod
 
 so z(k) = C(alpha) - j S(alpha) stands for exp(-j pi u m (m + 1) / Nzc). The despread value is D(k) = Y(k) conj(z(k)) with 4 fraction bits: D_re = (Y_re C - Y_im S + 2^9) >> 10 and D_im = (Y_im C + Y_re S + 2^9) >> 10, saturated to 21 bits. The hardware forms alpha with additions only, after one 12-step division of 4096 u by Nzc per antenna.
 
-Inverse transform
-~~~~~~~~~~~~~~~~~
+Intervals
+~~~~~~~~~
 
-The inverse FFT input u(m), m = 0 to N-1, is D(0) to D(K/2 - 1), then the DC fill, then D(K/2) to D(K - 1), then the guard fill (below). This is the used band rotated down by N - K/2 bins, with DC at m = K/2 and the guard bins at m = K + 1 to N - 1. The transform is the FFT above with re and im swapped at its input and output, 21-bit values and mode S at every stage, so the taps are t(n) = (1/N) sum over m of u(m) exp(+j 2 pi m n / N), with 4 fraction bits. Output position p holds tap n = bitreverse(p).
+The boundaries of a frame are k = 0, K/2 and K, and FIRST and LAST + 1 of every active range of every job in ``i_jobs`` whose ``valid`` is set and whose ``frame_id`` is the frame's, whatever its other state. A subcarrier is allocated when one of those ranges contains it. The intervals are the runs between consecutive boundaries whose subcarriers are all allocated, in increasing k. Unallocated subcarriers are not estimated, and their channel-ring entries are written with zero.
 
-Band-edge and DC fill
-~~~~~~~~~~~~~~~~~~~~~
+Admission for a frame closes at its frame start, so the job set is fixed before the pilot arrives. The estimator builds the interval table while antenna 0 of the pilot streams in: in the cycle of subcarrier k it compares k with the 256 range ends of ``i_jobs`` and keeps a count of the ranges that cover k. The jobs of the frame must stay in ``i_jobs`` until the frame is reported on ``o_chan_frame``.
 
-An empty DC bin and empty guard bins would make the spectrum step to zero, and the inverse transform would spread channel energy over every tap. The estimator fills them with a smooth continuation of the despread spectrum instead. D(k) = sum over l of H_l(b) (-j)^(l b) is smooth in b only within one residue class, so each class c = m mod 4 is filled from its own values. Real and imaginary parts are filled alike and separately. For K < 16 there is no fill, and the DC position and the guard are zero.
+Validation keeps every frame inside the estimator's limits (interface specification, job validation). A job is refused when the intervals of its ranges together with those of every admitted job of its frame break one of these rules:
 
-The DC position takes the rounded mean of its class neighbours:
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 70
 
-   u(K/2) = (u(K/2 - 4) + u(K/2 + 4) + 1) >> 1
+   * - Code
+     - Reason
+     - Rule
+   * - 14
+     - INTERVAL_SHORT
+     - an interval is shorter than 24 subcarriers
+   * - 15
+     - INTERVAL_COUNT
+     - the frame has more than 64 intervals
+   * - 16
+     - ESTIMATOR_LOAD
+     - the block sizes P of the frame's intervals add up to more than 2N
 
-The guard of class c runs cyclically from its last used position e_c = K - ((K - c) mod 4) to its first used position c + N. It has S_c steps, S_c = N/4 - floor(K/4) for c <= (K mod 4) and N/4 - floor(K/4) + 1 otherwise, and positions e_c + 4j for j = 1 to S_c - 1 are filled. The fill is the cubic Hermite curve from p0 = u(e_c) to p1 = u(c) whose end slopes continue the neighbouring steps of the class. With F = 20 fraction bits:
+The bridge needs six values of each residue class at each end of an interval, which sets the minimum of 24. The count sets the size of the interval table. The load rule keeps every frame within the cycle budget below. It refuses few allocations that the other two pass, for example nine users of 49 subcarriers at N = 512. An allocation that starts at k = 0 or ends at k = K-1 needs no rule of its own, because the band edge is an interval end like any other. A frame with K < 48 can hold no job, because DC splits every allocation.
+
+Blocks
+~~~~~~
+
+An interval of L subcarriers starting at k0 is estimated in a block of P points, the smallest power of two of at least 64 with P >= L + max(16, ceil(L / 8)). Intervals never cross DC, so L <= K/2 <= 800 and P <= 1024.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Interval length L
+     - Block size P
+   * - 24 to 48
+     - 64
+   * - 49 to 112
+     - 128
+   * - 113 to 224
+     - 256
+   * - 225 to 455
+     - 512
+   * - 456 to 800
+     - 1024
+
+The block input is u(m) = D(k0 + m) for m < L, followed by the bridge at m = L to P - 1. Within an interval the FFT bins are consecutive, so D(k0 + m) = sum over layers l of H_l (-j)^(l (b0 + m)) plus noise, where b0 is the bin of k0 (N - K/2 + k0 for k0 < K/2, k0 - K/2 + 1 otherwise). Each residue class c = m mod 4 is therefore a fixed mixture of the four layers' smooth channels, and the bridge is built for each class from its own values. Real and imaginary parts are bridged alike and separately.
+
+Bridge
+~~~~~~
+
+Class c has its last interval position at e = c + 4 floor((L - 1 - c) / 4) and reaches its first position again, c + P, after S = (c + P - e) / 4 steps of 4. The bridge fills u(e + 4j) for j = 1 to S - 1 with a quintic whose value, slope and curvature continue the class at both ends. With y_i = u(e - 4i) and z_i = u(c + 4i) for i = 0 to 5:
 
 .. list-table::
    :header-rows: 1
@@ -187,89 +230,160 @@ The guard of class c runs cyclically from its last used position e_c = K - ((K -
 
    * - Quantity
      - Rule
-   * - end slopes
-     - m0 = (u(e_c) - u(e_c - 4)) S_c, m1 = (u(c + 4) - u(c)) S_c
+   * - end terms
+     - P0 = y0, G0 = 3 y0 - 4 y1 + y2, C0 = 5 y0 - y1 - 4 y2 - 4 y3 - y4 + 5 y5
+   * - start terms
+     - P1 = z0, G1 = -(3 z0 - 4 z1 + z2), C1 = 5 z0 - z1 - 4 z2 - 4 z3 - z4 + 5 z5
+   * - scaled terms
+     - V0 = G0 S, V1 = G1 S, A0 = C0 S^2, A1 = C1 S^2, delta = P1 - P0
+   * - coefficients
+     - b0 = 56 P0, b1 = 28 V0, b2 = A0, b3 = 560 delta - 168 V0 - 112 V1 - 3 A0 + A1, b4 = -840 delta + 224 V0 + 196 V1 + 3 A0 - 2 A1, b5 = 336 delta - 84 (V0 + V1) - A0 + A1
    * - step fraction
-     - R_c = floor(2^20 / S_c), t = j R_c
-   * - powers
-     - t2 = (t t + 2^19) >> 20, t3 = (t2 t + 2^19) >> 20
-   * - basis
-     - h01 = 3 t2 - 2 t3, h10 = t - 2 t2 + t3, h11 = t3 - t2
+     - R = floor(2^20 / S), t = j R
+   * - evaluation
+     - a = b5, then a = b_i + ((a t + 2^19) >> 20) for i = 4, 3, 2, 1, 0
    * - fill
-     - u(e_c + 4j) = p0 + ((h01 (p1 - p0) + h10 m0 + h11 m1 + 2^19) >> 20), saturated to 21 bits
+     - u(e + 4j) = (a 299593 + 2^23) >> 24, saturated to 21 bits
 
-Every value on the right-hand side is a despread value D(k), because K >= 16 keeps positions 0 to 7 and e_c - 4 inside the used band and away from DC. The hardware forms both R_c values with a 21-step division at the start of each antenna and accumulates t per class.
+G/2 and C/28 are the slope and curvature of the least-squares quadratics through three and six values of the class, and 299593 / 2^24 stands for 1/56. S is at most 143, the coefficients and the running value a fit in 45 bits, and a class that is constant is bridged exactly.
+
+The curvature terms keep the bridge's residual out of the windows' surroundings. A cubic bridge that continues only value and slope leaves two estimates of the users-on-every-layer case in the accuracy table worse than -25 dB (worst -23.0 dB) and reads noise_var up to +0.87 dB high at N = 512 and 40 dB SNR. The curvature is taken over six values rather than three because each extra value lowers the noise that the bridge carries into the estimates next to an interval end.
+
+Inverse transform
+~~~~~~~~~~~~~~~~~
+
+Each antenna's block goes through the FFT above with re and im swapped at its input and output, 21-bit values and mode S at every stage. Only the stages whose delay is below P act, so the taps are t(n) = (1/P) sum over m of u(m) exp(+j 2 pi m n / P), with 4 fraction bits. Output position p holds tap n = bitreverse(p) over log2(P) bits.
 
 Windows and noise
 ~~~~~~~~~~~~~~~~~
 
-Each layer l < L (L = num_layers) has a window of W = tap_window taps that starts lead = floor(W / 8) taps before l N / 4. Tap n belongs to layer l when r = (n + lead) mod N has floor(r / (N/4)) = l and r mod (N/4) < W. The lead keeps the part of a layer's response that a small negative timing offset moves ahead of its nominal start.
+A block has quarters of Q = P/4 taps, layer l's response starts at tap l Q, and the window keeps W_P = min(ceil(W P / N), Q) taps per layer, where W = tap_window. The window is centred on the start of the response, with lead = floor(W_P / 2) taps ahead of it, because the bridge leaves its residual energy on both sides of each response. Tap n belongs to layer l < L (L = num_layers) when r = (n + lead) mod P has floor(r / Q) = l and r mod Q < W_P. With the lead at half the window, a response is kept for W/2 samples of delay after its start and W/2 before it.
 
-Tap n is a noise tap when o = r mod (N/4) satisfies W <= o < floor((N/4 + W) / 2), in each of the four quarters whatever L is. These are the first halves of the gaps after each window position. The second half of a gap is skipped because it holds the leading edge of the next response, where the residual leakage of the fill is largest. Unused quarters follow the same rule because the fill errors, which differ between classes, leave aliases of the used layers at the start of every quarter.
+Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
 
-The noise energy of an antenna is E_a, the sum over its noise taps of t_re^2 + t_im^2, in units of 2^-8 LSB^2. With M = 4 floor((N/4 - W) / 2) noise taps per antenna (0 when W >= N/4),
+   energy = sum over blocks of E P^2, weight = sum over blocks of M L
 
-   noise_var = min(floor(N^2 (E_0 + E_1 + E_2 + E_3) / (4 M K)), 2^32 - 1)
+and reports
 
-which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits, for white noise. noise_var is 0 when M = 0. The fill adds no independent noise, and the noise that it carries over from the edge values is smooth in frequency and lands in the windows, so every noise tap keeps the white-noise variance K / N^2 of the K used bins and the scaling needs no further term.
+   noise_var = min(floor(energy / (4 weight)), 2^32 - 1)
+
+which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits. noise_var is 0 when weight is 0. A noise tap of a block carries L / P^2 of the white-noise variance, and the weight accounts for it. The energy needs 80 bits and the weight 20 bits.
 
 Layer transforms
 ~~~~~~~~~~~~~~~~
 
-The window of layer l, v_l(q) = t((l N/4 - lead + q) mod N) for q < W and 0 for W <= q < N/4, becomes N frequency points through four N/4-point transforms. Block c (c = 0 to 3) feeds x_c(q) = v_l(q) W_N^(q c), a twiddle multiplication saturated to 24 bits, for q = 0 to N/4 - 1 into an N/4-point FFT of the structure above with nine stages (delays 256 to 1), mode T and 24-bit values. The output at in-block position r of block c is V_l(m) for m = c + 4 bitreverse(r), bitreverse over log2(N/4) bits. Layers at or above L are fed zeros.
+The window of layer l, v_l(q) = t((l Q - lead + q) mod P) for q < W_P and 0 for W_P <= q < Q, becomes P frequency points through four Q-point transforms. Sub-block c (c = 0 to 3) feeds x_c(q) = v_l(q) W_P^(q c), a twiddle multiplication with angle q c 4096 / P saturated to 24 bits, into the FFT above restricted to its stages with delay below Q, in mode T with 24-bit values. The output at in-block position r of sub-block c is V_l(m) for m = c + 4 bitreverse(r), bitreverse over log2(Q) bits. Layers at or above L are fed zeros.
 
-The estimate is H_l = V_l(m) W_N^(-m lead) (-j)^(l K/2 mod 4), formed as one twiddle multiplication with angle alpha = ((-m lead) mod N) 4096 / N + 1024 ((l K/2) mod 4), rounded as (v + 2^17) >> 18 and saturated to 16 bits. Position m = k holds subcarrier k for k < K/2, and position m = k + 1 holds it for k >= K/2. H_l has the LSB of an FFT output sample, so that Y(k) = sum over l of H_l(k) p_l(k) plus noise.
+The estimate is H_l(k0 + m) = V_l(m) W_P^(-m lead) j^(l b0) for m < L. It is formed as one twiddle multiplication with angle ((-m lead) mod P) 4096 / P kept at full width, then (-l b0) mod 4 turns of (re, im) to (im, -re), then (v + 2^17) >> 18 saturated to 16 bits. H_l has the LSB of an FFT output sample, so that Y(k) = sum over l of H_l(k) p_l(k) plus noise. Positions m >= L are dropped.
+
+Lanes and sequencing
+~~~~~~~~~~~~~~~~~~~~
+
+The estimator has two lanes. Lane 0 takes antennas 0 and 2 and lane 1 antennas 1 and 3, so the lanes write disjoint banks of the channel ring. Each lane has its own block reader, bridge unit, inverse FFT of up to 1024 points, window banks and four layer pipelines, one per layer, each an FFT of up to 256 points. A lane takes one point per cycle, so a block occupies its inverse FFT for P cycles and its four layer pipelines for P cycles, which is four estimate points per cycle per lane.
+
+Despread values go to one buffer per antenna. A lane starts a block when its interval has fully arrived and the bridge coefficients of all four classes are ready, which takes at most 56 cycles after the interval's last value. The bridge unit captures the first and last 24 despread values of each interval as they arrive, computes the next block's coefficients while the current block streams, and evaluates one bridge position per cycle. Blocks of an antenna follow each other without a gap, in interval order, and the antennas of a lane follow each other in order. The lane then writes zero to the channel-ring entries of the unallocated subcarriers of each of its antennas, in cycles in which no estimate is written.
+
+Buffers
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Buffer
+     - Organization
+     - Size
+   * - despread buffer
+     - one per antenna, 1600 x 42 bits, one-read-one-write
+     - 269 kbit
+   * - interval table
+     - 64 entries of 24 bits (first subcarrier, length, block size)
+     - 1.5 kbit
+   * - bridge end values
+     - per antenna, the first and last 24 despread values of the current interval
+     - 8.1 kbit
+   * - window banks
+     - per lane, two banks of four layers of 256 taps x 42 bits
+     - 172 kbit for both lanes
+   * - inverse FFT delays
+     - per lane, 1023 words of 42 bits
+     - 86 kbit for both lanes
+   * - layer FFT delays
+     - per lane, four pipelines of 255 words of 48 bits
+     - 98 kbit for both lanes
+
+Each antenna has its own despread buffer, so a buffer is overwritten only by the same antenna of the next frame, at least two symbol periods later.
+
+Cycle budget
+~~~~~~~~~~~~
+
+A lane spends sum over intervals of P cycles on each of its antennas, at most 2N by the load rule, and receives an antenna every 2N cycles. It therefore keeps pace with the pilot at every FFT size. Counted from ``o_pilot_last`` of antenna 3, the last channel entry is written after
+
+   max(P_last + 56, 56 + L_first + sum of P - K) + 1053 + P_last + 300
+
+cycles, where the first term is the rest of antenna 3's blocks, 1053 the inverse FFT latency, P_last the last block's layer transforms and 300 the layer FFT latency, the output twiddle and the ring write. L_first and P_last are the first interval's length and the last block's size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Case at N = 2048, K = 1600, Ncp = 64
+     - sum of P
+     - cycles
+     - T
+   * - one user over the whole band (two intervals of 800)
+     - 2048
+     - 3681
+     - 0.44
+   * - 16 users of 100 subcarriers
+     - 2048
+     - 2085
+     - 0.25
+   * - bound for any frame that passes validation (L_first + sum of P at most 4120, P_last at most 1024)
+     - 4096
+     - 4953
+     - 0.59
+
+These are design figures from the pipeline depths, not yet measured on RTL. The whole-band estimator of the previous revision took 5170 cycles (0.61 T). Lane 1 finishes antenna 1 at most 2N cycles after its first block starts, which is when antenna 3's first block can start, so no backlog carries over between antennas. The worst interval count is 64, the size of the interval table, and 64 intervals of 24 subcarriers fill 1536 of the 1600 subcarriers.
+
+Size changes
+~~~~~~~~~~~~
+
+Every block carries its frame's configuration. The block size depends only on the interval length, and W_P, the angles and the noise scaling follow each block's own N, so blocks of frames with different N follow each other in a lane without a flush. The next frame's pilot reaches the estimator at least 4N cycles of the previous frame after its pilot, by which time both lanes have finished the previous frame's blocks.
 
 Channel ring regions
 ~~~~~~~~~~~~~~~~~~~~
 
-A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated N - K + 2120 cycles after the last pilot sample of antenna 0, when the layer transforms of antenna 0 start. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
+A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated when the first block of antenna 0 enters lane 0's layer transforms, or, for a frame without intervals, when antenna 0's last pilot value arrives. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
 
-Outputs and timing
-~~~~~~~~~~~~~~~~~~
+Outputs
+~~~~~~~
 
-``o_chan_wr_*`` writes the four layers of one antenna and one entry in a cycle, in the order of the layer transform outputs. ``o_chan_frame`` is valid for one cycle, the cycle after the last write of antenna 3, with the frame's cfg, base, noise_var and lost. Frames are reported in order.
+``o_chan_wr_*`` writes the four layers of one antenna and one entry. The two lanes write in the same cycle to different antennas, and each lane writes its blocks in the order of the layer transform outputs. ``o_chan_frame`` is valid for one cycle, after the last write of both lanes, with the frame's cfg, base, noise_var and lost. Frames are reported in order.
 
-The last ring write of antenna 3 comes 2N - K + 2674 cycles after its last pilot sample: 5170 cycles at N = 2048, K = 1600 (0.61 T at the minimum cyclic prefix), 3826 at N = 1024, K = 896, and 3250 at N = 512, K = 448. Because the transforms keep the delays of the largest size, small frames take longer in units of T.
+Accuracy
+~~~~~~~~
 
-Allocation boundaries
-~~~~~~~~~~~~~~~~~~~~~
-
-The estimator transforms the whole band and keeps one window per layer, so each estimate is the despread spectrum smoothed over about N / W subcarriers. It does not use the job allocations. The fill removes the jumps at the band edges and at DC, but where two users with different channels meet on one layer the spectrum still jumps, and the estimate passes smoothly from one channel to the other and is near their mean at the boundary.
-
-For flat channels on either side of such a jump, with N = 2048 and W = 256, the error relative to the true channel is about 0 dB at the jump, -10 dB at 4 subcarriers, -14 dB at 16, -19 dB at 32, -24 dB at 64 and -30 dB at 128 subcarriers from it. W = 512 gains about 5 dB at each distance. A model of this algorithm agrees with the hardware bit for bit, so tests in which every user has the same channel do not show the error.
-
-Noise estimate
-~~~~~~~~~~~~~~
-
-The fill is continuous in value and slope but not beyond, so some signal still leaks into the noise taps, and the leak grows with SNR and with the channel's delay spread relative to N. The table gives noise_var against the noise variance of the stimulus for the test channels (Kronecker, taps at 0, 3, 7 and 12 samples), with four layers and W = N/8 (K = 1600, 800 and 400). The estimates come from the hardware and agree with the model bit for bit.
+The figures come from the bit-exact model (``dv/model/chest_compare.py``, candidate quintic). The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over three draws that do not clip.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 60 40
 
-   * - N
-     - 10 dB
-     - 20 dB
-     - 30 dB
-     - 40 dB
-   * - 2048
-     - -0.23 dB
-     - -0.15 dB
-     - +0.08 dB
-     - +0.23 dB
-   * - 1024
-     - +0.13 dB
-     - -0.15 dB
-     - -0.21 dB
-     - +0.03 dB
-   * - 512
-     - +0.00 dB
-     - -0.45 dB
-     - +0.15 dB
-     - +1.56 dB
-
-Narrow gaps leave few noise taps close to the windows. At 40 dB SNR, N = 512, K = 400 and W = 100 (a gap of 14 noise taps per quarter) read +3.3 dB, and N = 1024, W = 200 read +0.1 dB.
+   * - Case
+     - Result
+   * - three users on one layer, flat channels +1, -1 and 0.7 + 0.7j (the ``front_chest_boundary`` stimulus), noise-free
+     - every estimate below -56.9 dB of its own user's channel
+   * - different users on every layer, 13 users with their own channels, N = 2048, W = 256, noise-free
+     - every estimate below -25.6 dB of its own user's channel
+   * - one user's channel changed
+     - estimates on every other subcarrier bit-identical, up to 2 LSB change on subcarriers shared on other layers
+   * - noise_var, N = 2048, 1024 and 512, K = 1600, 896, 400 and 448, W = N/8, 10 to 40 dB SNR
+     - within -0.59 to +0.21 dB
+   * - allocations at both band edges, N = 512, K = 448, 40 dB, 16 outermost subcarriers
+     - -42.1 dB
+   * - full-size single-user case at 40 dB, four seeds
+     - 32 of 32 codewords pass in each, as with the true channel
 
 Channel ring
 ------------
@@ -293,23 +407,10 @@ Measured results
      - 2083 cycles, every N
    * - last pilot sample in to ``o_pilot_last`` of antenna 3, N = 2048, K = 1600, Ncp = 64
      - 11,884 cycles (1.41 T)
-   * - ``o_pilot_last`` of antenna 3 to last channel entry stored, same frame
-     - 5170 cycles (0.61 T)
-   * - last pilot sample in to last channel entry stored, same frame
-     - 17,054 cycles (2.02 T)
-   * - estimate error against the true channel, Kronecker channels (exponential correlation 0.5 receive, 0.3 transmit), 40 dB SNR, 48 subcarriers or more from the band edges and DC
-     - -39 to -48 dB
-   * - same, within 16 subcarriers of the band edges and DC
-     - -30 to -48 dB (-30 at N = 512)
-   * - same, on 100-subcarrier allocations at a band edge
-     - -47 dB
-   * - two users meeting on one layer, flat +1 and -1, error at the boundary
-     - 0.6 dB
 
 Known issues
 ------------
 
-- Allocation boundaries between users with different channels are smoothed over, as described above. The directed test ``front_chest_boundary`` checks every estimate against its own user's true channel and fails (217 of 6400 estimates are worse than -25 dB). A fix would estimate each interval between allocation boundaries separately, with a fill at its ends.
-- noise_var still reads high at high SNR when N is small or the gaps between windows are narrow. The test ``front_chest_noise`` holds noise_var within 1 dB of the stimulus and fails at N = 512, 40 dB SNR (+1.56 dB).
-- From the last pilot sample to the last stored channel entry takes 2.02 T at N = 2048, against about 1.7 T in the budget, because of the FFT latency, the pilot reorder and the 0.61 T of the estimator.
-- Frames of 512 and 1024 points take the latency of the 2048-point pipelines (1.5 T for the estimator at N = 512).
+- The estimator RTL (``rtl/front/bnc_chest*.sv``) still transforms the whole band with one window per layer and fills the guard band and DC, as the previous revision of this section specified. It does not use the job allocations, so two users that meet on one layer get each other's channel smeared across their boundary. ``front_chest_boundary`` fails against it (217 of 6400 estimates worse than -25 dB), and ``front_chest_noise`` fails at N = 512 and 40 dB SNR (+1.56 dB). The top-level model keeps that estimator until the per-interval RTL replaces it.
+- From the last pilot sample to the last stored channel entry the previous revision takes 2.02 T at N = 2048 (1.41 T to ``o_pilot_last`` of antenna 3, then 0.61 T), against about 1.7 T in the budget. The per-interval design brings the second part to 0.25 to 0.59 T.
+- Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
