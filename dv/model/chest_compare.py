@@ -13,7 +13,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "tests" / "top"))
 from bnc_model import channel, chest_interval, frame, front, receiver, scenario  # noqa: E402
 
 LIMIT_DB = -25.0
-NOISE_LIMIT_DB = 1.0
 # cubic: per-residue cubic bridge with one-difference end slopes, floating point
 # quintic: the fixed-point model, per-residue quintic bridge
 # fit: per-residue line subtracted, residual zero-padded, lines added back per layer, floating point
