@@ -1,6 +1,7 @@
 """Per-interval channel estimator, bit-exact to the rules of doc/front.rst."""
 
 from dataclasses import dataclass
+from functools import lru_cache
 
 import numpy as np
 
@@ -8,8 +9,8 @@ from .channel import NUM_LAYERS
 from .front import (ANGLES, DESPREAD_WIDTH, LAYER_WIDTH, STAGES, bitreverse, cos_sin, despread, saturate,
                     sdf_fft, twiddle)
 
-INTERVAL_MIN = 24
-INTERVALS_MAX = 64
+GRID = 32
+INTERVALS_MAX = 50
 BLOCK_MIN = 64
 PAD_MIN = 16
 BRIDGE_FRAC = 20
@@ -17,11 +18,16 @@ RECIPROCAL_56 = 299593
 RECIPROCAL_56_SHIFT = 24
 CURVE_TAPS = (5, -1, -4, -4, -1, 5)
 NOISE_VAR_MAX = (1 << 32) - 1
+WEIGHT_FRAC = 4
 
-# validation reasons of the estimator rules
-REASON_INTERVAL_SHORT = 14
-REASON_INTERVAL_COUNT = 15
-REASON_ESTIMATOR_LOAD = 16
+# job validation reason of the allocation grid
+REASON_GRID = 15
+
+# sequencing, in cycles
+PREP_CYCLES = 56
+INVERSE_LATENCY = 1053
+LAYER_LATENCY = 300
+WINDOW_TAPS = 512
 
 
 def cuts(k, ranges):
@@ -41,7 +47,9 @@ def intervals(k, ranges):
         allocated[last + 1] -= 1
     covered = np.cumsum(allocated)[:k] > 0
     bounds = cuts(k, ranges)
-    return [(a, b - 1) for a, b in zip(bounds[:-1], bounds[1:]) if covered[a:b].all()]
+    found = [(a, b - 1) for a, b in zip(bounds[:-1], bounds[1:]) if covered[a:b].all()]
+    # the interval table holds 50, the most that the grid allows
+    return found[:INTERVALS_MAX]
 
 
 def block_size(length):
@@ -56,15 +64,15 @@ def load(k, ranges):
     return sum(block_size(last - first + 1) for first, last in intervals(k, ranges))
 
 
-def check(n, k, ranges):
-    """Estimator reason for the frame's ranges (all admitted jobs plus the new one), 0 when they pass."""
-    found = intervals(k, ranges)
-    if any(last - first + 1 < INTERVAL_MIN for first, last in found):
-        return REASON_INTERVAL_SHORT
-    if len(found) > INTERVALS_MAX:
-        return REASON_INTERVAL_COUNT
-    if load(k, ranges) > 2 * n:
-        return REASON_ESTIMATOR_LOAD
+def frame_valid(n, k, tap_window):
+    """Estimator rules of a frame configuration: K on the 64 grid, every block with noise taps."""
+    return k % (2 * GRID) == 0 and 1 <= tap_window <= 7 * n // 32
+
+
+def check(ranges):
+    """Job rule: every range starts and ends on the allocation grid. Returns the reason, 0 when it passes."""
+    if any(first % GRID or (last + 1) % GRID for first, last in ranges):
+        return REASON_GRID
     return 0
 
 
@@ -129,6 +137,84 @@ def noise_mask(size, width):
     offset = (np.arange(size) + lead) % quarter
     gap = quarter - width
     return (offset >= width + gap // 3) & (offset < width + (2 * gap) // 3)
+
+
+def _bridge_rows(length, size):
+    """The bridge as a linear map of the interval's values, in floating point with the quantized step fraction."""
+    rows = np.zeros((size, length))
+    rows[:length] = np.eye(length)
+    curve = np.array(CURVE_TAPS) / 28
+    for c in range(4):
+        last = c + 4 * ((length - 1 - c) // 4)
+        steps = (c + size - last) // 4
+        back = last - 4 * np.arange(6)
+        ahead = c + 4 * np.arange(6)
+        slope = np.array([1.5, -2.0, 0.5])
+        forms = np.zeros((6, length))
+        forms[0, back[0]] = 1
+        forms[1, back[:3]] = slope * steps
+        forms[2, back] = curve * steps * steps
+        forms[3, ahead[0]] = 1
+        forms[4, ahead[:3]] = -slope * steps
+        forms[5, ahead] = curve * steps * steps
+        t = np.arange(1, steps) * ((1 << BRIDGE_FRAC) // steps) / (1 << BRIDGE_FRAC)
+        basis = np.stack([1 - 10 * t ** 3 + 15 * t ** 4 - 6 * t ** 5, t - 6 * t ** 3 + 8 * t ** 4 - 3 * t ** 5,
+                          0.5 * t ** 2 - 1.5 * t ** 3 + 1.5 * t ** 4 - 0.5 * t ** 5, 10 * t ** 3 - 15 * t ** 4 + 6 * t ** 5,
+                          -4 * t ** 3 + 7 * t ** 4 - 3 * t ** 5, 0.5 * t ** 3 - t ** 4 + 0.5 * t ** 5], axis=1)
+        rows[last + 4 * np.arange(1, steps)] = basis @ forms
+    return rows
+
+
+def noise_gain(length, size, width):
+    """Noise energy of a block's noise taps per unit noise variance of its values, times P^2."""
+    taps = np.fft.ifft(_bridge_rows(length, size), axis=0)
+    return float(np.sum(np.abs(taps[noise_mask(size, width)]) ** 2)) * size * size
+
+
+# shortest grid length of each block size
+REFERENCE_LENGTH = {64: 32, 128: 64, 256: 128, 512: 256, 1024: 480}
+
+
+@lru_cache(maxsize=None)
+def noise_deficit(size, width):
+    """Constant table: noise-tap gain lost to the bridge, in units of 2^-4, at the block size's reference length."""
+    length = REFERENCE_LENGTH[size]
+    count = int(noise_mask(size, width).sum())
+    return int(round((count * length - noise_gain(length, size, width)) * (1 << WEIGHT_FRAC)))
+
+
+def block_weight(length, size, width):
+    count = int(noise_mask(size, width).sum())
+    return max((count * length << WEIGHT_FRAC) - noise_deficit(size, width), 0)
+
+
+def schedule(n, k, ranges, tap_window, spacing=None):
+    """Cycle of the last channel write after the last pilot value, by the lane sequencing rules.
+
+    Antenna a starts at a * spacing (N by default). Lane 0 takes antennas 0 and 2, lane 1 antennas 1 and 3.
+    """
+    spacing = n if spacing is None else spacing
+    found = intervals(k, ranges)
+    finish = 0
+    for lane in range(2):
+        start = end = layer_end = 0
+        held = []
+        for antenna in (lane, lane + 2):
+            base = antenna * spacing
+            for first, last in found:
+                size = block_size(last - first + 1)
+                width = window_taps(tap_window, n, size)
+                start = max(base + last + 1 + PREP_CYCLES, end, start + PREP_CYCLES)
+                # the window store must have room for the block's windows at its first tap
+                while sum(w for _, w in held) + width > WINDOW_TAPS:
+                    freed, _ = held.pop(0)
+                    start = max(start, freed - INVERSE_LATENCY)
+                end = start + size
+                layer_start = max(end + INVERSE_LATENCY, layer_end)
+                layer_end = layer_start + size
+                held = [(f, w) for f, w in held if f > start + INVERSE_LATENCY] + [(layer_end, width)]
+                finish = max(finish, layer_end + LAYER_LATENCY)
+    return finish - (3 * spacing + k - 1)
 
 
 @dataclass
@@ -220,11 +306,11 @@ def estimate(pilot, n, k, layers, nzc, root, tap_window, ranges):
         if count:
             block_energy = int(np.sum(t_re[:, noise] ** 2 + t_im[:, noise] ** 2))
             energy += block_energy << (2 * (size.bit_length() - 1))
-            weight += count * length
+            weight += block_weight(length, size, width)
         blocks.append(Block(first, length, size, width, count))
 
         for layer in range(layers):
             h_re, h_im = _layer(t_re, t_im, size, width, layer, first_bin)
             channel[first:last + 1, :, layer] = (h_re + 1j * h_im)[:, :length].T
-    noise_var = min(energy // (4 * weight), NOISE_VAR_MAX) if weight else 0
+    noise_var = min((energy << WEIGHT_FRAC) // (4 * weight), NOISE_VAR_MAX) if weight else 0
     return IntervalEstimate(channel, int(noise_var), blocks, energy, weight)
