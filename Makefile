@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test elab model formal mutants clean unit-%
+.PHONY: all lint test elab model formal mutants chest-compare clean unit-%
 
 all: lint test elab
 
@@ -43,6 +43,9 @@ formal:
 
 mutants:
 	dv/mutants/run.sh
+
+chest-compare:
+	$(PYTHON) dv/model/chest_compare.py
 
 $(BUILD):
 	mkdir -p $(BUILD)

@@ -61,7 +61,7 @@ Host unit           Registers, shadowed frame configuration, descriptor validati
 DMA                 AXI4 128-bit master for decoded data and HARQ buffers, window checks
 =================== ========================================================================= ===========================================
 
-The channel estimator works on intervals, the runs of allocated subcarriers between consecutive allocation boundaries of the frame's jobs, taken over all layers, with DC and the band edges as boundaries too. Each interval is estimated from its own pilot values only, in a block of 64 to 1024 points whose padding bridges the interval's end back to its start, so one user's estimate never depends on the pilots of users on other subcarriers. Validation limits a frame to 64 intervals of at least 24 subcarriers whose blocks add up to at most 2N points. The estimator section of the front-end specification gives the arithmetic, the sequencing and the budget.
+The channel estimator works on intervals, the runs of allocated subcarriers between consecutive allocation boundaries of the frame's jobs, taken over all layers, with DC and the band edges as boundaries too. Each interval is estimated from its own pilot values only, in a block of 64 to 1024 points whose padding bridges the interval's end back to its start, so one user's estimate never depends on the pilots of users on other subcarriers. The host admits only ranges whose ends lie on a grid of 32 subcarriers and frames whose K is a multiple of 64, so every interval is a multiple of 32 long, a frame has at most 50 intervals and its blocks add up to less than 2N points, without any check across the jobs of a frame. The noise variance is pooled over every block of the frame, so it is the one estimate that one user's pilot can disturb for all. The estimator section of the front-end specification gives the arithmetic, the sequencing and the budget.
 
 Shared definitions (formats, descriptor and completion layouts, enumerations and the structures passed between units) are in the package ``bnc_pkg``, with one package per unit group for the structures that stay inside it. RAMs sit behind two wrappers, a one-port RAM and a one-read-one-write RAM, so that the layout flow can map them to the ASAP7 macros. The platform macros are one-port with no write mask, so any storage that must read and write in the same cycle is banked or time-shared.
 
@@ -102,9 +102,9 @@ AXI4 writes (HARQ write-back of every failed     about 4200 beats       50%
 pass plus decoded data)
 ================================================ ====================== =====
 
-Per frame, the channel estimator spends at most 2N cycles per antenna in each of its two lanes, which validation guarantees by limiting the frame's intervals, so it keeps pace with the pilot at every FFT size. Gram, QR and back substitution take 12,800 cycles plus about 1000 of latency (1.6 T). Each fits the shortest frame (2 T), and they overlap on different frames through the channel ring.
+Per frame, the channel estimator spends less than 2N cycles per antenna in each of its two lanes (at most 2K + 128 block points), which the allocation grid guarantees, so it keeps pace with the pilot at every FFT size. Gram, QR and back substitution take 12,800 cycles plus about 1000 of latency (1.6 T). Each fits the shortest frame (2 T), and they overlap on different frames through the channel ring.
 
-Latency is counted from the end of the last data symbol. With D = 13 the last symbol's FFT ends after about 1.2 T, its sweep after 1.6 T, and the EDF backlog of 16.7 codewords is decoded by about 2.4 T, against a 4 T target. With D = 1 the weights are the critical path: the last pilot spectrum leaves the FFT 1.41 T after the pilot ends and the estimate is stored 0.25 to 0.59 T later (0.44 T for one user over the whole band), Gram, QR and back substitution take 1.6 T, and decoding ends at about 3.2 T. The decoders must meet 1.1 cycles per circulant and the QR its 8 cycles per matrix, or the D = 1 latency fails. The four-row target code shares most columns between consecutive layers, so an engine that decoded one codeword at a time would stall at every layer boundary. Interleaving the layers of two codewords hides the pipeline depth.
+Latency is counted from the end of the last data symbol. With D = 13 the last symbol's FFT ends after about 1.2 T, its sweep after 1.6 T, and the EDF backlog of 16.7 codewords is decoded by about 2.4 T, against a 4 T target. With D = 1 the weights are the critical path: the last pilot spectrum leaves the FFT 1.41 T after the pilot ends and the estimate is stored at most 0.55 T later in the cases searched (0.44 T for one user over the whole band), which is 0.96 T after the data symbol ends. Gram, QR and back substitution take 1.6 T, and decoding ends at about 3.2 T. The decoders must meet 1.1 cycles per circulant and the QR its 8 cycles per matrix, or the D = 1 latency fails. The four-row target code shares most columns between consecutive layers, so an engine that decoded one codeword at a time would stall at every layer boundary. Interleaving the layers of two codewords hides the pipeline depth.
 
 Codewords, jobs and passes
 --------------------------

@@ -75,8 +75,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.
-     - Not fixed. The guard band and DC are now filled before the inverse transform, which removed the band-edge and DC error, but boundaries between users remain. A frequency-domain fit that solved the boundary case was not taken, because it drops the IFFT/FFT truncation and the out-of-window noise estimate that the requirements name.
-     - ``front_chest_boundary`` fails and is a listed known issue.
+     - The band is estimated per interval between allocation boundaries, each interval in its own block with a bridge from its end back to its start (front-end specification, channel estimator). The RTL still runs the whole-band estimator.
+     - In the model: ``test_boundary_users_within_limit``, ``test_users_on_every_layer_within_limit``, ``test_other_subcarriers_bit_identical_when_one_user_changes``, ``test_band_edge_allocations_estimated_to_the_edge`` and ``test_noise_var_within_one_db`` pass. ``front_chest_boundary`` and ``front_chest_noise`` fail on the RTL and are listed known issues. The unit tests for a second user per layer, for isolation, for the band edge and for back-to-back sizes, and the multi-user decode comparison, do not exist yet.
    * - R2-2
      - high
      - A descriptor without a frame number binds late jobs of frame 5 to frame 6, and nothing separates jobs queued for two frames.
@@ -97,6 +97,46 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - AXI error responses were ignored, so a failed decoded-data write reported success and a failed HARQ read corrupted the combined prior.
      - Read and write response errors are counted per user, reported in the completion, a failed prior is discarded, and the data or HARQ output is marked not valid.
      - ``dma`` (SLVERR on reads and writes), ``rate_recovery`` (a HARQ read error discards the prior) and the top-level ``top_err_axi_write`` (data_valid 0 and the write error counted for one user, the other user unchanged).
+   * - F1
+     - high
+     - N = 2048 with 64 intervals of 24: at cycle 1600 all have arrived but only 24 blocks have started, and the bridge kept the end values of the current interval only, so 39 intervals were bridged from overwritten values.
+     - Every interval's first and last 24 values go to a per-antenna end-value store of 50 slots as they arrive, and the coefficients are prepared from the store for each block.
+     - Sequencing rule in the front-end specification. No RTL or unit test yet.
+   * - F2
+     - high
+     - Blocks of 1024, 64 and 64 points back to back: the third block's windows were written into a bank that the first block's layer transforms were still reading.
+     - A circular window store of 1024 taps per layer and lane, and a block enters the inverse FFT only when the store will have room for its windows at its first tap.
+     - ``chest_interval.schedule`` in the model applies the rule. No RTL or unit test yet.
+   * - F3
+     - high
+     - The interval rules needed reason codes 14, 15 and 16, but INVALID_REASON has four bits, and a count rule could never be the only one broken.
+     - The per-frame interval rules are replaced by a grid: range ends on multiples of 32 (reason 15, GRID), K a multiple of 64. Every interval is then at least 32 long, there are at most 50, and the blocks add up to at most 2K + 128 < 2N, with no check across jobs.
+     - ``test_validation_rules`` and ``test_grid_bounds_intervals_and_load`` in the model. The host rule is not built yet.
+   * - F4
+     - high
+     - A user with a wrong pilot root raises the pooled noise_var of every user of the frame by 37 dB at N = 2048 and 40 dB, and stays in the pool after its abort.
+     - Not fixed. A limitation of the pooled estimate, stated in the front-end specification and listed as a known issue.
+     - None.
+   * - F5
+     - medium
+     - noise_var read 3.8 dB low for intervals of 24, because the bridge's noise is correlated with the interval's and removes noise-tap energy.
+     - Each block is weighted by its exact noise gain, 16 M L less a constant table entry per block size and window width. On the grid, uncorrected intervals of 32 would read 2.1 to 2.9 dB low.
+     - ``test_noise_weight_matches_exact_gain`` (within 0.05 dB) and ``test_noise_var_within_one_db`` with short intervals. The N = 512, 40 dB cases fail from signal leakage and are marked expected failures.
+   * - F6
+     - medium
+     - The block-size table gave 512 for L = 225 to 227, where the rule gives 256.
+     - The rule is the only definition, and the table lists the grid lengths.
+     - ``test_block_sizes``.
+   * - F7
+     - low
+     - With TAP_WINDOW = 480 at N = 2048, blocks of 64 points have no noise taps, so noise_var was 0.
+     - TAP_WINDOW is limited to 7N/32, which leaves at least two gap taps in every block.
+     - ``test_every_block_has_noise_taps_at_the_window_bound``. The host rule is not built yet.
+   * - F8
+     - low
+     - The latency formula left out the first interval's position, the intermediate intervals, the layer stage and the zero writes, and its bound was exceeded by a valid frame.
+     - The budget is given by the sequencing rules, computed by a cycle schedule of them: at most 4642 cycles (0.55 T) after the last pilot value at N = 2048 in the cases searched. Zero writes end before antenna 3's last pilot value.
+     - ``chest_interval.schedule`` in the model, a design figure. Not measured on RTL.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

@@ -174,31 +174,18 @@ The boundaries of a frame are k = 0, K/2 and K, and FIRST and LAST + 1 of every 
 
 Admission for a frame closes at its frame start, so the job set is fixed before the pilot arrives. The estimator builds the interval table while antenna 0 of the pilot streams in: in the cycle of subcarrier k it compares k with the 256 range ends of ``i_jobs`` and keeps a count of the ranges that cover k. The jobs of the frame must stay in ``i_jobs`` until the frame is reported on ``o_chan_frame``.
 
-Validation keeps every frame inside the estimator's limits (interface specification, job validation). A job is refused when the intervals of its ranges together with those of every admitted job of its frame break one of these rules:
+The estimator relies on three rules that the host enforces (interface specification, frame configuration and job validation) and does not check them itself:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 8 22 70
+- every active range has FIRST and LAST + 1 on a multiple of 32 (job reason GRID);
+- K is a multiple of 64, so DC at K/2 lies on the same grid;
+- TAP_WINDOW is at most 7N/32 (448, 224 and 112 at N = 2048, 1024 and 512).
 
-   * - Code
-     - Reason
-     - Rule
-   * - 14
-     - INTERVAL_SHORT
-     - an interval is shorter than 24 subcarriers
-   * - 15
-     - INTERVAL_COUNT
-     - the frame has more than 64 intervals
-   * - 16
-     - ESTIMATOR_LOAD
-     - the block sizes P of the frame's intervals add up to more than 2N
-
-The bridge needs six values of each residue class at each end of an interval, which sets the minimum of 24. The count sets the size of the interval table. The load rule keeps every frame within the cycle budget below. It refuses few allocations that the other two pass, for example nine users of 49 subcarriers at N = 512. An allocation that starts at k = 0 or ends at k = K-1 needs no rule of its own, because the band edge is an interval end like any other. A frame with K < 48 can hold no job, because DC splits every allocation.
+Every interval of a valid frame is then a multiple of 32 subcarriers long, at least 32, so the bridge finds six values of each residue class at both ends. A frame has at most K/32 = 50 intervals, the size of the interval table. The rules concern each range alone, so no check across the jobs of a frame is needed. The estimator accepts any allocation and estimates intervals off the grid by the same rules, but the limits and the accuracy figures below hold for valid frames only. Intervals after the 50th, which only a frame that the host refuses can have, are not estimated and their entries are written with zero. An allocation that starts at k = 0 or ends at k = K-1 needs no rule of its own, because the band edge is an interval end like any other.
 
 Blocks
 ~~~~~~
 
-An interval of L subcarriers starting at k0 is estimated in a block of P points, the smallest power of two of at least 64 with P >= L + max(16, ceil(L / 8)). Intervals never cross DC, so L <= K/2 <= 800 and P <= 1024.
+An interval of L subcarriers starting at k0 is estimated in a block of P points, the smallest power of two of at least 64 with P >= L + max(16, ceil(L / 8)). This rule is the only definition. The table lists the grid lengths.
 
 .. list-table::
    :header-rows: 1
@@ -206,16 +193,18 @@ An interval of L subcarriers starting at k0 is estimated in a block of P points,
 
    * - Interval length L
      - Block size P
-   * - 24 to 48
+   * - 32
      - 64
-   * - 49 to 112
+   * - 64 and 96
      - 128
-   * - 113 to 224
+   * - 128 to 224
      - 256
-   * - 225 to 455
+   * - 256 to 448
      - 512
-   * - 456 to 800
+   * - 480 to 800
      - 1024
+
+Intervals never cross DC, so L <= K/2 <= 800 and P <= 1024. P is at most 2L for every grid length except 480, which takes 1024 = 2L + 64. A half of the band holds at most one interval of 480, and such an interval needs K >= 960, which only N = 2048 allows. The block sizes of a frame therefore add up to at most 2K at N = 512 and 1024 (896 and 1792) and to at most 2K + 128 = 3328 at N = 2048, which is below 2N at every FFT size.
 
 The block input is u(m) = D(k0 + m) for m < L, followed by the bridge at m = L to P - 1. Within an interval the FFT bins are consecutive, so D(k0 + m) = sum over layers l of H_l (-j)^(l (b0 + m)) plus noise, where b0 is the bin of k0 (N - K/2 + k0 for k0 < K/2, k0 - K/2 + 1 otherwise). Each residue class c = m mod 4 is therefore a fixed mixture of the four layers' smooth channels, and the bridge is built for each class from its own values. Real and imaginary parts are bridged alike and separately.
 
@@ -259,15 +248,19 @@ Windows and noise
 
 A block has quarters of Q = P/4 taps, layer l's response starts at tap l Q, and the window keeps W_P = min(ceil(W P / N), Q) taps per layer, where W = tap_window. The window is centred on the start of the response, with lead = floor(W_P / 2) taps ahead of it, because the bridge leaves its residual energy on both sides of each response. Tap n belongs to layer l < L (L = num_layers) when r = (n + lead) mod P has floor(r / Q) = l and r mod Q < W_P. With the lead at half the window, a response is kept for W/2 samples of delay after its start and W/2 before it.
 
-Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
+Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna, and the TAP_WINDOW limit of 7N/32 keeps W_P at most 7P/32, so G >= 2 and M >= 4 in every block. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
 
-   energy = sum over blocks of E P^2, weight = sum over blocks of M L
+   energy = sum over blocks of E P^2, weight = sum over blocks of max(16 M L - F(P, W_P), 0)
 
 and reports
 
-   noise_var = min(floor(energy / (4 weight)), 2^32 - 1)
+   noise_var = min(floor(16 energy / (4 weight)), 2^32 - 1)
 
-which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits. noise_var is 0 when weight is 0. A noise tap of a block carries L / P^2 of the white-noise variance, and the weight accounts for it. The energy needs 80 bits and the weight 20 bits.
+which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits. noise_var is 0 when weight is 0. The energy needs 80 bits and the weight 24 bits.
+
+Without the bridge a noise tap would carry L / P^2 of the white-noise variance. The bridge is built from the interval's own noisy end values, so its noise is correlated with the interval's and removes part of the noise-tap energy, about 14 subcarriers' worth per noise tap whatever L is. Left uncorrected, this reads 2.1 to 2.9 dB low for intervals of 32 and 1.0 to 1.2 dB low for 64. F(P, W_P) is a constant table of that loss for each block size and window width (496 entries of 17 bits, with 4 fraction bits). An entry is 16 (M L_ref - P^2 g) rounded, where g is the sum over the block's noise taps of the squared magnitudes of the linear map from the interval's values to the taps (the bridge with its quantized step fraction, then the inverse transform) and L_ref is the shortest grid length of the block size (32, 64, 128, 256 and 480 for P = 64 to 1024). The weight then matches P^2 g within 0.01 dB for every grid length and every W_P. The table is generated by ``chest_interval.noise_deficit`` in the model.
+
+The noise variance is pooled over every block of the frame, so one user's pilot affects every user's noise_var. A user that sends a wrong pilot sequence, or a channel much longer than the window, puts its own signal energy into the noise taps of its intervals and raises noise_var for all users of the frame (by 37 dB with a wrong root at N = 2048 and 40 dB SNR). Its intervals stay in the pool after its job is aborted, because the pool is formed during the pilot. The Gram unit and the demapper of every other user then work with a sigma^2 that is too large, which can make that user's codewords fail. This is a limitation of the pooled estimate and is listed under known issues.
 
 Layer transforms
 ~~~~~~~~~~~~~~~~
@@ -279,9 +272,19 @@ The estimate is H_l(k0 + m) = V_l(m) W_P^(-m lead) j^(l b0) for m < L. It is for
 Lanes and sequencing
 ~~~~~~~~~~~~~~~~~~~~
 
-The estimator has two lanes. Lane 0 takes antennas 0 and 2 and lane 1 antennas 1 and 3, so the lanes write disjoint banks of the channel ring. Each lane has its own block reader, bridge unit, inverse FFT of up to 1024 points, window banks and four layer pipelines, one per layer, each an FFT of up to 256 points. A lane takes one point per cycle, so a block occupies its inverse FFT for P cycles and its four layer pipelines for P cycles, which is four estimate points per cycle per lane.
+The estimator has two lanes. Lane 0 takes antennas 0 and 2 and lane 1 antennas 1 and 3, so the lanes write disjoint banks of the channel ring. Each lane has its own block reader, bridge unit, inverse FFT of up to 1024 points, window store and four layer pipelines, one per layer, each an FFT of up to 256 points. A lane takes one point per cycle, so a block occupies its inverse FFT for P cycles and its four layer pipelines for P cycles, which is four estimate points per cycle per lane.
 
-Despread values go to one buffer per antenna. A lane starts a block when its interval has fully arrived and the bridge coefficients of all four classes are ready, which takes at most 56 cycles after the interval's last value. The bridge unit captures the first and last 24 despread values of each interval as they arrive, computes the next block's coefficients while the current block streams, and evaluates one bridge position per cycle. Blocks of an antenna follow each other without a gap, in interval order, and the antennas of a lane follow each other in order. The lane then writes zero to the channel-ring entries of the unallocated subcarriers of each of its antennas, in cycles in which no estimate is written.
+Despread values go to one buffer per antenna. As they arrive, the first and last 24 values of every interval are also written to the antenna's end-value store, in the slot of the interval's table index, so every interval keeps its end values until its block has been bridged, however many intervals wait. The bridge unit prepares the coefficients of a block from the store in 56 cycles. It starts once the interval has fully arrived and the previous block has entered the inverse FFT, because the coefficients are held for two blocks, the one being bridged and the next.
+
+Blocks of an antenna are taken in interval order, and the antennas of a lane in order. Block i of a lane, with a_i the cycle after its interval's last value, enters the inverse FFT at the first cycle s_i at which
+
+- s_i >= a_i + 56 and s_i >= s_(i-1) + 56 (coefficients ready);
+- s_i >= s_(i-1) + P_(i-1) (previous block has entered);
+- every layer's window store will have room for W_P more taps at s_i + 1053.
+
+Each layer pipeline has a window store of 1024 taps per lane, used as a circular buffer. A block's window taps are written as they leave the inverse FFT, from s_i + 1053 on. Its layer transforms start at lambda_i = max(s_i + 1053 + P_i, lambda_(i-1) + P_(i-1)), when its last tap has been written and the layer pipelines have finished the previous block, and its taps are freed at lambda_i + P_i. The room rule makes the inverse FFT wait rather than overwrite the windows of a large block that is still being transformed when several small blocks follow it. With W_P at most 7P/32 the store holds the windows of four 1024-point blocks, and the room rule was never found to delay a block of a valid frame (schedule below).
+
+Each lane writes the estimates of a block in the order of the layer transform outputs, the last one at most lambda_i + P_i + 300. It writes zero to the channel-ring entries of the unallocated subcarriers of its two antennas from the frame's region allocation on, in cycles in which it writes no estimate. A lane writes 2K entries per frame, at most 1.75N, and antenna 3 ends 3N after antenna 0, so the zero writes end before antenna 3's last pilot value and never delay an estimate.
 
 Buffers
 ~~~~~~~
@@ -297,54 +300,56 @@ Buffers
      - one per antenna, 1600 x 42 bits, one-read-one-write
      - 269 kbit
    * - interval table
-     - 64 entries of 24 bits (first subcarrier, length, block size)
-     - 1.5 kbit
-   * - bridge end values
-     - per antenna, the first and last 24 despread values of the current interval
-     - 8.1 kbit
-   * - window banks
-     - per lane, two banks of four layers of 256 taps x 42 bits
-     - 172 kbit for both lanes
+     - 50 entries of 24 bits (first subcarrier, length, block size)
+     - 1.2 kbit
+   * - end-value store
+     - one per antenna, 50 slots of 48 values, 2400 x 42 bits, one-read-one-write
+     - 403 kbit
+   * - bridge coefficients
+     - per lane, two sets of 4 classes x 2 components x 6 coefficients x 45 bits
+     - 8.6 kbit for both lanes
+   * - window store
+     - per lane and layer, 1024 taps x 42 bits, single-port
+     - 344 kbit for both lanes
    * - inverse FFT delays
      - per lane, 1023 words of 42 bits
      - 86 kbit for both lanes
    * - layer FFT delays
      - per lane, four pipelines of 255 words of 48 bits
      - 98 kbit for both lanes
+   * - noise deficit table
+     - constant, 496 entries of 17 bits
+     - 8.4 kbit
 
-Each antenna has its own despread buffer, so a buffer is overwritten only by the same antenna of the next frame, at least two symbol periods later.
+Each antenna has its own despread buffer and end-value store, so both are overwritten only by the same antenna of the next frame, at least two symbol periods later.
 
 Cycle budget
 ~~~~~~~~~~~~
 
-A lane spends sum over intervals of P cycles on each of its antennas, at most 2N by the load rule, and receives an antenna every 2N cycles. It therefore keeps pace with the pilot at every FFT size. Counted from ``o_pilot_last`` of antenna 3, the last channel entry is written after
-
-   max(P_last + 56, 56 + L_first + sum of P - K) + 1053 + P_last + 300
-
-cycles, where the first term is the rest of antenna 3's blocks, 1053 the inverse FFT latency, P_last the last block's layer transforms and 300 the layer FFT latency, the output twiddle and the ring write. L_first and P_last are the first interval's length and the last block's size.
+A lane spends the sum of P over the frame's intervals on each of its antennas, at most 2K + 128 (above), and receives an antenna every 2N cycles. It therefore keeps pace with the pilot at every FFT size. The time from the last pilot value of antenna 3 (``o_pilot_last``) to the last channel entry follows from the sequencing rules above. The figures below come from a cycle schedule of those rules (``chest_interval.schedule`` in the model, run by ``make chest-compare``) with antennas N cycles apart, at N = 2048, K = 1600 and T = 8448 cycles. The worst case is a search over the listed shapes and 6000 random grid allocations at each of TAP_WINDOW = 256 and 448, not a proof.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 52 16 16 16
 
-   * - Case at N = 2048, K = 1600, Ncp = 64
+   * - Case at N = 2048, K = 1600
      - sum of P
      - cycles
      - T
    * - one user over the whole band (two intervals of 800)
      - 2048
-     - 3681
+     - 3682
      - 0.44
-   * - 16 users of 100 subcarriers
-     - 2048
-     - 2085
-     - 0.25
-   * - bound for any frame that passes validation (L_first + sum of P at most 4120, P_last at most 1024)
-     - 4096
-     - 4953
-     - 0.59
+   * - 50 intervals of 32
+     - 3200
+     - 3106
+     - 0.37
+   * - worst found: per half 480, 32, 32 and 256
+     - 3328
+     - 4642
+     - 0.55
 
-These are design figures from the pipeline depths, not yet measured on RTL. The whole-band estimator of the previous revision took 5170 cycles (0.61 T). Lane 1 finishes antenna 1 at most 2N cycles after its first block starts, which is when antenna 3's first block can start, so no backlog carries over between antennas. The worst interval count is 64, the size of the interval table, and 64 intervals of 24 subcarriers fill 1536 of the 1600 subcarriers.
+At N = 1024 and K = 896 the whole band takes 2498 cycles and the worst found 3074. These are design figures of the sequencing rules, not measured on RTL. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
 
 Size changes
 ~~~~~~~~~~~~
@@ -354,7 +359,7 @@ Every block carries its frame's configuration. The block size depends only on th
 Channel ring regions
 ~~~~~~~~~~~~~~~~~~~~
 
-A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated when the first block of antenna 0 enters lane 0's layer transforms, or, for a frame without intervals, when antenna 0's last pilot value arrives. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
+A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated when antenna 0's last pilot value arrives, when the interval table is complete. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
 
 Outputs
 ~~~~~~~
@@ -364,7 +369,7 @@ Outputs
 Accuracy
 ~~~~~~~~
 
-The figures come from the bit-exact model (``dv/model/chest_compare.py``, candidate quintic). The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over three draws that do not clip.
+The figures come from the bit-exact model (``make chest-compare``, candidate quintic). The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over draws that do not clip. "Short" allocations split the band into intervals of 32 and 64 subcarriers.
 
 .. list-table::
    :header-rows: 1
@@ -378,12 +383,18 @@ The figures come from the bit-exact model (``dv/model/chest_compare.py``, candid
      - every estimate below -25.6 dB of its own user's channel
    * - one user's channel changed
      - estimates on every other subcarrier bit-identical, up to 2 LSB change on subcarriers shared on other layers
-   * - noise_var, N = 2048, 1024 and 512, K = 1600, 896, 400 and 448, W = N/8, 10 to 40 dB SNR
-     - within -0.59 to +0.21 dB
+   * - noise_var, N = 2048 and 1024, K = 1600 and 896, whole band and short, W = N/8, 10 to 40 dB SNR
+     - within -0.26 to +0.68 dB
+   * - noise_var, N = 512, K = 448, whole band and short, 10 to 30 dB SNR
+     - within -0.39 to +0.42 dB
+   * - noise_var, N = 512, K = 448, 40 dB SNR
+     - +0.57 to +1.13 dB whole band, +1.34 to +1.92 dB short (outside the 1 dB target)
    * - allocations at both band edges, N = 512, K = 448, 40 dB, 16 outermost subcarriers
      - -42.1 dB
    * - full-size single-user case at 40 dB, four seeds
      - 32 of 32 codewords pass in each, as with the true channel
+
+At N = 512 and 40 dB SNR the signal's own leakage into the noise taps, 46 to 49 dB below the signal, is no longer small against the noise and noise_var reads high. At 60 dB it reads 9 to 16 dB high. The noise figures rest on four draws per point.
 
 Channel ring
 ------------
@@ -412,5 +423,7 @@ Known issues
 ------------
 
 - The estimator RTL (``rtl/front/bnc_chest*.sv``) still transforms the whole band with one window per layer and fills the guard band and DC, as the previous revision of this section specified. It does not use the job allocations, so two users that meet on one layer get each other's channel smeared across their boundary. ``front_chest_boundary`` fails against it (217 of 6400 estimates worse than -25 dB), and ``front_chest_noise`` fails at N = 512 and 40 dB SNR (+1.56 dB). The top-level model keeps that estimator until the per-interval RTL replaces it.
-- From the last pilot sample to the last stored channel entry the previous revision takes 2.02 T at N = 2048 (1.41 T to ``o_pilot_last`` of antenna 3, then 0.61 T), against about 1.7 T in the budget. The per-interval design brings the second part to 0.25 to 0.59 T.
+- From the last pilot sample to the last stored channel entry the previous revision takes 2.02 T at N = 2048 (1.41 T to ``o_pilot_last`` of antenna 3, then 0.61 T), against about 1.7 T in the budget. The per-interval sequencing brings the second part to at most 0.55 T in the cases searched.
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
+- noise_var is pooled over all users of a frame, so a user with a wrong pilot or a long channel raises every user's noise_var (Windows and noise).
+- noise_var reads up to +1.92 dB high at N = 512 and 40 dB SNR, outside the 1 dB target, because of the signal's leakage into the noise taps.

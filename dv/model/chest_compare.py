@@ -184,14 +184,27 @@ def pilot_frame(rng, n, k, snr_db):
             return config, truth, pilot
 
 
-def noise_errors(candidate, n, k, snr_db, draws):
+def short_ranges(k):
+    """Intervals of 32 and 64 subcarriers, alternating, over the whole band."""
+    ranges, first, index = [], 0, 0
+    while first < k:
+        end = k // 2 if first < k // 2 else k
+        length = min(32 if index % 3 else 64, end - first)
+        ranges.append((first, first + length - 1))
+        first += length
+        index += 1
+    return ranges
+
+
+def noise_errors(candidate, n, k, snr_db, draws, short=False):
     """noise_var against the noise actually present in the pilot spectrum, in dB."""
     rng = np.random.default_rng(1000 * n + 10 * snr_db + k)
+    ranges = short_ranges(k) if short else [(0, k - 1)]
     errors = []
     for _ in range(draws):
         config, truth, pilot = pilot_frame(rng, n, k, snr_db)
         present = np.mean(np.abs(pilot - np.einsum("kal,lk->ak", truth, pilot_values(config))) ** 2)
-        _, noise = run(candidate, config, pilot, [(0, k - 1)], n // 8)
+        _, noise = run(candidate, config, pilot, ranges, n // 8)
         errors.append(10 * np.log10(noise / present))
     return errors
 
@@ -247,14 +260,39 @@ def decode_full(candidate, seed):
     return passed
 
 
+def schedule_report(draws):
+    """Cycles from the last pilot value to the last channel write, by the sequencing rules, worst case searched."""
+    rng = np.random.default_rng(2)
+    for n, k in ((2048, 1600), (1024, 896), (512, 448)):
+        units = k // chest_interval.GRID
+        shapes = [[(0, k - 1)], [(32 * i, 32 * i + 31) for i in range(units)]]
+        if n == 2048:
+            half = [(0, 479), (480, 511), (512, 543), (544, 799)]
+            shapes.append(half + [(first + 800, last + 800) for first, last in half])
+        for _ in range(draws):
+            edges = np.flatnonzero(rng.random(units) < rng.choice([0.05, 0.1, 0.3, 0.6, 1.0])) * chest_interval.GRID
+            edges = sorted(set(edges.tolist()) | {0, k})
+            keep = rng.choice([0.5, 0.8, 1.0])
+            ranges = [(a, b - 1) for a, b in zip(edges[:-1], edges[1:]) if rng.random() < keep]
+            if ranges:
+                shapes.append(ranges)
+        for tap_window in (n // 8, 7 * n // 32):
+            cycles = [chest_interval.schedule(n, k, ranges, tap_window) for ranges in shapes]
+            worst = int(np.argmax(cycles))
+            print(f"schedule N={n} K={k} W={tap_window}: whole band {cycles[0]}, {units} intervals of 32 {cycles[1]}, "
+                  f"worst {cycles[worst]} with load {chest_interval.load(k, shapes[worst])}")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--candidates", nargs="+", default=list(CANDIDATES), choices=CANDIDATES)
-    parser.add_argument("--draws", type=int, default=3)
+    parser.add_argument("--draws", type=int, default=4)
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
+    parser.add_argument("--schedule-draws", type=int, default=6000)
     args = parser.parse_args()
 
-    noise_shapes = [(2048, 1600), (1024, 896), (512, 400), (512, 448)]
+    noise_shapes = [(2048, 1600), (1024, 896), (512, 448)]
+    schedule_report(args.schedule_draws)
     for candidate in args.candidates:
         print(f"{candidate}:")
         failing, worst = limit_failures(candidate, *boundary_case())
@@ -265,11 +303,12 @@ def main():
         print(f"  one user's channel changed: other users' estimates change by at most {apart:.3g} on other "
               f"subcarriers and {shared:.3g} on shared subcarriers (LSB)")
         for n, k in noise_shapes:
-            row = []
-            for snr_db in (10, 20, 30, 40):
-                errors = noise_errors(candidate, n, k, snr_db, args.draws)
-                row.append(f"{snr_db} dB {min(errors):+.2f}/{max(errors):+.2f}")
-            print(f"  noise_var N={n} K={k}: " + ", ".join(row))
+            for short in (False, True):
+                row = []
+                for snr_db in (10, 20, 30, 40):
+                    errors = noise_errors(candidate, n, k, snr_db, args.draws, short)
+                    row.append(f"{snr_db} dB {min(errors):+.2f}/{max(errors):+.2f}")
+                print(f"  noise_var N={n} K={k} {'short' if short else 'whole band'}: " + ", ".join(row))
         print(f"  band-edge allocations N=512, 16 outermost subcarriers: {band_edge(candidate, 7):.1f} dB")
         for seed in args.seeds:
             estimated, true = decode_full(candidate, seed)
