@@ -416,6 +416,8 @@ Measured results
      - 0.5 LSB rms, below 0.9 LSB worst component
    * - FFT latency
      - 2083 cycles, every N
+   * - estimator inverse FFT (stages 1 to 10) and layer FFT (stages 3 to 10) latency, ``make unit-front_fft``
+     - 1053 and 278 cycles, bit-exact to the full structure
    * - last pilot sample in to ``o_pilot_last`` of antenna 3, N = 2048, K = 1600, Ncp = 64
      - 11,884 cycles (1.41 T)
 

@@ -2,6 +2,7 @@ module bnc_fft
   import bnc_front_pkg::*;
 #(
     parameter int LOG2_MAX = 11,
+    parameter int SKIP = 0,
     parameter int IN_W = 20,
     parameter logic [LOG2_MAX-1:0] GROW = '0,
     parameter logic [LOG2_MAX-1:0] SCALE = '1,
@@ -19,18 +20,19 @@ module bnc_fft
     output logic signed [OUT_W-1:0] o_im
 );
 
-  localparam int LATENCY = fft_latency(LOG2_MAX);
+  localparam int LATENCY = fft_latency(LOG2_MAX, SKIP);
 
   function automatic int width_before(input int stage);
     int width;
     width = IN_W;
-    for (int i = 0; i < stage; i++) begin
+    for (int i = SKIP; i < stage; i++) begin
       width += int'(GROW[i]);
     end
     return width;
   endfunction
 
-  for (genvar stage = 0; stage < LOG2_MAX; stage++) begin : g_stage
+  // stages below SKIP are left out, so the transform is 2^(LOG2_MAX-SKIP) points at most
+  for (genvar stage = SKIP; stage < LOG2_MAX; stage++) begin : g_stage
     localparam int DELAY = stage_delay(LOG2_MAX, stage);
     localparam int DELAY_BIT = $clog2(DELAY);
     localparam int W_IN = width_before(stage);
@@ -50,7 +52,7 @@ module bnc_fft
     logic signed [W_OUT-1:0] out_re;
     logic signed [W_OUT-1:0] out_im;
 
-    if (stage == 0) begin : g_input
+    if (stage == SKIP) begin : g_input
       assign in_valid = i_valid;
       assign in_first = i_first;
       assign in_re = i_re;
@@ -160,6 +162,14 @@ module bnc_fft
   // assertions
   if (LOG2_MAX % 2 == 0) begin : g_size_check
     $error("bnc_fft is built for an odd number of stages");
+  end
+
+  if (SKIP < 0 || SKIP >= LOG2_MAX || (SKIP != 0 && SKIP % 2 == 0)) begin : g_skip_check
+    $error("bnc_fft leaves out stage 0 alone or with whole stage pairs");
+  end
+
+  if ((32'(GROW) & ((32'd1 << SKIP) - 32'd1)) != 32'd0) begin : g_grow_check
+    $error("bnc_fft grows only in the stages it builds");
   end
 
   localparam int FLIGHT_W = $clog2(LATENCY + 2);

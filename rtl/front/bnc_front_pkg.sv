@@ -93,10 +93,10 @@ package bnc_front_pkg;
     return stage_delay(log2_max, stage) >= 2 && (stage == 0 || stage_rotates(log2_max, stage));
   endfunction
 
-  function automatic int fft_latency(input int log2_max);
+  function automatic int fft_latency(input int log2_max, input int skip = 0);
     int latency;
     latency = 0;
-    for (int stage = 0; stage < log2_max; stage++) begin
+    for (int stage = skip; stage < log2_max; stage++) begin
       latency += stage_delay(log2_max, stage) + 1;
       if (stage_twiddles(log2_max, stage)) begin
         latency += ANGLE_LATENCY + TWIDDLE_LATENCY;

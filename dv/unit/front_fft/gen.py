@@ -12,11 +12,15 @@ import front_ref as ref  # noqa: E402
 SEED = 20260111
 REF_FRAC = 4
 
-# three transforms: ingress, estimator inverse, estimator layer
+# ingress, estimator inverse, estimator layer, then the inverse and layer transforms built from the
+# 11-stage structure with its leading stages left out
 CONFIGS = [
-    {"log2_max": 11, "in_w": ref.INGRESS_IN_W, "modes": ref.INGRESS_MODES, "final": ref.INGRESS_FRAC},
-    {"log2_max": 11, "in_w": ref.TAP_W, "modes": "S" * 11, "final": 0},
-    {"log2_max": 9, "in_w": ref.LAYER_DATA_W, "modes": "T" * 9, "final": 0},
+    {"log2_max": 11, "skip": 0, "role": 0, "in_w": ref.INGRESS_IN_W, "modes": ref.INGRESS_MODES,
+     "final": ref.INGRESS_FRAC},
+    {"log2_max": 11, "skip": 0, "role": 1, "in_w": ref.TAP_W, "modes": "S" * 11, "final": 0},
+    {"log2_max": 9, "skip": 0, "role": 2, "in_w": ref.LAYER_DATA_W, "modes": "T" * 9, "final": 0},
+    {"log2_max": 11, "skip": 1, "role": 1, "in_w": ref.TAP_W, "modes": "S" * 11, "final": 0},
+    {"log2_max": 11, "skip": 3, "role": 2, "in_w": ref.LAYER_DATA_W, "modes": "T" * 11, "final": 0},
 ]
 
 # error bound against the exact transform, in output LSB, and relative to the
@@ -58,8 +62,9 @@ def main():
     rng = np.random.default_rng(SEED)
     for index, config in enumerate(CONFIGS):
         log2_max = config["log2_max"]
-        sizes = [log2_max, log2_max - 2, log2_max - 2, log2_max - 1, log2_max, log2_max - 2,
-                 log2_max - 1, log2_max, log2_max - 2, log2_max - 1, log2_max - 2, log2_max]
+        role = config["role"]
+        top = log2_max - config["skip"]
+        sizes = [top, top - 2, top - 2, top - 1, top, top - 2, top - 1, top, top - 2, top - 1, top - 2, top]
         kinds = ["gauss", "gauss", "tone", "uniform", "impulse", "extreme", "gauss", "sparse",
                  "uniform", "tone", "gauss", "gauss"]
         full = (1 << (config["in_w"] - 1)) - 1
@@ -73,10 +78,10 @@ def main():
             amplitude = full if kind in ("extreme", "impulse") else full // 8
             if index == 0 and kind == "tone":
                 amplitude = (1 << 15) * (1 << ref.fft_scale(points)) // points
-            if index == 1:
+            if role == 1:
                 # the estimator's despread values keep their modulus below 2^20
                 amplitude = int(full * 0.7) if kind in ("extreme", "impulse") else amplitude
-            if index == 2 and kind != "extreme":
+            if role == 2 and kind != "extreme":
                 amplitude = int(full / np.sqrt(points) / 4)
             re, im = block_input(rng, kind, points, amplitude)
             gap = int(rng.integers(0, 40)) if block % 3 == 2 else 0
@@ -91,8 +96,8 @@ def main():
                                                 config["in_w"], config["modes"])
             # exact transform in the same units, for the bound check
             exact = np.fft.fft(re + 1j * im)
-            scale = {0: 2.0 ** ref.fft_scale(points) if index == 0 else 1.0,
-                     1: float(points), 2: 1.0}[index]
+            scale = {0: 2.0 ** ref.fft_scale(points) if role == 0 else 1.0,
+                     1: float(points), 2: 1.0}[role]
             exact = exact / scale
             exact = exact[ref.bitreverse(np.arange(points), log2_points)]
             exact_re = np.round(exact.real * (1 << REF_FRAC)).astype(np.int64)
@@ -102,12 +107,14 @@ def main():
                 final_im = ref.saturate(ref.round_shift(out_im, config["final"]), 16)
             else:
                 final_re, final_im = out_re, out_im
-            # a block with a saturated output carries no bound
+            # a block with a saturated output carries no bound, and the shortened transforms are checked
+            # bit-exact only, because their accuracy is that of transforms 1 and 2
             limit = (1 << 15) - 2 if index == 0 else (1 << (width - 1)) - 2
             inside = np.all(np.abs(exact.real) < limit) and np.all(np.abs(exact.imag) < limit)
+            inside = inside and config["skip"] == 0
             # allowed error in 1/16 LSB of the checked output
             rms = float(np.sqrt(np.mean(np.abs(exact) ** 2)))
-            bound = BOUNDS[index] if index < 2 else RELATIVE_BOUND * rms + 1.0
+            bound = BOUNDS[role] if role < 2 else RELATIVE_BOUND * rms + 1.0
             allowed = int(np.ceil(bound * (1 << REF_FRAC))) if inside else -1
             error = np.maximum(np.abs(final_re * (1 << REF_FRAC) - exact_re),
                                np.abs(final_im * (1 << REF_FRAC) - exact_im))

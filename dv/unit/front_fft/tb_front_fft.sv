@@ -2,7 +2,7 @@ module tb_front_fft;
   import bnc_front_pkg::*;
 
   localparam int WATCHDOG_CYCLES = 200000;
-  localparam int LANES = 3;
+  localparam int LANES = 5;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -73,6 +73,43 @@ module tb_front_fft;
       .o_cycles (cycles[2])
   );
 
+  // the estimator lane transforms: 1024 and 256 points from the 11-stage structure
+  tb_front_fft_lane #(
+      .INDEX   (3),
+      .LOG2_MAX(FFT_LOG2_MAX),
+      .SKIP    (1),
+      .IN_W    (TAP_W),
+      .GROW    ('0),
+      .SCALE   ('1)
+  ) u_block (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_start  (start),
+      .o_done   (done[3]),
+      .o_checked(checked[3]),
+      .o_bounded(bounded[3]),
+      .o_latency(latency[3]),
+      .o_cycles (cycles[3])
+  );
+
+  tb_front_fft_lane #(
+      .INDEX   (4),
+      .LOG2_MAX(FFT_LOG2_MAX),
+      .SKIP    (3),
+      .IN_W    (LAYER_DATA_W),
+      .GROW    ('0),
+      .SCALE   ('0)
+  ) u_quarter (
+      .i_clk    (clk),
+      .i_rst_n  (rst_n),
+      .i_start  (start),
+      .o_done   (done[4]),
+      .o_checked(checked[4]),
+      .o_bounded(bounded[4]),
+      .o_latency(latency[4]),
+      .o_cycles (cycles[4])
+  );
+
   initial begin
     // first run, cut by a reset in mid-traffic
     repeat (5) @(posedge clk);
@@ -98,8 +135,9 @@ module tb_front_fft;
           "transform %0d: %0d outputs bit-exact, %0d within the bound, latency %0d cycles, %0d cycles in all",
           lane, checked[lane], bounded[lane], latency[lane], cycles[lane]);
     end
-    $display("latency from the package: %0d and %0d", fft_latency(FFT_LOG2_MAX), fft_latency(
-             LAYER_LOG2_MAX));
+    $display("latency from the package: %0d, %0d, %0d and %0d", fft_latency(FFT_LOG2_MAX),
+             fft_latency(LAYER_LOG2_MAX), fft_latency(FFT_LOG2_MAX, 1), fft_latency(FFT_LOG2_MAX, 3
+             ));
     $display("TEST PASSED");
     $finish;
   end

@@ -1,6 +1,7 @@
 module tb_front_fft_lane #(
     parameter int INDEX = 0,
     parameter int LOG2_MAX = 11,
+    parameter int SKIP = 0,
     parameter int IN_W = 20,
     parameter logic [LOG2_MAX-1:0] GROW = '0,
     parameter logic [LOG2_MAX-1:0] SCALE = '1,
@@ -55,6 +56,7 @@ module tb_front_fft_lane #(
 
   bnc_fft #(
       .LOG2_MAX(LOG2_MAX),
+      .SKIP    (SKIP),
       .IN_W    (IN_W),
       .GROW    (GROW),
       .SCALE   (SCALE)
