@@ -349,7 +349,7 @@ A lane spends the sum of P over the frame's intervals on each of its antennas, a
      - 4642
      - 0.55
 
-At N = 1024 and K = 896 the whole band takes 2498 cycles and the worst found 3074. These are design figures of the sequencing rules, not measured on RTL. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
+At N = 1024 and K = 896 the whole band takes 2498 cycles and the worst found 3042, and at N = 512 and K = 448 1954 and 2242. These are design figures of the sequencing rules, not measured on RTL. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
 
 Size changes
 ~~~~~~~~~~~~
