@@ -25,5 +25,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_cw_start.sv"
 // the detector takes only the frame fields it needs from the event and no queue count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_frames.sv"
 
-// the whole-band estimator does not use the allocations
-lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest.sv" -match "*'i_jobs'*"

@@ -1,19 +1,22 @@
 module bnc_channel_ring
   import bnc_pkg::*;
+  import bnc_front_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_wr_valid,
-    input ring_addr_t i_wr_entry,
-    input logic [ANT_W-1:0] i_wr_antenna,
-    input chan_t [NUM_LAYERS-1:0] i_wr_data,
+    input logic [CHEST_LANES-1:0] i_wr_valid,
+    input ring_addr_t [CHEST_LANES-1:0] i_wr_entry,
+    input logic [CHEST_LANES-1:0][ANT_W-1:0] i_wr_antenna,
+    input chan_t [CHEST_LANES-1:0][NUM_LAYERS-1:0] i_wr_data,
     input logic i_rd_valid,
     input ring_addr_t i_rd_entry,
     output chan_entry_t o_rd_data
 );
 
-  // one bank per antenna and layer; reads and writes meet in any cycle
+  // one bank per antenna and layer, antenna a written by port a mod 2; reads and writes meet in any cycle
   for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_antenna
+    localparam int PORT = antenna % CHEST_LANES;
+
     for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
       bnc_ram_1r1w #(
           .DEPTH  (RING_ENTRIES),
@@ -21,9 +24,9 @@ module bnc_channel_ring
           .OUT_REG(1'b1)
       ) u_ram (
           .i_clk  (i_clk),
-          .i_we   (i_wr_valid && i_wr_antenna == ANT_W'(antenna)),
-          .i_waddr(i_wr_entry),
-          .i_wdata(i_wr_data[layer]),
+          .i_we   (i_wr_valid[PORT] && i_wr_antenna[PORT] == ANT_W'(antenna)),
+          .i_waddr(i_wr_entry[PORT]),
+          .i_wdata(i_wr_data[PORT][layer]),
           .i_re   (i_rd_valid),
           .i_raddr(i_rd_entry),
           .o_rdata(o_rd_data[antenna][layer])
@@ -32,7 +35,13 @@ module bnc_channel_ring
   end
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> i_wr_entry < RING_W'(RING_ENTRIES));
+  for (genvar port = 0; port < CHEST_LANES; port++) begin : g_port_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_valid[port] |-> i_wr_entry[port] < RING_W'(RING_ENTRIES));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_wr_valid[port] |-> int'(i_wr_antenna[port]) % CHEST_LANES == port);
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_entry < RING_W'(RING_ENTRIES));
 

@@ -2,78 +2,101 @@ module bnc_chest
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input logic i_clk,
-    input logic i_rst_n,
-    input job_alloc_t [NUM_JOBS-1:0] i_jobs,
-    input logic i_pilot_valid,
-    input logic [ANT_W-1:0] i_pilot_antenna,
-    input sc_t i_pilot_sc,
-    input iq_t i_pilot_data,
-    input logic i_pilot_last,
-    input frame_cfg_t i_pilot_cfg,
-    output logic o_chan_wr_valid,
-    output ring_addr_t o_chan_wr_entry,
-    output logic [ANT_W-1:0] o_chan_wr_antenna,
-    output chan_t [NUM_LAYERS-1:0] o_chan_wr_data,
-    output chan_frame_t o_chan_frame,
-    input logic i_chan_release
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  job_alloc_t [   NUM_JOBS-1:0]                 i_jobs,
+    input  logic                                         i_pilot_valid,
+    input  logic       [      ANT_W-1:0]                 i_pilot_antenna,
+    input  sc_t                                          i_pilot_sc,
+    input  iq_t                                          i_pilot_data,
+    input  logic                                         i_pilot_last,
+    input  frame_cfg_t                                   i_pilot_cfg,
+    output logic       [CHEST_LANES-1:0]                 o_chan_wr_valid,
+    output ring_addr_t [CHEST_LANES-1:0]                 o_chan_wr_entry,
+    output logic       [CHEST_LANES-1:0][     ANT_W-1:0] o_chan_wr_antenna,
+    output chan_t      [CHEST_LANES-1:0][NUM_LAYERS-1:0] o_chan_wr_data,
+    output chan_frame_t                                  o_chan_frame,
+    input  logic                                         i_chan_release
 );
 
-  // despreading and the inverse transform
-  logic tag_push_valid;
-  pilot_tag_t tag_push;
-  logic tag_valid;
-  logic tag_pop;
-  pilot_tag_t tag;
-  logic tag_push_ready;
-  logic ifft_in_valid;
-  logic ifft_in_first;
-  tap_t ifft_in_re;
-  tap_t ifft_in_im;
-  logic ifft_out_valid;
-  logic ifft_out_first;
-  tap_t ifft_out_re;
-  tap_t ifft_out_im;
+  localparam int DESPREAD_DEPTH = SC_MAX;
+  localparam int FRAMES_W = $clog2(CHAN_FRAMES + 1);
 
-  // windows and layers
-  logic window_write;
-  logic window_bank;
-  logic [LAYER_W-1:0] window_layer;
-  logic [WINDOW_ADDR_W-1:0] window_addr;
-  tap_iq_t window_data;
-  logic taps_ready;
-  logic taps_ready_bank;
-  pilot_tag_t taps_ready_tag;
-  logic taps_done;
-  pilot_tag_t taps_tag;
-  logic [NOISE_W-1:0] taps_noise;
-  logic alloc;
-  sc_t alloc_size;
-  ring_addr_t alloc_base;
-  logic alloc_lost;
-  logic layers_done;
-  layer_tag_t layers_tag;
+  // despreading and intervals
+  logic despread_valid;
+  logic despread_first;
+  sc_t despread_sc;
+  logic [ANT_W-1:0] despread_antenna;
+  frame_cfg_t despread_cfg;
+  tap_iq_t despread_data;
+  frame_cfg_t pending_cfg_r;
+  logic value_valid;
+  logic value_first;
+  logic value_last;
+  sc_t value_sc;
+  logic [ANT_W-1:0] value_antenna;
+  tap_iq_t value_data;
+  logic [INTERVAL_W-1:0] value_slot;
+  sc_t value_offset;
+  logic value_slot_ok;
+  logic value_close;
+  logic table_write;
+  logic [INTERVAL_W-1:0] table_index;
+  interval_t table_entry;
+  logic [END_ADDR_W-1:0] end_addr;
 
-  // ring regions and noise
+  // antennas and frames
+  logic parity_r;
+  logic new_frame;
+  logic [NUM_ANT-1:0][INTERVAL_W-1:0] arrived_r;
+  logic [NUM_ANT-1:0] antenna_done_r;
+  logic [NUM_ANT-1:0] antenna_frame_r;
+  interval_t [1:0][INTERVALS_MAX-1:0] table_r;
+  logic [1:0][INTERVAL_W-1:0] table_count_r;
+  logic [1:0] table_done_r;
+  chest_frame_t [1:0] frames_r;
+
+  // per antenna buffers
+  logic [CHEST_LANES-1:0] despread_read;
+  logic [CHEST_LANES-1:0] despread_select;
+  sc_t [CHEST_LANES-1:0] despread_addr;
+  logic [CHEST_LANES-1:0] end_read;
+  logic [CHEST_LANES-1:0] end_select;
+  logic [CHEST_LANES-1:0][END_ADDR_W-1:0] end_read_addr;
+  tap_iq_t [NUM_ANT-1:0] despread_rdata;
+  tap_iq_t [NUM_ANT-1:0] end_rdata;
+
+  // lanes
+  logic [CHEST_LANES-1:0] noise_valid;
+  logic [CHEST_LANES-1:0] noise_frame;
+  logic [CHEST_LANES-1:0][ENERGY_W-1:0] noise_energy;
+  logic [CHEST_LANES-1:0][NOISE_WEIGHT_W-1:0] noise_weight;
+  logic [CHEST_LANES-1:0] lane_done;
+  logic [CHEST_LANES-1:0] lane_done_frame;
+  logic [CHEST_LANES-1:0] lane_busy;
+  logic [CHEST_LANES-1:0] lane_busy_frame;
+  logic [CHEST_LANES-1:0] lane_busy_select;
+
+  // ring regions, noise and reports
   logic [RING_W:0] used_r;
   ring_addr_t head_r;
-  logic [RING_W:0] free;
+  logic [RING_W:0] free_entries;
   logic [RING_W:0] head_next;
   logic region_ok;
   logic size_valid;
   sc_t size_head;
-  logic [$clog2(CHAN_FRAMES+1)-1:0] size_count;
+  logic [FRAMES_W-1:0] size_count;
   logic size_push_ready;
-  logic [NOISE_W-1:0] noise_sum_r;
-  logic [NOISE_W-1:0] noise_total;
-  logic noise_start;
-  logic [11:0] noise_taps;
-  logic [11:0] quarter;
-  logic [11:0] gap_taps;
-  logic noise_valid;
+  logic [1:0][ENERGY_W-1:0] energy_r;
+  logic [1:0][NOISE_WEIGHT_W-1:0] weight_r;
+  logic [1:0][CHEST_LANES-1:0] finished_r;
+  logic report_frame_r;
+  logic dividing_r;
+  logic divide_start;
+  logic divide_valid;
   logic [NOISE_VAR_W-1:0] noise_var;
-  logic noise_ready_r;
   chan_frame_t frame_r;
+  logic [1:0] outstanding_r;
 
   bnc_chest_input u_input (
       .i_clk          (i_clk),
@@ -83,99 +106,143 @@ module bnc_chest
       .i_pilot_sc     (i_pilot_sc),
       .i_pilot_data   (i_pilot_data),
       .i_pilot_cfg    (i_pilot_cfg),
-      .o_tag_valid    (tag_push_valid),
-      .o_tag          (tag_push),
-      .o_fft_valid    (ifft_in_valid),
-      .o_fft_first    (ifft_in_first),
-      .o_fft_re       (ifft_in_re),
-      .o_fft_im       (ifft_in_im)
+      .o_valid        (despread_valid),
+      .o_first        (despread_first),
+      .o_sc           (despread_sc),
+      .o_antenna      (despread_antenna),
+      .o_cfg          (despread_cfg),
+      .o_re           (despread_data.re),
+      .o_im           (despread_data.im)
   );
 
-  bnc_fifo #(
-      .WIDTH($bits(pilot_tag_t)),
-      .DEPTH(4)
-  ) u_tag_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(tag_push_valid),
-      .o_push_ready(tag_push_ready),
-      .i_push_data (tag_push),
-      .o_pop_valid (tag_valid),
-      .i_pop_ready (tag_pop),
-      .o_pop_data  (tag),
-      .o_count     ()
+  always_ff @(posedge i_clk) begin
+    if (despread_valid && despread_first && despread_antenna == '0) begin
+      pending_cfg_r <= despread_cfg;
+    end
+  end
+
+  bnc_chest_intervals u_intervals (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_jobs       (i_jobs),
+      .i_valid      (despread_valid),
+      .i_first      (despread_first),
+      .i_sc         (despread_sc),
+      .i_antenna    (despread_antenna),
+      .i_cfg        (despread_cfg),
+      .i_data       (despread_data),
+      .o_valid      (value_valid),
+      .o_first      (value_first),
+      .o_last       (value_last),
+      .o_sc         (value_sc),
+      .o_antenna    (value_antenna),
+      .o_data       (value_data),
+      .o_slot       (value_slot),
+      .o_offset     (value_offset),
+      .o_slot_ok    (value_slot_ok),
+      .o_close      (value_close),
+      .o_table_write(table_write),
+      .o_table_index(table_index),
+      .o_table_entry(table_entry)
   );
 
-  bnc_fft #(
-      .LOG2_MAX(FFT_LOG2_MAX),
-      .IN_W    (TAP_W),
-      .GROW    ('0),
-      .SCALE   ('1)
-  ) u_ifft (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(ifft_in_valid),
-      .i_first(ifft_in_first),
-      .i_re   (ifft_in_re),
-      .i_im   (ifft_in_im),
-      .o_valid(ifft_out_valid),
-      .o_first(ifft_out_first),
-      .o_re   (ifft_out_re),
-      .o_im   (ifft_out_im)
-  );
+  // every value to the despread buffer; the first 24 and the last 32 of a run to the end-value store
+  assign end_addr = END_ADDR_W'(value_slot * END_SLOT) + ((value_offset < SC_W'(END_HEAD)) ?
+      END_ADDR_W'(value_offset) : END_ADDR_W'(END_HEAD) + END_ADDR_W'(value_offset[4:0]));
 
-  bnc_chest_taps u_taps (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_fft_valid   (ifft_out_valid),
-      .i_fft_first   (ifft_out_first),
-      .i_fft_re      (ifft_out_re),
-      .i_fft_im      (ifft_out_im),
-      .i_tag_valid   (tag_valid),
-      .i_tag         (tag),
-      .o_tag_pop     (tag_pop),
-      .o_window_write(window_write),
-      .o_window_bank (window_bank),
-      .o_window_layer(window_layer),
-      .o_window_addr (window_addr),
-      .o_window_data (window_data),
-      .o_ready       (taps_ready),
-      .o_ready_bank  (taps_ready_bank),
-      .o_ready_tag   (taps_ready_tag),
-      .o_done        (taps_done),
-      .o_done_tag    (taps_tag),
-      .o_done_noise  (taps_noise)
-  );
+  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_antenna
+    localparam int LANE = antenna % CHEST_LANES;
+    localparam int SELECT = antenna / CHEST_LANES;
 
-  bnc_chest_layers u_layers (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_window_write(window_write),
-      .i_window_bank (window_bank),
-      .i_window_layer(window_layer),
-      .i_window_addr (window_addr),
-      .i_window_data (window_data),
-      .i_start       (taps_ready),
-      .i_start_bank  (taps_ready_bank),
-      .i_start_tag   (taps_ready_tag),
-      .o_alloc       (alloc),
-      .o_alloc_size  (alloc_size),
-      .i_alloc_base  (alloc_base),
-      .i_alloc_lost  (alloc_lost),
-      .o_wr_valid    (o_chan_wr_valid),
-      .o_wr_entry    (o_chan_wr_entry),
-      .o_wr_antenna  (o_chan_wr_antenna),
-      .o_wr_data     (o_chan_wr_data),
-      .o_done        (layers_done),
-      .o_done_tag    (layers_tag)
-  );
+    logic write;
 
-  // ring regions: K entries from the head when they are free and a frame slot is left
-  assign free = (RING_W + 1)'(RING_ENTRIES) - used_r;
-  assign region_ok = (RING_W + 1)'(alloc_size) <= free && size_push_ready;
-  assign alloc_base = head_r;
-  assign alloc_lost = !region_ok;
-  assign head_next = (RING_W + 1)'(head_r) + (RING_W + 1)'(alloc_size);
+    assign write = value_valid && value_antenna == ANT_W'(antenna);
+
+    bnc_ram_1r1w #(
+        .DEPTH  (DESPREAD_DEPTH),
+        .WIDTH  (2 * TAP_W),
+        .OUT_REG(1'b1)
+    ) u_despread (
+        .i_clk  (i_clk),
+        .i_we   (write && value_sc < SC_W'(DESPREAD_DEPTH)),
+        .i_waddr(value_sc),
+        .i_wdata(value_data),
+        .i_re   (despread_read[LANE] && despread_select[LANE] == 1'(SELECT)),
+        .i_raddr(despread_addr[LANE]),
+        .o_rdata(despread_rdata[antenna])
+    );
+
+    bnc_ram_1r1w #(
+        .DEPTH  (END_DEPTH),
+        .WIDTH  (2 * TAP_W),
+        .OUT_REG(1'b1)
+    ) u_ends (
+        .i_clk  (i_clk),
+        .i_we   (write && value_slot_ok),
+        .i_waddr(end_addr),
+        .i_wdata(value_data),
+        .i_re   (end_read[LANE] && end_select[LANE] == 1'(SELECT)),
+        .i_raddr(end_read_addr[LANE]),
+        .o_rdata(end_rdata[antenna])
+    );
+
+    // intervals that have fully arrived, per antenna
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        arrived_r[antenna] <= '0;
+        antenna_done_r[antenna] <= 1'b0;
+        antenna_frame_r[antenna] <= 1'b1;
+      end else if (write) begin
+        if (value_first) begin
+          arrived_r[antenna] <= INTERVAL_W'(value_close);
+          antenna_frame_r[antenna] <= (antenna == 0) ? !parity_r : parity_r;
+        end else if (value_close) begin
+          arrived_r[antenna] <= arrived_r[antenna] + 1'b1;
+        end
+        antenna_done_r[antenna] <= value_last;
+      end
+    end
+  end
+
+  // a frame starts with antenna 0 and takes its ring region at once
+  assign new_frame = value_valid && value_first && value_antenna == '0;
+  assign free_entries = (RING_W + 1)'(RING_ENTRIES) - used_r;
+  assign region_ok = (RING_W + 1)'(pending_cfg_r.num_sc) <= free_entries && size_push_ready;
+  assign head_next = (RING_W + 1)'(head_r) + (RING_W + 1)'(pending_cfg_r.num_sc);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      parity_r <= 1'b1;
+      table_done_r <= '0;
+      table_count_r <= '0;
+    end else begin
+      if (new_frame) begin
+        parity_r <= !parity_r;
+        table_done_r[!parity_r] <= 1'b0;
+        table_count_r[!parity_r] <= '0;
+      end
+      if (table_write) begin
+        table_count_r[new_frame ? !parity_r : parity_r] <= table_index + 1'b1;
+      end
+      if (value_valid && value_last && value_antenna == '0) begin
+        table_done_r[parity_r] <= 1'b1;
+      end
+      if (o_chan_frame.valid) begin
+        table_done_r[report_frame_r] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (table_write) begin
+      table_r[new_frame ? !parity_r : parity_r][table_index] <= table_entry;
+    end
+    if (new_frame) begin
+      frames_r[!parity_r].cfg <= pending_cfg_r;
+      frames_r[!parity_r].base <= head_r;
+      frames_r[!parity_r].lost <= !region_ok;
+    end
+  end
 
   bnc_fifo #(
       .WIDTH(SC_W),
@@ -183,9 +250,9 @@ module bnc_chest
   ) u_sizes (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(alloc && region_ok),
+      .i_push_valid(new_frame && region_ok),
       .o_push_ready(size_push_ready),
-      .i_push_data (alloc_size),
+      .i_push_data (pending_cfg_r.num_sc),
       .o_pop_valid (size_valid),
       .i_pop_ready (i_chan_release),
       .o_pop_data  (size_head),
@@ -197,80 +264,155 @@ module bnc_chest
       used_r <= '0;
       head_r <= '0;
     end else begin
-      used_r <= used_r + ((alloc && region_ok) ? (RING_W + 1)'(alloc_size) : '0) -
+      used_r <= used_r + ((new_frame && region_ok) ? (RING_W + 1)'(pending_cfg_r.num_sc) : '0) -
           ((i_chan_release && size_valid) ? (RING_W + 1)'(size_head) : '0);
-      if (alloc && region_ok) begin
+      if (new_frame && region_ok) begin
         head_r <= (head_next >= (RING_W + 1)'(RING_ENTRIES)) ?
             RING_W'(head_next - (RING_W + 1)'(RING_ENTRIES)) : RING_W'(head_next);
       end
     end
   end
 
-  // noise over the four antennas of a frame, divided once per frame
-  assign noise_total = (taps_tag.antenna == '0) ? taps_noise : noise_sum_r + taps_noise;
-  assign noise_start = taps_done && taps_tag.antenna == ANT_W'(NUM_ANT - 1);
+  for (genvar lane = 0; lane < CHEST_LANES; lane++) begin : g_lane
+    bnc_chest_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_arrived         ({arrived_r[lane+2], arrived_r[lane]}),
+        .i_antenna_done    ({antenna_done_r[lane+2], antenna_done_r[lane]}),
+        .i_antenna_frame   ({antenna_frame_r[lane+2], antenna_frame_r[lane]}),
+        .i_table           (table_r),
+        .i_table_count     (table_count_r),
+        .i_table_done      (table_done_r),
+        .i_frames          (frames_r),
+        .o_despread_read   (despread_read[lane]),
+        .o_despread_select (despread_select[lane]),
+        .o_despread_addr   (despread_addr[lane]),
+        .i_despread_data   ({despread_rdata[lane+2], despread_rdata[lane]}),
+        .o_end_read        (end_read[lane]),
+        .o_end_select      (end_select[lane]),
+        .o_end_addr        (end_read_addr[lane]),
+        .i_end_data        ({end_rdata[lane+2], end_rdata[lane]}),
+        .o_wr_valid        (o_chan_wr_valid[lane]),
+        .o_wr_entry        (o_chan_wr_entry[lane]),
+        .o_wr_antenna      (o_chan_wr_antenna[lane]),
+        .o_wr_data         (o_chan_wr_data[lane]),
+        .o_noise_valid     (noise_valid[lane]),
+        .o_noise_frame     (noise_frame[lane]),
+        .o_noise_energy    (noise_energy[lane]),
+        .o_noise_weight    (noise_weight[lane]),
+        .o_frame_done      (lane_done[lane]),
+        .o_frame_done_frame(lane_done_frame[lane]),
+        .o_busy            (lane_busy[lane]),
+        .o_busy_frame      (lane_busy_frame[lane]),
+        .o_busy_select     (lane_busy_select[lane])
+    );
+  end
 
-  // noise taps: the first half of the gap in each of the four quarters
-  assign quarter = 12'(fft_points(taps_tag.cfg.fft_size) >> 2);
-  assign gap_taps = (12'(taps_tag.cfg.tap_window) < quarter) ?
-      (quarter - 12'(taps_tag.cfg.tap_window)) >> 1 : '0;
-  assign noise_taps = gap_taps << 2;
+  // noise pooled over the blocks of each frame
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_r <= '0;
+      weight_r <= '0;
+      finished_r <= '0;
+    end else begin
+      for (int frame = 0; frame < 2; frame++) begin
+        logic [ENERGY_W-1:0] energy;
+        logic [NOISE_WEIGHT_W-1:0] weight;
+        energy = energy_r[frame];
+        weight = weight_r[frame];
+        for (int lane = 0; lane < CHEST_LANES; lane++) begin
+          if (noise_valid[lane] && noise_frame[lane] == 1'(frame)) begin
+            energy = energy + noise_energy[lane];
+            weight = weight + noise_weight[lane];
+          end
+          if (lane_done[lane] && lane_done_frame[lane] == 1'(frame)) begin
+            finished_r[frame][lane] <= 1'b1;
+          end
+        end
+        if (o_chan_frame.valid && report_frame_r == 1'(frame)) begin
+          energy = '0;
+          weight = '0;
+          finished_r[frame] <= '0;
+        end
+        energy_r[frame] <= energy;
+        weight_r[frame] <= weight;
+      end
+    end
+  end
+
+  // reports in frame order, after both lanes and the division
+  assign divide_start = !dividing_r && !frame_r.valid && &finished_r[report_frame_r];
 
   always_ff @(posedge i_clk) begin
-    if (taps_done) begin
-      noise_sum_r <= noise_total;
+    if (!i_rst_n) begin
+      report_frame_r <= 1'b0;
+      dividing_r <= 1'b0;
+      frame_r.valid <= 1'b0;
+    end else begin
+      frame_r.valid <= divide_valid;
+      if (divide_start) begin
+        dividing_r <= 1'b1;
+      end else if (divide_valid) begin
+        dividing_r <= 1'b0;
+      end
+      if (frame_r.valid) begin
+        report_frame_r <= !report_frame_r;
+      end
     end
   end
 
   bnc_chest_noise u_noise (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (noise_start),
-      .i_energy     (noise_total),
-      .i_log2_points(4'(9 + int'(taps_tag.cfg.fft_size))),
-      .i_num_sc     (taps_tag.cfg.num_sc),
-      .i_noise_taps (noise_taps),
-      .o_valid      (noise_valid),
-      .o_noise_var  (noise_var)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (divide_start),
+      .i_energy   (energy_r[report_frame_r]),
+      .i_weight   (weight_r[report_frame_r]),
+      .o_valid    (divide_valid),
+      .o_noise_var(noise_var)
   );
 
-  // frame report after the last write of antenna 3
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      noise_ready_r <= 1'b0;
-      frame_r.valid <= 1'b0;
-    end else begin
-      if (noise_start) begin
-        noise_ready_r <= 1'b0;
-      end else if (noise_valid) begin
-        noise_ready_r <= 1'b1;
-      end
-      frame_r.valid <= layers_done && layers_tag.antenna == ANT_W'(NUM_ANT - 1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    frame_r.cfg <= layers_tag.cfg;
-    frame_r.base <= layers_tag.base;
-    frame_r.lost <= layers_tag.lost;
+    frame_r.cfg <= frames_r[report_frame_r].cfg;
+    frame_r.base <= frames_r[report_frame_r].base;
+    frame_r.lost <= frames_r[report_frame_r].lost;
     frame_r.noise_var <= noise_var;
   end
 
   assign o_chan_frame = frame_r;
 
+  // frames started and not yet reported
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      outstanding_r <= '0;
+    end else begin
+      outstanding_r <= outstanding_r + 2'(new_frame) - 2'(o_chan_frame.valid);
+    end
+  end
+
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_push_valid |-> tag_push_ready);
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chan_release |-> size_valid);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      layers_done && layers_tag.antenna == ANT_W'(NUM_ANT - 1) |-> noise_ready_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= (RING_W + 1)'(RING_ENTRIES));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) size_count <= ($clog2(
-      CHAN_FRAMES + 1
-  ))'(CHAN_FRAMES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) size_count <= FRAMES_W'(CHAN_FRAMES));
+
+  // one report per started frame, at most two frames in the estimator
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan_frame.valid |-> outstanding_r != '0);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_frame |-> outstanding_r < 2'd2);
+
+  // a lane has issued every block of an antenna before the antenna's next pilot arrives
+  for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_pace_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        value_valid && value_first && value_antenna == ANT_W'(antenna) |->
+        !(lane_busy[antenna%CHEST_LANES] && lane_busy_select[antenna%CHEST_LANES] == 1'(antenna / CHEST_LANES) &&
+          lane_busy_frame[antenna%CHEST_LANES] == antenna_frame_r[antenna]));
+  end
+
+  // the end-value store keeps the slots of the interval table only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) value_close |-> value_slot_ok);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_pilot_valid |-> i_pilot_last == (i_pilot_sc == i_pilot_cfg.num_sc - 1'b1));

@@ -2,67 +2,62 @@ module bnc_chest_layers
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_window_write,
-    input  logic                           i_window_bank,
-    input  logic       [      LAYER_W-1:0] i_window_layer,
-    input  logic       [WINDOW_ADDR_W-1:0] i_window_addr,
-    input  tap_iq_t                        i_window_data,
-    input  logic                           i_start,
-    input  logic                           i_start_bank,
-    input  pilot_tag_t                     i_start_tag,
-    output logic                           o_alloc,
-    output sc_t                            o_alloc_size,
-    input  ring_addr_t                     i_alloc_base,
-    input  logic                           i_alloc_lost,
-    output logic                           o_wr_valid,
-    output ring_addr_t                     o_wr_entry,
-    output logic       [        ANT_W-1:0] o_wr_antenna,
-    output chan_t      [   NUM_LAYERS-1:0] o_wr_data,
-    output logic                           o_done,
-    output layer_tag_t                     o_done_tag
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_window_write,
+    input  logic         [            LAYER_W-1:0] i_window_layer,
+    input  logic         [      WINDOW_ADDR_W-1:0] i_window_addr,
+    input  tap_iq_t                                i_window_data,
+    input  logic                                   i_push,
+    input  chest_block_t                           i_push_tag,
+    output logic                                   o_free,
+    output logic         [          QUARTER_W-1:0] o_free_width,
+    output logic                                   o_wr_valid,
+    output ring_addr_t                             o_wr_entry,
+    output logic         [              ANT_W-1:0] o_wr_antenna,
+    output chan_t        [         NUM_LAYERS-1:0] o_wr_data,
+    output logic                                   o_written
 );
 
   localparam int READ_LATENCY = 2;
-  localparam int RAMP_LATENCY = 3;
-  localparam int TAG_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 16;
+  localparam int FLIGHT_DEPTH = 8;
   localparam int RAMP_SHIFT = TWIDDLE_FRAC + DESPREAD_FRAC;
+  localparam int RAMP_STAGES = 3;
 
   typedef logic signed [LAYER_DATA_W-1:0] layer_data_t;
 
-  // replicator
+  typedef struct packed {
+    logic             valid;
+    logic             last;
+    logic             keep;
+    logic [10:0]      m;
+    logic [ANT_W-1:0] antenna;
+    ring_addr_t       entry;
+    logic [2:0]       num_layers;
+  } ramp_t;
+
+  // queue of blocks whose windows are complete
+  logic queue_valid;
+  logic queue_pop;
+  chest_block_t queue_tag;
+  logic queue_push_ready;
+
+  // reader of the four windows
   logic busy_r;
-  logic bank_r;
-  fft_size_e size_r;
-  logic [9:0] tap_window_r;
-  logic [2:0] num_layers_r;
-  ring_addr_t base_r;
-  logic lost_r;
+  chest_block_t read_tag_r;
   logic [1:0] block_r;
-  logic [WINDOW_ADDR_W-1:0] q_r;
-  logic [3:0] log2_points;
-  logic [9:0] last_q;
-  fft_size_e read_size;
-  logic [9:0] read_tap_window;
-  logic [2:0] read_num_layers;
-  logic read_bank;
-  logic [WINDOW_ADDR_W-1:0] q;
-  logic [1:0] block;
+  logic [QUARTER_W-1:0] q_r;
+  logic [QUARTER_W-1:0] last_q;
   logic read_end;
-  logic read;
   logic [READ_LATENCY:0] read_valid_r;
   logic [READ_LATENCY:0] read_first_r;
   logic [READ_LATENCY:0][NUM_LAYERS-1:0] read_keep_r;
   logic [READ_LATENCY:0][ANGLE_W-1:0] read_alpha_r;
-  logic [1:0][NUM_LAYERS-1:0][2*TAP_W-1:0] bank_rdata;
+  logic [NUM_LAYERS-1:0][2*TAP_W-1:0] window_rdata;
   tap_iq_t [NUM_LAYERS-1:0] window_value_r;
-  logic [ANGLE_W-1:0] replica_alpha;
-  logic [READ_LATENCY-1:0] bank_pipe;
-  logic bank_pipe_r;
-  logic [21:0] replica_exponent;
-  logic tag_push;
-  layer_tag_t tag_push_data;
+  logic free_r;
+  logic [QUARTER_W-1:0] free_width_r;
 
   // layer transforms
   logic [NUM_LAYERS-1:0] replica_valid;
@@ -75,163 +70,130 @@ module bnc_chest_layers
   layer_data_t [NUM_LAYERS-1:0] layer_im;
 
   // output side
-  logic out_tag_valid;
-  logic out_tag_pop;
-  layer_tag_t out_tag;
-  layer_tag_t out_tag_r;
+  logic flight_push_ready;
+  logic flight_valid;
+  logic flight_pop;
+  chest_block_t flight_tag;
+  chest_block_t out_tag_r;
+  chest_block_t out_tag;
   logic [1:0] out_block_r;
-  logic [8:0] out_position_r;
-  logic [8:0] out_position;
+  logic [QUARTER_W-1:0] out_position_r;
+  logic [QUARTER_W-1:0] out_position;
   logic [1:0] out_block;
   logic [10:0] m;
-  logic [3:0] out_log2_points;
-  logic [11:0] out_points;
-  logic [9:0] out_lead;
-  logic ramp_in_valid_r;
-  logic ramp_in_end_r;
-  logic [1:0] ramp_block_r;
-  logic [8:0] ramp_position_r;
-  logic [ANT_W-1:0] ramp_in_antenna_r;
-  layer_data_t [NUM_LAYERS-1:0] ramp_in_re_r;
-  layer_data_t [NUM_LAYERS-1:0] ramp_in_im_r;
-  logic [RAMP_LATENCY-1:0][ANT_W-1:0] ramp_antenna_r;
-  logic [TWIDDLE_LATENCY-1:0][ANT_W-1:0] post_antenna_r;
-  logic [ANT_W-1:0] wr_antenna_r;
-  logic tag_push_ready;
-  logic [RAMP_LATENCY-1:0] ramp_valid_r;
-  logic [RAMP_LATENCY-1:0] ramp_end_r;
-  logic [RAMP_LATENCY-1:0][10:0] ramp_m_r;
-  layer_data_t [RAMP_LATENCY-1:0][NUM_LAYERS-1:0] ramp_re_r;
-  layer_data_t [RAMP_LATENCY-1:0][NUM_LAYERS-1:0] ramp_im_r;
+  ramp_t ramp_in;
+  ramp_t [RAMP_STAGES-1:0] ramp_r;
+  layer_data_t [RAMP_STAGES-1:0][NUM_LAYERS-1:0] ramp_re_r;
+  layer_data_t [RAMP_STAGES-1:0][NUM_LAYERS-1:0] ramp_im_r;
   logic [17:0] ramp_product_r;
+  logic [QUARTER_W-1:0] ramp_lead_r;
+  logic [LOG2_W-1:0] ramp_log2_r[2];
+  logic [1:0] ramp_phase_r[2];
   logic [NUM_LAYERS-1:0][ANGLE_W-1:0] ramp_alpha_r;
-  logic [TWIDDLE_LATENCY-1:0][10:0] post_m_r;
+  ramp_t [TWIDDLE_LATENCY-1:0] post_r;
   logic [NUM_LAYERS-1:0][1:0] estimate_tag;
   chan_t [NUM_LAYERS-1:0] estimate;
-  logic [10:0] post_m;
-  logic [11:0] half_sc;
-  logic used;
-  sc_t sc;
   logic [RING_W:0] entry;
   logic wr_valid_r;
   ring_addr_t wr_entry_r;
+  logic [ANT_W-1:0] wr_antenna_r;
   chan_t [NUM_LAYERS-1:0] wr_data_r;
-  logic done_r;
+  logic written_r;
 
-  // window banks: the taps fill one while the replicator reads the other
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_layer
-      logic write;
-      logic read_here;
+  bnc_fifo #(
+      .WIDTH($bits(chest_block_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_push),
+      .o_push_ready(queue_push_ready),
+      .i_push_data (i_push_tag),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (queue_pop),
+      .o_pop_data  (queue_tag),
+      .o_count     ()
+  );
 
-      assign write = i_window_write && i_window_bank == 1'(bank) && i_window_layer == LAYER_W'(layer);
-      assign read_here = read && read_bank == 1'(bank);
-
-      bnc_ram_1p #(
-          .DEPTH  (WINDOW_DEPTH),
-          .WIDTH  (2 * TAP_W),
-          .OUT_REG(1'b1)
-      ) u_ram (
-          .i_clk  (i_clk),
-          .i_en   (write || read_here),
-          .i_we   (write),
-          .i_addr (write ? i_window_addr : q),
-          .i_wdata(i_window_data),
-          .o_rdata(bank_rdata[bank][layer])
-      );
-
-      assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write && read_here));
-    end
+  // window stores, one per layer, used as circular buffers
+  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_window
+    bnc_ram_1r1w #(
+        .DEPTH  (WINDOW_TAPS),
+        .WIDTH  (2 * TAP_W),
+        .OUT_REG(1'b1)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_we   (i_window_write && i_window_layer == LAYER_W'(layer)),
+        .i_waddr(i_window_addr),
+        .i_wdata(i_window_data),
+        .i_re   (busy_r),
+        .i_raddr(read_tag_r.window_base + WINDOW_ADDR_W'(q_r)),
+        .o_rdata(window_rdata[layer])
+    );
   end
 
-  // replicator: block c feeds v(q) W_N^(q c) for q = 0 to N/4 - 1, reading from the start cycle
-  assign read_size = i_start ? i_start_tag.cfg.fft_size : size_r;
-  assign read_tap_window = i_start ? i_start_tag.cfg.tap_window : tap_window_r;
-  assign read_num_layers = i_start ? i_start_tag.cfg.num_layers : num_layers_r;
-  assign read_bank = i_start ? i_start_bank : bank_r;
-  assign q = i_start ? '0 : q_r;
-  assign block = i_start ? '0 : block_r;
-  assign log2_points = 4'(9 + int'(read_size));
-  assign last_q = 10'(fft_points(read_size) >> 2) - 1'b1;
-  assign read = i_start || busy_r;
-  assign read_end = read && 10'(q) == last_q && block == 2'd3;
+  // sub-block c feeds v(q) W_P^(q c) for q = 0 to Q - 1
+  assign queue_pop = queue_valid && !busy_r && flight_push_ready;
+  assign last_q = QUARTER_W'((11'd1 << (read_tag_r.log2_size - 2'd2)) - 1'b1);
+  assign read_end = busy_r && q_r == last_q && block_r == 2'd3;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= 1'b0;
       block_r <= '0;
       q_r <= '0;
-    end else if (read) begin
-      busy_r <= !read_end;
-      q_r <= q + 1'b1;
-      block_r <= block;
-      if (10'(q) == last_q) begin
-        q_r <= '0;
-        block_r <= block + 1'b1;
+      free_r <= 1'b0;
+    end else begin
+      free_r <= read_end;
+      if (queue_pop) begin
+        busy_r  <= 1'b1;
+        block_r <= '0;
+        q_r     <= '0;
+      end else if (busy_r) begin
+        busy_r <= !read_end;
+        q_r <= q_r + 1'b1;
+        if (q_r == last_q) begin
+          q_r <= '0;
+          block_r <= block_r + 1'b1;
+        end
       end
     end
   end
 
-  // the frame's ring region is taken when antenna 0 starts
-  assign o_alloc = i_start && i_start_tag.antenna == '0;
-  assign o_alloc_size = i_start_tag.cfg.num_sc;
-  assign tag_push = i_start;
-
-  always_comb begin
-    tag_push_data.cfg = i_start_tag.cfg;
-    tag_push_data.antenna = i_start_tag.antenna;
-    tag_push_data.base = base_r;
-    tag_push_data.lost = lost_r;
-    if (o_alloc) begin
-      tag_push_data.base = i_alloc_base;
-      tag_push_data.lost = i_alloc_lost;
-    end
-  end
-
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      size_r <= i_start_tag.cfg.fft_size;
-      tap_window_r <= i_start_tag.cfg.tap_window;
-      num_layers_r <= i_start_tag.cfg.num_layers;
-      base_r <= tag_push_data.base;
-      lost_r <= tag_push_data.lost;
-      bank_r <= i_start_bank;
+    if (queue_pop) begin
+      read_tag_r <= queue_tag;
     end
+    free_width_r <= read_tag_r.width;
   end
 
-  assign replica_exponent = 22'(q) * 22'(block);
+  assign o_free = free_r;
+  assign o_free_width = free_width_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_valid_r <= '0;
       read_first_r <= '0;
     end else begin
-      read_valid_r <= {read_valid_r[READ_LATENCY-1:0], read};
-      read_first_r <= {read_first_r[READ_LATENCY-1:0], read && q == '0};
+      read_valid_r <= {read_valid_r[READ_LATENCY-1:0], busy_r};
+      read_first_r <= {read_first_r[READ_LATENCY-1:0], busy_r && q_r == '0};
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      read_keep_r[0][layer] <= 10'(q) < read_tap_window && 3'(layer) < read_num_layers;
+      read_keep_r[0][layer] <= q_r < read_tag_r.width && 3'(layer) < read_tag_r.num_layers;
     end
     read_keep_r[READ_LATENCY:1] <= read_keep_r[READ_LATENCY-1:0];
-    read_alpha_r[0] <= ANGLE_W'(replica_exponent << (4'd12 - log2_points));
+    read_alpha_r[0] <= ANGLE_W'((12'(q_r) * 12'(block_r)) << (4'd12 - read_tag_r.log2_size));
     read_alpha_r[READ_LATENCY:1] <= read_alpha_r[READ_LATENCY-1:0];
   end
 
   always_ff @(posedge i_clk) begin
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      window_value_r[layer] <= read_keep_r[READ_LATENCY-1][layer] ? bank_rdata[bank_pipe_r][layer] : '0;
+      window_value_r[layer] <= read_keep_r[READ_LATENCY-1][layer] ? window_rdata[layer] : '0;
     end
   end
-
-  always_ff @(posedge i_clk) begin
-    bank_pipe <= {bank_pipe[READ_LATENCY-2:0], read_bank};
-  end
-
-  assign bank_pipe_r   = bank_pipe[READ_LATENCY-1];
-  assign replica_alpha = read_alpha_r[READ_LATENCY];
 
   for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_transform
     bnc_fft_twiddle #(
@@ -245,14 +207,15 @@ module bnc_chest_layers
         .i_tag  ({read_valid_r[READ_LATENCY], read_first_r[READ_LATENCY]}),
         .i_re   (window_value_r[layer].re),
         .i_im   (window_value_r[layer].im),
-        .i_alpha(replica_alpha),
+        .i_alpha(read_alpha_r[READ_LATENCY]),
         .o_tag  ({replica_valid[layer], replica_first[layer]}),
         .o_re   (replica_re[layer]),
         .o_im   (replica_im[layer])
     );
 
     bnc_fft #(
-        .LOG2_MAX(LAYER_LOG2_MAX),
+        .LOG2_MAX(FFT_LOG2_MAX),
+        .SKIP    (LAYER_SKIP),
         .IN_W    (LAYER_DATA_W),
         .GROW    ('0),
         .SCALE   ('0)
@@ -271,24 +234,27 @@ module bnc_chest_layers
   end
 
   bnc_fifo #(
-      .WIDTH($bits(layer_tag_t)),
-      .DEPTH(TAG_DEPTH)
-  ) u_tag_queue (
+      .WIDTH($bits(chest_block_t)),
+      .DEPTH(FLIGHT_DEPTH)
+  ) u_flight (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(tag_push),
-      .o_push_ready(tag_push_ready),
-      .i_push_data (tag_push_data),
-      .o_pop_valid (out_tag_valid),
-      .i_pop_ready (out_tag_pop),
-      .o_pop_data  (out_tag),
+      .i_push_valid(queue_pop),
+      .o_push_ready(flight_push_ready),
+      .i_push_data (queue_tag),
+      .o_pop_valid (flight_valid),
+      .i_pop_ready (flight_pop),
+      .o_pop_data  (flight_tag),
       .o_count     ()
   );
 
-  // output position: block c, in-block position r, m = c + 4 bitreverse(r)
-  assign out_tag_pop = layer_valid[0] && layer_first[0] && out_block_r == 2'd3;
+  // output position: sub-block c, in-block position r, m = c + 4 bitreverse(r)
+  assign flight_pop = layer_valid[0] && layer_first[0] && out_block_r == 2'd3;
+  assign out_tag = flight_pop ? flight_tag : out_tag_r;
   assign out_position = layer_first[0] ? '0 : out_position_r + 1'b1;
   assign out_block = layer_first[0] ? out_block_r + 1'b1 : out_block_r;
+  assign m = 11'(out_block) + 11'({bit_reverse(11'(out_position), int'(out_tag.log2_size) - 2), 2'b00});
+  assign entry = (RING_W + 1)'(out_tag.base) + (RING_W + 1)'(out_tag.first) + (RING_W + 1)'(m);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -301,52 +267,45 @@ module bnc_chest_layers
   end
 
   always_ff @(posedge i_clk) begin
-    if (out_tag_pop) begin
-      out_tag_r <= out_tag;
+    if (flight_pop) begin
+      out_tag_r <= flight_tag;
     end
   end
 
-  // ramp W_N^(-m lead) and (-j)^(l K/2) in one twiddle per layer
-  assign out_log2_points = 4'(9 + int'(out_tag_r.cfg.fft_size));
-  assign out_points = fft_points(out_tag_r.cfg.fft_size);
-  assign out_lead = window_lead(out_tag_r.cfg.tap_window);
-  assign m = 11'(ramp_block_r) + 11'({bit_reverse(
-      11'(ramp_position_r), int'(out_log2_points) - 2
-  ), 2'b00});
+  always_comb begin
+    ramp_in.valid = layer_valid[0];
+    ramp_in.last = layer_valid[0] && out_block == 2'd3 &&
+        11'(out_position) == (11'd1 << (out_tag.log2_size - 2'd2)) - 1'b1;
+    ramp_in.keep = m < out_tag.length && !out_tag.lost;
+    ramp_in.m = m;
+    ramp_in.antenna = out_tag.antenna;
+    ramp_in.entry = (entry >= (RING_W + 1)'(RING_ENTRIES)) ? RING_W'(entry - (RING_W + 1)'(RING_ENTRIES)) :
+        RING_W'(entry);
+    ramp_in.num_layers = out_tag.num_layers;
+  end
 
+  // ramp W_P^(-m lead) and (-l b0) mod 4 quarter turns in one twiddle per layer
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ramp_in_valid_r <= 1'b0;
-      ramp_in_end_r <= 1'b0;
-      ramp_valid_r <= '0;
-      ramp_end_r <= '0;
+      ramp_r <= '0;
     end else begin
-      ramp_in_valid_r <= layer_valid[0];
-      ramp_in_end_r <= layer_valid[0] && out_block == 2'd3 && 10'(out_position) == 10'(fft_points(
-          out_tag_pop ? out_tag.cfg.fft_size : out_tag_r.cfg.fft_size
-      ) >> 2) - 1'b1;
-      ramp_valid_r <= {ramp_valid_r[RAMP_LATENCY-2:0], ramp_in_valid_r};
-      ramp_end_r <= {ramp_end_r[RAMP_LATENCY-2:0], ramp_in_end_r};
+      ramp_r <= {ramp_r[RAMP_STAGES-2:0], ramp_in};
     end
   end
 
-  // the antenna travels with each value, since antennas can meet back to back here
   always_ff @(posedge i_clk) begin
-    ramp_in_antenna_r <= out_tag_pop ? out_tag.antenna : out_tag_r.antenna;
-    ramp_antenna_r <= {ramp_antenna_r[RAMP_LATENCY-2:0], ramp_in_antenna_r};
-    post_antenna_r <= {post_antenna_r[TWIDDLE_LATENCY-2:0], ramp_antenna_r[RAMP_LATENCY-1]};
-    ramp_block_r <= out_block;
-    ramp_position_r <= out_position;
-    ramp_in_re_r <= layer_re;
-    ramp_in_im_r <= layer_im;
-    ramp_m_r <= {ramp_m_r[RAMP_LATENCY-2:0], m};
-    ramp_re_r <= {ramp_re_r[RAMP_LATENCY-2:0], ramp_in_re_r};
-    ramp_im_r <= {ramp_im_r[RAMP_LATENCY-2:0], ramp_in_im_r};
-    ramp_product_r <= 18'(ramp_m_r[0]) * 18'(out_lead);
+    ramp_re_r <= {ramp_re_r[RAMP_STAGES-2:0], layer_re};
+    ramp_im_r <= {ramp_im_r[RAMP_STAGES-2:0], layer_im};
+    ramp_lead_r <= out_tag.width >> 1;
+    ramp_log2_r[0] <= out_tag.log2_size;
+    ramp_log2_r[1] <= ramp_log2_r[0];
+    ramp_phase_r[0] <= out_tag.bin_phase;
+    ramp_phase_r[1] <= ramp_phase_r[0];
+    ramp_product_r <= 18'(ramp_r[0].m) * 18'(ramp_lead_r);
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      ramp_alpha_r[layer] <= ANGLE_W'(((~ramp_product_r + 1'b1) & 18'(out_points - 1'b1)) <<
-                                      (4'd12 - out_log2_points)) +
-          ANGLE_W'({2'(layer * int'(out_tag_r.cfg.num_sc[SC_W-1:1])), 10'b0});
+      ramp_alpha_r[layer] <= ANGLE_W'(((~ramp_product_r + 1'b1) & 18'((11'd1 << ramp_log2_r[1]) - 1'b1)) <<
+                                      (4'd12 - ramp_log2_r[1])) +
+          ANGLE_W'({2'(-(layer * int'(ramp_phase_r[1]))), 10'b0});
     end
   end
 
@@ -359,9 +318,9 @@ module bnc_chest_layers
     ) u_ramp (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
-        .i_tag  ({ramp_valid_r[RAMP_LATENCY-1], ramp_end_r[RAMP_LATENCY-1]}),
-        .i_re   (ramp_re_r[RAMP_LATENCY-1][layer]),
-        .i_im   (ramp_im_r[RAMP_LATENCY-1][layer]),
+        .i_tag  ({ramp_r[RAMP_STAGES-1].valid, ramp_r[RAMP_STAGES-1].last}),
+        .i_re   (ramp_re_r[RAMP_STAGES-1][layer]),
+        .i_im   (ramp_im_r[RAMP_STAGES-1][layer]),
         .i_alpha(ramp_alpha_r[layer]),
         .o_tag  (estimate_tag[layer]),
         .o_re   (estimate[layer].re),
@@ -370,47 +329,37 @@ module bnc_chest_layers
   end
 
   always_ff @(posedge i_clk) begin
-    post_m_r <= {post_m_r[TWIDDLE_LATENCY-2:0], ramp_m_r[RAMP_LATENCY-1]};
+    post_r <= {post_r[TWIDDLE_LATENCY-2:0], ramp_r[RAMP_STAGES-1]};
   end
-
-  // position m holds subcarrier m below K/2 and m - 1 above, DC sits at K/2
-  assign post_m = post_m_r[TWIDDLE_LATENCY-1];
-  assign half_sc = 12'(out_tag_r.cfg.num_sc[SC_W-1:1]);
-  assign used = estimate_tag[0][1] && 12'(post_m) != half_sc && 12'(post_m) <= {half_sc[10:0], 1'b0};
-  assign sc = (12'(post_m) < half_sc) ? SC_W'(post_m) : SC_W'(post_m - 1'b1);
-  assign entry = (RING_W + 1)'(out_tag_r.base) + (RING_W + 1)'(sc);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_valid_r <= 1'b0;
-      done_r <= 1'b0;
+      written_r  <= 1'b0;
     end else begin
-      wr_valid_r <= used && !out_tag_r.lost;
-      done_r <= estimate_tag[0][1] && estimate_tag[0][0];
+      wr_valid_r <= estimate_tag[0][1] && post_r[TWIDDLE_LATENCY-1].keep;
+      written_r  <= estimate_tag[0][1] && estimate_tag[0][0];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    wr_entry_r <= (entry >= (RING_W + 1)'(RING_ENTRIES)) ? RING_W'(entry - (RING_W + 1)'(RING_ENTRIES)) :
-        RING_W'(entry);
-    wr_data_r <= estimate;
-    wr_antenna_r <= post_antenna_r[TWIDDLE_LATENCY-1];
+    wr_entry_r <= post_r[TWIDDLE_LATENCY-1].entry;
+    wr_antenna_r <= post_r[TWIDDLE_LATENCY-1].antenna;
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      wr_data_r[layer] <= (3'(layer) < post_r[TWIDDLE_LATENCY-1].num_layers) ? estimate[layer] : '0;
+    end
   end
 
   assign o_wr_valid = wr_valid_r;
   assign o_wr_entry = wr_entry_r;
   assign o_wr_antenna = wr_antenna_r;
   assign o_wr_data = wr_data_r;
-  assign o_done = done_r;
-  always_comb begin
-    o_done_tag = out_tag_r;
-    o_done_tag.antenna = wr_antenna_r;
-  end
+  assign o_written = written_r;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> queue_push_ready);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_tag_pop |-> out_tag_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_pop |-> flight_valid);
 
   // the four layer pipelines run in step
   for (genvar layer = 1; layer < NUM_LAYERS; layer++) begin : g_step_check
@@ -418,10 +367,5 @@ module bnc_chest_layers
         layer_valid[layer] == layer_valid[0] && layer_first[layer] == layer_first[0] &&
         estimate_tag[layer] == estimate_tag[0]);
   end
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> tag_push_ready);
-
-  // the replicator never reads the bank that the taps are filling
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read && i_window_write |-> i_window_bank != read_bank);
 
 endmodule

@@ -2,19 +2,17 @@ module bnc_chest_noise
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_start,
-    input  logic [    NOISE_W-1:0] i_energy,
-    input  logic [            3:0] i_log2_points,
-    input  sc_t                    i_num_sc,
-    input  logic [           11:0] i_noise_taps,
-    output logic                   o_valid,
-    output logic [NOISE_VAR_W-1:0] o_noise_var
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_start,
+    input  logic [      ENERGY_W-1:0] i_energy,
+    input  logic [NOISE_WEIGHT_W-1:0] i_weight,
+    output logic                      o_valid,
+    output logic [   NOISE_VAR_W-1:0] o_noise_var
 );
 
-  localparam int DIVISOR_W = 25;
-  localparam int DIVIDEND_W = NOISE_W + 22;
+  localparam int DIVISOR_W = NOISE_WEIGHT_W;
+  localparam int DIVIDEND_W = ENERGY_W + 2;
   localparam int QUOTIENT_W = NOISE_VAR_W;
   localparam int STEP_W = $clog2(QUOTIENT_W + 1);
 
@@ -25,20 +23,19 @@ module bnc_chest_noise
   } state_e;
 
   state_e state_r;
-  logic [NOISE_W-1:0] energy_r;
-  logic [3:0] log2_points_r;
+  logic [ENERGY_W-1:0] energy_r;
   logic [DIVISOR_W-1:0] divisor_r;
   logic [DIVIDEND_W-1:0] dividend;
-  logic [DIVIDEND_W-1:0] dividend_r;
+  logic [QUOTIENT_W-1:0] low_r;
   logic [DIVISOR_W:0] remainder_r;
   logic [DIVISOR_W:0] shifted;
   logic [STEP_W-1:0] step_r;
   logic valid_r;
   logic [NOISE_VAR_W-1:0] noise_var_r;
 
-  // noise_var = N^2 E / (4 M K), long division with the quotient saturated to 32 bits
-  assign dividend = DIVIDEND_W'(energy_r) << (2 * log2_points_r);
-  assign shifted  = {remainder_r[DIVISOR_W-1:0], dividend_r[QUOTIENT_W-1]};
+  // noise_var = 16 energy / (4 weight), long division with the quotient saturated to 32 bits
+  assign dividend = DIVIDEND_W'(energy_r) << 2;
+  assign shifted  = {remainder_r[DIVISOR_W-1:0], low_r[QUOTIENT_W-1]};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -49,10 +46,7 @@ module bnc_chest_noise
       valid_r <= 1'b0;
       case (state_r)
         STATE_SETUP: begin
-          if (divisor_r == '0) begin
-            valid_r <= 1'b1;
-            state_r <= STATE_IDLE;
-          end else if (dividend[DIVIDEND_W-1:QUOTIENT_W] >= (DIVIDEND_W - QUOTIENT_W)'(divisor_r)) begin
+          if (divisor_r == '0 || dividend[DIVIDEND_W-1:QUOTIENT_W] >= (DIVIDEND_W - QUOTIENT_W)'(divisor_r)) begin
             valid_r <= 1'b1;
             state_r <= STATE_IDLE;
           end else begin
@@ -77,20 +71,18 @@ module bnc_chest_noise
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      energy_r <= i_energy;
-      log2_points_r <= i_log2_points;
-      divisor_r <= (DIVISOR_W'(i_noise_taps) * DIVISOR_W'(i_num_sc)) << 2;
+      energy_r  <= i_energy;
+      divisor_r <= i_weight;
     end
     case (state_r)
       STATE_SETUP: begin
-        dividend_r  <= dividend;
+        low_r <= dividend[QUOTIENT_W-1:0];
         remainder_r <= (DIVISOR_W + 1)'(dividend[DIVIDEND_W-1:QUOTIENT_W]);
-        // zero noise taps give 0, a saturated quotient all ones; the
-        // division shifts the ones out
+        // no weight gives 0, a saturated quotient all ones; the division shifts the ones out
         noise_var_r <= (divisor_r == '0) ? '0 : '1;
       end
       STATE_DIVIDE: begin
-        dividend_r <= dividend_r << 1;
+        low_r <= low_r << 1;
         if (shifted >= (DIVISOR_W + 1)'(divisor_r)) begin
           remainder_r <= shifted - (DIVISOR_W + 1)'(divisor_r);
           noise_var_r <= {noise_var_r[QUOTIENT_W-2:0], 1'b1};
@@ -109,6 +101,7 @@ module bnc_chest_noise
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == STATE_IDLE);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_DIVIDE |-> remainder_r < (DIVISOR_W + 1)'(divisor_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r == STATE_DIVIDE |-> remainder_r < (DIVISOR_W + 1)'(divisor_r));
 
 endmodule

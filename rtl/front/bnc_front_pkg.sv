@@ -44,41 +44,89 @@ package bnc_front_pkg;
   // channel estimator
   localparam int DESPREAD_FRAC = 4;
   localparam int TAP_W = 21;
-  localparam int LAYER_LOG2_MAX = 9;
   localparam int LAYER_DATA_W = 24;
-  localparam int LAYER_POINTS_MAX = 512;
   localparam int NOISE_FRAC = 8;
   localparam int CHAN_FRAMES = 8;
-
   localparam int PILOT_DELAY = 16;
 
+  // two lanes, lane 0 with antennas 0 and 2, lane 1 with antennas 1 and 3
+  localparam int CHEST_LANES = 2;
+
+  // intervals and blocks
+  localparam int INTERVALS_MAX = 50;
+  localparam int INTERVAL_W = 6;
+  localparam int BLOCK_LOG2_MIN = 6;
+  localparam int BLOCK_LOG2_MAX = 10;
+  localparam int LOG2_W = 4;
+  localparam int QUARTER_W = 9;
+  localparam int IFFT_SKIP = 1;
+  localparam int LAYER_SKIP = 3;
+
+  // end-value store: 24 head values, then the rest of the interval circling through 32
+  localparam int END_HEAD = 24;
+  localparam int END_TAIL = 32;
+  localparam int END_SLOT = END_HEAD + END_TAIL;
+  localparam int END_DEPTH = INTERVALS_MAX * END_SLOT;
+  localparam int END_ADDR_W = 12;
+  localparam int END_READS = 48;
+
+  // bridge
+  localparam int COEF_W = 48;
+  localparam int BRIDGE_FRAC = 20;
+  localparam int FRACTION_W = BRIDGE_FRAC + 1;
+  localparam int STEPS_W = 9;
+  localparam int RECIPROCAL_56 = 299593;
+  localparam int RECIPROCAL_56_SHIFT = 24;
+
+  // windows and noise
+  localparam int WINDOW_TAPS = 1024;
+  localparam int WINDOW_ADDR_W = 10;
+  localparam int BLOCK_ENERGY_W = 56;
+  localparam int ENERGY_W = 80;
+  localparam int NOISE_WEIGHT_W = 28;
+  localparam int DEFICIT_W = 17;
+  localparam int DEFICIT_ENTRIES = 496;
+  localparam int DEFICIT_INDEX_W = 9;
+  localparam int WEIGHT_FRAC = 4;
+
   typedef logic signed [TAP_W-1:0] tap_t;
-
-  localparam int WINDOW_DEPTH = 512;
-  localparam int WINDOW_ADDR_W = 9;
-  localparam int NOISE_W = 56;
-
-  typedef struct packed {
-    frame_cfg_t       cfg;
-    logic [ANT_W-1:0] antenna;
-  } pilot_tag_t;
-
-  typedef struct packed {
-    frame_cfg_t       cfg;
-    logic [ANT_W-1:0] antenna;
-    ring_addr_t       base;
-    logic             lost;
-  } layer_tag_t;
-
-  // window start ahead of l N / 4
-  function automatic logic [9:0] window_lead(input logic [9:0] tap_window);
-    return tap_window >> 3;
-  endfunction
+  typedef logic signed [COEF_W-1:0] coef_t;
 
   typedef struct packed {
     tap_t im;
     tap_t re;
   } tap_iq_t;
+
+  typedef struct packed {
+    sc_t               first;
+    sc_t               length;
+    logic [LOG2_W-1:0] log2_size;
+  } interval_t;
+
+  // frame held by the estimator from its pilot to its report
+  typedef struct packed {
+    frame_cfg_t cfg;
+    ring_addr_t base;
+    logic       lost;
+  } chest_frame_t;
+
+  // block of one antenna and interval, as it travels through a lane
+  typedef struct packed {
+    logic                     frame;
+    logic [ANT_W-1:0]         antenna;
+    sc_t                      first;
+    sc_t                      length;
+    logic [LOG2_W-1:0]        log2_size;
+    logic [QUARTER_W-1:0]     width;
+    logic [QUARTER_W-1:0]     noise_low;
+    logic [QUARTER_W-1:0]     noise_high;
+    logic [WINDOW_ADDR_W-1:0] window_base;
+    logic [2:0]               num_layers;
+    logic [1:0]               bin_phase;
+    ring_addr_t               base;
+    logic                     lost;
+    logic                     weighted;
+  } chest_block_t;
 
   // stage s of an SDF transform with log2_max stages has delay 2^(log2_max-1-s)
   function automatic int stage_delay(input int log2_max, input int stage);

@@ -1,5 +1,6 @@
 module bnc_top
   import bnc_pkg::*;
+  import bnc_front_pkg::CHEST_LANES;
   import bnc_weights_pkg::*;
   import bnc_detect_pkg::*;
   import bnc_decode_pkg::*;
@@ -99,10 +100,10 @@ module bnc_top
   iq_t                                        store_data;
 
   // channel ring
-  logic                                       chan_wr_valid;
-  ring_addr_t                                 chan_wr_entry;
-  logic [ANT_W-1:0]                           chan_wr_antenna;
-  chan_t [NUM_LAYERS-1:0]                     chan_wr_data;
+  logic [CHEST_LANES-1:0]                     chan_wr_valid;
+  ring_addr_t [CHEST_LANES-1:0]               chan_wr_entry;
+  logic [CHEST_LANES-1:0][ANT_W-1:0]          chan_wr_antenna;
+  chan_t [CHEST_LANES-1:0][NUM_LAYERS-1:0]    chan_wr_data;
   chan_frame_t                                chan_frame;
   logic                                       chan_release;
   logic                                       chan_rd_valid;

@@ -1,5 +1,6 @@
 module tb_front_chest;
   import bnc_pkg::*;
+  import bnc_front_pkg::CHEST_LANES;
 
   localparam int WATCHDOG_CYCLES = 400000;
   localparam int MAX_FRAMES = 8;
@@ -10,15 +11,21 @@ module tb_front_chest;
     bit lost;
     longint noise_var;
     bit hold;
-    int first;
-    int last;
+    int num_jobs;
     longint noise_true;
     real interior_limit;
     real edge_limit;
     real noise_tolerance;
     int pilot_offset;
     int expected_offset;
+    int job_offset;
   } frame_t;
+
+  typedef struct {
+    int count;
+    int first[NUM_RANGES];
+    int last[NUM_RANGES];
+  } job_ranges_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -39,10 +46,10 @@ module tb_front_chest;
   iq_t pilot_data;
   logic pilot_last;
   frame_cfg_t pilot_cfg;
-  logic wr_valid;
-  ring_addr_t wr_entry;
-  logic [ANT_W-1:0] wr_antenna;
-  chan_t [NUM_LAYERS-1:0] wr_data;
+  logic [CHEST_LANES-1:0] wr_valid;
+  ring_addr_t [CHEST_LANES-1:0] wr_entry;
+  logic [CHEST_LANES-1:0][ANT_W-1:0] wr_antenna;
+  chan_t [CHEST_LANES-1:0][NUM_LAYERS-1:0] wr_data;
   chan_frame_t chan_frame;
   logic release_pulse;
   logic rd_valid;
@@ -88,8 +95,8 @@ module tb_front_chest;
   int expect_im[$];
   real truth_re[$];
   real truth_im[$];
-  int margin;
-  int edge_margin;
+  int expect_class[$];
+  job_ranges_t job_ranges[$];
   int noise_failures;
   real noise_worst_db;
 
@@ -103,7 +110,13 @@ module tb_front_chest;
     real tim;
     int pilot_offset;
     int expected_offset;
+    int job_offset;
+    int cls;
+    int j[10];
+    job_ranges_t job;
     frames.delete();
+    expect_class.delete();
+    job_ranges.delete();
     pilot_re.delete();
     pilot_im.delete();
     expect_re.delete();
@@ -114,9 +127,10 @@ module tb_front_chest;
     if (file == 0) $fatal(1, "no frames file");
     pilot_offset = 0;
     expected_offset = 0;
+    job_offset = 0;
     while ($fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         f[0],
         f[1],
         f[2],
@@ -134,9 +148,8 @@ module tb_front_chest;
         f[14],
         f[15],
         f[16],
-        f[17],
-        f[18]
-    ) == 19) begin
+        f[17]
+    ) == 18) begin
       frame.cfg = '0;
       frame.cfg.frame_id = FRAME_ID_W'(f[0]);
       frame.cfg.fft_size = fft_size_e'(f[1]);
@@ -151,14 +164,15 @@ module tb_front_chest;
       frame.lost = f[10] != 0;
       frame.noise_var = longint'(unsigned'(f[11]));
       frame.hold = f[12] != 0;
-      frame.first = f[13];
-      frame.last = f[14];
-      frame.noise_true = longint'(f[15]);
-      frame.interior_limit = real'(f[16]) / 10.0;
-      frame.edge_limit = real'(f[17]) / 10.0;
-      frame.noise_tolerance = real'(f[18]) / 10.0;
+      frame.num_jobs = f[13];
+      frame.noise_true = longint'(f[14]);
+      frame.interior_limit = real'(f[15]) / 10.0;
+      frame.edge_limit = real'(f[16]) / 10.0;
+      frame.noise_tolerance = real'(f[17]) / 10.0;
       frame.pilot_offset = pilot_offset;
       frame.expected_offset = expected_offset;
+      frame.job_offset = job_offset;
+      job_offset += f[13];
       pilot_offset += NUM_ANT * f[4];
       expected_offset += NUM_ANT * NUM_LAYERS * f[4];
       frames.push_back(frame);
@@ -174,15 +188,51 @@ module tb_front_chest;
     $fclose(file);
     file = $fopen($sformatf("%s/expected_p%0d.txt", outdir, phase), "r");
     while ($fscanf(
-        file, "%d %d %f %f\n", re, im, tre, tim
-    ) == 4) begin
+        file, "%d %d %f %f %d\n", re, im, tre, tim, cls
+    ) == 5) begin
+      expect_class.push_back(cls);
       expect_re.push_back(re);
       expect_im.push_back(im);
       truth_re.push_back(tre);
       truth_im.push_back(tim);
     end
     $fclose(file);
+    file = $fopen($sformatf("%s/jobs_p%0d.txt", outdir, phase), "r");
+    if (file == 0) $fatal(1, "no jobs file");
+    while ($fscanf(
+        file, "%d %d %d %d %d %d %d %d %d %d\n", j[0], j[1], j[2], j[3], j[4], j[5], j[6], j[7], j[8], j[9]
+    ) == 10) begin
+      job.count = j[1];
+      for (int r = 0; r < NUM_RANGES; r++) begin
+        job.first[r] = j[2+2*r];
+        job.last[r]  = j[3+2*r];
+      end
+      job_ranges.push_back(job);
+    end
+    $fclose(file);
   endfunction
+
+  // the jobs of frame i take half (i mod 2) of the job table, so the previous frame keeps its own
+  task automatic set_jobs(input frame_t frame, input int index);
+    for (int slot = 0; slot < NUM_JOBS / 2; slot++) begin
+      int entry;
+      entry = (index % 2) * (NUM_JOBS / 2) + slot;
+      jobs[entry] <= '0;
+      if (slot < frame.num_jobs) begin
+        job_alloc_t job;
+        job = '0;
+        job.valid = 1'b1;
+        job.frame_id = frame.cfg.frame_id;
+        job.last_range = 2'(job_ranges[frame.job_offset+slot].count - 1);
+        for (int r = 0; r < NUM_RANGES; r++) begin
+          job.ranges[r].first = SC_W'(job_ranges[frame.job_offset+slot].first[r]);
+          job.ranges[r].last  = SC_W'(job_ranges[frame.job_offset+slot].last[r]);
+        end
+        jobs[entry] <= job;
+      end
+    end
+    @(posedge clk);
+  endtask
 
   int last_pilot_cycle;
   int first_antenna_cycle;
@@ -221,25 +271,21 @@ module tb_front_chest;
   int writes;
   int last_write_cycle;
 
-  // the ring region is taken when the layer transforms of antenna 0 start
-  always @(posedge clk) begin
-    if (rst_n && u_dut.alloc) begin
-      $display("[%0d] region allocated %0d cycles after the last pilot sample of antenna 0", cycle,
-               cycle - first_antenna_cycle);
-    end
-  end
-
   always @(posedge clk) begin
     if (!rst_n) begin
       writes = 0;
-    end else if (wr_valid) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        shadow_re[wr_entry][wr_antenna][layer] = wr_data[layer].re;
-        shadow_im[wr_entry][wr_antenna][layer] = wr_data[layer].im;
+    end else begin
+      for (int lane = 0; lane < CHEST_LANES; lane++) begin
+        if (wr_valid[lane]) begin
+          for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+            shadow_re[wr_entry[lane]][wr_antenna[lane]][layer] = wr_data[lane][layer].re;
+            shadow_im[wr_entry[lane]][wr_antenna[lane]][layer] = wr_data[lane][layer].im;
+          end
+          shadow_count[wr_entry[lane]][wr_antenna[lane]]++;
+          writes++;
+          last_write_cycle = cycle;
+        end
       end
-      shadow_count[wr_entry][wr_antenna]++;
-      writes++;
-      last_write_cycle = cycle;
     end
   end
 
@@ -262,8 +308,6 @@ module tb_front_chest;
     int  errors;
     real error_sum;
     real power_sum;
-    real alloc_error;
-    real alloc_power;
     real edge_error;
     real edge_power;
     real noise_db;
@@ -276,10 +320,8 @@ module tb_front_chest;
       $fatal(1, "frame report %0d lost %0d, expected frame %0d lost %0d", chan_frame.cfg.frame_id,
              chan_frame.lost, frame.cfg.frame_id, frame.lost);
     end
-    if (frame.lost) begin
-      if (writes != 0) $fatal(1, "lost frame %0d wrote %0d entries", frame.cfg.frame_id, writes);
-      return;
-    end
+    // a lost frame writes nothing, which the final count of unclaimed writes shows
+    if (frame.lost) return;
     if (int'(chan_frame.base) != frame.base)
       $fatal(
           1, "frame %0d base %0d, expected %0d", frame.cfg.frame_id, chan_frame.base, frame.base
@@ -288,15 +330,9 @@ module tb_front_chest;
       $fatal(1, "frame %0d noise_var %0d, expected %0d", frame.cfg.frame_id, chan_frame.noise_var,
              frame.noise_var);
     end
-    if (writes != NUM_ANT * k_count)
-      $fatal(
-          1, "frame %0d: %0d writes, expected %0d", frame.cfg.frame_id, writes, NUM_ANT * k_count
-      );
     errors = 0;
     error_sum = 0;
     power_sum = 0;
-    alloc_error = 0;
-    alloc_power = 0;
     edge_error = 0;
     edge_power = 0;
     for (int a = 0; a < NUM_ANT; a++) begin
@@ -312,9 +348,8 @@ module tb_front_chest;
               shadow_count[entry][a]
           );
         shadow_count[entry][a] = 0;
-        interior = k >= margin && k < k_count - margin && (k < k_count / 2 - margin || k >= k_count / 2 + margin);
-        near_edge = k < edge_margin || k >= k_count - edge_margin ||
-            (k >= k_count / 2 - edge_margin && k < k_count / 2 + edge_margin);
+        interior = expect_class[frame.expected_offset+a*NUM_LAYERS*k_count+k] == 1;
+        near_edge = expect_class[frame.expected_offset+a*NUM_LAYERS*k_count+k] == 2;
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           index = frame.expected_offset + (a * NUM_LAYERS + layer) * k_count + k;
           if (shadow_re[entry][a][layer] != expect_re[index] || shadow_im[entry][a][layer] != expect_im[index]) begin
@@ -344,10 +379,6 @@ module tb_front_chest;
               edge_error += dr * dr + di * di;
               edge_power += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
             end
-            if (k >= frame.first && k <= frame.last) begin
-              alloc_error += dr * dr + di * di;
-              alloc_power += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
-            end
           end
         end
       end
@@ -355,7 +386,7 @@ module tb_front_chest;
     if (errors != 0)
       $fatal(1, "frame %0d: %0d estimates differ from the model", frame.cfg.frame_id, errors);
     if (power_sum > 0) begin
-      $display("frame %0d: error against the true channel %.1f dB away from the edges and DC",
+      $display("frame %0d: error against the true channel %.1f dB away from the interval ends",
                frame.cfg.frame_id, 10.0 * $log10(error_sum / power_sum));
       if (10.0 * $log10(error_sum / power_sum) > frame.interior_limit) begin
         $fatal(1, "frame %0d estimate error above %.1f dB", frame.cfg.frame_id,
@@ -365,8 +396,8 @@ module tb_front_chest;
         error_worst_db = 10.0 * $log10(error_sum / power_sum);
     end
     if (edge_power > 0) begin
-      $display("frame %0d: error within %0d subcarriers of the band edges and DC %.1f dB",
-               frame.cfg.frame_id, edge_margin, 10.0 * $log10(edge_error / edge_power));
+      $display("frame %0d: error within 16 subcarriers of the interval ends %.1f dB",
+               frame.cfg.frame_id, 10.0 * $log10(edge_error / edge_power));
       if (10.0 * $log10(edge_error / edge_power) > frame.edge_limit) begin
         $fatal(1, "frame %0d edge error above %.1f dB", frame.cfg.frame_id, frame.edge_limit);
       end
@@ -385,11 +416,19 @@ module tb_front_chest;
         noise_failures++;
       end
     end
-    if (alloc_power > 0) begin
-      $display("frame %0d: error on the allocation %0d to %0d at the guard band %.1f dB",
-               frame.cfg.frame_id, frame.first, frame.last, 10.0 * $log10(alloc_error / alloc_power
-                                                                             ));
+  endtask
+
+  // every write belongs to exactly one checked frame
+  task automatic check_unclaimed();
+    int unclaimed;
+    unclaimed = 0;
+    for (int entry = 0; entry < RING_ENTRIES; entry++) begin
+      for (int a = 0; a < NUM_ANT; a++) begin
+        unclaimed += shadow_count[entry][a];
+        shadow_count[entry][a] = 0;
+      end
     end
+    if (unclaimed != 0) $fatal(1, "%0d ring writes outside the regions of the reported frames", unclaimed);
   endtask
 
   // ring read-back of each checked frame through the read port
@@ -496,9 +535,6 @@ module tb_front_chest;
   initial begin
     int file;
     if (!$value$plusargs("outdir=%s", outdir)) $fatal(1, "+outdir not given");
-    file = $fopen($sformatf("%s/limits.txt", outdir), "r");
-    if ($fscanf(file, "%d %d\n", margin, edge_margin) != 2) $fatal(1, "no limits");
-    $fclose(file);
     jobs = '0;
     pilot_valid = 1'b0;
     pilot_last = 1'b0;
@@ -510,14 +546,17 @@ module tb_front_chest;
     rst_n <= 1'b1;
     @(posedge clk);
     foreach (frames[i]) begin
+      set_jobs(frames[i], i);
       drive_frame(frames[i], 17 * i, NUM_ANT);
       repeat (3 * (512 << int'(frames[i].cfg.fft_size))) @(posedge clk);
     end
     wait (reported == frames.size());
     wait (read_check_frames.size() == 0);
     $display("phase 0: %0d frames reported", reported);
+    check_unclaimed();
 
     // reset while a pilot is coming in
+    set_jobs(frames[4], 4);
     drive_frame(frames[4], 0, 2);
     rst_n <= 1'b0;
     pilot_valid <= 1'b0;
@@ -529,12 +568,14 @@ module tb_front_chest;
     last_pilot_cycle = 0;
     rst_n <= 1'b1;
     foreach (frames[i]) begin
+      set_jobs(frames[i], i);
       drive_frame(frames[i], 5, NUM_ANT);
       repeat (3 * (512 << int'(frames[i].cfg.fft_size))) @(posedge clk);
     end
     wait (reported == frames.size());
     wait (read_check_frames.size() == 0);
     repeat (20) @(posedge clk);
+    check_unclaimed();
     $display("%0d estimates checked against the model, %0d ring entries read back", checked_values,
              reads_checked);
     $display("worst interior error against the true channel %.1f dB", error_worst_db);
