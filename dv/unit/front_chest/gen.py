@@ -21,7 +21,7 @@ SNR_DB = 40.0
 # error of the estimates against the true channel, away from and near the interval ends
 INTERIOR_LIMIT_DB = -24.0
 EDGE_MARGIN = 16
-EDGE_LIMIT_DB = -20.0
+EDGE_LIMIT_DB = -25.0
 MAX_RANGES = 4
 
 
@@ -106,6 +106,7 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
             frame.setdefault("cp_len", frame["points"] // 16)
             frame.setdefault("num_symbols", 1)
             points, k = frame["points"], frame["num_sc"]
+            frame.setdefault("jobs", [[(0, k - 1)]])
             if "pilot" in frame:
                 pilot, h, sigma = frame["pilot"], frame["truth"], 0.0
             else:

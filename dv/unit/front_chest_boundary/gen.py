@@ -13,8 +13,9 @@ import numpy as np
 
 HERE = pathlib.Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parent / "front_fft"))
-import front_ref as ref  # noqa: E402
+sys.path.insert(0, str(HERE.parents[1] / "model"))
 import front_stim as stim  # noqa: E402
+from bnc_model import chest_interval  # noqa: E402
 
 AMPLITUDE = 1000.0
 # an estimate error above this spoils 256-QAM on that subcarrier
@@ -39,18 +40,17 @@ def main():
         for a in range(stim.NUM_ANT):
             for value in spectra[a]:
                 handle.write(f"{int(value.real)} {int(value.imag)}\n")
-    noise_total = 0
+    result = chest_interval.estimate(spectra, frame["points"], k, frame["num_layers"], frame["zc_length"],
+                                     frame["zc_root"], frame["tap_window"],
+                                     [(first, last) for first, last, _ in USERS])
     with open(outdir / "expected.txt", "w") as handle:
         for a in range(stim.NUM_ANT):
-            estimate, noise, taps = ref.chest_antenna(spectra[a], frame["points"], k, frame["zc_length"],
-                                                      frame["zc_root"], frame["num_layers"], frame["tap_window"])
-            noise_total += noise
             for layer in range(stim.NUM_LAYERS):
                 for index in range(k):
-                    value = estimate[layer, index]
+                    value = result.channel[index, a, layer]
                     exact = truth[a, layer, index]
                     handle.write(f"{int(value.real)} {int(value.imag)} {exact.real:.3f} {exact.imag:.3f}\n")
-    noise_var = ref.noise_var(noise_total, taps, frame["points"], k)
+    noise_var = result.noise_var
     (outdir / "frame.txt").write_text(
         f"{frame['frame_id']} 2 {frame['cp_len']} 1 {k} 1 {frame['zc_length']} {frame['zc_root']} "
         f"{frame['tap_window']} {noise_var} {LIMIT_DB}\n")

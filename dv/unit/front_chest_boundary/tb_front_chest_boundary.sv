@@ -1,5 +1,6 @@
 module tb_front_chest_boundary;
   import bnc_pkg::*;
+  import bnc_front_pkg::CHEST_LANES;
 
   localparam int WATCHDOG_CYCLES = 60000;
 
@@ -21,10 +22,10 @@ module tb_front_chest_boundary;
   iq_t pilot_data;
   logic pilot_last;
   frame_cfg_t pilot_cfg;
-  logic wr_valid;
-  ring_addr_t wr_entry;
-  logic [ANT_W-1:0] wr_antenna;
-  chan_t [NUM_LAYERS-1:0] wr_data;
+  logic [CHEST_LANES-1:0] wr_valid;
+  ring_addr_t [CHEST_LANES-1:0] wr_entry;
+  logic [CHEST_LANES-1:0][ANT_W-1:0] wr_antenna;
+  chan_t [CHEST_LANES-1:0][NUM_LAYERS-1:0] wr_data;
   chan_frame_t chan_frame;
 
   bnc_chest u_dut (
@@ -61,10 +62,12 @@ module tb_front_chest_boundary;
   int shadow_im[SC_MAX][NUM_ANT][NUM_LAYERS];
 
   always @(posedge clk) begin
-    if (rst_n && wr_valid) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        shadow_re[wr_entry][wr_antenna][layer] = wr_data[layer].re;
-        shadow_im[wr_entry][wr_antenna][layer] = wr_data[layer].im;
+    for (int lane = 0; lane < CHEST_LANES; lane++) begin
+      if (rst_n && wr_valid[lane]) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          shadow_re[wr_entry[lane]][wr_antenna[lane]][layer] = wr_data[lane][layer].re;
+          shadow_im[wr_entry[lane]][wr_antenna[lane]][layer] = wr_data[lane][layer].im;
+        end
       end
     end
   end
@@ -175,7 +178,6 @@ module tb_front_chest_boundary;
       repeat (2048 - k_count) @(posedge clk);
     end
     wait (chan_frame.valid);
-    @(posedge clk);
 
     // the RTL agrees with a model of the same algorithm
     mismatches = 0;
@@ -189,7 +191,9 @@ module tb_front_chest_boundary;
       end
     end
     if (mismatches != 0) $fatal(1, "%0d estimates differ from the model", mismatches);
-    $display("estimates agree with the model of the same algorithm");
+    if (longint'(chan_frame.noise_var) != noise_var)
+      $fatal(1, "noise_var %0d, expected %0d", chan_frame.noise_var, noise_var);
+    $display("estimates and noise_var agree with the model of the same algorithm");
 
     // every estimate against its own user's true channel, layer 0
     failing = 0;
