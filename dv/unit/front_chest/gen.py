@@ -82,6 +82,31 @@ def allocation_classes(k, ranges):
     return classes
 
 
+def layer_users_channel(rng, layer_users):
+    """Channel callable with its own Kronecker channel for every user, users given per layer as (first, last)."""
+    draws = {(layer, first, last): stim.kronecker_taps(rng, (0, 3, 7, 12), (0, -3, -6, -10))
+             for layer, users in enumerate(layer_users) for first, last in users}
+
+    def channel(bins, points):
+        h = np.zeros((len(bins), stim.NUM_ANT, stim.NUM_LAYERS), complex)
+        for (layer, first, last), (delays, taps) in draws.items():
+            response = stim.frequency_response(delays, taps, bins[first:last + 1], points)
+            h[first:last + 1, :, layer] = response[:, :, layer]
+        return h
+
+    return channel
+
+
+def noisy_pilot(rng, frame, channel, snr_db=SNR_DB):
+    """Integer pilot spectra [antenna, k], the true channel [antenna, layer, k] and the noise sigma."""
+    spectra, h = stim.frame_spectra(rng, frame, channel)
+    sigma = AMPLITUDE * 10 ** (-snr_db / 20)
+    pilot = spectra[0] * AMPLITUDE
+    pilot += sigma * (rng.standard_normal(pilot.shape) + 1j * rng.standard_normal(pilot.shape)) / np.sqrt(2)
+    pilot = np.clip(np.round(pilot.real), -32768, 32767) + 1j * np.clip(np.round(pilot.imag), -32768, 32767)
+    return pilot, np.transpose(h, (1, 2, 0)) * AMPLITUDE, sigma
+
+
 def tenths(value_db):
     return int(round(10 * value_db))
 
@@ -93,6 +118,7 @@ def channel_of(frame, rng):
 
 
 def write_case(outdir, phases, seed, noise_tolerance_db):
+    """Frames may carry their own pilot, truth and sigma, and pairs (kind, frame a, frame b, first, last)."""
     """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit."""
     outdir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -108,15 +134,9 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
             points, k = frame["points"], frame["num_sc"]
             frame.setdefault("jobs", [[(0, k - 1)]])
             if "pilot" in frame:
-                pilot, h, sigma = frame["pilot"], frame["truth"], 0.0
+                pilot, h, sigma = frame["pilot"], frame["truth"], frame["sigma"]
             else:
-                spectra, h = stim.frame_spectra(rng, frame, channel_of(frame, rng))
-                snr_db = frame.get("snr_db", SNR_DB)
-                sigma = AMPLITUDE * 10 ** (-snr_db / 20)
-                pilot = spectra[0] * AMPLITUDE
-                pilot += sigma * (rng.standard_normal(pilot.shape) + 1j * rng.standard_normal(pilot.shape)) / np.sqrt(2)
-                pilot = np.clip(np.round(pilot.real), -32768, 32767) + 1j * np.clip(np.round(pilot.imag), -32768, 32767)
-                h = np.transpose(h, (1, 2, 0)) * AMPLITUDE
+                pilot, h, sigma = noisy_pilot(rng, frame, channel_of(frame, rng), frame.get("snr_db", SNR_DB))
             pilots.append(pilot)
             ranges = [r for job in frame["jobs"] for r in job]
             result = chest_interval.estimate(pilot, points, k, frame["num_layers"], frame["zc_length"],
@@ -160,6 +180,10 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                                          f"{classes[k_index]}\n")
         (outdir / f"frames_p{phase}.txt").write_text("\n".join(frame_lines) + "\n")
         (outdir / f"jobs_p{phase}.txt").write_text("\n".join(job_lines) + "\n")
+        pairs = [pair for frame in frames for pair in frame.get("pairs", [])]
+        if pairs:
+            (outdir / f"pairs_p{phase}.txt").write_text("\n".join(" ".join(str(v) for v in pair)
+                                                                 for pair in pairs) + "\n")
 
 
 def main():

@@ -352,6 +352,8 @@ module tb_front_chest;
         near_edge = expect_class[frame.expected_offset+a*NUM_LAYERS*k_count+k] == 2;
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           index = frame.expected_offset + (a * NUM_LAYERS + layer) * k_count + k;
+          kept_re[reported][(a*NUM_LAYERS+layer)*k_count+k] = shadow_re[entry][a][layer];
+          kept_im[reported][(a*NUM_LAYERS+layer)*k_count+k] = shadow_im[entry][a][layer];
           if (shadow_re[entry][a][layer] != expect_re[index] || shadow_im[entry][a][layer] != expect_im[index]) begin
             errors++;
             if (errors < 5)
@@ -416,6 +418,52 @@ module tb_front_chest;
         noise_failures++;
       end
     end
+  endtask
+
+  // values of the checked frames, [frame][antenna][layer][k] flattened, for the pair checks
+  int kept_re[int][int];
+  int kept_im[int][int];
+
+  // frames that must agree exactly (kind 0) or differ somewhere (kind 1) on subcarriers first to last
+  task automatic check_pairs(input int phase);
+    int file;
+    int kind;
+    int frame_a;
+    int frame_b;
+    int first;
+    int last;
+    int differ;
+    int k_count;
+    int index;
+    int pairs;
+    file = $fopen($sformatf("%s/pairs_p%0d.txt", outdir, phase), "r");
+    if (file == 0) return;
+    pairs = 0;
+    while ($fscanf(
+        file, "%d %d %d %d %d\n", kind, frame_a, frame_b, first, last
+    ) == 5) begin
+      k_count = int'(frames[frame_a].cfg.num_sc);
+      differ = 0;
+      for (int a = 0; a < NUM_ANT; a++) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          for (int k = first; k <= last; k++) begin
+            index = (a * NUM_LAYERS + layer) * k_count + k;
+            if (kept_re[frame_a][index] != kept_re[frame_b][index] ||
+                kept_im[frame_a][index] != kept_im[frame_b][index])
+              differ++;
+          end
+        end
+      end
+      if (kind == 0 && differ != 0)
+        $fatal(1, "frames %0d and %0d: %0d estimates on k %0d to %0d changed", frame_a, frame_b, differ,
+               first, last);
+      if (kind == 1 && differ == 0)
+        $fatal(1, "frames %0d and %0d: no estimate on k %0d to %0d changed", frame_a, frame_b, first, last);
+      $display("frames %0d and %0d, k %0d to %0d: %0d estimates differ", frame_a, frame_b, first, last, differ);
+      pairs++;
+    end
+    $fclose(file);
+    $display("%0d frame pairs compared", pairs);
   endtask
 
   // every write belongs to exactly one checked frame
@@ -554,13 +602,19 @@ module tb_front_chest;
     wait (read_check_frames.size() == 0);
     $display("phase 0: %0d frames reported", reported);
     check_unclaimed();
+    check_pairs(0);
+    kept_re.delete();
+    kept_im.delete();
 
     // reset while a pilot is coming in
-    set_jobs(frames[4], 4);
-    drive_frame(frames[4], 0, 2);
+    set_jobs(frames[frames.size()-1], frames.size() - 1);
+    drive_frame(frames[frames.size()-1], 0, 2);
     rst_n <= 1'b0;
     pilot_valid <= 1'b0;
     repeat (4) @(posedge clk);
+
+    // the cut frame's region was taken and may hold zero writes, which the reset leaves behind
+    foreach (shadow_count[entry, a]) shadow_count[entry][a] = 0;
 
     // phase 1, the first pilot sample in the first cycle after reset
     load_phase(1);
@@ -576,6 +630,7 @@ module tb_front_chest;
     wait (read_check_frames.size() == 0);
     repeat (20) @(posedge clk);
     check_unclaimed();
+    check_pairs(1);
     $display("%0d estimates checked against the model, %0d ring entries read back", checked_values,
              reads_checked);
     $display("worst interior error against the true channel %.1f dB", error_worst_db);
