@@ -25,3 +25,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_cw_start.sv"
 // the detector takes only the frame fields it needs from the event and no queue count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_frames.sv"
 
+
+// estimator block tags travel whole through a lane and each stage reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_layers.sv" -match "*'read_tag_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_layers.sv" -match "*'out_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_lane.sv" -match "*'stream_interval_r'*"
+
+// the last Horner step of the bridge hands its step fraction on to nothing
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_bridge.sv" -match "*'step_t'*"

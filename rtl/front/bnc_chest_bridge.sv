@@ -28,7 +28,6 @@ module bnc_chest_bridge
   localparam int SUM_W = TAP_W + 6;
   localparam int SQUARE_W = 2 * STEPS_W;
   localparam int DIVIDE_STEPS = FRACTION_W;
-  localparam int COUNT_W = 6;
   localparam int FILL_PART_W = 24;
   localparam int FILL_W = COEF_W + 20;
   localparam logic signed [FILL_W-1:0] FILL_MAX = FILL_W'((1 << (TAP_W - 1)) - 1);
@@ -51,7 +50,6 @@ module bnc_chest_bridge
   logic busy_r;
   logic set_r;
   logic [INTERVAL_W-1:0] slot_r;
-  sc_t length_r;
   logic [STEPS_W-1:0] steps_r[4];
   logic [SQUARE_W-1:0] square_r[4];
   sc_t last_r[4];
@@ -112,9 +110,8 @@ module bnc_chest_bridge
     if (i_prep_start) begin
       set_r <= i_prep_set;
       slot_r <= i_prep_slot;
-      length_r <= i_prep_length;
       for (int c = 0; c < 4; c++) begin
-        steps_r[c] <= STEPS_W'((12'd1 << (i_prep_log2_size - 2'd2)) - 12'((i_prep_length - 1'b1 - SC_W'(c)) >> 2));
+        steps_r[c] <= STEPS_W'((12'd1 << (i_prep_log2_size - LOG2_W'(2))) - 12'((i_prep_length - 1'b1 - SC_W'(c)) >> 2));
         last_r[c] <= i_prep_length - 1'b1 - SC_W'(2'((i_prep_length - 1'b1 - SC_W'(c))));
       end
     end
@@ -177,7 +174,7 @@ module bnc_chest_bridge
   always_comb begin
     for (int component = 0; component < 2; component++) begin
       sum_t value;
-      value = sum_t'(component == 0 ? i_end_data.re : i_end_data.im);
+      value = (component == 0) ? sum_t'(i_end_data.re) : sum_t'(i_end_data.im);
       term_value[component] = (position == 3'd0) ? value : '0;
       case (position)
         3'd0: term_slope[component] = 3 * value;
@@ -359,6 +356,9 @@ module bnc_chest_bridge
         assign step_valid[step+1] = valid;
         assign step_tag[step+1] = tag;
         assign step_t[step+1] = t;
+      end else begin : g_step_check
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+            valid == step_valid[step+1] && (!valid || tag == step_tag[step+1] && t == step_t[step+1]));
       end
     end
   end

@@ -9,7 +9,8 @@ module bnc_chest_intervals
     input  logic                                     i_first,
     input  sc_t                                      i_sc,
     input  logic       [ANT_W-1:0]                   i_antenna,
-    input  frame_cfg_t                               i_cfg,
+    input  frame_id_t                                i_frame_id,
+    input  sc_t                                      i_num_sc,
     input  tap_iq_t                                  i_data,
     output logic                                     o_valid,
     output logic                                     o_first,
@@ -83,7 +84,7 @@ module bnc_chest_intervals
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       for (int range = 0; range < NUM_RANGES; range++) begin
-        active[job*NUM_RANGES+range] = i_jobs[job].valid && i_jobs[job].frame_id == i_cfg.frame_id &&
+        active[job*NUM_RANGES+range] = i_jobs[job].valid && i_jobs[job].frame_id == i_frame_id &&
             2'(range) <= i_jobs[job].last_range;
       end
     end
@@ -101,8 +102,8 @@ module bnc_chest_intervals
 
   always_ff @(posedge i_clk) begin
     s1_first_r <= i_first;
-    s1_last_r <= next_sc == i_cfg.num_sc;
-    s1_half_r <= next_sc == (i_cfg.num_sc >> 1);
+    s1_last_r <= next_sc == i_num_sc;
+    s1_half_r <= next_sc == (i_num_sc >> 1);
     s1_sc_r <= i_sc;
     s1_antenna_r <= i_antenna;
     s1_data_r <= i_data;
@@ -187,7 +188,7 @@ module bnc_chest_intervals
 
   // P is the smallest power of two, at least 64, with P >= L + max(16, ceil(L / 8))
   assign length = out_offset_r + 1'b1;
-  assign padded = (SC_W + 2)'(length) + ((length > SC_W'(128)) ? (SC_W + 2)'((length + SC_W'(7)) >> 3) :
+  assign padded = (SC_W + 2)'(length) + ((length > SC_W'(128)) ? ((SC_W + 2)'(length) + (SC_W + 2)'(7)) >> 3 :
       (SC_W + 2)'(16));
 
   always_comb begin

@@ -86,14 +86,15 @@ module bnc_chest_lane
   logic [10:0] scaled;
   logic [QUARTER_W-1:0] width;
   logic [QUARTER_W:0] gap;
-  logic [QUARTER_W:0] third;
-  logic [QUARTER_W:0] two_thirds;
+  logic [QUARTER_W-1:0] third;
+  logic [QUARTER_W-1:0] two_thirds;
   sc_t half_sc;
 
   // streamer
   logic stream_set_r;
   logic stream_active_r;
-  prepared_t stream_r;
+  logic stream_select_r;
+  interval_t stream_interval_r;
   sc_t stream_m_r;
   logic [10:0] stream_size;
   logic stream_last;
@@ -176,12 +177,12 @@ module bnc_chest_lane
   // W_P = min(ceil(W P / N), P / 4), noise taps in the middle third of the gap
   assign log2_points = 4'(9 + int'(seq_cfg.cfg.fft_size));
   assign shift = log2_points - seq_interval.log2_size;
-  assign quarter = QUARTER_W'((11'd1 << (seq_interval.log2_size - 2'd2)));
+  assign quarter = QUARTER_W'((11'd1 << (seq_interval.log2_size - LOG2_W'(2))));
   assign scaled = (11'(seq_cfg.cfg.tap_window) + (11'd1 << shift) - 1'b1) >> shift;
   assign width = (scaled > 11'(quarter)) ? quarter : QUARTER_W'(scaled);
   assign gap = (QUARTER_W + 1)'(quarter) - (QUARTER_W + 1)'(width);
-  assign third = (QUARTER_W + 1)'((20'(gap) * 20'd683) >> 11);
-  assign two_thirds = (QUARTER_W + 1)'((20'({gap, 1'b0}) * 20'd683) >> 11);
+  assign third = QUARTER_W'((20'(gap) * 20'd683) >> 11);
+  assign two_thirds = QUARTER_W'((20'({gap, 1'b0}) * 20'd683) >> 11);
   assign half_sc = seq_cfg.cfg.num_sc >> 1;
 
   always_comb begin
@@ -189,8 +190,8 @@ module bnc_chest_lane
     prepared.slot = seq_index_r;
     prepared.interval = seq_interval;
     prepared.width = width;
-    prepared.noise_low = width + QUARTER_W'(third);
-    prepared.noise_high = width + QUARTER_W'(two_thirds);
+    prepared.noise_low = width + third;
+    prepared.noise_high = width + two_thirds;
     prepared.bin_phase = 2'(seq_interval.first - half_sc + SC_W'(seq_interval.first >= half_sc));
   end
 
@@ -277,14 +278,14 @@ module bnc_chest_lane
 
   // a block enters the inverse transform when its set is ready, the previous block has
   // entered and every window store has room for its taps
-  assign stream_size = 11'd1 << stream_r.interval.log2_size;
+  assign stream_size = 11'd1 << stream_interval_r.log2_size;
   assign stream_last = stream_active_r && 11'(stream_m_r) == stream_size - 1'b1;
   assign stream_free = !stream_active_r || stream_last;
   assign stream_start = stream_free && ready_r[!stream_set_r] &&
       reserved_r + ROOM_W'(prepared_r[!stream_set_r].width) <= ROOM_W'(WINDOW_TAPS) && tag_push_ready;
   assign stream_valid = stream_start || stream_active_r && !stream_last;
   assign stream_m = stream_start ? '0 : stream_m_r + 1'b1;
-  assign stream_bridge = !stream_start && stream_m >= stream_r.interval.length;
+  assign stream_bridge = !stream_start && stream_m >= stream_interval_r.length;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -313,7 +314,8 @@ module bnc_chest_lane
 
   always_ff @(posedge i_clk) begin
     if (stream_start) begin
-      stream_r <= prepared_r[!stream_set_r];
+      stream_select_r <= prepared_r[!stream_set_r].select;
+      stream_interval_r <= prepared_r[!stream_set_r].interval;
     end
   end
 
@@ -336,8 +338,8 @@ module bnc_chest_lane
 
   // interval values from the despread buffer, then the bridge
   assign o_despread_read = stream_valid && !stream_bridge;
-  assign o_despread_select = stream_start ? prepared_r[!stream_set_r].select : stream_r.select;
-  assign o_despread_addr = (stream_start ? prepared_r[!stream_set_r].interval.first : stream_r.interval.first) +
+  assign o_despread_select = stream_start ? prepared_r[!stream_set_r].select : stream_select_r;
+  assign o_despread_addr = (stream_start ? prepared_r[!stream_set_r].interval.first : stream_interval_r.first) +
       stream_m;
 
   always_ff @(posedge i_clk) begin
@@ -429,7 +431,7 @@ module bnc_chest_lane
   );
 
   // weight max(16 M L - F(P, W_P), 0) of the blocks of antenna 0
-  assign deficit_index = DEFICIT_INDEX_W'((11'd1 << (taps_tag.log2_size - 2'd2)) - 11'd16 +
+  assign deficit_index = DEFICIT_INDEX_W'((11'd1 << (taps_tag.log2_size - LOG2_W'(2))) - 11'd16 +
                                           11'(taps_tag.width) - 11'd1);
 
   bnc_chest_deficit u_deficit (
@@ -447,7 +449,7 @@ module bnc_chest_lane
 
   always_ff @(posedge i_clk) begin
     deficit_r <= deficit;
-    nominal_r <= NOISE_WEIGHT_W'(64 * (taps_tag.noise_high - taps_tag.noise_low)) * NOISE_WEIGHT_W'(taps_tag.length);
+    nominal_r <= (NOISE_WEIGHT_W'(taps_tag.noise_high - taps_tag.noise_low) << 6) * NOISE_WEIGHT_W'(taps_tag.length);
     weighted_r <= taps_tag.weighted;
     energy_r[0] <= taps_energy;
     energy_r[1] <= energy_r[0];
@@ -539,6 +541,8 @@ module bnc_chest_lane
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_start |-> tag_push_ready);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_pop |-> tag_valid);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= ROOM_W'(WINDOW_TAPS));
 

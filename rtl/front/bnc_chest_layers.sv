@@ -134,7 +134,7 @@ module bnc_chest_layers
 
   // sub-block c feeds v(q) W_P^(q c) for q = 0 to Q - 1
   assign queue_pop = queue_valid && !busy_r && flight_push_ready;
-  assign last_q = QUARTER_W'((11'd1 << (read_tag_r.log2_size - 2'd2)) - 1'b1);
+  assign last_q = QUARTER_W'((11'd1 << (read_tag_r.log2_size - LOG2_W'(2))) - 1'b1);
   assign read_end = busy_r && q_r == last_q && block_r == 2'd3;
 
   always_ff @(posedge i_clk) begin
@@ -275,7 +275,7 @@ module bnc_chest_layers
   always_comb begin
     ramp_in.valid = layer_valid[0];
     ramp_in.last = layer_valid[0] && out_block == 2'd3 &&
-        11'(out_position) == (11'd1 << (out_tag.log2_size - 2'd2)) - 1'b1;
+        11'(out_position) == (11'd1 << (out_tag.log2_size - LOG2_W'(2))) - 1'b1;
     ramp_in.keep = m < out_tag.length && !out_tag.lost;
     ramp_in.m = m;
     ramp_in.antenna = out_tag.antenna;
@@ -303,7 +303,7 @@ module bnc_chest_layers
     ramp_phase_r[1] <= ramp_phase_r[0];
     ramp_product_r <= 18'(ramp_r[0].m) * 18'(ramp_lead_r);
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      ramp_alpha_r[layer] <= ANGLE_W'(((~ramp_product_r + 1'b1) & 18'((11'd1 << ramp_log2_r[1]) - 1'b1)) <<
+      ramp_alpha_r[layer] <= ANGLE_W'(((~ramp_product_r + 1'b1) & ((18'd1 << ramp_log2_r[1]) - 18'd1)) <<
                                       (4'd12 - ramp_log2_r[1])) +
           ANGLE_W'({2'(-(layer * int'(ramp_phase_r[1]))), 10'b0});
     end

@@ -100,7 +100,7 @@ module bnc_chest_taps
   assign lead = s1_tag_r.width >> 1;
   assign tap = POSITION_W'(bit_reverse(11'(s1_position_r), int'(s1_tag_r.log2_size)));
   assign relative = (tap + POSITION_W'(lead)) & size_mask;
-  assign layer = 2'(relative >> (s1_tag_r.log2_size - 2'd2));
+  assign layer = 2'(relative >> (s1_tag_r.log2_size - LOG2_W'(2)));
   assign offset = QUARTER_W'(relative & (size_mask >> 2));
 
   always_ff @(posedge i_clk) begin

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import numpy as np
 
-from . import coding, detect, frame, front, host, receiver
+from . import chest_interval, coding, detect, frame, front, host, receiver
 from .codes import table_writes
 
 
@@ -34,6 +34,7 @@ class CodewordResult:
     received: coding.Received
     sent: coding.Transmitted
     robust: bool
+    truth_pass: bool = False
 
 
 @dataclass
@@ -48,7 +49,7 @@ class JobResult:
 class ModelRun:
     scenario: Scenario
     stream: frame.Stream
-    estimate: front.FixedEstimate
+    estimate: chest_interval.IntervalEstimate
     sigma2: np.ndarray
     weights: receiver.Weights
     detected: np.ndarray
@@ -97,16 +98,43 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
     return results
 
 
-def run_model(scenario, margin_db=3.0):
+def truth_decode(scenario, stream, spectra, noise_var):
+    """CRC outcome of every codeword of every job when the detector works with the true channel."""
+    config = scenario.config
+    truth = receiver.true_channel(config, scenario.taps, receiver.fft_scale(config, stream.gain))
+    truth = np.round(truth.real) + 1j * np.round(truth.imag)
+    sigma2 = receiver.floored_noise(truth, noise_var, scenario.noise_floor)
+    entry_format = detect.weight_entry(receiver.mmse_weights(truth, sigma2))
+    outputs = [detect.detect(entry_format, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
+    symbols = np.stack([output.s for output in outputs])
+    rng = np.random.default_rng(scenario.seed)
+    return [[codeword.received.crc_pass for codeword in
+             decode_job(scenario, entry, symbols, outputs[0].bias, outputs[0].noise, rng, 0.0)]
+            for entry in scenario.jobs]
+
+
+def run_model(scenario, margin_db=3.0, check_truth=False):
+    """check_truth marks for checking every codeword that decodes with the true channel, robust or not."""
     rng = np.random.default_rng(scenario.seed)
     config = scenario.config
     grid, transmissions = frame.data_grid(config, [entry.job for entry in scenario.jobs], rng, scenario.crc_poly)
     signal = frame.FrameSignal(config, scenario.taps, grid, transmissions)
     stream = frame.build_stream([signal], 10 ** (-scenario.snr_db / 10), rng, lead=scenario.lead)
 
+    # the estimator works on the intervals of the admitted jobs of the frame
+    admitted = []
+    reasons = []
+    for entry in scenario.jobs:
+        users = [scenario.users.get(user, host.User()) for user in range(16)]
+        reason = host.validate(entry.descriptor, config, users, scenario.codes, admitted)
+        if reason == host.REASON_NONE:
+            admitted.append(entry.descriptor)
+        reasons.append(reason)
+    ranges = [r for descriptor in admitted for r in descriptor.ranges]
+
     spectra = fixed_spectra(config, stream.samples, scenario.lead)
-    estimate = front.estimate(spectra[0], config.n, config.k, config.num_layers,
-                              config.nzc, config.root, scenario.tap_window)
+    estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers,
+                                       config.nzc, config.root, scenario.tap_window, ranges)
     sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, scenario.noise_floor)
     weights = receiver.mmse_weights(estimate.channel, sigma2)
     entry_format = detect.weight_entry(weights)
@@ -116,16 +144,14 @@ def run_model(scenario, margin_db=3.0):
     noise = outputs[0].noise
 
     run = ModelRun(scenario, stream, estimate, sigma2, weights, symbols / 2 ** detect.SYM_FRAC)
-    admitted = []
-    for entry, transmission in zip(scenario.jobs, transmissions):
-        users = [scenario.users.get(user, host.User()) for user in range(16)]
-        reason = host.validate(entry.descriptor, config, users, scenario.codes, admitted)
+    truth = truth_decode(scenario, stream, spectra, estimate.noise_var) if check_truth else None
+    for index, (entry, transmission, reason) in enumerate(zip(scenario.jobs, transmissions, reasons)):
         codewords = []
         if reason == host.REASON_NONE:
-            admitted.append(entry.descriptor)
             codewords = decode_job(scenario, entry, symbols, bias, noise, rng, margin_db)
-            for result, sent in zip(codewords, transmission.codewords):
+            for number, (result, sent) in enumerate(zip(codewords, transmission.codewords)):
                 result.sent = sent
+                result.truth_pass = bool(truth and truth[index][number])
         run.jobs.append(JobResult(entry, codewords, expected_completion(entry, codewords, reason), reason))
     return run
 
@@ -189,7 +215,7 @@ def memory_files(run):
             label = f"# user {descriptor.user} codeword {index}"
             address = descriptor.out_addr + index * data_stride
             harq_address = descriptor.harq_out + index * harq_stride
-            if codeword.robust:
+            if codeword.robust or codeword.truth_pass:
                 expected.append(f"{label}: transmitted bits")
                 expected += memory_lines(address, coding.decoded_image(codeword.sent.info), b"\xff" * data_stride)
                 expected.append(f"{label}: HARQ output untouched")

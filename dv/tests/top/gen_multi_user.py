@@ -12,18 +12,18 @@ from bnc_model.codes import project_code  # noqa: E402
 
 WINDOW_STRIDE = 0x10_0000
 
-# user, ranges, layer mask, Qm, code entry, codewords, E
+# user, ranges on the 32-subcarrier grid, layer mask, Qm, code entry, codewords, E
 JOBS = [
-    (2, [(0, 149)], 0b11, 2, 0, 1, 1200),
-    (7, [(150, 299), (400, 449)], 0b11, 4, 1, 1, 3200),
-    (9, [(300, 399), (450, 599)], 0b01, 2, 0, 1, 1000),
-    (12, [(300, 399), (450, 599)], 0b10, 4, 0, 2, 1000),
+    (2, [(0, 159)], 0b11, 2, 0, 1, 1280),
+    (7, [(160, 319), (416, 479)], 0b11, 4, 1, 1, 3584),
+    (9, [(320, 415), (480, 639)], 0b01, 2, 0, 1, 1024),
+    (12, [(320, 415), (480, 639)], 0b10, 4, 0, 2, 1024),
 ]
 CODES = {0: "bg_4x24_z30", 1: "bg_16x40_z64"}
 
 
 def build(seed):
-    config = frame.FrameConfig(n=1024, ncp=64, k=600, symbols=2, num_layers=2, nzc=601, root=11)
+    config = frame.FrameConfig(n=1024, ncp=64, k=640, symbols=2, num_layers=2, nzc=631, root=11)
     config.check()
     codes = {entry: project_code(name) for entry, name in CODES.items()}
     rng = np.random.default_rng(seed)

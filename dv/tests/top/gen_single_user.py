@@ -52,15 +52,17 @@ def main():
     args = parser.parse_args()
 
     setup = build(args.size, args.seed)
-    run = scenario.run_model(setup)
+    run = scenario.run_model(setup, check_truth=args.size == "full")
     frame_cycles = 4 * (setup.config.symbols + 1) * setup.config.symbol_length
     scenario.write_files(run, args.outdir, timeout=20 * frame_cycles + 100000)
 
     for result in run.jobs:
         robust = sum(codeword.robust for codeword in result.codewords)
         passed = result.completion.crc_pass
+        truth = sum(codeword.truth_pass for codeword in result.codewords)
+        checked = sum(codeword.robust or codeword.truth_pass for codeword in result.codewords)
         print(f"user {result.entry.descriptor.user}: {passed} of {len(result.codewords)} codewords pass "
-              f"in the model, {robust} with margin")
+              f"in the model, {robust} with margin, {truth} with the true channel, {checked} checked")
     return 0
 
 
