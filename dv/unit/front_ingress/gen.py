@@ -11,6 +11,9 @@ sys.path.insert(0, str(HERE.parent / "front_fft"))
 import front_ref as ref  # noqa: E402
 import front_stim as stim  # noqa: E402
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+from bnc_model import chest_interval  # noqa: E402
+
 SEED = 20260112
 NUM_SLOTS = 16
 SIZE_CODE = {512: 0, 1024: 1, 2048: 2}
@@ -119,15 +122,13 @@ def main():
                 if symbol == 0:
                     events_out.append(f"1 {frame['frame_id']} 0 0 {optional}")
                     pilots.append(values)
-                    # the estimator on the pilot spectra
-                    noise_total = 0
+                    # the estimator has no jobs here, so it writes zeros and pools no noise
+                    result = chest_interval.estimate(np.array(values), frame["points"], frame["num_sc"],
+                                                     frame["num_layers"], frame["zc_length"], frame["zc_root"],
+                                                     frame["tap_window"], [])
                     for a in range(stim.NUM_ANT):
-                        estimate, noise, taps = ref.chest_antenna(values[a], frame["points"], frame["num_sc"],
-                                                                  frame["zc_length"], frame["zc_root"],
-                                                                  frame["num_layers"], frame["tap_window"])
-                        noise_total += noise
-                        channel_values.append(estimate)
-                    noise_var = ref.noise_var(noise_total, taps, frame["points"], frame["num_sc"])
+                        channel_values.append(result.channel[:, a, :].T)
+                    noise_var = result.noise_var
                     channel_frames.append(f"{frame['frame_id']} {frame['num_sc']} {ring_head} {noise_var} {optional}")
                     ring_head = (ring_head + frame["num_sc"]) % ref.RING_ENTRIES
                 else:

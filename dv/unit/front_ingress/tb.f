@@ -16,9 +16,14 @@ rtl/front/bnc_ingress_output.sv
 rtl/front/bnc_ingress.sv
 rtl/front/bnc_symbol_store.sv
 rtl/front/bnc_chest_zc.sv
+rtl/front/bnc_chest_deficit.sv
 rtl/front/bnc_chest_input.sv
+rtl/front/bnc_chest_intervals.sv
+rtl/front/bnc_chest_horner.sv
+rtl/front/bnc_chest_bridge.sv
 rtl/front/bnc_chest_taps.sv
 rtl/front/bnc_chest_layers.sv
+rtl/front/bnc_chest_lane.sv
 rtl/front/bnc_chest_noise.sv
 rtl/front/bnc_chest.sv
 rtl/front/bnc_channel_ring.sv

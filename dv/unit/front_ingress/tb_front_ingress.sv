@@ -154,10 +154,10 @@ module tb_front_ingress;
 
   // channel estimator and channel ring
   job_alloc_t [NUM_JOBS-1:0] jobs;
-  logic chan_wr_valid;
-  ring_addr_t chan_wr_entry;
-  logic [ANT_W-1:0] chan_wr_antenna;
-  chan_t [NUM_LAYERS-1:0] chan_wr_data;
+  logic [bnc_front_pkg::CHEST_LANES-1:0] chan_wr_valid;
+  ring_addr_t [bnc_front_pkg::CHEST_LANES-1:0] chan_wr_entry;
+  logic [bnc_front_pkg::CHEST_LANES-1:0][ANT_W-1:0] chan_wr_antenna;
+  chan_t [bnc_front_pkg::CHEST_LANES-1:0][NUM_LAYERS-1:0] chan_wr_data;
   chan_frame_t chan_frame;
   logic chan_release;
   logic chan_rd_valid;
@@ -384,13 +384,15 @@ module tb_front_ingress;
   int chan_write_cycle;
 
   always @(posedge clk) begin
-    if (rst_n && chan_wr_valid) begin
-      for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        chan_shadow_re[chan_wr_entry][chan_wr_antenna][layer] = chan_wr_data[layer].re;
-        chan_shadow_im[chan_wr_entry][chan_wr_antenna][layer] = chan_wr_data[layer].im;
+    for (int lane = 0; lane < bnc_front_pkg::CHEST_LANES; lane++) begin
+      if (rst_n && chan_wr_valid[lane]) begin
+        for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+          chan_shadow_re[chan_wr_entry[lane]][chan_wr_antenna[lane]][layer] = chan_wr_data[lane][layer].re;
+          chan_shadow_im[chan_wr_entry[lane]][chan_wr_antenna[lane]][layer] = chan_wr_data[lane][layer].im;
+        end
+        chan_shadow_count[chan_wr_entry[lane]][chan_wr_antenna[lane]]++;
+        chan_write_cycle = cycle;
       end
-      chan_shadow_count[chan_wr_entry][chan_wr_antenna]++;
-      chan_write_cycle = cycle;
     end
     if (rst_n && tvalid[NUM_ANT-1] && sample_index[NUM_ANT-1] < annot_frame.size() &&
         annot_symbol[sample_index[NUM_ANT-1]] == 0 && annot_body[sample_index[NUM_ANT-1]]) begin
