@@ -24,9 +24,12 @@ WEIGHT_FRAC = 4
 REASON_GRID = 15
 
 # sequencing, in cycles
-PREP_CYCLES = 56
+ARRIVAL_LATENCY = 25
+PREP_CYCLES = 54
+BRIDGE_LATENCY = 18
 INVERSE_LATENCY = 1053
-LAYER_LATENCY = 300
+TAPS_LATENCY = 4
+LAYER_LATENCY = 292
 WINDOW_TAPS = 1024
 
 
@@ -189,30 +192,43 @@ def block_weight(length, size, width):
 
 
 def schedule(n, k, ranges, tap_window, spacing=None):
-    """Cycle of the last channel write after the last pilot value, by the lane sequencing rules.
+    """Cycles from the last pilot value to the last channel write, by the lane sequencing rules.
 
     Antenna a starts at a * spacing (N by default). Lane 0 takes antennas 0 and 2, lane 1 antennas 1 and 3.
+    A block's coefficients are prepared once its interval has arrived, the preparation of the previous
+    block is over and the block two back has left the bridge. It enters the inverse transform when they
+    are ready, the previous block has entered and every window store has room for its taps, which are
+    held from then until its layer transforms are over.
     """
     spacing = n if spacing is None else spacing
     found = intervals(k, ranges)
     finish = 0
     for lane in range(2):
-        start = end = layer_end = 0
+        prep = start = end = layer_end = None
+        previous_start = None
         held = []
         for antenna in (lane, lane + 2):
             base = antenna * spacing
             for first, last in found:
                 size = block_size(last - first + 1)
                 width = window_taps(tap_window, n, size)
-                start = max(base + last + 1 + PREP_CYCLES, end, start + PREP_CYCLES)
-                # the window store must have room for the block's windows at its first tap
+                ready = base + last + ARRIVAL_LATENCY
+                if prep is not None:
+                    ready = max(ready, prep + PREP_CYCLES)
+                if previous_start is not None:
+                    ready = max(ready, previous_start + 1)
+                prep = ready
+                previous_start = start
+                start = prep + PREP_CYCLES if end is None else max(prep + PREP_CYCLES, end)
                 while sum(w for _, w in held) + width > WINDOW_TAPS:
                     freed, _ = held.pop(0)
-                    start = max(start, freed - INVERSE_LATENCY)
+                    start = max(start, freed)
+                held = [(f, w) for f, w in held if f > start]
                 end = start + size
-                layer_start = max(end + INVERSE_LATENCY, layer_end)
+                windows = end + BRIDGE_LATENCY + INVERSE_LATENCY + TAPS_LATENCY
+                layer_start = windows if layer_end is None else max(windows, layer_end + 1)
                 layer_end = layer_start + size
-                held = [(f, w) for f, w in held if f > start + INVERSE_LATENCY] + [(layer_end, width)]
+                held.append((layer_end, width))
                 finish = max(finish, layer_end + LAYER_LATENCY)
     return finish - (3 * spacing + k - 1)
 
