@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - A 2048-point frame with D = 1 followed by three 512-point frames with D = 1: the small frames' estimates overwrite a channel buffer before Gram reads it, so weights are built from the wrong frame.
      - Channel and weight stores are rings of 3200 entries allocated by each frame's K. The estimator never writes an unread region, a frame with no room is lost and reported, and back substitution waits for room.
-     - ``front_ingress`` (2048-point frame then three 512-point frames at minimum CP, every frame's channel checked) and ``front_chest`` (a frame lost for lack of ring room).
+     - ``front_ingress`` (2048-point frame then three 512-point frames at minimum CP, every frame's region, report and channel entries checked, with no jobs, so the entries are the zero writes), ``front_chest_sizes`` (2048, 512 and 1024-point frames back to back, every estimate checked) and ``front_chest`` (a frame lost for lack of ring room).
    * - DR-4
      - high
      - A frame start in the middle of a D = 13 frame was dropped as an overflow, so the next frame's symbols were taken as the current frame's and its jobs hung or bound to the wrong frame.
@@ -75,8 +75,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.
-     - The band is estimated per interval between allocation boundaries, each interval in its own block with a bridge from its end back to its start (front-end specification, channel estimator). The RTL still runs the whole-band estimator.
-     - In the model: ``test_boundary_users_within_limit``, ``test_users_on_every_layer_within_limit``, ``test_other_subcarriers_bit_identical_when_one_user_changes``, ``test_band_edge_allocations_estimated_to_the_edge`` and ``test_noise_var_within_one_db`` pass. ``front_chest_boundary`` and ``front_chest_noise`` fail on the RTL and are listed known issues. The unit tests for a second user per layer, for isolation, for the band edge and for back-to-back sizes, and the multi-user decode comparison, do not exist yet.
+     - The band is estimated per interval between allocation boundaries, each interval in its own block with a bridge from its end back to its start (front-end specification, channel estimator).
+     - In the model: ``test_boundary_users_within_limit``, ``test_users_on_every_layer_within_limit``, ``test_other_subcarriers_bit_identical_when_one_user_changes``, ``test_band_edge_allocations_estimated_to_the_edge`` and ``test_noise_var_within_one_db``. On the RTL, bit-exact with the model: ``front_chest_boundary``, ``front_chest_noise``, ``front_chest_layers`` (a different user on every layer), ``front_chest_isolation`` (one user's channel changed), ``front_chest`` (allocations at both band edges and across DC), ``front_chest_sizes``, and ``top_multi`` and ``top_full`` at the top level.
    * - R2-2
      - high
      - A descriptor without a frame number binds late jobs of frame 5 to frame 6, and nothing separates jobs queued for two frames.
@@ -101,12 +101,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - N = 2048 with 64 intervals of 24: at cycle 1600 all have arrived but only 24 blocks have started, and the bridge kept the end values of the current interval only, so 39 intervals were bridged from overwritten values.
      - Every interval's first and last 24 values go to a per-antenna end-value store of 50 slots as they arrive, and the coefficients are prepared from the store for each block.
-     - Sequencing rule in the front-end specification. No RTL or unit test yet.
+     - ``front_chest`` frame of 50 intervals of 32, checked bit-exact, with an assertion on the end-value slots.
    * - F2
      - high
      - Blocks of 1024, 64 and 64 points back to back: the third block's windows were written into a bank that the first block's layer transforms were still reading.
      - A circular window store of 1024 taps per layer and lane, and a block enters the inverse FFT only when the store will have room for its windows at its first tap.
-     - ``chest_interval.schedule`` in the model applies the rule. No RTL or unit test yet.
+     - ``front_chest_sizes`` (blocks of 1024, 64, 64 and 256 points back to back, bit-exact) and the window-store room assertion in every estimator test.
    * - F3
      - high
      - The interval rules needed reason codes 14, 15 and 16, but INVALID_REASON has four bits, and a count rule could never be the only one broken.
@@ -135,8 +135,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F8
      - low
      - The latency formula left out the first interval's position, the intermediate intervals, the layer stage and the zero writes, and its bound was exceeded by a valid frame.
-     - The budget is given by the sequencing rules, computed by a cycle schedule of them: at most 4642 cycles (0.55 T) after the last pilot value at N = 2048 in the cases searched. Zero writes end before antenna 3's last pilot value.
-     - ``chest_interval.schedule`` in the model, a design figure. Not measured on RTL.
+     - The budget is given by the sequencing rules, computed by a cycle schedule of them: at most 4685 cycles (0.55 T) after the last pilot value at N = 2048 in the cases searched. Zero writes end before antenna 3's last pilot value.
+     - ``front_chest_sizes`` measures 4685 cycles (0.55 T) on the longest shape found, and ``chest_interval.schedule`` matches the measured cycles of every estimator test run at antenna spacing N.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

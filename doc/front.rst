@@ -172,7 +172,7 @@ Intervals
 
 The boundaries of a frame are k = 0, K/2 and K, and FIRST and LAST + 1 of every active range of every job in ``i_jobs`` whose ``valid`` is set and whose ``frame_id`` is the frame's, whatever its other state. A subcarrier is allocated when one of those ranges contains it. The intervals are the runs between consecutive boundaries whose subcarriers are all allocated, in increasing k. Unallocated subcarriers are not estimated, and their channel-ring entries are written with zero.
 
-Admission for a frame closes at its frame start, so the job set is fixed before the pilot arrives. The estimator builds the interval table while antenna 0 of the pilot streams in: in the cycle of subcarrier k it compares k with the 256 range ends of ``i_jobs`` and keeps a count of the ranges that cover k. The jobs of the frame must stay in ``i_jobs`` until the frame is reported on ``o_chan_frame``.
+Admission for a frame closes at its frame start, so the job set is fixed before the pilot arrives. As each antenna of the pilot streams in, the estimator compares every subcarrier k with the 256 range ends of ``i_jobs`` to find the boundary after k and whether a range covers k, and so follows the runs between boundaries. The runs give each antenna's end-value slots, and antenna 0 writes the interval table. The jobs of the frame must stay in ``i_jobs`` until the frame is reported on ``o_chan_frame``.
 
 The estimator relies on three rules that the host enforces (interface specification, frame configuration and job validation) and does not check them itself:
 
@@ -274,17 +274,25 @@ Lanes and sequencing
 
 The estimator has two lanes. Lane 0 takes antennas 0 and 2 and lane 1 antennas 1 and 3, so the lanes write disjoint banks of the channel ring. Each lane has its own block reader, bridge unit, inverse FFT of up to 1024 points, window store and four layer pipelines, one per layer, each an FFT of up to 256 points. A lane takes one point per cycle, so a block occupies its inverse FFT for P cycles and its four layer pipelines for P cycles, which is four estimate points per cycle per lane.
 
-Despread values go to one buffer per antenna. As they arrive, the first and last 24 values of every interval are also written to the antenna's end-value store, in the slot of the interval's table index, so every interval keeps its end values until its block has been bridged, however many intervals wait. The bridge unit prepares the coefficients of a block from the store in 56 cycles. It starts once the interval has fully arrived and the previous block has entered the inverse FFT, because the coefficients are held for two blocks, the one being bridged and the next.
+Despread values go to one buffer per antenna. As they arrive, the values of every run between boundaries are also written to the antenna's end-value store, in the slot of the run's table index: the first 24 to positions 0 to 23 of the slot and every later value o of the run to position 24 + (o mod 32). The last 24 values of an interval are then the latest ones at their positions, and the first 24 are never overwritten, so every interval keeps its end values until its block has been bridged, however many intervals wait. A run that turns out not to be an interval leaves its values in the slot of the next interval, which overwrites every position it reads. Runs past the 50th interval are not stored.
 
-Blocks of an antenna are taken in interval order, and the antennas of a lane in order. Block i of a lane, with a_i the cycle after its interval's last value, enters the inverse FFT at the first cycle s_i at which
+An interval has arrived 25 cycles after its last pilot value. Blocks of an antenna are taken in interval order, and the antennas of a lane in order. The bridge unit prepares the coefficients of a block from the store in 54 cycles, 48 of them reading the 48 end values. It holds two coefficient sets, so the preparation of block i starts at the first cycle at which
 
-- s_i >= a_i + 56 and s_i >= s_(i-1) + 56 (coefficients ready);
-- s_i >= s_(i-1) + P_(i-1) (previous block has entered);
-- every layer's window store will have room for W_P more taps at s_i + 1053.
+- its interval has arrived;
+- the preparation of block i - 1 is over;
+- block i - 1 has entered the inverse FFT (a cycle after its first point), so the set of block i - 2 is free.
 
-Each layer pipeline has a window store of 1024 taps per lane, used as a circular buffer. A block's window taps are written as they leave the inverse FFT, from s_i + 1053 on. Its layer transforms start at lambda_i = max(s_i + 1053 + P_i, lambda_(i-1) + P_(i-1)), when its last tap has been written and the layer pipelines have finished the previous block, and its taps are freed at lambda_i + P_i. The room rule makes the inverse FFT wait rather than overwrite the windows of a large block that is still being transformed when several small blocks follow it. With W_P at most 7P/32 the store holds the windows of four 1024-point blocks, and the room rule was never found to delay a block of a valid frame (schedule below).
+Block i enters the bridge and the inverse FFT at the first cycle s_i at which
 
-Each lane writes the estimates of a block in the order of the layer transform outputs, the last one at most lambda_i + P_i + 300. It writes zero to the channel-ring entries of the unallocated subcarriers of its two antennas from the frame's region allocation on, in cycles in which it writes no estimate. A lane writes 2K entries per frame, at most 1.75N, and antenna 3 ends 3N after antenna 0, so the zero writes end before antenna 3's last pilot value and never delay an estimate.
+- its coefficients are ready (s_i >= start of its preparation + 54);
+- the previous block has entered (s_i >= s_(i-1) + P_(i-1));
+- every layer's window store has room for its W_P taps, counting the taps of every block that has entered and whose layer transforms are not over.
+
+Each layer pipeline has a window store of 1024 taps per lane, used as a circular buffer. A block's window taps are written as they leave the inverse FFT, 18 cycles of bridge latency and 1053 cycles of inverse FFT latency after the block enters. Its windows are complete at w_i = s_i + 1075 + P_i. Its layer transforms start at lambda_i = max(w_i, lambda_(i-1) + P_(i-1) + 1), and its taps are freed at lambda_i + P_i. The room rule makes the inverse FFT wait rather than overwrite the windows of a large block that is still being transformed when several small blocks follow it. With W_P at most 7P/32 the store holds the windows of four 1024-point blocks, and the room rule was never found to delay a block of a valid frame (schedule below).
+
+Each lane writes the estimates of a block in the order of the layer transform outputs, the last one at lambda_i + P_i + 292. It writes zero to the channel-ring entries of the unallocated subcarriers of its two antennas, and of the intervals past the 50th, once antenna 0 of the frame has fully arrived (the interval table is then complete), in cycles in which it writes no estimate. A lane writes 2K entries per frame, at most 1.75N, and antenna 3 ends 3N after antenna 0, so the zero writes end before antenna 3's last pilot value and never delay an estimate.
+
+The estimator holds two frames: two interval tables, two frame records and two noise sums. A lane starts the blocks of a frame only after the last write of the previous frame, so a frame whose pilot follows the previous pilot closely (a frame cut after its pilot) waits for the lane rather than mixing with it.
 
 Buffers
 ~~~~~~~
@@ -300,16 +308,16 @@ Buffers
      - one per antenna, 1600 x 42 bits, one-read-one-write
      - 269 kbit
    * - interval table
-     - 50 entries of 24 bits (first subcarrier, length, block size)
-     - 1.2 kbit
+     - two frames of 50 entries of 26 bits (first subcarrier, length, log2 of the block size)
+     - 2.6 kbit
    * - end-value store
-     - one per antenna, 50 slots of 48 values, 2400 x 42 bits, one-read-one-write
-     - 403 kbit
+     - one per antenna, 50 slots of 56 values, 2800 x 42 bits, one-read-one-write
+     - 470 kbit
    * - bridge coefficients
-     - per lane, two sets of 4 classes x 2 components x 6 coefficients x 45 bits
-     - 8.6 kbit for both lanes
+     - per lane, two sets of 4 classes x 2 components x 6 coefficients x 48 bits, and the step fractions
+     - 9.5 kbit for both lanes
    * - window store
-     - per lane and layer, 1024 taps x 42 bits, single-port
+     - per lane and layer, 1024 taps x 42 bits, one-read-one-write
      - 344 kbit for both lanes
    * - inverse FFT delays
      - per lane, 1023 words of 42 bits
@@ -326,45 +334,49 @@ Each antenna has its own despread buffer and end-value store, so both are overwr
 Cycle budget
 ~~~~~~~~~~~~
 
-A lane spends the sum of P over the frame's intervals on each of its antennas, at most 2K + 128 (above), and receives an antenna every 2N cycles. It therefore keeps pace with the pilot at every FFT size. The time from the last pilot value of antenna 3 (``o_pilot_last``) to the last channel entry follows from the sequencing rules above. The figures below come from a cycle schedule of those rules (``chest_interval.schedule`` in the model, run by ``make chest-compare``) with antennas N cycles apart, at N = 2048, K = 1600 and T = 8448 cycles. The worst case is a search over the listed shapes and 6000 random grid allocations at each of TAP_WINDOW = 256 and 448, not a proof.
+A lane spends the sum of P over the frame's intervals on each of its antennas, at most 2K + 128 (above), and receives an antenna every 2N cycles. It therefore keeps pace with the pilot at every FFT size. The time from the last pilot value of antenna 3 (``o_pilot_last``) to the last channel entry follows from the sequencing rules above. The table gives it at N = 2048, K = 1600 and T = 8448 cycles, with antennas N cycles apart, as measured on the RTL by the estimator tests named. A cycle schedule of the sequencing rules (``chest_interval.schedule`` in the model) gives the same figures to the cycle. The worst case is a search of that schedule over the listed shapes and 6000 random grid allocations at each of TAP_WINDOW = N/8 and 7N/32 (``make chest-compare``), not a proof.
 
 .. list-table::
    :header-rows: 1
-   :widths: 52 16 16 16
+   :widths: 40 12 12 10 26
 
    * - Case at N = 2048, K = 1600
      - sum of P
      - cycles
      - T
+     - measured by
    * - one user over the whole band (two intervals of 800)
      - 2048
-     - 3682
+     - 3719
      - 0.44
+     - ``make unit-front_chest``
    * - 50 intervals of 32
      - 3200
-     - 3106
-     - 0.37
+     - 3191
+     - 0.38
+     - ``make unit-front_chest``
    * - worst found: per half 480, 32, 32 and 256
      - 3328
-     - 4642
+     - 4685
      - 0.55
+     - ``make unit-front_chest_sizes``
 
-At N = 1024 and K = 896 the whole band takes 2498 cycles and the worst found 3042, and at N = 512 and K = 448 1954 and 2242. These are design figures of the sequencing rules, not measured on RTL. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
+At N = 1024 and K = 896 the schedule gives 2535 cycles for the whole band and 3085 for the worst found, and at N = 512 and K = 448 1991 (measured by ``make unit-front_chest_sizes``) and 2288. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
 
 Size changes
 ~~~~~~~~~~~~
 
-Every block carries its frame's configuration. The block size depends only on the interval length, and W_P, the angles and the noise scaling follow each block's own N, so blocks of frames with different N follow each other in a lane without a flush. The next frame's pilot reaches the estimator at least 4N cycles of the previous frame after its pilot, by which time both lanes have finished the previous frame's blocks.
+Every block carries its frame's configuration. The block size depends only on the interval length, and W_P, the angles and the noise scaling follow each block's own N, so blocks of frames with different N follow each other in a lane without a flush. ``front_chest_sizes`` runs 2048, 512 and 1024-point frames back to back. An assertion checks that a lane has issued every block of an antenna before that antenna's next pilot arrives.
 
 Channel ring regions
 ~~~~~~~~~~~~~~~~~~~~
 
-A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated when antenna 0's last pilot value arrives, when the interval table is complete. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
+A frame takes K consecutive entries from where the previous frame ended (entry 0 after reset), wrapping from 3199 to 0, so subcarrier k is at entry (base + k) mod 3200. The region is allocated when antenna 0's first despread value reaches the interval table, 24 cycles after antenna 0's first pilot value, so that the region is known before the first estimate of a short first interval. If fewer than K entries are free, or eight frames are already held, the frame is lost (design-review case DR-3): none of its entries is written, and ``o_chan_frame`` reports it with ``lost`` = 1. Each ``i_chan_release`` pulse frees the oldest frame still held. A lost frame holds nothing and must not be released, and a release with nothing held is an error that an assertion reports.
 
 Outputs
 ~~~~~~~
 
-``o_chan_wr_*`` writes the four layers of one antenna and one entry. The two lanes write in the same cycle to different antennas, and each lane writes its blocks in the order of the layer transform outputs. ``o_chan_frame`` is valid for one cycle, after the last write of both lanes, with the frame's cfg, base, noise_var and lost. Frames are reported in order.
+``o_chan_wr_*`` has one write port per lane. Each writes the four layers of one antenna and one entry. Port 0 writes antennas 0 and 2 and port 1 antennas 1 and 3, so the two ports can write in the same cycle, and each lane writes its blocks in the order of the layer transform outputs. ``o_chan_frame`` is valid for one cycle, after the last write of both lanes and the noise division, with the frame's cfg, base, noise_var and lost. Frames are reported in order, exactly once for every frame whose antenna 0 reached the estimator, and an assertion checks it.
 
 Accuracy
 ~~~~~~~~
@@ -399,7 +411,7 @@ At N = 512 and 40 dB SNR the signal's own leakage into the noise taps, 46 to 49 
 Channel ring
 ------------
 
-``bnc_channel_ring`` holds 3200 entries in sixteen one-read-one-write RAMs, one per antenna and layer. A write stores the four layers of one antenna. A read returns all sixteen values of one entry CHAN_RD_LATENCY = 2 cycles after ``i_rd_valid``. A write and a read may meet in one cycle, and a read of the entry being written returns the old value.
+``bnc_channel_ring`` holds 3200 entries in sixteen one-read-one-write RAMs, one per antenna and layer. It has two write ports, port a mod 2 writing antenna a, and a write stores the four layers of one antenna. A read returns all sixteen values of one entry CHAN_RD_LATENCY = 2 cycles after ``i_rd_valid``. A write and a read may meet in one cycle, and a read of the entry being written returns the old value.
 
 Measured results
 ----------------
@@ -420,12 +432,18 @@ Measured results
      - 1053 and 278 cycles, bit-exact to the full structure
    * - last pilot sample in to ``o_pilot_last`` of antenna 3, N = 2048, K = 1600, Ncp = 64
      - 11,884 cycles (1.41 T)
+   * - estimator, last pilot value to last channel entry, N = 2048, K = 1600, longest schedule shape, ``make unit-front_chest_sizes``
+     - 4685 cycles (0.55 T)
+   * - estimator against the interval model, 9 frames of N = 512 to 2048 with 1 to 50 intervals, ``make unit-front_chest``
+     - 123,904 estimates and every noise_var bit-exact
+   * - full-size single-user case at 40 dB on the RTL, ``dv/run_top.sh top_full`` in ``make test``
+     - 32 of 32 codewords pass CRC, as with the true channel
 
 Known issues
 ------------
 
-- The estimator RTL (``rtl/front/bnc_chest*.sv``) still transforms the whole band with one window per layer and fills the guard band and DC, as the previous revision of this section specified. It does not use the job allocations, so two users that meet on one layer get each other's channel smeared across their boundary. ``front_chest_boundary`` fails against it (217 of 6400 estimates worse than -25 dB), and ``front_chest_noise`` fails at N = 512 and 40 dB SNR (+1.56 dB). The top-level model keeps that estimator until the per-interval RTL replaces it.
-- From the last pilot sample to the last stored channel entry the previous revision takes 2.02 T at N = 2048 (1.41 T to ``o_pilot_last`` of antenna 3, then 0.61 T), against about 1.7 T in the budget. The per-interval sequencing brings the second part to at most 0.55 T in the cases searched.
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
 - noise_var is pooled over all users of a frame, so a user with a wrong pilot or a long channel raises every user's noise_var (Windows and noise).
-- noise_var reads up to +1.92 dB high at N = 512 and 40 dB SNR, outside the 1 dB target, because of the signal's leakage into the noise taps.
+- noise_var reads up to +1.92 dB high at N = 512 and 40 dB SNR in the model, outside the 1 dB target, because of the signal's leakage into the noise taps. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.27 dB.
+- The window-store room rule counts a block's taps from its entry into the inverse FFT, 1071 cycles before they are written, which is stricter than necessary. It never delayed a block in the cases searched.
+- The bridge multipliers (48 x 21 bits, split into three partial products per Horner step) and the coefficient preparation have not been through synthesis at the slow corner.

@@ -225,7 +225,7 @@ def decode_full(candidate, seed):
 
     setup = gen_single_user.build("full", seed)
     config = setup.config
-    original = front.estimate
+    original = chest_interval.estimate
     build_stream = frame.build_stream
     streams = []
 
@@ -234,8 +234,8 @@ def decode_full(candidate, seed):
         return streams[-1]
 
     def estimator(use_truth):
-        def replaced(pilot, n, k, layers, nzc, root, tap_window):
-            fixed = original(pilot, n, k, layers, nzc, root, tap_window)
+        def replaced(pilot, n, k, layers, nzc, root, tap_window, ranges):
+            fixed = original(pilot, n, k, layers, nzc, root, tap_window, ranges)
             if use_truth:
                 gain = streams[-1].gain
                 values = receiver.true_channel(config, setup.taps, receiver.fft_scale(config, gain))
@@ -244,18 +244,18 @@ def decode_full(candidate, seed):
                 values, noise = run(candidate, config, pilot, [(0, k - 1)], tap_window)
                 noise_var = int(noise * 256)
             values = np.round(values.real) + 1j * np.round(values.imag)
-            return front.FixedEstimate(values, noise_var, None)
+            return chest_interval.IntervalEstimate(values, noise_var, fixed.blocks, fixed.energy, fixed.weight)
         return replaced
 
     passed = []
     try:
         frame.build_stream = keep_stream
         for use_truth in (False, True):
-            front.estimate = estimator(use_truth)
+            chest_interval.estimate = estimator(use_truth)
             result = scenario.run_model(setup)
             passed.append(result.jobs[0].completion.crc_pass)
     finally:
-        front.estimate = original
+        chest_interval.estimate = original
         frame.build_stream = build_stream
     return passed
 

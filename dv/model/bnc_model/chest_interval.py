@@ -44,13 +44,14 @@ def cuts(k, ranges):
 
 def intervals(k, ranges):
     """Runs of allocated subcarriers between consecutive boundaries, as (first, last)."""
-    allocated = np.zeros(k + 1, dtype=np.int64)
+    allocated = np.zeros(max([k] + [last + 1 for _, last in ranges]) + 1, dtype=np.int64)
     for first, last in ranges:
         allocated[first] += 1
         allocated[last + 1] -= 1
     covered = np.cumsum(allocated)[:k] > 0
     bounds = cuts(k, ranges)
-    found = [(a, b - 1) for a, b in zip(bounds[:-1], bounds[1:]) if covered[a:b].all()]
+    # boundaries past K, which only a refused range can give, end no interval
+    found = [(a, b - 1) for a, b in zip(bounds[:-1], bounds[1:]) if a < k and covered[a:b].all()]
     # the interval table holds 50, the most that the grid allows
     return found[:INTERVALS_MAX]
 
