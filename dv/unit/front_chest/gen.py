@@ -46,10 +46,9 @@ PHASES = [
     [
         dict(frame_id=31, points=2048, num_sc=1600, num_layers=4, tap_window=256, zc_length=1597, zc_root=25,
              hold=True, jobs=[[(0, 1599)]]),
-        # 15 users of 96 and 128 and a gap; the user at 768 holds DC
+        # 16 users of 96 and 128 and a gap at the upper band edge; the user at 768 holds DC
         dict(frame_id=32, points=2048, num_sc=1600, num_layers=3, tap_window=300, zc_length=1601, zc_root=1600,
-             hold=True, jobs=[job for index, job in enumerate(grid_users(1600, [96] * 9 + [128, 128] + [96] * 5))
-                              if index != 3]),
+             hold=True, jobs=grid_users(1600, [96] * 9 + [128] + [96] * 6)),
         dict(frame_id=33, points=1024, num_sc=64, num_layers=1, tap_window=16, zc_length=61, zc_root=3, lost=True,
              jobs=[[(0, 63)]]),
         # allocations at both band edges and one across DC
