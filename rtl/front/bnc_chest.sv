@@ -2,21 +2,21 @@ module bnc_chest
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  job_alloc_t [   NUM_JOBS-1:0]                 i_jobs,
-    input  logic                                         i_pilot_valid,
-    input  logic       [      ANT_W-1:0]                 i_pilot_antenna,
-    input  sc_t                                          i_pilot_sc,
-    input  iq_t                                          i_pilot_data,
-    input  logic                                         i_pilot_last,
-    input  frame_cfg_t                                   i_pilot_cfg,
-    output logic       [CHEST_LANES-1:0]                 o_chan_wr_valid,
-    output ring_addr_t [CHEST_LANES-1:0]                 o_chan_wr_entry,
-    output logic       [CHEST_LANES-1:0][     ANT_W-1:0] o_chan_wr_antenna,
-    output chan_t      [CHEST_LANES-1:0][NUM_LAYERS-1:0] o_chan_wr_data,
-    output chan_frame_t                                  o_chan_frame,
-    input  logic                                         i_chan_release
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  job_alloc_t  [   NUM_JOBS-1:0]                 i_jobs,
+    input  logic                                          i_pilot_valid,
+    input  logic        [      ANT_W-1:0]                 i_pilot_antenna,
+    input  sc_t                                           i_pilot_sc,
+    input  iq_t                                           i_pilot_data,
+    input  logic                                          i_pilot_last,
+    input  frame_cfg_t                                    i_pilot_cfg,
+    output logic        [CHEST_LANES-1:0]                 o_chan_wr_valid,
+    output ring_addr_t  [CHEST_LANES-1:0]                 o_chan_wr_entry,
+    output logic        [CHEST_LANES-1:0][     ANT_W-1:0] o_chan_wr_antenna,
+    output chan_t       [CHEST_LANES-1:0][NUM_LAYERS-1:0] o_chan_wr_data,
+    output chan_frame_t                                   o_chan_frame,
+    input  logic                                          i_chan_release
 );
 
   localparam int DESPREAD_DEPTH = SC_MAX;
@@ -223,7 +223,7 @@ module bnc_chest
         table_count_r[!parity_r] <= '0;
       end
       if (table_write) begin
-        table_count_r[new_frame ? !parity_r : parity_r] <= table_index + 1'b1;
+        table_count_r[new_frame?!parity_r : parity_r] <= table_index + 1'b1;
       end
       if (value_valid && value_last && value_antenna == '0) begin
         table_done_r[parity_r] <= 1'b1;
@@ -236,10 +236,10 @@ module bnc_chest
 
   always_ff @(posedge i_clk) begin
     if (table_write) begin
-      table_r[new_frame ? !parity_r : parity_r][table_index] <= table_entry;
+      table_r[new_frame?!parity_r : parity_r][table_index] <= table_entry;
     end
     if (new_frame) begin
-      frames_r[!parity_r].cfg <= pending_cfg_r;
+      frames_r[!parity_r].cfg  <= pending_cfg_r;
       frames_r[!parity_r].base <= head_r;
       frames_r[!parity_r].lost <= !region_ok;
     end
@@ -314,8 +314,8 @@ module bnc_chest
   // noise pooled over the blocks of each frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      energy_r <= '0;
-      weight_r <= '0;
+      energy_r   <= '0;
+      weight_r   <= '0;
       finished_r <= '0;
     end else begin
       for (int frame = 0; frame < 2; frame++) begin

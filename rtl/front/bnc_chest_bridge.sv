@@ -2,24 +2,24 @@ module bnc_chest_bridge
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_prep_start,
-    input  logic                          i_prep_set,
-    input  logic       [  INTERVAL_W-1:0] i_prep_slot,
-    input  sc_t                           i_prep_length,
-    input  logic       [      LOG2_W-1:0] i_prep_log2_size,
-    output logic                          o_prep_busy,
-    output logic                          o_prep_done,
-    output logic                          o_end_read,
-    output logic       [  END_ADDR_W-1:0] o_end_addr,
-    input  tap_iq_t                       i_end_data,
-    input  logic                          i_valid,
-    input  logic                          i_start,
-    input  logic                          i_bridge,
-    input  logic                          i_set,
-    input  logic       [             1:0] i_class,
-    output tap_iq_t                       o_fill
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_prep_start,
+    input  logic                     i_prep_set,
+    input  logic    [INTERVAL_W-1:0] i_prep_slot,
+    input  sc_t                      i_prep_length,
+    input  logic    [    LOG2_W-1:0] i_prep_log2_size,
+    output logic                     o_prep_busy,
+    output logic                     o_prep_done,
+    output logic                     o_end_read,
+    output logic    [END_ADDR_W-1:0] o_end_addr,
+    input  tap_iq_t                  i_end_data,
+    input  logic                     i_valid,
+    input  logic                     i_start,
+    input  logic                     i_bridge,
+    input  logic                     i_set,
+    input  logic    [           1:0] i_class,
+    output tap_iq_t                  o_fill
 );
 
   localparam int READ_LATENCY = 2;
@@ -108,7 +108,7 @@ module bnc_chest_bridge
   // class c runs from its last position e = L - 1 - ((L - 1 - c) mod 4) to c + P in S steps of 4
   always_ff @(posedge i_clk) begin
     if (i_prep_start) begin
-      set_r <= i_prep_set;
+      set_r  <= i_prep_set;
       slot_r <= i_prep_slot;
       for (int c = 0; c < 4; c++) begin
         steps_r[c] <= STEPS_W'((12'd1 << (i_prep_log2_size - LOG2_W'(2))) - 12'((i_prep_length - 1'b1 - SC_W'(c)) >> 2));
@@ -202,7 +202,11 @@ module bnc_chest_bridge
     if (back_valid_r[READ_LATENCY-1]) begin
       for (int component = 0; component < 2; component++) begin
         if (position == 3'd0) begin
-          running_r[component] <= '{term_value[component], term_slope[component], term_curve[component]};
+          running_r[component] <= '{
+              term_value[component],
+              term_slope[component],
+              term_curve[component]
+          };
         end else begin
           running_r[component].slope <= running_r[component].slope + term_slope[component];
           running_r[component].curve <= running_r[component].curve + term_curve[component];
@@ -321,7 +325,7 @@ module bnc_chest_bridge
 
   always_ff @(posedge i_clk) begin
     e1_tag_r <= {i_set, i_class};
-    e1_t_r <= t_next;
+    e1_t_r   <= t_next;
   end
 
   assign step_valid[0] = e1_valid_r;
@@ -366,10 +370,12 @@ module bnc_chest_bridge
   // fill = (a 299593 + 2^23) >> 24, as two partial products
   always_ff @(posedge i_clk) begin
     for (int component = 0; component < 2; component++) begin
-      fill_high_r[component] <= fill_t'($signed(step_a[component][5][COEF_W-1:FILL_PART_W])) *
-          fill_t'(RECIPROCAL_56);
-      fill_low_r[component] <= fill_t'($signed({1'b0, step_a[component][5][FILL_PART_W-1:0]})) *
-          fill_t'(RECIPROCAL_56);
+      fill_high_r[component] <= fill_t'($signed(
+          step_a[component][5][COEF_W-1:FILL_PART_W]
+      )) * fill_t'(RECIPROCAL_56);
+      fill_low_r[component] <= fill_t'($signed(
+          {1'b0, step_a[component][5][FILL_PART_W-1:0]}
+      )) * fill_t'(RECIPROCAL_56);
     end
     fill_r.re <= fill_round(fill_high_r[0], fill_low_r[0]);
     fill_r.im <= fill_round(fill_high_r[1], fill_low_r[1]);

@@ -3,17 +3,17 @@ module bnc_chest_horner
 #(
     parameter int TAG_W = 4
 ) (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_valid,
-    input  logic      [TAG_W-1:0] i_tag,
-    input  coef_t                 i_a,
-    input  logic [FRACTION_W-1:0] i_t,
-    input  coef_t                 i_b,
-    output logic                  o_valid,
-    output logic      [TAG_W-1:0] o_tag,
-    output logic [FRACTION_W-1:0] o_t,
-    output coef_t                 o_a
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_valid,
+    input  logic  [     TAG_W-1:0] i_tag,
+    input  coef_t                  i_a,
+    input  logic  [FRACTION_W-1:0] i_t,
+    input  coef_t                  i_b,
+    output logic                   o_valid,
+    output logic  [     TAG_W-1:0] o_tag,
+    output logic  [FRACTION_W-1:0] o_t,
+    output coef_t                  o_a
 );
 
   // three partial products of a t, so no multiplier is wider than 16 x 21
@@ -44,14 +44,18 @@ module bnc_chest_horner
 
   always_ff @(posedge i_clk) begin
     tag_r <= {tag_r[1:0], i_tag};
-    t_r <= {t_r[1:0], i_t};
-    b_r <= {b_r[0], i_b};
+    t_r   <= {t_r[1:0], i_t};
+    b_r   <= {b_r[0], i_b};
   end
 
   // partial products
   always_ff @(posedge i_clk) begin
     high_r <= partial_t'($signed(i_a[COEF_W-1:2*PART_W])) * partial_t'($signed({1'b0, i_t}));
-    middle_r <= partial_t'($signed({1'b0, i_a[2*PART_W-1:PART_W]})) * partial_t'($signed({1'b0, i_t}));
+    middle_r <= partial_t'($signed(
+        {1'b0, i_a[2*PART_W-1:PART_W]}
+    )) * partial_t'($signed(
+        {1'b0, i_t}
+    ));
     low_r <= partial_t'($signed({1'b0, i_a[PART_W-1:0]})) * partial_t'($signed({1'b0, i_t}));
   end
 

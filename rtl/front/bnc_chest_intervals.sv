@@ -2,29 +2,29 @@ module bnc_chest_intervals
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
-    input  job_alloc_t [NUM_JOBS-1:0]                i_jobs,
-    input  logic                                     i_valid,
-    input  logic                                     i_first,
-    input  sc_t                                      i_sc,
-    input  logic       [ANT_W-1:0]                   i_antenna,
-    input  frame_id_t                                i_frame_id,
-    input  sc_t                                      i_num_sc,
-    input  tap_iq_t                                  i_data,
-    output logic                                     o_valid,
-    output logic                                     o_first,
-    output logic                                     o_last,
-    output sc_t                                      o_sc,
-    output logic       [ANT_W-1:0]                   o_antenna,
-    output tap_iq_t                                  o_data,
-    output logic       [INTERVAL_W-1:0]              o_slot,
-    output sc_t                                      o_offset,
-    output logic                                     o_slot_ok,
-    output logic                                     o_close,
-    output logic                                     o_table_write,
-    output logic       [INTERVAL_W-1:0]              o_table_index,
-    output interval_t                                o_table_entry
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  job_alloc_t [  NUM_JOBS-1:0] i_jobs,
+    input  logic                        i_valid,
+    input  logic                        i_first,
+    input  sc_t                         i_sc,
+    input  logic       [     ANT_W-1:0] i_antenna,
+    input  frame_id_t                   i_frame_id,
+    input  sc_t                         i_num_sc,
+    input  tap_iq_t                     i_data,
+    output logic                        o_valid,
+    output logic                        o_first,
+    output logic                        o_last,
+    output sc_t                         o_sc,
+    output logic       [     ANT_W-1:0] o_antenna,
+    output tap_iq_t                     o_data,
+    output logic       [INTERVAL_W-1:0] o_slot,
+    output sc_t                         o_offset,
+    output logic                        o_slot_ok,
+    output logic                        o_close,
+    output logic                        o_table_write,
+    output logic       [INTERVAL_W-1:0] o_table_index,
+    output interval_t                   o_table_entry
 );
 
   localparam int RANGES = NUM_JOBS * NUM_RANGES;
@@ -155,7 +155,7 @@ module bnc_chest_intervals
       if (s2_valid_r) begin
         run_end_r <= s2_end_r;
         run_ok_r  <= run_ok;
-        count_r <= slot + INTERVAL_W'(close);
+        count_r   <= slot + INTERVAL_W'(close);
       end
     end
   end

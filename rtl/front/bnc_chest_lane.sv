@@ -4,36 +4,36 @@ module bnc_chest_lane
 #(
     parameter int LANE = 0
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic         [1:0][INTERVAL_W-1:0]            i_arrived,
-    input  logic         [1:0]                            i_antenna_done,
-    input  logic         [1:0]                            i_antenna_frame,
-    input  interval_t    [1:0][INTERVALS_MAX-1:0]         i_table,
-    input  logic         [1:0][INTERVAL_W-1:0]            i_table_count,
-    input  logic         [1:0]                            i_table_done,
-    input  chest_frame_t [1:0]                            i_frames,
-    output logic                                          o_despread_read,
-    output logic                                          o_despread_select,
-    output sc_t                                           o_despread_addr,
-    input  tap_iq_t      [1:0]                            i_despread_data,
-    output logic                                          o_end_read,
-    output logic                                          o_end_select,
-    output logic         [END_ADDR_W-1:0]                 o_end_addr,
-    input  tap_iq_t      [1:0]                            i_end_data,
-    output logic                                          o_wr_valid,
-    output ring_addr_t                                    o_wr_entry,
-    output logic         [ANT_W-1:0]                      o_wr_antenna,
-    output chan_t        [NUM_LAYERS-1:0]                 o_wr_data,
-    output logic                                          o_noise_valid,
-    output logic                                          o_noise_frame,
-    output logic         [ENERGY_W-1:0]                   o_noise_energy,
-    output logic         [NOISE_WEIGHT_W-1:0]             o_noise_weight,
-    output logic                                          o_frame_done,
-    output logic                                          o_frame_done_frame,
-    output logic                                          o_busy,
-    output logic                                          o_busy_frame,
-    output logic                                          o_busy_select
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic         [               1:0][   INTERVAL_W-1:0] i_arrived,
+    input  logic         [               1:0]                    i_antenna_done,
+    input  logic         [               1:0]                    i_antenna_frame,
+    input  interval_t    [               1:0][INTERVALS_MAX-1:0] i_table,
+    input  logic         [               1:0][   INTERVAL_W-1:0] i_table_count,
+    input  logic         [               1:0]                    i_table_done,
+    input  chest_frame_t [               1:0]                    i_frames,
+    output logic                                                 o_despread_read,
+    output logic                                                 o_despread_select,
+    output sc_t                                                  o_despread_addr,
+    input  tap_iq_t      [               1:0]                    i_despread_data,
+    output logic                                                 o_end_read,
+    output logic                                                 o_end_select,
+    output logic         [    END_ADDR_W-1:0]                    o_end_addr,
+    input  tap_iq_t      [               1:0]                    i_end_data,
+    output logic                                                 o_wr_valid,
+    output ring_addr_t                                           o_wr_entry,
+    output logic         [         ANT_W-1:0]                    o_wr_antenna,
+    output chan_t        [    NUM_LAYERS-1:0]                    o_wr_data,
+    output logic                                                 o_noise_valid,
+    output logic                                                 o_noise_frame,
+    output logic         [      ENERGY_W-1:0]                    o_noise_energy,
+    output logic         [NOISE_WEIGHT_W-1:0]                    o_noise_weight,
+    output logic                                                 o_frame_done,
+    output logic                                                 o_frame_done_frame,
+    output logic                                                 o_busy,
+    output logic                                                 o_busy_frame,
+    output logic                                                 o_busy_select
 );
 
   localparam int READ_LATENCY = 2;
@@ -49,13 +49,13 @@ module bnc_chest_lane
 
   // block waiting for or holding a coefficient set
   typedef struct packed {
-    logic                 select;
+    logic                  select;
     logic [INTERVAL_W-1:0] slot;
-    interval_t            interval;
-    logic [QUARTER_W-1:0] width;
-    logic [QUARTER_W-1:0] noise_low;
-    logic [QUARTER_W-1:0] noise_high;
-    logic [1:0]           bin_phase;
+    interval_t             interval;
+    logic [QUARTER_W-1:0]  width;
+    logic [QUARTER_W-1:0]  noise_low;
+    logic [QUARTER_W-1:0]  noise_high;
+    logic [1:0]            bin_phase;
   } prepared_t;
 
   // sequencer
@@ -197,11 +197,11 @@ module bnc_chest_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_state_r <= SEQ_BLOCKS;
-      seq_frame_r <= 1'b0;
+      seq_state_r  <= SEQ_BLOCKS;
+      seq_frame_r  <= 1'b0;
       seq_select_r <= 1'b0;
-      seq_index_r <= '0;
-      prep_set_r <= 1'b0;
+      seq_index_r  <= '0;
+      prep_set_r   <= 1'b0;
     end else begin
       if (prep_start) begin
         seq_index_r <= seq_index_r + 1'b1;
@@ -314,7 +314,7 @@ module bnc_chest_lane
 
   always_ff @(posedge i_clk) begin
     if (stream_start) begin
-      stream_select_r <= prepared_r[!stream_set_r].select;
+      stream_select_r   <= prepared_r[!stream_set_r].select;
       stream_interval_r <= prepared_r[!stream_set_r].interval;
     end
   end
@@ -354,7 +354,9 @@ module bnc_chest_lane
     align_first_r <= {align_first_r[BRIDGE_LATENCY-2:0], stream_start};
     align_bridge_r <= {align_bridge_r[BRIDGE_LATENCY-2:0], stream_bridge};
     read_select_r <= {read_select_r[READ_LATENCY-2:0], o_despread_select};
-    value_r <= {value_r[BRIDGE_LATENCY-READ_LATENCY-2:0], i_despread_data[read_select_r[READ_LATENCY-1]]};
+    value_r <= {
+      value_r[BRIDGE_LATENCY-READ_LATENCY-2:0], i_despread_data[read_select_r[READ_LATENCY-1]]
+    };
   end
 
   assign block_value = align_bridge_r[BRIDGE_LATENCY-1] ? fill : value_r[BRIDGE_LATENCY-READ_LATENCY-1];
@@ -497,7 +499,7 @@ module bnc_chest_lane
           zero_select_r <= 1'b1;
           if (zero_select_r) begin
             zero_active_r <= 1'b0;
-            zero_done_r <= 1'b1;
+            zero_done_r   <= 1'b1;
           end
         end else if (zero_write) begin
           zero_sc_r <= zero_sc_r + 1'b1;
@@ -543,6 +545,10 @@ module bnc_chest_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stream_start |-> tag_push_ready);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_pop |-> tag_valid);
+
+  // blocks come only from the slots of the interval table
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      prep_start |-> seq_index_r < INTERVAL_W'(INTERVALS_MAX) && seq_index_r < i_table_count[seq_frame_r]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= ROOM_W'(WINDOW_TAPS));
 

@@ -2,21 +2,21 @@ module bnc_chest_layers
   import bnc_pkg::*;
   import bnc_front_pkg::*;
 (
-    input  logic                                   i_clk,
-    input  logic                                   i_rst_n,
-    input  logic                                   i_window_write,
-    input  logic         [            LAYER_W-1:0] i_window_layer,
-    input  logic         [      WINDOW_ADDR_W-1:0] i_window_addr,
-    input  tap_iq_t                                i_window_data,
-    input  logic                                   i_push,
-    input  chest_block_t                           i_push_tag,
-    output logic                                   o_free,
-    output logic         [          QUARTER_W-1:0] o_free_width,
-    output logic                                   o_wr_valid,
-    output ring_addr_t                             o_wr_entry,
-    output logic         [              ANT_W-1:0] o_wr_antenna,
-    output chan_t        [         NUM_LAYERS-1:0] o_wr_data,
-    output logic                                   o_written
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_window_write,
+    input  logic         [      LAYER_W-1:0] i_window_layer,
+    input  logic         [WINDOW_ADDR_W-1:0] i_window_addr,
+    input  tap_iq_t                          i_window_data,
+    input  logic                             i_push,
+    input  chest_block_t                     i_push_tag,
+    output logic                             o_free,
+    output logic         [    QUARTER_W-1:0] o_free_width,
+    output logic                             o_wr_valid,
+    output ring_addr_t                       o_wr_entry,
+    output logic         [        ANT_W-1:0] o_wr_antenna,
+    output chan_t        [   NUM_LAYERS-1:0] o_wr_data,
+    output logic                             o_written
 );
 
   localparam int READ_LATENCY = 2;
@@ -253,7 +253,9 @@ module bnc_chest_layers
   assign out_tag = flight_pop ? flight_tag : out_tag_r;
   assign out_position = layer_first[0] ? '0 : out_position_r + 1'b1;
   assign out_block = layer_first[0] ? out_block_r + 1'b1 : out_block_r;
-  assign m = 11'(out_block) + 11'({bit_reverse(11'(out_position), int'(out_tag.log2_size) - 2), 2'b00});
+  assign m = 11'(out_block) + 11'({bit_reverse(
+      11'(out_position), int'(out_tag.log2_size) - 2
+  ), 2'b00});
   assign entry = (RING_W + 1)'(out_tag.base) + (RING_W + 1)'(out_tag.first) + (RING_W + 1)'(m);
 
   always_ff @(posedge i_clk) begin
@@ -343,7 +345,7 @@ module bnc_chest_layers
   end
 
   always_ff @(posedge i_clk) begin
-    wr_entry_r <= post_r[TWIDDLE_LATENCY-1].entry;
+    wr_entry_r   <= post_r[TWIDDLE_LATENCY-1].entry;
     wr_antenna_r <= post_r[TWIDDLE_LATENCY-1].antenna;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       wr_data_r[layer] <= (3'(layer) < post_r[TWIDDLE_LATENCY-1].num_layers) ? estimate[layer] : '0;

@@ -141,9 +141,9 @@ module bnc_chest_taps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       energy_r <= '0;
-      done_r <= 1'b0;
+      done_r   <= 1'b0;
     end else begin
-      done_r <= s3_end_r;
+      done_r   <= s3_end_r;
       energy_r <= s3_end_r ? '0 : energy_total;
     end
   end
@@ -160,6 +160,8 @@ module bnc_chest_taps
   assign o_done_energy = done_energy_r;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_valid && !i_fft_first |-> $past(i_fft_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fft_valid && !i_fft_first |-> $past(
+      i_fft_valid
+  ));
 
 endmodule

@@ -200,7 +200,18 @@ module tb_front_chest;
     file = $fopen($sformatf("%s/jobs_p%0d.txt", outdir, phase), "r");
     if (file == 0) $fatal(1, "no jobs file");
     while ($fscanf(
-        file, "%d %d %d %d %d %d %d %d %d %d\n", j[0], j[1], j[2], j[3], j[4], j[5], j[6], j[7], j[8], j[9]
+        file,
+        "%d %d %d %d %d %d %d %d %d %d\n",
+        j[0],
+        j[1],
+        j[2],
+        j[3],
+        j[4],
+        j[5],
+        j[6],
+        j[7],
+        j[8],
+        j[9]
     ) == 10) begin
       job.count = j[1];
       for (int r = 0; r < NUM_RANGES; r++) begin
@@ -443,7 +454,7 @@ module tb_front_chest;
         file, "%d %d %d %d %d\n", kind, frame_a, frame_b, first, last
     ) == 5) begin
       k_count = int'(frames[frame_a].cfg.num_sc);
-      differ = 0;
+      differ  = 0;
       for (int a = 0; a < NUM_ANT; a++) begin
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           for (int k = first; k <= last; k++) begin
@@ -455,11 +466,26 @@ module tb_front_chest;
         end
       end
       if (kind == 0 && differ != 0)
-        $fatal(1, "frames %0d and %0d: %0d estimates on k %0d to %0d changed", frame_a, frame_b, differ,
-               first, last);
+        $fatal(
+            1,
+            "frames %0d and %0d: %0d estimates on k %0d to %0d changed",
+            frame_a,
+            frame_b,
+            differ,
+            first,
+            last
+        );
       if (kind == 1 && differ == 0)
-        $fatal(1, "frames %0d and %0d: no estimate on k %0d to %0d changed", frame_a, frame_b, first, last);
-      $display("frames %0d and %0d, k %0d to %0d: %0d estimates differ", frame_a, frame_b, first, last, differ);
+        $fatal(
+            1,
+            "frames %0d and %0d: no estimate on k %0d to %0d changed",
+            frame_a,
+            frame_b,
+            first,
+            last
+        );
+      $display("frames %0d and %0d, k %0d to %0d: %0d estimates differ", frame_a, frame_b, first,
+               last, differ);
       pairs++;
     end
     $fclose(file);
@@ -476,7 +502,8 @@ module tb_front_chest;
         shadow_count[entry][a] = 0;
       end
     end
-    if (unclaimed != 0) $fatal(1, "%0d ring writes outside the regions of the reported frames", unclaimed);
+    if (unclaimed != 0)
+      $fatal(1, "%0d ring writes outside the regions of the reported frames", unclaimed);
   endtask
 
   // ring read-back of each checked frame through the read port
