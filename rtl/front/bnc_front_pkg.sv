@@ -45,6 +45,7 @@ package bnc_front_pkg;
   localparam int DESPREAD_FRAC = 4;
   localparam int TAP_W = 21;
   localparam int LAYER_DATA_W = 24;
+  localparam int LAYER_LOG2_MAX = 9;
   localparam int NOISE_FRAC = 8;
   localparam int CHAN_FRAMES = 8;
   localparam int PILOT_DELAY = 16;
