@@ -135,8 +135,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F8
      - low
      - The latency formula left out the first interval's position, the intermediate intervals, the layer stage and the zero writes, and its bound was exceeded by a valid frame.
-     - The budget is given by the sequencing rules, computed by a cycle schedule of them: at most 4685 cycles (0.55 T) after the last pilot value at N = 2048 in the cases searched. Zero writes end before antenna 3's last pilot value.
-     - ``front_chest_sizes`` measures 4685 cycles (0.55 T) on the longest shape found, and ``chest_interval.schedule`` matches the measured cycles of every estimator test run at antenna spacing N.
+     - The budget is given by the sequencing rules, computed by a cycle schedule of them: at most 4687 cycles (0.55 T) after the last pilot value at N = 2048 in the cases searched. Zero writes end before antenna 3's last pilot value.
+     - ``front_chest_sizes`` measures 4687 cycles (0.55 T) on the longest shape found, and ``chest_interval.schedule`` matches the measured cycles of every estimator test run at antenna spacing N.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

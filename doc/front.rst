@@ -276,7 +276,7 @@ The estimator has two lanes. Lane 0 takes antennas 0 and 2 and lane 1 antennas 1
 
 Despread values go to one buffer per antenna. As they arrive, the values of every run between boundaries are also written to the antenna's end-value store, in the slot of the run's table index: the first 24 to positions 0 to 23 of the slot and every later value o of the run to position 24 + (o mod 32). The last 24 values of an interval are then the latest ones at their positions, and the first 24 are never overwritten, so every interval keeps its end values until its block has been bridged, however many intervals wait. A run that turns out not to be an interval leaves its values in the slot of the next interval, which overwrites every position it reads. Runs past the 50th interval are not stored.
 
-An interval has arrived 25 cycles after its last pilot value. Blocks of an antenna are taken in interval order, and the antennas of a lane in order. The bridge unit prepares the coefficients of a block from the store in 54 cycles, 48 of them reading the 48 end values. It holds two coefficient sets, so the preparation of block i starts at the first cycle at which
+An interval has arrived 26 cycles after its last pilot value. Blocks of an antenna are taken in interval order, and the antennas of a lane in order. The bridge unit prepares the coefficients of a block from the store in 54 cycles, 48 of them reading the 48 end values. It holds two coefficient sets, so the preparation of block i starts at the first cycle at which
 
 - its interval has arrived;
 - the preparation of block i - 1 is over;
@@ -290,7 +290,7 @@ Block i enters the bridge and the inverse FFT at the first cycle s_i at which
 
 Each layer pipeline has a window store of 1024 taps per lane, used as a circular buffer. A block's window taps are written as they leave the inverse FFT, 18 cycles of bridge latency and 1053 cycles of inverse FFT latency after the block enters. Its windows are complete at w_i = s_i + 1075 + P_i. Its layer transforms start at lambda_i = max(w_i, lambda_(i-1) + P_(i-1) + 1), and its taps are freed at lambda_i + P_i. The room rule makes the inverse FFT wait rather than overwrite the windows of a large block that is still being transformed when several small blocks follow it. With W_P at most 7P/32 the store holds the windows of four 1024-point blocks, and the room rule was never found to delay a block of a valid frame (schedule below).
 
-Each lane writes the estimates of a block in the order of the layer transform outputs, the last one at lambda_i + P_i + 292. It writes zero to the channel-ring entries of the unallocated subcarriers of its two antennas, and of the intervals past the 50th, once antenna 0 of the frame has fully arrived (the interval table is then complete), in cycles in which it writes no estimate. A lane writes 2K entries per frame, at most 1.75N, and antenna 3 ends 3N after antenna 0, so the zero writes end before antenna 3's last pilot value and never delay an estimate.
+Each lane writes the estimates of a block in the order of the layer transform outputs, the last one at lambda_i + P_i + 293. It writes zero to the channel-ring entries of the unallocated subcarriers of its two antennas, and of the intervals past the 50th, once antenna 0 of the frame has fully arrived (the interval table is then complete), in cycles in which it writes no estimate. A lane writes 2K entries per frame, at most 1.75N, and antenna 3 ends 3N after antenna 0, so the zero writes end before antenna 3's last pilot value and never delay an estimate.
 
 The estimator holds two frames: two interval tables, two frame records and two noise sums. A lane starts the blocks of a frame only after the last write of the previous frame, so a frame whose pilot follows the previous pilot closely (a frame cut after its pilot) waits for the lane rather than mixing with it.
 
@@ -347,21 +347,21 @@ A lane spends the sum of P over the frame's intervals on each of its antennas, a
      - measured by
    * - one user over the whole band (two intervals of 800)
      - 2048
-     - 3719
+     - 3721
      - 0.44
      - ``make unit-front_chest``
    * - 50 intervals of 32
      - 3200
-     - 3191
+     - 3193
      - 0.38
      - ``make unit-front_chest``
    * - worst found: per half 480, 32, 32 and 256
      - 3328
-     - 4685
+     - 4687
      - 0.55
      - ``make unit-front_chest_sizes``
 
-At N = 1024 and K = 896 the schedule gives 2535 cycles for the whole band and 3085 for the worst found, and at N = 512 and K = 448 1991 (measured by ``make unit-front_chest_sizes``) and 2288. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
+At N = 1024 and K = 896 the schedule gives 2537 cycles for the whole band and 3087 for the worst found, and at N = 512 and K = 448 1993 (measured by ``make unit-front_chest_sizes``) and 2290. The whole-band estimator of the previous revision took 5170 cycles (0.61 T).
 
 Size changes
 ~~~~~~~~~~~~
@@ -433,7 +433,7 @@ Measured results
    * - last pilot sample in to ``o_pilot_last`` of antenna 3, N = 2048, K = 1600, Ncp = 64
      - 11,884 cycles (1.41 T)
    * - estimator, last pilot value to last channel entry, N = 2048, K = 1600, longest schedule shape, ``make unit-front_chest_sizes``
-     - 4685 cycles (0.55 T)
+     - 4687 cycles (0.55 T)
    * - estimator against the interval model, 9 frames of N = 512 to 2048 with 1 to 50 intervals, ``make unit-front_chest``
      - 123,904 estimates and every noise_var bit-exact
    * - full-size single-user case at 40 dB on the RTL, ``dv/run_top.sh top_full`` in ``make test``

@@ -63,6 +63,11 @@ module bnc_chest_lane
   logic seq_frame_r;
   logic seq_select_r;
   logic [INTERVAL_W-1:0] seq_index_r;
+  logic [1:0][INTERVAL_W-1:0] arrived_r;
+  logic [1:0] antenna_done_r;
+  logic [1:0] antenna_frame_r;
+  interval_t seq_interval_r;
+  logic seq_settled_r;
   logic antenna_current;
   logic block_available;
   logic antenna_finished;
@@ -157,19 +162,47 @@ module bnc_chest_lane
   sc_t zero_sc_r;
   logic [INTERVAL_W-1:0] zero_index_r;
   logic [INTERVAL_W-1:0] table_count;
+  sc_t zero_first_r;
+  sc_t zero_length_r;
+  logic zero_fresh_r;
   logic zero_skip;
   logic zero_write;
   logic [RING_W:0] zero_entry;
   logic frame_done_r;
   logic frame_done_frame_r;
+  logic wr_valid_r;
+  ring_addr_t wr_entry_r;
+  logic [ANT_W-1:0] wr_antenna_r;
+  chan_t [NUM_LAYERS-1:0] wr_data_r;
 
   // next block: intervals of the lane's first antenna, then of its second
-  assign antenna_current = i_antenna_frame[seq_select_r] == seq_frame_r;
-  assign block_available = seq_state_r == SEQ_BLOCKS && antenna_current && i_arrived[seq_select_r] > seq_index_r;
-  assign antenna_finished = seq_state_r == SEQ_BLOCKS && antenna_current && i_antenna_done[seq_select_r] &&
-      i_arrived[seq_select_r] == seq_index_r;
+  // The table entry is read a cycle ahead and the arrival counts are taken a cycle late, so the
+  // entry of a block that has just arrived is already written when the block is set up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrived_r <= '0;
+      antenna_done_r <= '0;
+      antenna_frame_r <= '1;
+      seq_settled_r <= 1'b0;
+    end else begin
+      arrived_r <= i_arrived;
+      antenna_done_r <= i_antenna_done;
+      antenna_frame_r <= i_antenna_frame;
+      seq_settled_r <= !(prep_start || antenna_finished || frame_done_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    seq_interval_r <= i_table[seq_frame_r][seq_index_r];
+  end
+
+  assign antenna_current = antenna_frame_r[seq_select_r] == seq_frame_r;
+  assign block_available = seq_state_r == SEQ_BLOCKS && antenna_current && seq_settled_r &&
+      arrived_r[seq_select_r] > seq_index_r;
+  assign antenna_finished = seq_state_r == SEQ_BLOCKS && antenna_current && antenna_done_r[seq_select_r] &&
+      arrived_r[seq_select_r] == seq_index_r;
   assign seq_cfg = i_frames[seq_frame_r];
-  assign seq_interval = i_table[seq_frame_r][seq_index_r];
+  assign seq_interval = seq_interval_r;
 
   assign prep_start = block_available && !prep_busy && !ready_r[prep_set_r] &&
       !(stream_active_r && stream_set_r == prep_set_r);
@@ -465,11 +498,11 @@ module bnc_chest_lane
   assign o_noise_weight = weight_r;
 
   // unallocated entries of both antennas are written with zero in free cycles
-  assign zero_skip = zero_active_r && zero_index_r < INTERVAL_W'(INTERVALS_MAX) &&
-      i_table[seq_frame_r][zero_index_r].first == zero_sc_r && zero_sc_r != seq_cfg.cfg.num_sc &&
-      zero_index_r < table_count;
+  assign zero_skip = zero_active_r && zero_fresh_r && zero_index_r < INTERVAL_W'(INTERVALS_MAX) &&
+      zero_index_r < table_count && zero_first_r == zero_sc_r && zero_sc_r != seq_cfg.cfg.num_sc;
   assign table_count = i_table_count[seq_frame_r];
-  assign zero_write = zero_active_r && !zero_skip && zero_sc_r != seq_cfg.cfg.num_sc && !layer_wr_valid;
+  assign zero_write = zero_active_r && zero_fresh_r && !zero_skip && zero_sc_r != seq_cfg.cfg.num_sc &&
+      !layer_wr_valid;
   assign zero_entry = (RING_W + 1)'(seq_cfg.base) + (RING_W + 1)'(zero_sc_r);
 
 
@@ -480,7 +513,9 @@ module bnc_chest_lane
       zero_select_r <= 1'b0;
       zero_sc_r <= '0;
       zero_index_r <= '0;
+      zero_fresh_r <= 1'b0;
     end else begin
+      zero_fresh_r <= 1'b1;
       if (frame_done_r) begin
         zero_done_r <= 1'b0;
       end else if (!zero_done_r && !zero_active_r && i_table_done[seq_frame_r]) begin
@@ -489,13 +524,16 @@ module bnc_chest_lane
         zero_select_r <= 1'b0;
         zero_sc_r <= '0;
         zero_index_r <= '0;
+        zero_fresh_r <= 1'b0;
       end else if (zero_active_r) begin
         if (zero_skip) begin
-          zero_sc_r <= i_table[seq_frame_r][zero_index_r].first + i_table[seq_frame_r][zero_index_r].length;
+          zero_sc_r <= zero_first_r + zero_length_r;
           zero_index_r <= zero_index_r + 1'b1;
+          zero_fresh_r <= 1'b0;
         end else if (zero_sc_r == seq_cfg.cfg.num_sc) begin
           zero_sc_r <= '0;
           zero_index_r <= '0;
+          zero_fresh_r <= 1'b0;
           zero_select_r <= 1'b1;
           if (zero_select_r) begin
             zero_active_r <= 1'b0;
@@ -508,18 +546,37 @@ module bnc_chest_lane
     end
   end
 
-  always_comb begin
-    o_wr_valid = layer_wr_valid || zero_write;
-    o_wr_entry = layer_wr_entry;
-    o_wr_antenna = layer_wr_antenna;
-    o_wr_data = layer_wr_data;
-    if (!layer_wr_valid) begin
-      o_wr_entry = (zero_entry >= (RING_W + 1)'(RING_ENTRIES)) ?
-          RING_W'(zero_entry - (RING_W + 1)'(RING_ENTRIES)) : RING_W'(zero_entry);
-      o_wr_antenna = ANT_W'(LANE + 2 * int'(zero_select_r));
-      o_wr_data = '0;
+  // the entry that a skip compares with is read a cycle ahead, so a skip is followed by one idle cycle
+  always_ff @(posedge i_clk) begin
+    zero_first_r  <= i_table[seq_frame_r][zero_index_r].first;
+    zero_length_r <= i_table[seq_frame_r][zero_index_r].length;
+  end
+
+  // estimates first, zeros in the free cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= layer_wr_valid || zero_write;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    wr_entry_r <= layer_wr_entry;
+    wr_antenna_r <= layer_wr_antenna;
+    wr_data_r <= layer_wr_data;
+    if (!layer_wr_valid) begin
+      wr_entry_r <= (zero_entry >= (RING_W + 1)'(RING_ENTRIES)) ?
+          RING_W'(zero_entry - (RING_W + 1)'(RING_ENTRIES)) : RING_W'(zero_entry);
+      wr_antenna_r <= ANT_W'(LANE + 2 * int'(zero_select_r));
+      wr_data_r <= '0;
+    end
+  end
+
+  assign o_wr_valid = wr_valid_r;
+  assign o_wr_entry = wr_entry_r;
+  assign o_wr_antenna = wr_antenna_r;
+  assign o_wr_data = wr_data_r;
 
   // frame done once its blocks are written and its zeros are out
   always_ff @(posedge i_clk) begin

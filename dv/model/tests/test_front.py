@@ -277,10 +277,10 @@ def test_schedule_matches_lane_timing():
     # cycles from the last pilot value to the last channel write, as the estimator tests measure them
     half = [(0, 479), (480, 511), (512, 543), (544, 799)]
     worst = half + [(first + 800, last + 800) for first, last in half]
-    assert chest_interval.schedule(2048, 1600, [(0, 1599)], 256) == 3719
-    assert chest_interval.schedule(2048, 1600, [(32 * u, 32 * u + 31) for u in range(50)], 448) == 3191
-    assert chest_interval.schedule(2048, 1600, worst, 256) == 4685
-    assert chest_interval.schedule(512, 448, [(0, 447)], 64) == 1991
+    assert chest_interval.schedule(2048, 1600, [(0, 1599)], 256) == 3721
+    assert chest_interval.schedule(2048, 1600, [(32 * u, 32 * u + 31) for u in range(50)], 448) == 3193
+    assert chest_interval.schedule(2048, 1600, worst, 256) == 4687
+    assert chest_interval.schedule(512, 448, [(0, 447)], 64) == 1993
 
 
 def test_intervals_ignore_boundaries_past_the_band():
