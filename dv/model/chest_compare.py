@@ -84,10 +84,14 @@ def float_estimate(config, pilot, ranges, tap_window, candidate):
     return estimate, energy / weight if weight else 0.0
 
 
+# kept apart from the module attribute, which decode_full replaces while the model runs
+INTERVAL_ESTIMATE = chest_interval.estimate
+
+
 def run(candidate, config, pilot, ranges, tap_window):
     """Channel (K, antennas, 4) and noise variance in FFT-output LSB^2."""
     if candidate == "quintic":
-        result = chest_interval.estimate(pilot, config.n, config.k, config.num_layers, config.nzc, config.root,
+        result = INTERVAL_ESTIMATE(pilot, config.n, config.k, config.num_layers, config.nzc, config.root,
                                          tap_window, ranges)
         return result.channel, result.noise_var / 256
     return float_estimate(config, pilot, ranges, tap_window, candidate)

@@ -594,7 +594,7 @@ module bnc_chest_lane
 
   assign o_frame_done = frame_done_r;
   assign o_frame_done_frame = frame_done_frame_r;
-  assign o_busy = seq_state_r == SEQ_BLOCKS || outstanding_r != '0;
+  assign o_busy = seq_state_r == SEQ_BLOCKS;
   assign o_busy_frame = seq_frame_r;
   assign o_busy_select = seq_select_r;
 

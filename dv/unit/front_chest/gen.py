@@ -150,7 +150,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                 f"{frame['num_layers']} {frame['zc_length']} {frame['zc_root']} {frame['tap_window']} "
                 f"{base} {int(lost)} {result.noise_var} {int(frame.get('hold', False))} {len(frame['jobs'])} "
                 f"{noise_true} {tenths(frame.get('interior_limit_db', INTERIOR_LIMIT_DB))} "
-                f"{tenths(frame.get('edge_limit_db', EDGE_LIMIT_DB))} {tenths(noise_tolerance_db)}")
+                f"{tenths(frame.get('edge_limit_db', EDGE_LIMIT_DB))} {tenths(noise_tolerance_db)} "
+                f"{frame.get('gap', 3 * points)}")
             for job in frame["jobs"]:
                 fields = [index, len(job)]
                 for first, last in list(job) + [(0, 0)] * (MAX_RANGES - len(job)):

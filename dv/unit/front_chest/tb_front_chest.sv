@@ -19,6 +19,7 @@ module tb_front_chest;
     int pilot_offset;
     int expected_offset;
     int job_offset;
+    int gap;
   } frame_t;
 
   typedef struct {
@@ -130,7 +131,7 @@ module tb_front_chest;
     job_offset = 0;
     while ($fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         f[0],
         f[1],
         f[2],
@@ -148,8 +149,9 @@ module tb_front_chest;
         f[14],
         f[15],
         f[16],
-        f[17]
-    ) == 18) begin
+        f[17],
+        f[18]
+    ) == 19) begin
       frame.cfg = '0;
       frame.cfg.frame_id = FRAME_ID_W'(f[0]);
       frame.cfg.fft_size = fft_size_e'(f[1]);
@@ -169,6 +171,7 @@ module tb_front_chest;
       frame.interior_limit = real'(f[15]) / 10.0;
       frame.edge_limit = real'(f[16]) / 10.0;
       frame.noise_tolerance = real'(f[17]) / 10.0;
+      frame.gap = f[18];
       frame.pilot_offset = pilot_offset;
       frame.expected_offset = expected_offset;
       frame.job_offset = job_offset;
@@ -623,7 +626,7 @@ module tb_front_chest;
     foreach (frames[i]) begin
       set_jobs(frames[i], i);
       drive_frame(frames[i], 17 * i, NUM_ANT);
-      repeat (3 * (512 << int'(frames[i].cfg.fft_size))) @(posedge clk);
+      repeat (frames[i].gap) @(posedge clk);
     end
     wait (reported == frames.size());
     wait (read_check_frames.size() == 0);
@@ -651,7 +654,7 @@ module tb_front_chest;
     foreach (frames[i]) begin
       set_jobs(frames[i], i);
       drive_frame(frames[i], 5, NUM_ANT);
-      repeat (3 * (512 << int'(frames[i].cfg.fft_size))) @(posedge clk);
+      repeat (frames[i].gap) @(posedge clk);
     end
     wait (reported == frames.size());
     wait (read_check_frames.size() == 0);
