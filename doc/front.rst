@@ -366,7 +366,7 @@ At N = 1024 and K = 896 the schedule gives 2537 cycles for the whole band and 30
 Size changes
 ~~~~~~~~~~~~
 
-Every block carries its frame's configuration. The block size depends only on the interval length, and W_P, the angles and the noise scaling follow each block's own N, so blocks of frames with different N follow each other in a lane without a flush. ``front_chest_sizes`` runs 2048, 512 and 1024-point frames back to back. An assertion checks that a lane has issued every block of an antenna before that antenna's next pilot arrives.
+Every block carries its frame's configuration. The block size depends only on the interval length, and W_P, the angles and the noise scaling follow each block's own N, so blocks of frames with different N follow each other in a lane without a flush. ``front_chest_sizes`` runs 2048, 512 and 1024-point frames back to back, and a 512-point frame whose pilot follows a 2048-point pilot as closely as a frame cut after its pilot allows. An assertion checks that a lane has issued every block of an antenna before that antenna's next pilot arrives.
 
 Channel ring regions
 ~~~~~~~~~~~~~~~~~~~~
