@@ -16,8 +16,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_pass.sv" -match "*'i_s
 // the detector takes only the frame fields it needs from the event and no queue count
 lint_off -rule UNUSEDSIGNAL -file "*rtl/detect/bnc_detect_frames.sv"
 
-// the whole-band estimator does not use the allocations
-lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest.sv" -match "*'i_jobs'*"
-
 // a macro tile can be wider than the array it holds, and its spare output bits are dropped
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/bnc_ram_1*_macros.sv" -match "*'selected_line'*"
+
+// estimator block tags travel whole through a lane and each stage reads only its own fields
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_layers.sv" -match "*'read_tag_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_layers.sv" -match "*'out_tag'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_lane.sv" -match "*'stream_interval_r'*"
+
+// the last Horner step of the bridge hands its step fraction on to nothing
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_bridge.sv" -match "*'step_t'*"
