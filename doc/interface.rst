@@ -384,7 +384,7 @@ A configuration is valid when every rule below holds. The host does not test whe
    * - NUM_SYMBOLS (D)
      - 1 to 13
    * - NUM_SC (K)
-     - even, 2 <= K <= 1600 and K <= N - N/8
+     - a multiple of 64, 64 <= K <= 1600 and K <= N - N/8 (so that DC, at K/2, lies on the 32-subcarrier allocation grid)
    * - NUM_LAYERS
      - 1 to 4
    * - ZC_LENGTH
@@ -392,7 +392,7 @@ A configuration is valid when every rule below holds. The host does not test whe
    * - ZC_ROOT
      - 1 <= ZC_ROOT < ZC_LENGTH
    * - TAP_WINDOW
-     - 1 to N/4
+     - 1 to 7N/32 (every channel-estimator block keeps noise taps beside its windows)
 
 The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
 
@@ -537,6 +537,9 @@ In the table, Qm is the modulation's bits per symbol, L is popcount(LAYER_MASK),
    * - 11
      - BUDGET
      - DECODE_BUDGET is not 0xFFFFFF and C x nnz x I > DECODE_BUDGET x D
+   * - 15
+     - GRID
+     - an active range has FIRST or LAST + 1 not a multiple of 32 (the channel estimator works on intervals between allocation boundaries, which must be at least 32 subcarriers long)
 
 E_RANGE keeps every decoder input sum exact. Rate recovery adds up to ceil(E / Ncb) channel LLRs of magnitude up to 31 for each circular-buffer position, on top of a HARQ prior of magnitude up to 128 when NEW_DATA is 0, in accumulators that saturate at 2047.
 

@@ -314,5 +314,6 @@
 #define BNC_INVALID_DUPLICATE   12u
 #define BNC_INVALID_COUNT       13u
 #define BNC_INVALID_E_RANGE     14u
+#define BNC_INVALID_GRID        15u
 
 #endif

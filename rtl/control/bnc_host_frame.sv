@@ -90,7 +90,7 @@ module bnc_host_frame
     if (pending.num_symbols == '0 || pending.num_symbols > SYMBOLS_MAX[SYMBOL_W-1:0]) begin
       pending_ok = 1'b0;
     end
-    if (pending.num_sc[0] || pending.num_sc == '0 || pending.num_sc > SC_W'(SC_MAX)) begin
+    if (pending.num_sc[5:0] != '0 || pending.num_sc == '0 || pending.num_sc > SC_W'(SC_MAX)) begin
       pending_ok = 1'b0;
     end
     if ({1'b0, pending.num_sc} > points - (points >> 3)) begin
@@ -103,7 +103,9 @@ module bnc_host_frame
         pending.zc_root >= pending.zc_length) begin
       pending_ok = 1'b0;
     end
-    if (pending.tap_window == '0 || {2'b0, pending.tap_window} > (points >> 2)) begin
+    // every estimator block keeps noise taps beside its windows up to 7N/32
+    if (pending.tap_window == '0 ||
+        {2'b0, pending.tap_window} > ((points >> 3) + (points >> 4) + (points >> 5))) begin
       pending_ok = 1'b0;
     end
   end

@@ -82,6 +82,7 @@ module bnc_job_check
   // stage a
   logic [NUM_RANGES-1:0][LENGTH_W-1:0] lengths_r;
   logic ranges_bad_r;
+  logic grid_bad_r;
   logic layers_bad_r;
   logic user_bad_r;
   logic code_bad_r;
@@ -206,6 +207,8 @@ module bnc_job_check
             reason_nxt = INVALID_HARQ;
           end else if (budget_bad_r) begin
             reason_nxt = INVALID_BUDGET;
+          end else if (grid_bad_r) begin
+            reason_nxt = INVALID_GRID;
           end
         end
       end
@@ -298,12 +301,25 @@ module bnc_job_check
     return bad;
   endfunction
 
+  // the channel estimator's intervals need range ends on the 32-subcarrier grid
+  function automatic logic grid_bad(sc_range_t [NUM_RANGES-1:0] ranges, logic [1:0] last_range);
+    logic bad;
+    bad = 1'b0;
+    for (int r = 0; r < NUM_RANGES; r++) begin
+      if (2'(r) <= last_range && (ranges[r].first[4:0] != '0 || ranges[r].last[4:0] != '1)) begin
+        bad = 1'b1;
+      end
+    end
+    return bad;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < NUM_RANGES; r++) begin
       lengths_r[r] <= (2'(r) <= desc_r.last_range) ?
           LENGTH_W'(desc_r.ranges[r].last) - LENGTH_W'(desc_r.ranges[r].first) + 1'b1 : '0;
     end
     ranges_bad_r <= ranges_bad(desc_r.ranges, desc_r.last_range, num_sc_r);
+    grid_bad_r <= grid_bad(desc_r.ranges, desc_r.last_range);
     layers_bad_r <= desc_r.layer_mask == '0 || (desc_r.layer_mask >> num_layers_r) != '0;
     user_bad_r <= !user_cfg.enable;
     code_bad_r <= !code_info.valid;

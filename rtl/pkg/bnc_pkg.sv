@@ -394,7 +394,8 @@ package bnc_pkg;
     INVALID_BUDGET   = 4'd11,
     INVALID_DUPLICATE = 4'd12,
     INVALID_COUNT    = 4'd13,
-    INVALID_E_RANGE  = 4'd14
+    INVALID_E_RANGE  = 4'd14,
+    INVALID_GRID     = 4'd15
   } invalid_reason_e;
 
   typedef struct packed {

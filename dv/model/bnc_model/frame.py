@@ -27,7 +27,7 @@ class FrameConfig:
             raise ValueError("FFT size must be 512, 1024 or 2048")
         if not self.n // 32 <= self.ncp <= self.n // 4:
             raise ValueError("cyclic prefix out of range")
-        if self.k % 2 or not 2 <= self.k <= min(1600, self.n - self.n // 8):
+        if self.k % 64 or not 64 <= self.k <= min(1600, self.n - self.n // 8):
             raise ValueError("used subcarriers out of range")
         if not 1 <= self.symbols <= 13:
             raise ValueError("data symbols out of range")

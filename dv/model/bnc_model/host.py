@@ -85,11 +85,13 @@ REASON_PASSES = 10
 REASON_BUDGET = 11
 REASON_DUPLICATE = 12
 REASON_COUNT = 13
+REASON_E_RANGE = 14
+REASON_GRID = 15
 
 # the first reason in this order is reported, which is not numeric order
 REASON_ORDER = (REASON_USER, REASON_CODE, REASON_LAYERS, REASON_RANGES, REASON_OVERLAP, REASON_DUPLICATE,
-                REASON_COUNT, REASON_LENGTH, REASON_CAPACITY, REASON_PASSES, REASON_WINDOW, REASON_HARQ,
-                REASON_BUDGET)
+                REASON_COUNT, REASON_LENGTH, REASON_E_RANGE, REASON_CAPACITY, REASON_PASSES, REASON_WINDOW,
+                REASON_HARQ, REASON_BUDGET, REASON_GRID)
 
 ADDRESS_MASK = (1 << 40) - 1
 
@@ -321,6 +323,10 @@ def validate(descriptor, config, users, codes, admitted):
     length = descriptor.length
     if length == 0 or length % descriptor.qm or length // descriptor.qm >= 1 << 14:
         reasons.append(REASON_LENGTH)
+    if code is not None and length > (66 if descriptor.new_data else 61) * code.ncb:
+        reasons.append(REASON_E_RANGE)
+    if any(first % 32 or (last + 1) % 32 for first, last in ranges):
+        reasons.append(REASON_GRID)
 
     if code is not None:
         output_size, harq_size = buffer_sizes(descriptor, code)

@@ -11,9 +11,9 @@ WINDOW = (0x10_0000_0000, 0x10_0010_0000)
 
 
 def base_descriptor(**changes):
-    # 100 subcarriers on two layers at 256-QAM over two symbols: 3200 bits, one codeword
+    # 96 subcarriers on the allocation grid, two layers at 256-QAM over two symbols: 3072 bits, one codeword
     values = dict(tag=0x1234, user=3, frame_id=9, qm=8, code=2, rv=0, new_data=1, layer_mask=0b0110,
-                  ranges=[(10, 59), (100, 149)], pass_weight=4, max_passes=3, num_cw=1, length=3200,
+                  ranges=[(0, 63), (96, 127)], pass_weight=4, max_passes=3, num_cw=1, length=3072,
                   harq_in=WINDOW[0] + 0x8000, harq_out=WINDOW[0] + 0x4000, out_addr=WINDOW[0])
     values.update(changes)
     return host.Descriptor(**values)
@@ -38,8 +38,8 @@ def test_descriptor_round_trip():
     assert len(words) == 16 and all(0 <= word < 1 << 32 for word in words)
     assert words[0] == 0x1234 | 3 << 16 | 9 << 20
     assert words[1] == 3 | 2 << 2 | 3 << 5 | 0b0110 << 8 | 1 << 12 | 4 << 16 | 3 << 20
-    assert words[2] == 1 | 3200 << 16
-    assert words[4] == 100 | 149 << 16 and words[5] == 0
+    assert words[2] == 1 | 3072 << 16
+    assert words[4] == 96 | 127 << 16 and words[5] == 0
     assert (words[7], words[8]) == (0x1234_5670, 0xAB)
     assert host.Descriptor.unpack(words) == descriptor
 
@@ -244,3 +244,9 @@ def test_script_collect_lines():
     script.collect(3, 5000)
     script.collect_tag(0x1_0A05, 10)
     assert script.lines == ["C 3 5000", "T 0a05 10"]
+
+
+def test_grid_reason_last():
+    assert check(base_descriptor(ranges=[(0, 47), (96, 143)])) == host.REASON_GRID
+    assert check(base_descriptor(ranges=[(16, 79), (96, 127)])) == host.REASON_GRID
+    assert check(base_descriptor(ranges=[(0, 63), (96, 127)], length=0)) == host.REASON_LENGTH

@@ -35,7 +35,7 @@ def test_pilot_layers_are_cyclic_shifts():
 
 def test_noiseless_demodulation_identity_channel(rng):
     taps = channel.flat_taps(np.eye(4))
-    config, grid, stream = single_frame(rng, 1024, 600, 4, taps, 0.0, qm=8)
+    config, grid, stream = single_frame(rng, 1024, 640, 4, taps, 0.0, qm=8)
     spectra = receiver.demodulate(config, stream.float_samples, 37)
     scale = receiver.fft_scale(config, 1.0)
     assert np.allclose(spectra[0] / scale, frame.pilot(config), atol=1e-9)
@@ -45,7 +45,7 @@ def test_noiseless_demodulation_identity_channel(rng):
     assert receiver.error_db(quantized[1:], grid) < -60
 
 
-@pytest.mark.parametrize("n, k", [(512, 96), (2048, 1600)])
+@pytest.mark.parametrize("n, k", [(512, 128), (2048, 1600)])
 def test_noiseless_demodulation_multipath(rng, n, k):
     taps = channel.kronecker_taps(rng)
     config, grid, stream = single_frame(rng, n, k, 4, taps, 0.0)

@@ -14,14 +14,15 @@ from bnc_model.codes import project_code  # noqa: E402
 CODE_ENTRY = 2
 CODE = project_code("bg_4x24_z128")
 USERS = 8
-LENGTH = 3200
+# six users of 192 and two of 224 subcarriers fill the 1600 on the 32-subcarrier allocation grid
+WIDTHS = (192, 224, 192, 192, 224, 192, 192, 192)
 QUOTA = 512 // USERS
 LATENCY_TARGET = 4.0
 
 
 def build(frames, symbols, fail, seed):
     """Full load: N = 2048, K = 1600, four layers, 256-QAM and the rate-5/6 code, eight users of
-    200 subcarriers each on every layer."""
+    192 or 224 subcarriers on every layer, two codewords per user and data symbol."""
     users = {}
     for user in range(1, USERS + 1):
         base, limit = pass_tests.window(user)
@@ -32,13 +33,15 @@ def build(frames, symbols, fail, seed):
         config = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=symbols, num_layers=4, nzc=1601, root=7)
         config.check()
         jobs = []
+        first = 0
         for position, user in enumerate(range(1, USERS + 1)):
-            first = position * 200
+            width = WIDTHS[position]
             # a job that must fail is told a redundancy version two away from the one sent
-            jobs.append(job_plan(user, frame_id, 0x1000 + frame_id * 16 + user, [(first, first + 199)], 0b1111, 8,
-                                 CODE_ENTRY, CODE, LENGTH, config, weight=4 if fail else 0,
+            jobs.append(job_plan(user, frame_id, 0x1000 + frame_id * 16 + user, [(first, first + width - 1)], 0b1111, 8,
+                                 CODE_ENTRY, CODE, 16 * width, config, weight=4 if fail else 0,
                                  max_passes=4 if fail else 1, rv=0, decode_rv=2 if fail else None,
                                  slot=index % 8))
+            first += width
         plan_frames.append(FramePlan(frame_id, config, jobs))
     plan = Plan(frames=plan_frames, users=users, codes={CODE_ENTRY: CODE}, snr_db=40.0, seed=seed,
                 tap_window=64, pop_lag=1 if symbols >= 4 else 3, latency_limit=LATENCY_TARGET)

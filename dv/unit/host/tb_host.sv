@@ -353,10 +353,10 @@ module tb_host;
     n = 512 << fft;
     if (cp < n / 32 || cp > n / 4) return 0;
     if (symbols < 1 || symbols > 13) return 0;
-    if (sc % 2 != 0 || sc < 2 || sc > 1600 || sc > n - n / 8) return 0;
+    if (sc % 64 != 0 || sc < 64 || sc > 1600 || sc > n - n / 8) return 0;
     if (layers < 1 || layers > 4) return 0;
     if (zc_length < 2 || zc_root < 1 || zc_root >= zc_length) return 0;
-    if (taps < 1 || taps > n / 4) return 0;
+    if (taps < 1 || taps > 7 * n / 32) return 0;
     return 1;
   endfunction
 
@@ -504,6 +504,9 @@ module tb_host;
         longint'(desc.num_cw) * code.nnz * code.max_iter >
         longint'(user_model[desc.user].budget) * armed_model.num_symbols)
       return INVALID_BUDGET;
+    for (int r = 0; r <= desc.last_range; r++) begin
+      if (desc.first[r] % 32 != 0 || (desc.last[r] + 1) % 32 != 0) return INVALID_GRID;
+    end
     return INVALID_NONE;
   endfunction
 
