@@ -16,12 +16,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - An extra pass admitted just before its frame expires finishes decoding after the codeword was made final, the job completed and the indices freed. Its remap then writes soft-store entries of the next frame's users, flips a reused index's version bit, and data lands after the completion.
      - A codeword is never final while a pass is in flight. Release only stops admissions. A pass that ends after release writes data and HARQ output but skips the remap and flip. Indices are freed only when every job of the frame has completed.
-     - Murphi lifetime model (``make model``), including release with a pass in flight. The top-level test with a pass still decoding at release needs extra passes, which are not built.
+     - Murphi lifetime model (``make model``), including release with a pass in flight; ``scheduler`` (forced release by a later frame's slots with an extra pass in flight, no publish after release, data written before the completion). The top-level ``top_release`` is written and fails on the detector's owner-map assertion, a listed known issue.
    * - DR-2
      - high
      - Pages freed when each pass's result was known left nothing to write back for a codeword made final later, and a watchdog in mid-sweep wrote back pages that held another user's stale LLRs.
      - Write back after every pass that fails CRC, to a HARQ output buffer distinct from the input buffer. Never write back a partly received codeword, and flag it in the completion.
-     - ``ldpc`` (write-back of L_in after a failing pass) and ``rate_recovery`` (harq and writeback phases). The two-frame retransmission test and the watchdog in mid-sweep at the top level are not built.
+     - ``ldpc`` (write-back of L_in after a failing pass), ``rate_recovery`` (harq and writeback phases), the top-level ``top_harq_retx`` (a failing first transmission and two combined retransmissions, bit-exact) and ``top_err_watchdog`` (watchdog in mid-sweep, HARQ_VALID 0 for undecoded codewords).
    * - DR-3
      - high
      - A 2048-point frame with D = 1 followed by three 512-point frames with D = 1: the small frames' estimates overwrite a channel buffer before Gram reads it, so weights are built from the wrong frame.
@@ -36,7 +36,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - On a third pass with tiny sigma^2 the effective noise formed as a difference goes negative and flips every LLR. With a dead antenna, sigma^2 below the 24-bit LSB made A singular.
      - The effective noise is the nonnegative sum sigma^2 ||w_n||^2 + sum of ``|g_nm|^2 v_m`` with the noise gain stored beside W. Gram floors sigma^2.
-     - ``weights_chain`` and ``weights_qr`` (dead antenna with tiny sigma^2, the floor) and ``detect_sweep`` (the nonnegative noise sum, with an assertion that it is positive). The third-pass case needs extra passes, which are not built.
+     - ``weights_chain`` and ``weights_qr`` (dead antenna with tiny sigma^2, the floor), ``detect_pass`` (third pass with a dead antenna: the sum stays positive where the difference form is zero or negative on 24 of 144 lanes) and the top-level ``top_dead`` (a codeword decodes on its third pass) and ``top_corner_dead_antenna``.
    * - DR-6
      - medium
      - A job with ranges [1000, 1095] then [0, 95], or with overlapping ranges, passed validation, so its codewords got the wrong bits or never filled.
@@ -51,17 +51,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Read literally, isolation fails when an aborted user's layers enter another user's cancellation as zero prior, although no memory was touched.
      - The invariant is stated precisely, with a stated SNR margin, and a fault found at validation must leave the others bit-identical.
-     - Not built (isolation test per fault type). The top-level error tests check that an invalid or failing job leaves the other job's data and completion as the model expects.
+     - Top-level ``top_iso_invalid``, ``top_iso_window``, ``top_iso_abort``, ``top_iso_watchdog`` and ``top_iso_axi`` pass (the other users' data and completion fields as without the fault, with a 0.5 dB margin). ``top_iso_quota`` fails on the quota-room rule, a listed known issue.
    * - DR-9
      - high
      - Extra-pass detection was granted far faster than the decoders could take it, waiting passes filled every quota, and the sweep dropped first-pass LLRs.
      - An extra pass needs engine room (at most one detected but undecoded extra pass per engine) and must leave quota for the sweep's next pages.
-     - Not built (needs extra passes).
+     - ``scheduler`` (at most two undecoded per-codeword passes, quota room per user). The top-level ``top_load_fail`` in ``make load`` is written and stops on the detector's owner-map assertion, a listed known issue.
    * - DR-10
      - high
      - Deficit round robin with a quantum equal to the weight grants up to 15 passes per visit, and shares missed the 10% target by up to 22%.
      - Replaced by the R2-3 rule below.
-     - Not built (needs extra passes).
+     - ``scheduler`` (every round robin decision against a reference, shares of weights 15, 10, 5 and 1 within 10%). The top-level ``top_fair`` and ``top_fair_equal`` in ``make load`` stop on the detector's owner-map assertion, a listed known issue.
    * - DR-11
      - medium
      - The four-row target code shares most columns between consecutive layers, so one codeword at a time costs about 1.36 cycles per circulant.
@@ -71,7 +71,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The per-frame budget added the channel estimate and the Gram chain (2.9 T) and claimed it fit 2 T.
      - Each takes under 2 T and they overlap on different frames.
-     - Not built (the D = 1 back-to-back runs). ``top_full`` measures one D = 2 frame at N = 2048.
+     - ``make load``: ``top_load_d1`` and ``top_load_d13`` (eight back-to-back frames at full load, no overflow, latency within 4 T).
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.
@@ -86,7 +86,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - With one grant per visit every saturated user gets the same share whatever its weight, and with rounds that run until deficits are spent the tail of each round goes to the heavy users (14% error).
      - At each visit a backlogged user's deficit grows by its weight, a pass costs 16, and a pass is granted only when the deficit covers it.
-     - The rule is in the interface specification and in the reference model, whose self-test checks shares within 10% of the weights. The scheduler's extra passes are not built.
+     - The rule is in the interface specification and the reference model. ``scheduler`` checks every decision against a reference and the shares of saturated users, and the top-level pass tests replay every logged grant against the model.
    * - R2-4
      - high
      - One valid job with short codewords (Z = 32) needs more decoder time than its share, and EDF cannot protect the other users of the same frame.
@@ -96,7 +96,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - AXI error responses were ignored, so a failed decoded-data write reported success and a failed HARQ read corrupted the combined prior.
      - Read and write response errors are counted per user, reported in the completion, a failed prior is discarded, and the data or HARQ output is marked not valid.
-     - ``dma`` (SLVERR on reads and writes), ``rate_recovery`` (a HARQ read error discards the prior) and the top-level ``top_err_axi_write`` (data_valid 0 and the write error counted for one user, the other user unchanged).
+     - ``dma`` (SLVERR on reads and writes), ``rate_recovery`` (a HARQ read error discards the prior), the top-level ``top_err_axi_write`` (data_valid 0 and the write error counted for one user, the other user unchanged) and ``top_harq_read_error`` (a HARQ read answered with SLVERR: prior discarded, counted, HARQ_VALID as specified).
    * - F1
      - high
      - N = 2048 with 64 intervals of 24: at cycle 1600 all have arrived but only 24 blocks have started, and the bridge kept the end values of the current interval only, so 39 intervals were bridged from overwritten values.
@@ -111,7 +111,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The interval rules needed reason codes 14, 15 and 16, but INVALID_REASON has four bits, and a count rule could never be the only one broken.
      - The per-frame interval rules are replaced by a grid: range ends on multiples of 32 (reason 15, GRID), K a multiple of 64. Every interval is then at least 32 long, there are at most 50, and the blocks add up to at most 2K + 128 < 2N, with no check across jobs.
-     - ``test_validation_rules`` and ``test_grid_bounds_intervals_and_load`` in the model. The host rule is not built yet.
+     - ``test_validation_rules`` and ``test_grid_bounds_intervals_and_load`` in the model, and the host rule GRID (reason 15) in ``host`` and the model's ``test_grid_reason_last``.
    * - F4
      - high
      - A user with a wrong pilot root raises the pooled noise_var of every user of the frame by 37 dB at N = 2048 and 40 dB, and stays in the pool after its abort.
@@ -131,7 +131,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - With TAP_WINDOW = 480 at N = 2048, blocks of 64 points have no noise taps, so noise_var was 0.
      - TAP_WINDOW is limited to 7N/32, which leaves at least two gap taps in every block.
-     - ``test_every_block_has_noise_taps_at_the_window_bound``. The host rule is not built yet.
+     - ``test_every_block_has_noise_taps_at_the_window_bound``, and the commit rule in ``host`` (TAP_WINDOW up to 7N/32).
    * - F8
      - low
      - The latency formula left out the first interval's position, the intermediate intervals, the layer stage and the zero writes, and its bound was exceeded by a valid frame.
@@ -140,4 +140,4 @@ The plan was reviewed before design work by reviewers who had no part in it and 
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 
-The protocol models of the soft-symbol versions found further cases (codeword made final at release, abort in flight, index freed at codeword final, remap or flip after release, slot reuse before a granted pass starts, admission out of order, flip timing and the write gap). They are listed with their event order in the protocol-model section. Each becomes a directed test when the interference-cancellation loop is built.
+The protocol models of the soft-symbol versions found further cases (codeword made final at release, abort in flight, index freed at codeword final, remap or flip after release, slot reuse before a granted pass starts, admission out of order, flip timing and the write gap). They are listed with their event order in the protocol-model section. The read-pipeline cases (write gap, version select, flip timed from the first write) are directed tests in ``soft_protocol`` and ``detect_pass``. The lifetime cases are directed sections of the ``scheduler`` testbench, where the remap and flip after release are checked from the scheduler's side (the remapper's own side is in ``remap``: release and abort in mid-stream and between the last write and the flip).
