@@ -6,32 +6,39 @@ Every unit has its own self-checking testbench in ``dv/unit/``, and the whole bl
 Unit tests
 ----------
 
-==================== ======================================================================================================
-Test                 What it checks
-==================== ======================================================================================================
-lib_ram              RAM wrappers against a shadow array, including same-address read and write
-lib_fifo             FIFO and skid buffer against a scoreboard with random push, pop and mid-traffic reset
-lib_cmul             complex multiplier against exact integers, ties and saturation
-lib_recip            reciprocal bit-exact against the documented algorithm over every input, and its error bound
-lib_arbiter          round-robin fairness
-bfm                  the bus-functional models against each other, with planted protocol errors
-front_fft            the shared FFT bit-exact and within its bound against numpy.fft at every size
-front_ingress        frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
-                     overflow at one sample every 3 cycles, reset in mid-frame
-front_chest          the channel estimate and noise variance bit-exact, a lost frame, reset in a pilot
-front_chest_noise    the noise variance within 1 dB of the true noise from 10 to 40 dB SNR (known failure)
-front_chest_boundary two users with different channels on one layer, each against its own channel (known failure)
-weights_qr           the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
-weights_backsub      back substitution against the model
-weights_chain        Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
-detect_sweep         routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
-detect_demap         demapper bit-exact for every modulation and edge value
-rate_recovery        deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort
-ldpc                 decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
-host                 registers, commit, every validation reason, completion ring, interrupts, reset mid-traffic
-scheduler            deadline order, one completion per job after its write responses, watchdog, abort, frame release
-dma                  data and order against the memory model, 4 KB splits, window refusals, response errors
-==================== ======================================================================================================
+====================== ======================================================================================================
+Test                   What it checks
+====================== ======================================================================================================
+lib_ram                RAM wrappers against a shadow array, including same-address read and write
+lib_ram_macros         the same wrappers built from the ASAP7 macro models under BNC_ASAP7_MACROS
+lib_fifo               FIFO and skid buffer against a scoreboard with random push, pop and mid-traffic reset
+lib_cmul               complex multiplier against exact integers, ties and saturation
+lib_recip              reciprocal bit-exact against the documented algorithm over every input, and its error bound
+lib_arbiter            round-robin fairness
+bfm                    the bus-functional models against each other, with planted protocol errors
+front_fft              the shared FFT bit-exact and within its bound against numpy.fft at every size
+front_ingress          frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
+                       overflow at one sample every 3 cycles, reset in mid-frame
+front_chest            the per-interval estimate and noise variance bit-exact over nine frames, a lost frame, reset in a pilot
+front_chest_noise      the noise variance within 1 dB of the noise present from 10 to 40 dB SNR
+front_chest_boundary   two users with different channels on one layer, each against its own channel
+front_chest_layers     a different user on every layer with independent channels, each against its own channel
+front_chest_isolation  two users' channels changed, every estimate outside their intervals bit-identical
+front_chest_sizes      back-to-back 2048, 512 and 1024-point frames, and the time to the last channel entry
+weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
+weights_backsub        back substitution against the model
+weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
+detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
+detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass
+remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing
+soft_protocol          soft store, and the read-pipeline counterexamples of the protocol models
+detect_demap           demapper bit-exact for every modulation and edge value
+rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort
+ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
+host                   registers, commit, every validation reason, completion ring, interrupts, reset mid-traffic
+scheduler              deadline order, one completion per job after its write responses, watchdog, abort, frame release
+dma                    data and order against the memory model, 4 KB splits, window refusals, response errors
+====================== ======================================================================================================
 
 Top-level tests
 ---------------
@@ -128,7 +135,7 @@ top_fair_equal   the same with equal weights
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests, a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, coverage measurement, and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, coverage measurement, and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
 
 Mutants
 -------
