@@ -7,7 +7,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from bnc_model import channel, coding, detect, frame, front, host, passes, receiver, scenario  # noqa: E402
+from bnc_model import channel, chest_interval, coding, detect, frame, front, host, passes, receiver, scenario  # noqa: E402
 from bnc_model import schedule  # noqa: E402
 from bnc_model.codes import table_writes  # noqa: E402
 
@@ -130,8 +130,15 @@ def first_pass(plan):
     for plan_frame in plan.frames:
         config = plan_frame.config
         spectra = scenario.fixed_spectra(config, plan.stream.samples, plan_frame.signal.start)
-        estimate = front.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc, config.root,
-                                  plan.tap_window)
+        # the estimator works on the intervals of the jobs that validation admits
+        admitted = []
+        users = [plan.users.get(user, host.User()) for user in range(16)]
+        for job in plan_frame.jobs:
+            if host.validate(job.descriptor, config, users, plan.codes, admitted) == host.REASON_NONE:
+                admitted.append(job.descriptor)
+        ranges = [r for descriptor in admitted for r in descriptor.ranges]
+        estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc,
+                                           config.root, plan.tap_window, ranges)
         sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, plan.noise_floor)
         plan_frame.entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
         outputs = [detect.detect(plan_frame.entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
