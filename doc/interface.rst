@@ -586,7 +586,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - OVERFLOW_COUNT, input overflow samples in the job's frame
    * - 3
      - [31:16]
-     - DROP_COUNT, codewords left without any decode because their LLRs were dropped for lack of quota, plus extra passes whose LLRs were dropped
+     - DROP_COUNT, codewords whose first-pass LLRs were dropped for lack of quota (also when a retry decodes them later), plus extra passes whose LLRs were dropped
    * - 4
      - [7:0]
      - WINDOW_COUNT, DMA requests refused by the window check
@@ -837,7 +837,7 @@ Errors
      - completion with status LATE
    * - LLR quota exhausted
      - rate recovery
-     - the codeword's LLRs are dropped and the codeword is retried once the quota has room, or counted in DROP_COUNT if it gets no decode before its frame's release
+     - the codeword's LLRs are dropped and counted in DROP_COUNT, and the codeword is retried once the quota has room, or is final without a decode if its frame's release comes first
    * - rate-matched length above the exact combining range
      - host, at the head of the queue
      - completion with status INVALID and reason E_RANGE
@@ -867,7 +867,7 @@ Pass scheduling
 
 Every codeword gets one first pass. First-pass decodes are issued in earliest-deadline order, where the deadline of a job is the end of its frame's last data symbol plus LATENCY. The end of the last data symbol is taken as frame start + 4 (D + 1)(N + CP_LEN) cycles, whatever the samples' actual arrival, and LATENCY is read at the frame start. Among codewords with one deadline the order is free. A decode of a later pass is issued only while no first-pass decode waits.
 
-A codeword whose first-pass LLRs were dropped for lack of quota is retried as a per-codeword pass with pass number 0. Retries come before extra passes and are chosen in earliest-deadline order among jobs whose user has quota room, the oldest codeword of the job first. A codeword whose frame's release becomes due before its retry, or whose user's quota is smaller than one codeword, is final without a decode and counts in DROP_COUNT.
+A codeword whose first-pass LLRs were dropped for lack of quota is retried as a per-codeword pass with pass number 0. Retries come before extra passes and are chosen in earliest-deadline order among jobs whose user has quota room, the oldest codeword of the job first. A codeword whose frame's release becomes due before its retry, or whose user's quota is smaller than one codeword, is final without a decode. Its drop was counted in DROP_COUNT when its LLRs were dropped.
 
 Further passes (interference-cancellation passes) are shared among users by deficit round robin. Each decision visits users in ascending cyclic order, starting after the user granted last, until one is granted. A visit of a user with an eligible codeword adds the user's weight to its deficit and grants one pass when the deficit reaches 16, deducting 16. A visit of a user without an eligible codeword sets its deficit to zero. A user's weight is the PASS_WEIGHT of its most recently admitted job, and a user with weight 0 is never granted. No decision is made while no eligible user has a nonzero weight, and none is made while a pass cannot be issued, so deficits do not grow then. Deficits and the position start at zero after reset.
 

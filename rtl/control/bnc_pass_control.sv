@@ -201,11 +201,15 @@ module bnc_pass_control
           o_final_add[job] = o_final_add[job] + 1'b1;
         end
       end
+      // every quota drop of a first pass or an extra pass counts, also when a retry decodes
+      // the codeword later, so that no quota violation goes unreported
       if (i_cw_ready.job == job_t'(job)) begin
+        if (extra_dropped || first_dropped) begin
+          o_drop_add[job] = 1'b1;
+        end
         if (extra_dropped ||
             ((first_dropped || retry_dropped) && (retry_close[job] || retry_closed_r[job]))) begin
           o_final_add[job] = o_final_add[job] + 1'b1;
-          o_drop_add[job] = 1'b1;
           o_drop_undecoded[job] = !extra_dropped;
         end
       end

@@ -804,18 +804,10 @@ def case_quota(seed):
     start(case, case.setup, frames[0], [short, other])
     case.setup.read(host.ERR_STATUS, 0)
     case.setup.write(host.CTRL, 1)
+    # the two dropped codewords are counted and then retried as first passes once pages free up
     completion = short.completion
     completion.drop_count = 2
-    completion.crc_pass = 2
-    completion.decode_fail = 2
-    completion.passes = 2
-    completion.data_valid = 0
     completion.status = host.completion_status(completion)
-    short.unchecked = ("harq_valid",)
-    for index in (1, 3):
-        short.codewords[index].received = None
-        short.codewords[index].sent = None
-    case.untouched_outputs[short.descriptor.tag] = (1, 3)
     case.check_any_order(case.run, [short, other], POLL_TIMEOUT)
     case.finish()
     return case

@@ -1106,7 +1106,7 @@ module tb_scheduler;
     for (int number = 0; number < model[index].num_cw; number++) begin
       cw_model_t entry;
       entry = cws[(model[index].cw_base + number) % NUM_CW];
-      if (entry.first_dropped && !entry.decoded && !entry.in_flight) count++;
+      if (entry.first_dropped) count++;
     end
     return count;
   endfunction
@@ -1121,7 +1121,7 @@ module tb_scheduler;
   function automatic bit fields_match(input int index, input bit watchdog);
     bit same;
     model[index].drops = job_drops(index);
-    if (model[index].drops > model[index].extra_drops) model[index].harq_bad = 1;
+    if (!all_decoded(index)) model[index].harq_bad = 1;
     same = compl.status === expected_status(index, watchdog);
     same &= int'(compl.crc_pass) == model[index].crc;
     same &= int'(compl.decode_fail) == model[index].num_cw - model[index].crc;
@@ -1704,7 +1704,8 @@ module tb_scheduler;
     wait_admitted(frame_a);
     run_frame(frame_a, 0);
     wait_completions(100000);
-    if (!all_decoded(jobs_of[0]) || job_drops(jobs_of[0]) != 0) begin
+    // a retried codeword is decoded and its drop still counts in DROP_COUNT
+    if (!all_decoded(jobs_of[0])) begin
       $fatal(1, "dropped codewords of job %0d not retried", jobs_of[0]);
     end
     if (job_drops(jobs_of[1]) == 0) $fatal(1, "no codeword of job %0d dropped", jobs_of[1]);
