@@ -28,7 +28,7 @@ progress: abc bmc3
 pdr: abc pdr
 
 [script]
-read_slang --ignore-assertions --top bnc_scheduler bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_scheduler.sv
+read_slang --ignore-assertions --top bnc_scheduler bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_job_table.sv bnc_job_account.sv bnc_scheduler.sv
 bmc: read_slang -D NO_BOUND --top bnc_scheduler_fv bnc_pkg.sv bnc_scheduler_fv.sv
 bmc_one: read_slang -D NO_BOUND -G MAX_JOBS=1 -G LIMIT=1 --top bnc_scheduler_fv bnc_pkg.sv bnc_scheduler_fv.sv
 cover: read_slang -D NO_BOUND --top bnc_scheduler_fv bnc_pkg.sv bnc_scheduler_fv.sv
@@ -54,5 +54,7 @@ rtl/control/bnc_cw_table.sv
 rtl/control/bnc_pass_select.sv
 rtl/control/bnc_pass_control.sv
 rtl/control/bnc_dispatch.sv
+rtl/control/bnc_job_table.sv
+rtl/control/bnc_job_account.sv
 rtl/control/bnc_scheduler.sv
 formal/bnc_scheduler_fv.sv

@@ -19,7 +19,7 @@ if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 4 \
     rtl/pkg/bnc_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/lib/bnc_fifo.sv rtl/control/bnc_control_pkg.sv \
     rtl/control/bnc_frame_table.sv rtl/control/bnc_edf_select.sv rtl/control/bnc_drr.sv \
     rtl/control/bnc_cw_table.sv rtl/control/bnc_pass_select.sv rtl/control/bnc_pass_control.sv \
-    rtl/control/bnc_dispatch.sv \
+    rtl/control/bnc_dispatch.sv rtl/control/bnc_job_table.sv rtl/control/bnc_job_account.sv \
     rtl/control/bnc_scheduler.sv formal/bnc_scheduler_fv.sv formal/tb_scheduler_fv.sv \
     --top-module tb_scheduler_fv -Mdir "$out/sim" -o tb_scheduler_fv > "$out/sim.log" 2>&1; then
   echo "FAIL sim build"

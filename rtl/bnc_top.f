@@ -88,6 +88,8 @@ rtl/control/bnc_cw_table.sv
 rtl/control/bnc_pass_select.sv
 rtl/control/bnc_pass_control.sv
 rtl/control/bnc_dispatch.sv
+rtl/control/bnc_job_table.sv
+rtl/control/bnc_job_account.sv
 rtl/control/bnc_scheduler.sv
 rtl/control/bnc_host_frame.sv
 rtl/control/bnc_code_shadow.sv

@@ -76,6 +76,22 @@ package bnc_control_pkg;
   localparam logic [15:0] NOISE_FLOOR_RESET = 16'h0004;
   localparam logic [23:0] BUDGET_OFF = 24'hFF_FFFF;
 
+  // job table states
+  typedef enum logic [2:0] {
+    PHASE_WAIT,
+    PHASE_RUN,
+    PHASE_DRAIN,
+    PHASE_DONE,
+    PHASE_STOPPED
+  } phase_e;
+
+  typedef enum logic [1:0] {
+    END_NONE,
+    END_ABORT,
+    END_WATCHDOG,
+    END_INPUT
+  } end_kind_e;
+
   // serial-number order of frame identifiers
   function automatic logic frame_newer(frame_id_t candidate, frame_id_t reference);
     frame_id_t difference;

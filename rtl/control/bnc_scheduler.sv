@@ -52,92 +52,33 @@ module bnc_scheduler
   localparam int COUNT_W = NUM_CW_JOB_W;
   localparam int OUTSTANDING_W = 11;
 
-  typedef enum logic [2:0] {
-    PHASE_WAIT,
-    PHASE_RUN,
-    PHASE_DRAIN,
-    PHASE_DONE,
-    PHASE_STOPPED
-  } phase_e;
-
-  typedef enum logic [1:0] {
-    END_NONE,
-    END_ABORT,
-    END_WATCHDOG,
-    END_INPUT
-  } end_kind_e;
-
-
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [RECORD_W-1:0] record_t;
-
-  function automatic logic [COLUMN_W-1:0] symbol_columns(logic [E_W-1:0] e_len,
-                                                         modulation_e modulation);
-    logic [31:0] third;
-    case (modulation)
-      MOD_QPSK:  return COLUMN_W'(e_len >> 1);
-      MOD_QAM16: return COLUMN_W'(e_len >> 2);
-      // E / 6 as (E / 2) x ceil(2^17 / 3) / 2^17, exact below 2^17
-      MOD_QAM64: begin
-        third = 32'(e_len >> 1) * 32'd43691;
-        return COLUMN_W'(third >> 17);
-      end
-      default:   return COLUMN_W'(e_len >> 3);
-    endcase
-  endfunction
-
-  function automatic logic [7:0] saturate8(logic [7:0] value, logic increment);
-    return (increment && value != '1) ? value + 1'b1 : value;
-  endfunction
-
-  function automatic logic [15:0] saturate16(logic [15:0] value, logic increment);
-    return (increment && value != '1) ? value + 1'b1 : value;
-  endfunction
-
-  function automatic logic [15:0] saturate_add16(logic [15:0] value, logic [15:0] amount);
-    logic [16:0] total;
-    total = 17'(value) + 17'(amount);
-    return total[16] ? '1 : total[15:0];
-  endfunction
 
   // job table
   logic [NUM_JOBS-1:0] valid_r;
   phase_e [NUM_JOBS-1:0] phase_r;
+  end_kind_e [NUM_JOBS-1:0] end_kind_r;
   record_t [NUM_JOBS-1:0] record_r;
   logic [NUM_JOBS-1:0][15:0] tag_r;
   user_t [NUM_JOBS-1:0] user_r;
   frame_id_t [NUM_JOBS-1:0] frame_r;
   modulation_e [NUM_JOBS-1:0] modulation_r;
-  logic [NUM_JOBS-1:0][NUM_LAYERS-1:0] layer_mask_r;
-  logic [NUM_JOBS-1:0][1:0] last_range_r;
-  sc_range_t [NUM_JOBS-1:0][NUM_RANGES-1:0] ranges_r;
   cw_t [NUM_JOBS-1:0] cw_base_r;
   count_t [NUM_JOBS-1:0] num_cw_r;
   logic [NUM_JOBS-1:0][COLUMN_W-1:0] columns_r;
   logic [NUM_JOBS-1:0][CODE_W-1:0] code_r;
-  logic [NUM_JOBS-1:0][1:0] rv_r;
   cycle_t [NUM_JOBS-1:0] time_r;
   cycle_t [NUM_JOBS-1:0] deadline_r;
   logic [NUM_JOBS-1:0] deadline_valid_r;
+
+  // counters
   count_t [NUM_JOBS-1:0] ready_r;
   count_t [NUM_JOBS-1:0] next_r;
   count_t [NUM_JOBS-1:0] issued_r;
   count_t [NUM_JOBS-1:0] results_r;
   count_t [NUM_JOBS-1:0] final_r;
-  count_t [NUM_JOBS-1:0] crc_r;
-  logic [NUM_JOBS-1:0][15:0] passes_r;
-  logic [NUM_JOBS-1:0][15:0] extra_r;
-  count_t [NUM_JOBS-1:0] decoded_r;
-  logic [NUM_JOBS-1:0][15:0] drops_r;
-  logic [NUM_JOBS-1:0][COUNT_W:0] data_done_r;
   logic signed [NUM_JOBS-1:0][OUTSTANDING_W-1:0] outstanding_r;
-  logic [NUM_JOBS-1:0][7:0] window_r;
-  logic [NUM_JOBS-1:0][7:0] read_error_r;
-  logic [NUM_JOBS-1:0][7:0] write_error_r;
-  logic [NUM_JOBS-1:0] data_bad_r;
-  logic [NUM_JOBS-1:0] harq_bad_r;
-  cycle_t [NUM_JOBS-1:0] first_time_r;
-  end_kind_e [NUM_JOBS-1:0] end_kind_r;
 
   // admission
   logic immediate;
@@ -151,7 +92,6 @@ module bnc_scheduler
   record_t admit_record;
   logic admit;
   logic immediate_valid_r;
-  completion_t immediate_r;
 
   // frame records
   logic [RECORDS-1:0] record_busy;
@@ -204,30 +144,14 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] reserve_hit;
   logic [NUM_JOBS-1:0] skip_hit;
   logic [NUM_JOBS-1:0] abort_hit;
-  logic [NUM_JOBS-1:0] watchdog_hit;
   logic [NUM_JOBS-1:0] pushed;
-  logic [NUM_JOBS-1:0] finished;
-  logic [NUM_JOBS-1:0] decided;
   logic abort_miss_r;
   logic result_take;
   logic result_engine;
   logic result_priority_r;
   decode_result_t result;
 
-  // watchdog scan
-  job_t watch_index_r;
-  logic watch_check_r;
-  job_t watch_job_r;
-  cycle_t watch_time_r;
-  logic watch_compare_r;
-  job_t watch_compare_job_r;
-  cycle_t watch_compare_time_r;
-  cycle_t watch_elapsed_r;
-
   // notifications
-  logic [NUM_JOBS-1:0] notify_r;
-  logic [NUM_JOBS-1:0] notify_set;
-  logic [NUM_JOBS-1:0] notify_grant;
   logic abort_job_valid_r;
   job_t abort_job_r;
 
@@ -236,13 +160,7 @@ module bnc_scheduler
   job_param_t admit_param;
 
   // completions
-  logic [NUM_JOBS-1:0] done_jobs;
-  logic done_found;
-  job_t done_job;
-  logic compl_load;
-  logic compl_valid_r;
-  completion_t compl_r;
-  completion_t job_compl;
+  logic compl_immediate;
 
   // admission
   assign immediate   = i_job.late || i_job.reason != INVALID_NONE;
@@ -272,25 +190,6 @@ module bnc_scheduler
   end
 
   assign admit = i_job_valid && o_job_ready && !immediate;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      immediate_valid_r <= 1'b0;
-      immediate_r <= '0;
-    end else if (i_job_valid && o_job_ready && immediate) begin
-      immediate_valid_r <= 1'b1;
-      immediate_r <= '0;
-      immediate_r.tag <= i_job.desc.tag;
-      immediate_r.user <= i_job.desc.user;
-      immediate_r.frame_id <= i_job.desc.frame_id;
-      immediate_r.status <= i_job.late ? STATUS_LATE : STATUS_INVALID;
-      immediate_r.num_cw <= i_job.desc.num_cw;
-      immediate_r.invalid_reason <= i_job.late ? INVALID_NONE : i_job.reason;
-      immediate_r.done_time <= i_cycle;
-    end else if (compl_load && !done_found) begin
-      immediate_valid_r <= 1'b0;
-    end
-  end
 
   // codeword indices, allocated as a ring and freed in frame order
   always_ff @(posedge i_clk) begin
@@ -398,275 +297,113 @@ module bnc_scheduler
       abort_miss_r <= i_abort_valid && abort_hit == '0;
     end
   end
+  bnc_job_table #(
+      .RECORDS      (RECORDS),
+      .OUTSTANDING_W(OUTSTANDING_W)
+  ) u_job_table (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cycle             (i_cycle),
+      .i_watchdog_limit    (i_watchdog_limit),
+      .i_admit             (admit),
+      .i_admit_slot        (slot),
+      .i_job               (i_job),
+      .i_admit_base        (alloc_r),
+      .i_admit_record      (admit_record),
+      .i_abort_hit         (abort_hit),
+      .i_frame_start       (frame_start),
+      .i_frame_start_record(frame_start_record),
+      .i_orphan            (orphan),
+      .i_frame_end         (frame_end),
+      .i_deadline_valid    (deadline_valid),
+      .i_deadline_record   (deadline_record),
+      .i_deadline          (deadline),
+      .i_retire            (retire),
+      .i_retire_record     (retire_record),
+      .i_issued            (issued_r),
+      .i_results           (results_r),
+      .i_final             (final_r),
+      .i_outstanding       (outstanding_r),
+      .i_detect_open       (detect_open),
+      .i_closed            (closed),
+      .i_publish_open      (publish_open),
+      .i_pushed            (pushed),
+      .i_release_due       (job_release_due),
+      .o_valid             (valid_r),
+      .o_phase             (phase_r),
+      .o_end_kind          (end_kind_r),
+      .o_record            (record_r),
+      .o_tag               (tag_r),
+      .o_user              (user_r),
+      .o_frame             (frame_r),
+      .o_modulation        (modulation_r),
+      .o_cw_base           (cw_base_r),
+      .o_num_cw            (num_cw_r),
+      .o_columns           (columns_r),
+      .o_code              (code_r),
+      .o_time              (time_r),
+      .o_deadline          (deadline_r),
+      .o_deadline_valid    (deadline_valid_r),
+      .o_abort_job_valid   (abort_job_valid_r),
+      .o_abort_job         (abort_job_r),
+      .o_jobs              (o_jobs)
+  );
 
-  // watchdog, one job per cycle over three stages
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      watch_index_r   <= '0;
-      watch_check_r   <= 1'b0;
-      watch_compare_r <= 1'b0;
-    end else begin
-      watch_index_r <= watch_index_r + 1'b1;
-      watch_check_r <= valid_r[watch_index_r] && i_watchdog_limit != '0 &&
-          (phase_r[watch_index_r] == PHASE_WAIT || phase_r[watch_index_r] == PHASE_RUN);
-      watch_compare_r <= watch_check_r;
-    end
-  end
+  assign compl_immediate = i_job_valid && o_job_ready && immediate;
 
-  always_ff @(posedge i_clk) begin
-    watch_job_r <= watch_index_r;
-    watch_time_r <= time_r[watch_index_r];
-    watch_compare_job_r <= watch_job_r;
-    watch_compare_time_r <= watch_time_r;
-    watch_elapsed_r <= i_cycle - watch_time_r;
-  end
-
-  always_comb begin
-    watchdog_hit = '0;
-    if (watch_compare_r && watch_elapsed_r >= i_watchdog_limit && i_watchdog_limit != '0 &&
-        time_r[watch_compare_job_r] == watch_compare_time_r) begin
-      watchdog_hit[watch_compare_job_r] = 1'b1;
-    end
-  end
-
-  // job table
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      valid_r <= '0;
-      phase_r <= '{default: PHASE_WAIT};
-      deadline_valid_r <= '0;
-      end_kind_r <= '{default: END_NONE};
-      notify_r <= '0;
-    end else begin
-      notify_r <= (notify_r & ~notify_grant) | notify_set;
-      for (int job = 0; job < NUM_JOBS; job++) begin
-        // outcome, with abort ahead of watchdog ahead of input errors
-        case (phase_r[job])
-          PHASE_WAIT, PHASE_RUN: begin
-            if (abort_hit[job]) begin
-              phase_r[job] <= PHASE_DRAIN;
-              end_kind_r[job] <= END_ABORT;
-            end else if (watchdog_hit[job]) begin
-              phase_r[job] <= PHASE_DRAIN;
-              end_kind_r[job] <= END_WATCHDOG;
-            end else if (frame_end[record_r[job]]) begin
-              phase_r[job] <= PHASE_DRAIN;
-              end_kind_r[job] <= END_INPUT;
-            end else if (phase_r[job] == PHASE_WAIT && orphan[record_r[job]]) begin
-              phase_r[job] <= PHASE_DONE;
-              end_kind_r[job] <= END_INPUT;
-            end else if (phase_r[job] == PHASE_WAIT && frame_start &&
-                         frame_start_record == record_r[job]) begin
-              phase_r[job] <= PHASE_RUN;
-            end else if (phase_r[job] == PHASE_RUN && finished[job]) begin
-              phase_r[job] <= PHASE_DONE;
-            end
-          end
-          PHASE_DRAIN: begin
-            if (issued_r[job] == results_r[job] && outstanding_r[job] == '0 &&
-                !detect_open[job] && closed[job] && !publish_open[job]) begin
-              phase_r[job] <= PHASE_DONE;
-            end
-          end
-          PHASE_DONE: begin
-            if (pushed[job]) begin
-              phase_r[job] <= PHASE_STOPPED;
-            end
-          end
-          default: ;
-        endcase
-
-        if (retire && valid_r[job] && record_r[job] == retire_record) begin
-          valid_r[job] <= 1'b0;
-        end
-
-        if (deadline_valid && valid_r[job] && record_r[job] == deadline_record) begin
-          deadline_valid_r[job] <= 1'b1;
-        end
-
-        if (admit && slot == job_t'(job)) begin
-          valid_r[job] <= 1'b1;
-          phase_r[job] <= PHASE_WAIT;
-          end_kind_r[job] <= END_NONE;
-          deadline_valid_r[job] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // outcome time, admission time until the outcome is decided
-  always_comb begin
-    notify_set = '0;
-    decided = '0;
-    for (int job = 0; job < NUM_JOBS; job++) begin
-      finished[job] = final_r[job] == num_cw_r[job] && issued_r[job] == results_r[job] &&
-          outstanding_r[job] == '0 && !detect_open[job] && !publish_open[job];
-      if (valid_r[job] && (phase_r[job] == PHASE_WAIT || phase_r[job] == PHASE_RUN)) begin
-        notify_set[job] = abort_hit[job] || watchdog_hit[job] || frame_end[record_r[job]];
-        decided[job] = notify_set[job] || (phase_r[job] == PHASE_WAIT && orphan[record_r[job]]) ||
-            (phase_r[job] == PHASE_RUN && finished[job]);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int job = 0; job < NUM_JOBS; job++) begin
-      if (admit && slot == job_t'(job)) begin
-        time_r[job] <= i_cycle;
-      end else if (decided[job]) begin
-        time_r[job] <= i_cycle;
-      end
-      if (deadline_valid && record_r[job] == deadline_record) begin
-        deadline_r[job] <= deadline;
-      end
-    end
-  end
-
-  // descriptor fields
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tag_r <= '0;
-      user_r <= '0;
-      frame_r <= '0;
-      modulation_r <= '{default: MOD_QPSK};
-      layer_mask_r <= '0;
-      last_range_r <= '0;
-      ranges_r <= '0;
-      cw_base_r <= '0;
-      num_cw_r <= '0;
-      columns_r <= '0;
-      code_r <= '0;
-      rv_r <= '0;
-      record_r <= '0;
-    end else if (admit) begin
-      tag_r[slot] <= i_job.desc.tag;
-      user_r[slot] <= i_job.desc.user;
-      frame_r[slot] <= i_job.desc.frame_id;
-      modulation_r[slot] <= i_job.desc.modulation;
-      layer_mask_r[slot] <= i_job.desc.layer_mask;
-      last_range_r[slot] <= i_job.desc.last_range;
-      ranges_r[slot] <= i_job.desc.ranges;
-      cw_base_r[slot] <= alloc_r;
-      num_cw_r[slot] <= i_job.desc.num_cw;
-      columns_r[slot] <= symbol_columns(i_job.desc.e_len, i_job.desc.modulation);
-      code_r[slot] <= i_job.desc.code;
-      rv_r[slot] <= i_job.desc.rv;
-      record_r[slot] <= admit_record;
-    end
-  end
-
-  // counters
-  always_ff @(posedge i_clk) begin
-    for (int job = 0; job < NUM_JOBS; job++) begin
-      if (admit && slot == job_t'(job)) begin
-        ready_r[job] <= '0;
-        next_r[job] <= '0;
-        issued_r[job] <= '0;
-        results_r[job] <= '0;
-        final_r[job] <= '0;
-        crc_r[job] <= '0;
-        passes_r[job] <= '0;
-        extra_r[job] <= '0;
-        decoded_r[job] <= '0;
-        drops_r[job] <= '0;
-        data_done_r[job] <= '0;
-        outstanding_r[job] <= '0;
-        window_r[job] <= '0;
-        read_error_r[job] <= '0;
-        write_error_r[job] <= '0;
-        data_bad_r[job] <= 1'b0;
-        harq_bad_r[job] <= 1'b0;
-        first_time_r[job] <= '0;
-      end else begin
-        // codewords reported by rate recovery, in index order
-        if (ready_hit[job]) begin
-          ready_r[job] <= ready_r[job] + 1'b1;
-        end
-        drops_r[job] <= saturate_add16(drops_r[job], 16'(drop_add[job]) + 16'(closed_drops[job]));
-
-        // dispatch
-        if (reserve_hit[job] || skip_hit[job]) begin
-          next_r[job] <= next_r[job] + 1'b1;
-        end
-        issued_r[job] <= issued_r[job] + count_t'(reserve_hit[job]) +
-            count_t'(queue_push && queue_job == job_t'(job));
-
-        // decode results
-        if (result_hit[job]) begin
-          results_r[job] <= results_r[job] + 1'b1;
-          if (!result.dropped) begin
-            passes_r[job] <= saturate16(passes_r[job], 1'b1);
-            extra_r[job]  <= saturate16(extra_r[job], result_extra);
-            if (!result_extra) begin
-              decoded_r[job] <= decoded_r[job] + 1'b1;
-            end
-            if (result.crc_ok) begin
-              crc_r[job] <= crc_r[job] + 1'b1;
-            end
-          end
-        end
-        final_r[job] <= final_r[job] + count_t'(final_add[job]) + closed_final[job];
-
-        // Writes are counted when a result announces them and again when
-        // their responses arrive, in either order.
-        outstanding_r[job] <= outstanding_r[job] +
-            (result_hit[job] ?
-            OUTSTANDING_W'(result.data_written) + OUTSTANDING_W'(result.harq_written) : '0) -
-            ((done_hit[job] && !i_dma_done.is_read) ? OUTSTANDING_W'(1) : '0);
-
-        // write and read responses
-        if (done_hit[job]) begin
-          window_r[job] <= saturate8(window_r[job], i_dma_done.window);
-          if (i_dma_done.is_read) begin
-            read_error_r[job] <= saturate8(read_error_r[job], i_dma_done.error);
-          end else begin
-            write_error_r[job] <= saturate8(write_error_r[job], i_dma_done.error);
-          end
-          if (!i_dma_done.is_read && i_dma_done.client != 2'(DMA_WRITER_HARQ)) begin
-            data_done_r[job] <= data_done_r[job] + 1'b1;
-            if (data_done_r[job] + 1'b1 == (COUNT_W + 1)'(num_cw_r[job])) begin
-              first_time_r[job] <= i_cycle;
-            end
-          end
-        end
-
-        // validity of the outputs
-        if (done_hit[job] && (i_dma_done.error || i_dma_done.window)) begin
-          if (!i_dma_done.is_read && i_dma_done.client != 2'(DMA_WRITER_HARQ)) begin
-            data_bad_r[job] <= 1'b1;
-          end else begin
-            harq_bad_r[job] <= 1'b1;
-          end
-        end
-        if ((i_cw_ready_valid && i_cw_ready.job == job_t'(job) && i_cw_ready.partial &&
-             valid_r[job]) || drop_undecoded[job] || closed_drops[job] != '0) begin
-          harq_bad_r[job] <= 1'b1;
-        end
-        if (result_hit[job] && !result.dropped && !result.crc_ok && !result.harq_written) begin
-          harq_bad_r[job] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  // notifications to rate recovery and the decoders, one per cycle
-  always_comb begin
-    notify_grant = notify_r & (~notify_r + 1'b1);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      abort_job_valid_r <= 1'b0;
-      abort_job_r <= '0;
-    end else begin
-      abort_job_valid_r <= notify_r != '0;
-      for (int job = 0; job < NUM_JOBS; job++) begin
-        if (notify_grant[job]) begin
-          abort_job_r <= job_t'(job);
-        end
-      end
-    end
-  end
+  bnc_job_account #(
+      .RECORDS      (RECORDS),
+      .OUTSTANDING_W(OUTSTANDING_W)
+  ) u_job_account (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cycle             (i_cycle),
+      .i_immediate_load    (compl_immediate),
+      .i_job               (i_job),
+      .i_admit             (admit),
+      .i_admit_slot        (slot),
+      .i_valid             (valid_r),
+      .i_phase             (phase_r),
+      .i_end_kind          (end_kind_r),
+      .i_record            (record_r),
+      .i_tag               (tag_r),
+      .i_user              (user_r),
+      .i_frame             (frame_r),
+      .i_cw_base           (cw_base_r),
+      .i_num_cw            (num_cw_r),
+      .i_time              (time_r),
+      .i_record_input_error(record_input_error),
+      .i_record_overflow   (record_overflow),
+      .i_ready_hit         (ready_hit),
+      .i_result_hit        (result_hit),
+      .i_done_hit          (done_hit),
+      .i_reserve_hit       (reserve_hit),
+      .i_skip_hit          (skip_hit),
+      .i_queue_push        (queue_push),
+      .i_queue_job         (queue_job),
+      .i_result_take       (result_take),
+      .i_result            (result),
+      .i_result_extra      (result_extra),
+      .i_final_add         (final_add),
+      .i_drop_add          (drop_add),
+      .i_drop_undecoded    (drop_undecoded),
+      .i_closed_final      (closed_final),
+      .i_closed_drops      (closed_drops),
+      .i_cw_ready_valid    (i_cw_ready_valid),
+      .i_cw_ready          (i_cw_ready),
+      .i_dma_done          (i_dma_done),
+      .o_ready             (ready_r),
+      .o_next              (next_r),
+      .o_issued            (issued_r),
+      .o_results           (results_r),
+      .o_final             (final_r),
+      .o_outstanding       (outstanding_r),
+      .o_pushed            (pushed),
+      .o_immediate_valid   (immediate_valid_r),
+      .o_compl_valid       (o_compl_valid),
+      .i_compl_ready       (i_compl_ready),
+      .o_compl             (o_compl)
+  );
 
   // first passes in earliest-deadline order
   always_comb begin
@@ -707,105 +444,6 @@ module bnc_scheduler
       .i_result_take    (result_take),
       .i_result_engine  (result_engine)
   );
-
-  // completions
-  always_comb begin
-    done_found = 1'b0;
-    done_job   = '0;
-    for (int job = NUM_JOBS - 1; job >= 0; job--) begin
-      done_jobs[job] = valid_r[job] && phase_r[job] == PHASE_DONE;
-      if (done_jobs[job]) begin
-        done_found = 1'b1;
-        done_job   = job_t'(job);
-      end
-    end
-  end
-
-  assign compl_load = (!compl_valid_r || i_compl_ready) && (done_found || immediate_valid_r);
-
-  always_comb begin
-    pushed = '0;
-    if (compl_load && done_found) begin
-      pushed[done_job] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    logic input_error;
-    job_compl = '0;
-    input_error = end_kind_r[done_job] == END_INPUT || record_input_error[record_r[done_job]];
-    job_compl.tag = tag_r[done_job];
-    job_compl.user = user_r[done_job];
-    job_compl.frame_id = frame_r[done_job];
-    job_compl.num_cw = num_cw_r[done_job];
-    job_compl.crc_pass = crc_r[done_job];
-    job_compl.decode_fail = num_cw_r[done_job] - crc_r[done_job];
-    job_compl.passes = passes_r[done_job];
-    job_compl.overflow_count = record_overflow[record_r[done_job]];
-    job_compl.drop_count = drops_r[done_job];
-    job_compl.window_count = window_r[done_job];
-    job_compl.read_error_count = read_error_r[done_job];
-    job_compl.write_error_count = write_error_r[done_job];
-    job_compl.invalid_reason = INVALID_NONE;
-    job_compl.harq_valid = !harq_bad_r[done_job] && decoded_r[done_job] == num_cw_r[done_job];
-    job_compl.data_valid = !data_bad_r[done_job] && decoded_r[done_job] == num_cw_r[done_job];
-    job_compl.input_error = input_error;
-    job_compl.first_pass_time = first_time_r[done_job];
-    job_compl.done_time = time_r[done_job];
-    job_compl.extra_passes = extra_r[done_job];
-    if (end_kind_r[done_job] == END_ABORT) begin
-      job_compl.status = STATUS_ABORT;
-    end else if (end_kind_r[done_job] == END_WATCHDOG) begin
-      job_compl.status = STATUS_WATCHDOG;
-    end else if (input_error) begin
-      job_compl.status = STATUS_INPUT_ERROR;
-    end else if (window_r[done_job] != '0) begin
-      job_compl.status = STATUS_WINDOW;
-    end else if (read_error_r[done_job] != '0 || write_error_r[done_job] != '0) begin
-      job_compl.status = STATUS_AXI_ERROR;
-    end else if (drops_r[done_job] != '0) begin
-      job_compl.status = STATUS_QUOTA;
-    end else if (crc_r[done_job] != num_cw_r[done_job]) begin
-      job_compl.status = STATUS_DECODE_FAIL;
-    end else begin
-      job_compl.status = STATUS_OK;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      compl_valid_r <= 1'b0;
-      compl_r <= '0;
-    end else if (compl_load) begin
-      compl_valid_r <= 1'b1;
-      compl_r <= done_found ? job_compl : immediate_r;
-    end else if (i_compl_ready) begin
-      compl_valid_r <= 1'b0;
-    end
-  end
-
-  assign o_compl_valid = compl_valid_r && i_rst_n;
-  assign o_compl = compl_r;
-
-  // job table as seen by the sweep
-  always_comb begin
-    for (int job = 0; job < NUM_JOBS; job++) begin
-      o_jobs[job].valid = valid_r[job];
-      o_jobs[job].frame_id = frame_r[job];
-      o_jobs[job].user = user_r[job];
-      o_jobs[job].modulation = modulation_r[job];
-      o_jobs[job].layer_mask = layer_mask_r[job];
-      o_jobs[job].last_range = last_range_r[job];
-      o_jobs[job].ranges = ranges_r[job];
-      o_jobs[job].cw_base = cw_base_r[job];
-      o_jobs[job].num_cw = num_cw_r[job];
-      o_jobs[job].columns = columns_r[job];
-      o_jobs[job].code = code_r[job];
-      o_jobs[job].rv = rv_r[job];
-      o_jobs[job].release_due = job_release_due[job];
-      o_jobs[job].stopped = phase_r[job] == PHASE_STOPPED;
-    end
-  end
 
   assign o_abort_miss = abort_miss_r;
   assign o_abort_job_valid = abort_job_valid_r;
@@ -892,28 +530,11 @@ module bnc_scheduler
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_compl_valid && !i_compl_ready |=> o_compl_valid && $stable(
-      o_compl
-  ));
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_decode_valid && !i_decode_ready |=> o_decode_valid && $stable(
       o_decode
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pushed));
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cw_r <= (CW_W + 1)'(NUM_CW));
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_hit != '0 |-> i_cw_ready.cw == cw_base_r[i_cw_ready.job] +
-      CW_W'(ready_r[i_cw_ready.job]));
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_hit != '0 |-> ready_r[i_cw_ready.job] != num_cw_r[i_cw_ready.job]);
-
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      result_take |-> valid_r[result.job] && issued_r[result.job] != results_r[result.job]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dma_done_valid |-> valid_r[i_dma_done.job] && phase_r[i_dma_done.job] != PHASE_STOPPED);
@@ -921,79 +542,18 @@ module bnc_scheduler
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_event |-> !records_full);
 
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        retire && valid_r[job] && record_r[job] == retire_record |->
-        phase_r[job] == PHASE_STOPPED);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[job] |-> issued_r[job] >= results_r[job] && final_r[job] <= num_cw_r[job]);
-
     // the next data symbol overwrites the frame's first slot only after its detection reads
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         valid_r[job] && record_slot_reused[record_r[job]] |-> !detect_open[job]);
-
-    // a job that left the job table never completes again
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        phase_r[job] == PHASE_STOPPED |=> phase_r[job] == PHASE_STOPPED || !valid_r[job] ||
-        $past(
-        admit && slot == job_t'(job)
-    ));
   end
 
 `ifndef SYNTHESIS
-  // completion and progress, proved at the ports by formal/bnc_scheduler_fv.sv
-  localparam int WATCHDOG_SLACK = 40;
-
-  logic [NUM_JOBS-1:0] ever_admitted_r;
-  logic [NUM_JOBS-1:0] formed_r;
-  cycle_t limit_r;
-  cycle_t limit_cycle_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ever_admitted_r <= '0;
-      formed_r <= '0;
-      limit_r <= i_watchdog_limit;
-      limit_cycle_r <= i_cycle;
-    end else begin
-      for (int job = 0; job < NUM_JOBS; job++) begin
-        if (admit && slot == job_t'(job)) begin
-          ever_admitted_r[job] <= 1'b1;
-          formed_r[job] <= 1'b0;
-        end else if (pushed[job]) begin
-          formed_r[job] <= 1'b1;
-        end
-      end
-      limit_r <= i_watchdog_limit;
-      if (i_watchdog_limit != limit_r) begin
-        limit_cycle_r <= i_cycle;
-      end
-    end
-  end
-
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_decode_valid |-> valid_r[o_decode.job] && phase_r[o_decode.job] != PHASE_STOPPED &&
       issued_r[o_decode.job] != results_r[o_decode.job]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_decode_valid |-> count_t'(o_decode.cw - cw_base_r[o_decode.job]) < num_cw_r[o_decode.job]);
-
-  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_progress_checks
-    cycle_t elapsed;
-
-    // The watchdog limit can change under a live job, so the bound also
-    // restarts at the last change.
-    assign elapsed = (i_cycle - time_r[job]) < (i_cycle - limit_cycle_r) ?
-        i_cycle - time_r[job] : i_cycle - limit_cycle_r;
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pushed[job] |-> ever_admitted_r[job] && !formed_r[job]);
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        valid_r[job] && (phase_r[job] == PHASE_WAIT || phase_r[job] == PHASE_RUN) &&
-        i_watchdog_limit != '0 && i_watchdog_limit == limit_r |->
-        elapsed <= i_watchdog_limit + cycle_t'(WATCHDOG_SLACK));
-  end
 `endif
 
 endmodule

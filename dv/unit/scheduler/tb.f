@@ -9,6 +9,8 @@ rtl/control/bnc_cw_table.sv
 rtl/control/bnc_pass_select.sv
 rtl/control/bnc_pass_control.sv
 rtl/control/bnc_dispatch.sv
+rtl/control/bnc_job_table.sv
+rtl/control/bnc_job_account.sv
 rtl/control/bnc_scheduler.sv
 dv/bfm/bnc_watchdog.sv
 dv/unit/scheduler/tb_scheduler.sv
