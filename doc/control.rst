@@ -62,7 +62,11 @@ Scheduler
    * - Module
      - Function
    * - ``bnc_scheduler``
-     - admission, job table, per-job accounting, watchdog, abort, stop notices, completions
+     - admission, codeword index ring, decode result arbitration, abort matching
+   * - ``bnc_job_table``
+     - job table, descriptor fields, watchdog, job outcome, stop notices
+   * - ``bnc_job_account``
+     - per-job counters, completion records, late and invalid completions
    * - ``bnc_frame_table``
      - 16 frame records in start order, deadlines, input errors, ring slots, weight-ring use, release
    * - ``bnc_dispatch``
