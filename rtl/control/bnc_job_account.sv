@@ -152,9 +152,8 @@ module bnc_job_account
         if (i_ready_hit[job]) begin
           ready_r[job] <= ready_r[job] + 1'b1;
         end
-        drops_r[job] <= saturate_add16(
-            drops_r[job], 16'(i_drop_add[job]) + 16'(i_closed_drops[job])
-        );
+        // a codeword closed while waiting for its retry was counted when it was dropped
+        drops_r[job] <= saturate_add16(drops_r[job], 16'(i_drop_add[job]));
 
         // dispatch
         if (i_reserve_hit[job] || i_skip_hit[job]) begin
