@@ -41,7 +41,7 @@ This is the resource mapping of the datapath specification, with C = ``num_cw`` 
 Owner map and codeword starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A pass reads it with a latency of one cycle. A pass never reads the slot that the sweep is writing, because a slot passes to the next frame only after every pass of the old frame has reported done, and an assertion checks it.
+The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A subcarrier's word is written in the cycle after its second half is routed, so the sweep writes a slot at most every other cycle. A pass reads it with a latency of one cycle. Each slot is a single-port RAM, and an assertion checks that no slot is written and read in the same cycle. A pass can walk the slot that the sweep is writing for the same frame, because a codeword near the start of a symbol can be decoded and granted a pass before the sweep reaches the symbol's last subcarrier. The pass then holds its step for one cycle (see `Sharing the datapath`_). A pass never meets a write for a later frame, because a slot passes to the next frame only after every pass of the old frame has reported done.
 
 When a resource element lands at column 0, the codeword's start position is recorded: the slot, the symbol index j, the subcarrier k and the layer l (21 bits, ``{slot, j, k, l}``). Two codewords can start in one cycle, so each of the two lanes writes its own RAM and a bit per codeword names the RAM with the newer record. The record goes out on ``o_cw_start`` in the same cycle for the remapper's copy. A pass reads it with a latency of one cycle.
 
@@ -76,7 +76,7 @@ Layer m of the subcarrier uses the soft value that returns when the pass number 
 Sharing the datapath
 ~~~~~~~~~~~~~~~~~~~~
 
-The sweep has priority. A pass takes a step only in a cycle in which it is walking, it did not step in the previous cycle, the output buffer has room for two beats (a step reserves them as a sweep subcarrier does), and the sweep is not busy. The sweep is busy when it has an owned subcarrier whose weight entry is readable and whose beats have room, and in the cycle after it issues an owned subcarrier. A step holds off the sweep's issue for the next two cycles, so that ring reads and datapath halves of the two never overlap.
+The sweep has priority. A pass takes a step only in a cycle in which it is walking, it did not step in the previous cycle, the output buffer has room for two beats (a step reserves them as a sweep subcarrier does), the sweep is not busy, and the sweep is not writing an owner word to the slot that the step reads. The sweep is busy when it has an owned subcarrier whose weight entry is readable and whose beats have room, and in the cycle after it issues an owned subcarrier. A step holds off the sweep's issue for the next two cycles, so that ring reads and datapath halves of the two never overlap.
 
 A pass therefore advances only in cycles that the sweep leaves free: unowned subcarriers, waits for weights, symbol preparation and idle time. A sweep subcarrier that becomes ready waits at most two cycles (one subcarrier slot) for a pass step already issued, and the pass resumes as soon as the sweep stops being busy. Nothing bounds the time a pass waits behind the sweep.
 
@@ -315,7 +315,7 @@ Port                         Dir    Use
 Timing
 ------
 
-The figures below were measured in the unit testbenches with the consumer always ready (``make unit-detect_sweep``, ``make unit-detect_pass`` and ``make unit-detect_demap``). A beat is counted from the cycle in which it is offered. In ``detect_pass`` a frame's two symbols are announced in mid-pass while its weight path still reports one entry every 7 cycles. The sweep of the first symbol chases the weights, 102 pass steps fit between its reads, and each sweep read still comes at most 5 cycles after its entry is reported (3 cycles of that are the detector's own report delay and issue).
+The figures below were measured in the unit testbenches with the consumer always ready (``make unit-detect_sweep``, ``make unit-detect_pass`` and ``make unit-detect_demap``). A beat is counted from the cycle in which it is offered. In ``detect_pass`` a frame's two symbols are announced in mid-pass while its weight path still reports one entry every 7 cycles. The sweep of the first symbol chases the weights, 76 pass steps fit between its reads, and each sweep read still comes at most 5 cycles after its entry is reported (3 cycles of that are the detector's own report delay and issue).
 
 ==================================================== ==================================
 Figure                                               Value
@@ -348,7 +348,7 @@ Verification
 Testbench            Checks and results
 ==================== =======================================================================================================
 ``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
-``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 22 passes run in four groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of |g_nm|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.1 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
+``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 23 passes run in five groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of |g_nm|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.1 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
 ``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream and between the last write and the flip (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
 ``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and a write offered in a read cycle that waits one cycle and is not lost. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (two reads hold back the third and fourth write, both find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).

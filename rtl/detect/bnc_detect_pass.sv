@@ -18,6 +18,8 @@ module bnc_detect_pass
     input  logic        [ NUM_SLOTS-1:0][2:0] i_slot_layers,
     input  logic                              i_sweep_busy,
     input  logic                              i_room,
+    input  logic                              i_owner_wr_valid,
+    input  slot_t                             i_owner_wr_slot,
     output logic                              o_step,
     output logic                              o_hold,
     output logic                              o_owner_rd_valid,
@@ -166,8 +168,11 @@ module bnc_detect_pass
 
   // the sweep keeps priority, and a step leaves two cycles for the datapath
   logic step_r;
+  logic owner_write_hit;
 
-  assign step   = state_r == STATE_WALK && !i_sweep_busy && i_room && !step_r;
+  // each owner-map slot is a single-port RAM, so the step waits out the sweep's write to its slot
+  assign owner_write_hit = i_owner_wr_valid && i_owner_wr_slot == slot_r;
+  assign step = state_r == STATE_WALK && !i_sweep_busy && i_room && !step_r && !owner_write_hit;
   assign o_step = step;
 
   always_ff @(posedge i_clk) begin

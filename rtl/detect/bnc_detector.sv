@@ -179,6 +179,8 @@ module bnc_detector
       .i_slot_layers    (slot_layers),
       .i_sweep_busy     (sweep_busy),
       .i_room           (room),
+      .i_owner_wr_valid (owner_wr_valid),
+      .i_owner_wr_slot  (owner_wr_slot),
       .o_step           (pass_step),
       .o_hold           (pass_hold),
       .o_owner_rd_valid (owner_rd_valid),

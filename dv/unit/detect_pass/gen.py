@@ -51,16 +51,18 @@ MODULATION = {2: 0, 4: 1, 6: 2, 8: 3}
 NOT_PUBLISHED = {11: SOFT_NONE, 21: SOFT_ABORTED, 32: SOFT_NONE, 45: SOFT_ABORTED}
 
 # groups of passes (cw, job, pass). A flip (cw, state, version, soft read after which it
-# lands) belongs to the group's last pass.
+# lands) belongs to the group's last pass. A group with late_written waits until that many
+# weight entries of the late frame are reported, so that its pass walks a slot the sweep writes.
 GROUPS = [
     {"passes": [(3, 0, 1), (10, 1, 1), (22, 2, 1), (31, 6, 1), (40, 3, 1), (44, 3, 1),
                 (51, 4, 1), (60, 5, 1), (70, 7, 1)],
      "late_after": (7, 3)},
+    {"passes": [(80, 8, 1)], "late_written": 40},
     {"passes": [(5, 0, 0), (48, 3, 0), (71, 7, 0)]},
     {"passes": [(2, 0, 2), (20, 2, 2), (41, 3, 2), (52, 4, 2), (70, 7, 2), (71, 7, 2),
                 (72, 7, 2), (34, 6, 2), (1, 0, 2)],
      "unpublished": [10], "flip": (10, SOFT_PUBLISHED, 1, 1), "confident": [70, 71, 72],
-     "stop_after": (3, 1)},
+     "stop_after": (3, 1), "new_pass": True},
     {"passes": [(20, 2, 2)], "flip": (10, SOFT_PUBLISHED, 0, 1)},
 ]
 
@@ -311,10 +313,13 @@ def main():
     pass_beats = 0
     difference_negative = 0
     difference_lanes = 0
+    with open(os.path.join(outdir, "group_waits.txt"), "w") as handle:
+        for group_index, group in enumerate(GROUPS):
+            handle.write("%d %d\n" % (group_index, group.get("late_written", 0)))
     for group_index, group in enumerate(GROUPS):
         for cw in group.get("unpublished", []):
             table[cw] = (SOFT_NONE, table[cw][1])
-        if group_index == 2:
+        if group.get("new_pass"):
             # a new pass of every published codeword: the other version now holds it
             for cw in all_cws:
                 if table[cw][0] == SOFT_PUBLISHED:

@@ -119,6 +119,7 @@ module tb_detect_pass;
   int step_slot[MAX_PASSES][MAX_STEPS];
   int step_sc[MAX_PASSES][MAX_STEPS];
   cw_soft_t group_table[MAX_GROUPS][NUM_CW];
+  int group_wait[MAX_GROUPS];
 
   task automatic load();
     int handle;
@@ -290,6 +291,15 @@ module tb_detect_pass;
           state: soft_state_e'(values[2]),
           version: values[3][0]
       };
+    end
+    $fclose(handle);
+
+    for (int group = 0; group < MAX_GROUPS; group++) group_wait[group] = 0;
+    handle = $fopen({outdir, "/group_waits.txt"}, "r");
+    while ($fscanf(
+        handle, "%d %d", values[0], values[1]
+    ) == 2) begin
+      group_wait[values[0]] = values[1];
     end
     $fclose(handle);
 
@@ -603,7 +613,8 @@ module tb_detect_pass;
 
     if (rst_n) begin
       if (sym_rd_valid != weight_rd_valid) $fatal(1, "ring reads not paired");
-      if (sym_rd_valid && late_slot(int'(sym_rd_slot))) begin
+      // a pass of the late frame reads its slots too, always together with a soft-store read
+      if (sym_rd_valid && !soft_rd_valid && late_slot(int'(sym_rd_slot))) begin
         int offset;
         offset = (int'(weight_rd_entry) - frame_base[late_frame] + RING_ENTRIES) % RING_ENTRIES;
         if (offset != int'(sym_rd_sc) || offset >= late_written) begin
@@ -646,7 +657,14 @@ module tb_detect_pass;
     end
     if (rst_n && dones_seen >= done_expected && passes_done == passes_offered &&
         passes_offered < pass_count && pass_group[passes_offered] != group_current &&
-        !(pass_valid && !pass_ready)) begin
+        late_written >= group_wait[pass_group[passes_offered]] && !(pass_valid && !pass_ready)) begin
+      if (group_wait[pass_group[passes_offered]] != 0)
+        $display(
+            "detector: group %0d offered at cycle %0d with %0d late weight entries written",
+            pass_group[passes_offered],
+            cycle,
+            late_written
+        );
       group_current = pass_group[passes_offered];
       for (int cw = 0; cw < NUM_CW; cw++) cw_soft[cw] <= group_table[group_current][cw];
     end
