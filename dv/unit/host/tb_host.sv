@@ -538,6 +538,9 @@ module tb_host;
   function automatic desc_t base_desc(input int tag, input int user, input int first,
                                       input int width);
     desc_t desc;
+    // the base range lies on the 32-subcarrier allocation grid
+    first = first / 32 * 32;
+    width = (width + 31) / 32 * 32;
     desc = '{default: 0};
     desc.tag = tag;
     desc.user = user;
@@ -857,7 +860,8 @@ module tb_host;
           '{15, 1, 256, 2, 896, 2, 2, 1},
           '{17, 1, 32, 2, 895, 2, 139, 3},
           '{18, 1, 32, 2, 2, 2, 139, 3},
-          '{19, 1, 32, 2, 0, 2, 139, 3}
+          '{19, 1, 32, 2, 0, 2, 139, 3},
+          '{22, 2, 64, 2, 1568, 4, 839, 25}
       };
       foreach (cases[index]) begin
         bit valid;
@@ -885,14 +889,18 @@ module tb_host;
           expect_read(REG_ERR_STATUS, 32'h1, 32'h1, "commit invalid");
         end
       end
-      // tap window limit
-      set_config(16, 0, 16, 1, 448, 1, 139, 3, 129);
+      // tap window limit, 7N/32
+      set_config(16, 0, 16, 1, 448, 1, 139, 3, 113);
       write(REG_ERR_STATUS, '1);
       write(REG_FRAME_COMMIT, 1);
       expect_read(REG_ERR_STATUS, 32'h1, 32'h1, "tap window");
+      set_config(21, 0, 16, 1, 448, 1, 139, 3, 112);
+      write(REG_ERR_STATUS, '1);
+      write(REG_FRAME_COMMIT, 1);
+      expect_read(REG_FRAME_ARMED, 32'h8000_0015, '1, "tap window at its limit");
     end
-    expect_read(REG_FRAME_ARMED, 32'h8000_0012, '1, "last valid commit stays armed");
-    commit_config(20, 2, 64, 4, 1200, 4);
+    expect_read(REG_FRAME_ARMED, 32'h8000_0015, '1, "last valid commit stays armed");
+    commit_config(20, 2, 64, 4, 1216, 4);
     expect_read(REG_STATUS, 32'h1, 32'h3, "armed, no frame yet");
     write(REG_IRQ_ENABLE, 32'hF);
     frame_start();
@@ -1190,19 +1198,26 @@ module tb_host;
     // rate-matched length at and past the combining range, 66 Ncb or 61 Ncb with a prior
     load_code(4, 2, 7, 13, 4);
     commit_config(60, 2, 64, 2, 1600, 1);
+    // An allocation that holds exactly 66 or 61 Ncb of this code cannot lie on the
+    // 32-subcarrier grid, so these two jobs end at GRID, which is checked after E_RANGE and
+    // CAPACITY and so shows that neither fired at the limit.
     desc = base_desc(tag++, 1, 0, 792);
+    desc.first[0] = 0;
+    desc.last[0] = 791;
     desc.modulation = 3;
     desc.code = 2;
     desc.num_cw = 1;
     desc.e_len = 66 * 192;
-    check_reason(desc, INVALID_NONE, "E at 66 Ncb");
+    check_reason(desc, INVALID_GRID, "E at 66 Ncb");
     desc = base_desc(tag++, 2, 792, 732);
+    desc.first[0] = 792;
+    desc.last[0] = 1523;
     desc.modulation = 3;
     desc.code = 2;
     desc.num_cw = 1;
     desc.new_data = 0;
     desc.e_len = 61 * 192;
-    check_reason(desc, INVALID_NONE, "E at 61 Ncb with a prior");
+    check_reason(desc, INVALID_GRID, "E at 61 Ncb with a prior");
     desc = base_desc(tag++, 3, 1524, 8);
     desc.modulation = 3;
     desc.code = 2;
