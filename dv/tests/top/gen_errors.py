@@ -869,22 +869,23 @@ def case_e_range(seed):
 
     users = [case.users.get(user, host.User()) for user in range(16)]
     for job in (over, over_prior):
-        if host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, []) != host.REASON_NONE:
+        if host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, []) != E_RANGE:
             raise ValueError(f"{job.note}: fails another rule")
         job.reason = E_RANGE
         case.jobs.append(job)
         job.completion = host.Completion(tag=job.descriptor.tag, user=job.descriptor.user, frame_id=1,
                                          num_cw=job.descriptor.num_cw, invalid_reason=E_RANGE, status=host.INVALID)
-    admitted = []
+    # An allocation that holds exactly 66 or 61 Ncb of this code is off the 32-subcarrier grid,
+    # so the jobs at the limit end at GRID, which comes after E_RANGE in the reason order and so
+    # shows that E_RANGE did not fire at the limit.
     for job in (at_limit, at_prior):
-        if host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, admitted) != host.REASON_NONE:
-            raise ValueError(f"{job.note}: not valid")
-        admitted.append(job.descriptor)
+        if host.validate(job.descriptor, config, users, {CODE_ENTRY: CODE}, []) != host.REASON_GRID:
+            raise ValueError(f"{job.note}: fails another rule")
+        job.reason = host.REASON_GRID
         case.jobs.append(job)
         job.completion = host.Completion(tag=job.descriptor.tag, user=job.descriptor.user, frame_id=1,
-                                         num_cw=job.descriptor.num_cw, status=host.WATCHDOG_STATUS,
-                                         decode_fail=job.descriptor.num_cw)
-        job.unchecked = ("input_error", "harq_valid")
+                                         num_cw=job.descriptor.num_cw, invalid_reason=host.REASON_GRID,
+                                         status=host.INVALID)
 
     case.base_setup()
     setup = case.setup
@@ -893,9 +894,7 @@ def case_e_range(seed):
     for job in (over, over_prior, at_limit, at_prior):
         case.push(setup, job)
     case.wait_queue(setup)
-    case.check_immediate(setup, [over, over_prior])
-    setup.comment("the jobs at the limit are admitted and end by watchdog, because their frame never comes")
-    case.check_any_order(setup, [at_limit, at_prior], 20000)
+    case.check_immediate(setup, [over, over_prior, at_limit, at_prior])
     case.finish()
     return case
 

@@ -146,7 +146,7 @@ def main():
         plan.noise_floor = 1
         wanted = 2
     else:
-        plan = build(2 if args.seed is None else args.seed)
+        plan = build(1 if args.seed is None else args.seed)
         wanted = 1
     pass_tests.transmit(plan)
     pass_tests.first_pass(plan)
