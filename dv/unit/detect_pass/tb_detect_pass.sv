@@ -121,6 +121,10 @@ module tb_detect_pass;
   cw_soft_t group_table[MAX_GROUPS][NUM_CW];
   int group_wait[MAX_GROUPS];
 
+  int job_column[NUM_JOBS];
+
+  `include "bnc_detect_jobs.svh"
+
   task automatic load();
     int handle;
     int values[20];
@@ -129,7 +133,6 @@ module tb_detect_pass;
     logic [LANE_W-1:0] words[4];
     real numbers[20];
     int valid;
-    int index;
 
     handle = $fopen({outdir, "/scenario.txt"}, "r");
     while ($fscanf(
@@ -154,45 +157,7 @@ module tb_detect_pass;
     end
     $fclose(handle);
 
-    jobs   = '0;
-    handle = $fopen({outdir, "/jobs.txt"}, "r");
-    while ($fscanf(
-        handle,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-        values[0],
-        values[1],
-        values[2],
-        values[3],
-        values[4],
-        values[5],
-        values[6],
-        values[7],
-        values[8],
-        values[9],
-        values[10],
-        values[11],
-        values[12],
-        values[13],
-        values[14],
-        values[15],
-        values[16]
-    ) == 17) begin
-      index = values[0];
-      jobs[index].valid = 1'b1;
-      jobs[index].frame_id = frame_id_t'(values[1]);
-      jobs[index].user = user_t'(index);
-      jobs[index].modulation = modulation_e'(values[2]);
-      jobs[index].layer_mask = NUM_LAYERS'(values[3]);
-      jobs[index].last_range = 2'(values[4]);
-      for (int range = 0; range < NUM_RANGES; range++) begin
-        jobs[index].ranges[range].first = sc_t'(values[5+2*range]);
-        jobs[index].ranges[range].last  = sc_t'(values[6+2*range]);
-      end
-      jobs[index].cw_base = cw_t'(values[13]);
-      jobs[index].num_cw  = NUM_CW_JOB_W'(values[14]);
-      jobs[index].columns = COLUMN_W'(values[15]);
-    end
-    $fclose(handle);
+    load_jobs({outdir, "/jobs.txt"}, jobs, job_column);
 
     handle = $fopen({outdir, "/symbols.txt"}, "r");
     while ($fscanf(

@@ -107,9 +107,12 @@ module tb_detect_sweep;
   int start_cw[MAX_START];
   cw_start_t start_record[MAX_START];
 
+  int job_column[NUM_JOBS];
+
+  `include "bnc_detect_jobs.svh"
+
   task automatic load();
     int handle;
-    int index;
     int values[20];
     logic [ENTRY_W-1:0] entry;
     logic [127:0] samples;
@@ -142,47 +145,11 @@ module tb_detect_sweep;
     end
     $fclose(handle);
 
-    jobs   = '0;
-    handle = $fopen({outdir, "/jobs.txt"}, "r");
-    while ($fscanf(
-        handle,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
-        values[0],
-        values[1],
-        values[2],
-        values[3],
-        values[4],
-        values[5],
-        values[6],
-        values[7],
-        values[8],
-        values[9],
-        values[10],
-        values[11],
-        values[12],
-        values[13],
-        values[14],
-        values[15],
-        values[16]
-    ) == 17) begin
-      index = values[0];
-      jobs[index].valid = 1'b1;
-      jobs[index].frame_id = frame_id_t'(values[1]);
-      jobs[index].user = user_t'(index);
-      jobs[index].modulation = modulation_e'(values[2]);
-      jobs[index].layer_mask = NUM_LAYERS'(values[3]);
-      jobs[index].last_range = 2'(values[4]);
-      for (int range = 0; range < NUM_RANGES; range++) begin
-        jobs[index].ranges[range].first = sc_t'(values[5+2*range]);
-        jobs[index].ranges[range].last  = sc_t'(values[6+2*range]);
-      end
-      jobs[index].cw_base = cw_t'(values[13]);
-      jobs[index].num_cw  = NUM_CW_JOB_W'(values[14]);
-      jobs[index].columns = COLUMN_W'(values[15]);
-      jobs[index].stopped = values[16] == 1;
-      if (values[16] == 2) late_stop_job = index;
+    load_jobs({outdir, "/jobs.txt"}, jobs, job_column);
+    for (int index = 0; index < NUM_JOBS; index++) begin
+      jobs[index].stopped = job_column[index] == 1;
+      if (job_column[index] == 2) late_stop_job = index;
     end
-    $fclose(handle);
 
     handle = $fopen({outdir, "/symbols.txt"}, "r");
     while ($fscanf(

@@ -1,3 +1,4 @@
++incdir+dv/tb
 rtl/pkg/bnc_pkg.sv
 rtl/detect/bnc_detect_pkg.sv
 rtl/detect/bnc_remap_pkg.sv
