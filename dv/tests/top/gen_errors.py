@@ -8,7 +8,7 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from bnc_model import channel, coding, detect, frame, front, host, receiver, scenario  # noqa: E402
+from bnc_model import channel, chest_interval, coding, detect, frame, host, receiver, scenario  # noqa: E402
 from bnc_model.codes import project_code, table_writes  # noqa: E402
 
 CODE_ENTRY = 0
@@ -130,12 +130,22 @@ class Case:
         for plan_entry in frames:
             config = plan_entry.config
             spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
-            estimate = front.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc, config.root,
-                                      TAP_WINDOW)
+            estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc,
+                                               config.root, TAP_WINDOW, self.estimated_ranges(plan_entry))
             sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, host.NOISE_FLOOR_RESET)
             entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
             outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
             plan_entry.detected = (np.stack([output.s for output in outputs]), outputs[0].bias, outputs[0].noise)
+
+    def estimated_ranges(self, plan_entry):
+        """Ranges of the jobs that the frame admits before its pilot, as the estimator sees them."""
+        users = [self.users.get(user, host.User()) for user in range(16)]
+        admitted = []
+        for job in plan_entry.jobs:
+            if job.on_air and not job.late and host.validate(job.descriptor, plan_entry.config, users,
+                                                             {CODE_ENTRY: CODE}, admitted) == host.REASON_NONE:
+                admitted.append(job.descriptor)
+        return [r for descriptor in admitted for r in descriptor.ranges]
 
     def frame_of(self, frame_id):
         return next(plan_entry for plan_entry in self.frames if plan_entry.frame_id == frame_id)
@@ -550,6 +560,8 @@ def case_binding(seed):
     wrapped = plan("frame 129, 128 ahead", 8, 129, 0x0844, [(0, 191)], 0b1, 2, 1, 768, False)
     started = plan("frame 2 after its start", 6, 2, 0x0645, [(0, 191)], 0b1, 2, 1, 768, False)
     frames = [FramePlan(1, config, [first, late_on_air]), FramePlan(2, config, [waiting], gap=FRAME_GAP)]
+    # pushed after its frame has started, so the estimator never sees its range
+    late_on_air.late = True
     case.transmit(frames)
 
     def bind(job, armed, last_started, outcome):
