@@ -250,6 +250,16 @@ Total               4,505,600 bits
 
 A read (``i_rd_valid``) names a slot, a subcarrier and a version per layer, and ``o_rd_data`` holds the four words ``SOFT_STORE_LATENCY`` = 2 cycles later. A read takes every bank in its cycle, so ``o_wr_ready`` is low in a read cycle and the write waits, which gives the read priority. A write accepted in cycle t is returned by a read issued in cycle t + 1 or later. ``o_wr_ready`` is also low while reset is asserted. Reset does not clear the contents, and a word read before it is written is undefined, so the detector qualifies every read by the owner's state. Assertions check that no write is accepted in a read cycle and that every address is below 1600.
 
+Versions at the top level
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The remapper, the soft store, the detector and the scheduler together must keep a detector read away from a version that is being written. The top-level testbench binds a checker (``bnc_soft_checker``) into ``bnc_top`` for this rule. For every codeword it records the version under write, from the first accepted write of a stream until the stream's publish report, whether that report flips or abandons the stream after a release or an abort. It also records the version and the stream of the codeword's last flip, which the scheduler's state must match whenever it shows the codeword as SOFT_PUBLISHED. A stream's writes are taken to belong to the next publish report, and the codeword is taken from the remapper's stream register because the soft-store write carries none. Two further assertions (``a_soft_stream_order`` and ``a_soft_publish_stream``) check that the writes between two reports name one codeword and one version and that the report names them too. The owner word and the priors are taken from inside the detector. The checker is placed in the testbench because its per-codeword records and its copy of the soft store would otherwise add registers to the product.
+
+Two assertions state the rule. A layer counts as read when the detector finds its owner in state SOFT_PUBLISHED at the state lookup, one cycle before the soft-store read.
+
+* ``a_soft_read_not_written``: no soft-store read selects, on a layer that is read, the version that is under write for its owner.
+* ``a_soft_prior_published``: when the read's data reach the datapath two cycles later, the prior of a layer that is read equals the word that the owner's last flipped stream wrote at the version read, and that version is the one published at the lookup. Every layer that is not read must carry the zero prior (symbol 0, variance ``SOFT_VAR_ONE``).
+
 Ports
 -----
 

@@ -7,4 +7,5 @@ dv/bfm/bnc_job_tracker.sv
 dv/tb/bnc_top_monitor.sv
 dv/tb/bnc_pass_monitor.sv
 dv/tb/bnc_write_monitor.sv
+dv/tb/bnc_soft_checker.sv
 dv/tb/tb_top.sv
