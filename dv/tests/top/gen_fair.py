@@ -19,6 +19,17 @@ SYMBOLS = 2
 TRAILING = 8
 TOLERANCE = 0.10
 MIN_SHARE = 10
+DATA_SLOTS = 16
+WEIGHT_ENTRIES = 3200
+
+
+def release_lag(config):
+    """Frames after a frame's own start by which its saturated jobs have completed and can be
+    popped: its release falls due within the frame that writes its last free data slot or
+    overfills the weight ring, and the passes in flight drain within the frame after."""
+    by_slots = -(-(DATA_SLOTS - 1 - config.symbols) // config.symbols)
+    by_weights = WEIGHT_ENTRIES // config.k
+    return min(by_slots, by_weights) + 2
 
 
 def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING):
@@ -43,8 +54,10 @@ def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING):
                                      CODE_ENTRY, CODE, LENGTH, config, weight=weight, max_passes=MAX_PASSES, rv=0,
                                      decode_rv=2, slot=index % 8))
         plan_frames.append(FramePlan(frame_id, config, jobs))
+    # the host arms each frame during the one before, so it must never wait for completions that
+    # only a later frame's release can bring
     return Plan(frames=plan_frames, users=users, codes={CODE_ENTRY: CODE}, snr_db=25.0, seed=seed, tap_window=32,
-                pop_lag=1)
+                pop_lag=release_lag(plan_frames[0].config))
 
 
 def build_release(seed):
