@@ -5,6 +5,8 @@ from .host import DeficitRoundRobin, edf_order
 
 NUM_USERS = 16
 NUM_CW = 512
+DATA_SLOTS = 16
+EVENT_SYMBOL_DONE = 2
 
 # how many cycles a grant decision may trail the eligibility it was made from
 GRANT_LAG = 8
@@ -41,6 +43,14 @@ class JobTrack:
     release_due: bool = False
     released: bool = False
     admitted: int = 0
+    columns: int = 0
+    # closed for extra passes because they no longer fit before the frame's first slot is rewritten
+    closed: bool = False
+
+    def slots_needed(self):
+        """Slots that must remain before the first slot is rewritten: ceil(B / 2048) + 1 with
+        the detection bound B = 4 C + 3328."""
+        return -(-(4 * self.columns + 3328) // 2048) + 1
 
 
 class PassState:
@@ -52,6 +62,8 @@ class PassState:
         self.age = 0
         self.quotas = quotas or {}
         self.sweeping = {}
+        self.first_slots = {}
+        self.next_slot = 0
 
     def admit(self, job):
         self.jobs[job.slot] = job
@@ -59,6 +71,21 @@ class PassState:
             cw = (job.cw_base + index) % NUM_CW
             self.codewords[cw] = CodewordTrack(cw, job.slot, job.user, self.age)
             self.age += 1
+        self.close_unfit()
+
+    def symbol_done(self, frame_id, symbol):
+        """A data symbol took the next ring slot. Slots are counted from reset, so a log with a cut
+        or dropped frame whose symbols were not stored would need the slot itself."""
+        slot = self.next_slot
+        self.first_slots.setdefault(frame_id, (slot - symbol + 1) % DATA_SLOTS)
+        self.next_slot = (slot + 1) % DATA_SLOTS
+        self.close_unfit()
+
+    def close_unfit(self):
+        for job in self.jobs.values():
+            first = self.first_slots.get(job.frame_id)
+            if first is not None and (first - self.next_slot) % DATA_SLOTS < job.slots_needed():
+                job.closed = True
 
     def retire(self, slot):
         job = self.jobs.pop(slot, None)
@@ -71,7 +98,7 @@ class PassState:
 
     def eligible(self, track):
         job = self.jobs.get(track.job)
-        if job is None or job.stopped or job.release_due or job.weight == 0:
+        if job is None or job.stopped or job.release_due or job.closed or job.weight == 0:
             return False
         return (track.passes >= 1 and track.published >= track.passes and not track.in_flight
                 and not track.crc_pass and not track.dropped and track.passes < job.max_passes)
@@ -145,8 +172,8 @@ class Replay:
 def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
     """Check every extra-pass grant of a monitor log against eligibility and deficit round robin.
 
-    descriptors maps (user, frame_id) to (tag, weight, max_passes, pages) of the job pushed for it,
-    and quotas maps a user to its QUOTA. A user whose quota room is uncertain is tried both ways.
+    descriptors maps (user, frame_id) to (tag, weight, max_passes, pages, columns) of the job pushed
+    for it, the last two optional, and quotas maps a user to its QUOTA. A user whose quota room is uncertain is tried both ways.
     Each grant is checked against the eligible users as they stood between its decision cycle
     and `lag` cycles before, and the deficits move as the first matching snapshot says.
     """
@@ -181,7 +208,8 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                     state.retire(slot)
                 tag, weight, max_passes, *rest = descriptors.get((user, frame_id), (0, 0, 1))
                 state.admit(JobTrack(slot, user, frame_id, cw_base, num_cw, weight, max_passes, tag,
-                                     pages=rest[0] if rest else 0, admitted=cycle))
+                                     pages=rest[0] if rest else 0, admitted=cycle,
+                                     columns=rest[1] if len(rest) > 1 else 0))
             elif not valid and job is not None:
                 state.retire(slot)
             job = state.jobs.get(slot)
@@ -191,6 +219,10 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                         1 for track in state.codewords.values() if track.job == slot and track.in_flight)
                 job.stopped = bool(stopped)
                 job.release_due = bool(release_due)
+        elif event.kind == "F":
+            kind, frame_id, symbol = values
+            if kind == EVENT_SYMBOL_DONE:
+                state.symbol_done(frame_id, symbol)
         elif event.kind == "K":
             cw, job, extra, dropped, partial = values
             track = state.codewords.get(cw)

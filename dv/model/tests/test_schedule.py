@@ -120,3 +120,19 @@ def test_shares_stay_within_one_pass(rng):
 def test_weight_zero_takes_no_pass():
     counts = schedule.simulate_shares({2: 0, 5: 3}, 30, {2: True, 5: True})
     assert counts == {2: 0, 5: 30}
+
+
+def test_a_job_closes_when_its_passes_no_longer_fit_before_the_slot_reuse():
+    state = schedule.PassState()
+    state.admit(schedule.JobTrack(0, 4, 7, 0, 1, 8, 15, columns=96))
+    track = state.codewords[0]
+    track.passes = track.published = 1
+    for symbol in (1, 2):
+        state.symbol_done(7, symbol)
+    # eleven slots of later frames leave d = 3, which a bound of 3712 cycles still fits
+    for index in range(11):
+        state.symbol_done(8 + index // 2, 1 + index % 2)
+    assert state.eligible(track)
+    state.symbol_done(13, 2)
+    assert not state.eligible(track)
+    assert state.jobs[0].closed

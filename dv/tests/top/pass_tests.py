@@ -389,7 +389,8 @@ def expectations(plan, extra=None):
                                   out_stride=coding.decoded_stride(job.job.code),
                                   harq_stride=coding.harq_stride(job.job.code), fields=fields,
                                   codewords=job.checks.get("codewords"),
-                                  pages=pages_per_codeword(job.descriptor))
+                                  pages=pages_per_codeword(job.descriptor),
+                                  columns=job.descriptor.length // job.descriptor.qm)
     frames = {f"{plan_frame.frame_id}": dict(symbols=plan_frame.config.symbols, n=plan_frame.config.n,
                                              ncp=plan_frame.config.ncp)
               for plan_frame in plan.frames}
@@ -517,7 +518,7 @@ def check(outdir, report=print):
 
     if expect.get("replay"):
         descriptors = {(job["user"], job["frame_id"]): (int(tag), job["weight"], job["max_passes"],
-                                                        job.get("pages", 0))
+                                                        job.get("pages", 0), job.get("columns", 0))
                        for tag, job in expect["jobs"].items()}
         quotas = {int(user): quota for user, quota in expect.get("quotas", {}).items()}
         result = schedule.replay(events, descriptors, quotas=quotas)
