@@ -166,6 +166,8 @@ class Replay:
     extra_by_user: dict = field(default_factory=dict)
     lags: dict = field(default_factory=dict)
     timeline: list = field(default_factory=list)
+    # (cycle, user granted, users eligible with quota room in the state the decision was matched to)
+    decisions: list = field(default_factory=list)
     released_in_flight: int = 0
 
 
@@ -297,7 +299,7 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                     eligible.update(zip(unsure, choice))
                     trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
                     if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
-                        chosen = (when, trial, oldest)
+                        chosen = (when, trial, eligible)
                         break
                 if chosen is not None:
                     break
@@ -314,9 +316,10 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                 drr.position = (track.user + 1) % NUM_USERS
                 drr.deficit = {user: 0 for user in range(NUM_USERS)}
             else:
-                when, trial, _ = chosen
+                when, trial, eligible = chosen
                 drr.deficit, drr.position = trial.deficit, trial.position
                 result.lags[decided - when] = result.lags.get(decided - when, 0) + 1
+            result.decisions.append((cycle, track.user, frozenset(user for user, flag in eligible.items() if flag)))
             if pass_number != track.passes:
                 error(cycle, f"codeword {cw} granted pass {pass_number} after {track.passes} passes")
             if not state.eligible(track) and chosen is None:

@@ -8,6 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import pass_tests  # noqa: E402
 from pass_tests import FramePlan, Plan, frame, host, job_plan  # noqa: E402
+from bnc_model import schedule  # noqa: E402
 from bnc_model.codes import project_code  # noqa: E402
 
 CODE_ENTRY = 0
@@ -32,27 +33,31 @@ def release_lag(config):
     return min(by_slots, by_weights) + 2
 
 
-def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING):
+def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING, n=512, warmup=0):
     """Saturated users: every codeword is sent with redundancy version 0 and decoded as version 2,
     so it never passes its CRC and stays eligible until its frame is released. Short frames keep
     every codeword of several frames open at once, so each user always has one eligible. The
-    trailing frames carry no job and only force the release of the last frames with jobs."""
+    warm-up frames carry jobs ahead of the measured ones, and the trailing frames carry no job and
+    only force the release of the last frames with jobs."""
+    loaded = warmup + frames
     users = {}
     for user in weights:
         base, limit = pass_tests.window(user)
-        users[user] = host.User(enable=1, quota=64, window_base=base, window_limit=limit)
+        users[user] = host.User(enable=1, quota=64, window_base=base,
+                                window_limit=max(limit, base + loaded * pass_tests.FRAME_STRIDE))
     plan_frames = []
-    for index in range(frames + trailing):
+    for index in range(loaded + trailing):
         frame_id = 21 + index
-        config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=2, nzc=389, root=5)
+        config = frame.FrameConfig(n=n, ncp=n // 16, k=384, symbols=symbols, num_layers=2, nzc=389, root=5)
         config.check()
         jobs = []
-        if index < frames:
+        if index < loaded:
             for position, (user, weight) in enumerate(sorted(weights.items())):
                 first = position * 96
+                # every frame with jobs has its own buffers, so no write is ever taken for another job's
                 jobs.append(job_plan(user, frame_id, 0x3000 + frame_id * 16 + user, [(first, first + 95)], 0b11, 2,
                                      CODE_ENTRY, CODE, LENGTH, config, weight=weight, max_passes=MAX_PASSES, rv=0,
-                                     decode_rv=2, slot=index % 8))
+                                     decode_rv=2, slot=index))
         plan_frames.append(FramePlan(frame_id, config, jobs))
     # the host arms each frame during the one before, so it must never wait for completions that
     # only a later frame's release can bring
@@ -99,35 +104,65 @@ def expect(plan):
 
 
 def shares(outdir, report=print):
-    """Extra passes per user from the completions against the users' weight shares."""
+    """Extra passes per user against the users' weight shares. The whole run is counted from the
+    completions. The measured window counts the replayed grants from the start of its first frame
+    to the start of the frame after its last, and every user must have had an eligible codeword
+    with quota room at every decision in it."""
     outdir = Path(outdir)
     expect_data = json.loads((outdir / "expect.json").read_text())
     fairness = expect_data["fairness"]
+    weights = {int(user): weight for user, weight in fairness["weights"].items()}
+    weight_sum = sum(weights.values())
     events, _ = pass_tests.read_logs(outdir)
+
+    # whole run
     extra = {}
-    capped = {}
     for event in events:
         if event.kind != "C":
             continue
         record = dict(zip(pass_tests.COMPLETION_ORDER, event.fields))
-        job = expect_data["jobs"].get(str(record["tag"]))
-        if job is None:
-            continue
-        extra[record["user"]] = extra.get(record["user"], 0) + record["extra_passes"]
-        if record["extra_passes"] >= record["num_cw"] * (job["max_passes"] - 1):
-            capped[record["user"]] = capped.get(record["user"], 0) + 1
-    weights = {int(user): weight for user, weight in fairness["weights"].items()}
+        if str(record["tag"]) in expect_data["jobs"]:
+            extra[record["user"]] = extra.get(record["user"], 0) + record["extra_passes"]
     total = sum(extra.values())
-    weight_sum = sum(weights.values())
+    report(f"whole run: {total} extra passes, per user {dict(sorted(extra.items()))}")
+    if total == 0:
+        return ["no extra pass was granted, so the round robin was never exercised"]
+    if fairness.get("window") is None:
+        return []
+
+    # measured window
+    first_frame, end_frame = fairness["window"]
+    starts = {}
+    for event in events:
+        if event.kind == "F" and event.fields[0] == pass_tests.EVENT_FRAME_START:
+            starts.setdefault(event.fields[1], event.cycle)
+    if first_frame not in starts or end_frame not in starts:
+        return [f"frame {first_frame} or {end_frame} has no start event, so the window cannot be measured"]
+    begin, end = starts[first_frame], starts[end_frame]
+    descriptors = {(job["user"], job["frame_id"]): (int(tag), job["weight"], job["max_passes"], job["pages"],
+                                                    job["columns"])
+                   for tag, job in expect_data["jobs"].items()}
+    quotas = {int(user): quota for user, quota in expect_data["quotas"].items()}
+    decisions = [entry for entry in schedule.replay(events, descriptors, quotas=quotas).decisions
+                 if begin <= entry[0] < end]
+    granted = {user: 0 for user in weights}
+    starved = {user: 0 for user in weights}
+    for _, user, eligible in decisions:
+        granted[user] = granted.get(user, 0) + 1
+        for other in weights:
+            starved[other] += other not in eligible
+    total = len(decisions)
+    report(f"frames {first_frame} to {end_frame - 1}, cycles {begin} to {end}: {total} extra-pass grants")
     failures = []
     if total == 0:
-        failures.append("no extra pass was granted, so the round robin was never exercised")
+        failures.append("no extra pass was granted in the window, so the round robin was never exercised")
     for user, weight in sorted(weights.items()):
         target = total * weight / weight_sum
-        got = extra.get(user, 0)
+        got = granted[user]
         error = got / target - 1 if target else float("inf")
-        report(f"user {user} weight {weight}: {got} extra passes of {total}, weight share {target:.1f}, "
-               f"error {100 * error:+.1f} %" + (f", {capped[user]} jobs at MAX_PASSES" if user in capped else ""))
+        report(f"user {user} weight {weight}: {got} grants, share {100 * got / max(total, 1):.1f} %, weight share "
+               f"{100 * weight / weight_sum:.1f} %, error {100 * error:+.1f} %, without an eligible codeword at "
+               f"{starved[user]} of {total} decisions")
         if not fairness["measure"]:
             continue
         if target < fairness["min_share"]:
@@ -136,8 +171,12 @@ def shares(outdir, report=print):
         elif abs(error) > fairness["tolerance"]:
             failures.append(f"user {user}: share {got} against {target:.1f}, outside "
                             f"{100 * fairness['tolerance']:.0f} %")
-        if user in capped:
-            failures.append(f"user {user}: {capped[user]} jobs reached MAX_PASSES, so the user was not saturated")
+        if starved[user]:
+            failures.append(f"user {user}: no eligible codeword at {starved[user]} decisions in the window, so it "
+                            "was not saturated")
+    strangers = sorted(set(granted) - set(weights))
+    if strangers:
+        failures.append(f"grants in the window to users {strangers}, which have no job")
     return failures
 
 
@@ -146,6 +185,8 @@ def main():
     parser.add_argument("outdir")
     parser.add_argument("--frames", type=int, default=8)
     parser.add_argument("--trailing", type=int, default=TRAILING, help="frames without jobs after the last")
+    parser.add_argument("--warmup", type=int, default=0, help="frames with jobs ahead of the measured ones")
+    parser.add_argument("--fft", type=int, choices=(512, 1024, 2048), default=512)
     parser.add_argument("--weights", choices=sorted(WEIGHTS), default="unequal")
     parser.add_argument("--measure", action="store_true", help="fail when a share misses the 10 % target")
     parser.add_argument("--release", action="store_true",
@@ -164,11 +205,15 @@ def main():
         plan, weights = build_release(args.seed)
     else:
         weights = WEIGHTS[args.weights]
-        plan = build(args.frames, weights, args.seed, trailing=args.trailing)
+        plan = build(args.frames, weights, args.seed, trailing=args.trailing, n=args.fft, warmup=args.warmup)
     pass_tests.transmit(plan)
     expect(plan)
+    window = None
+    if not args.release:
+        first = plan.frames[args.warmup].frame_id
+        window = [first, first + args.frames]
     fairness = dict(weights={str(user): weight for user, weight in weights.items()}, tolerance=TOLERANCE,
-                    min_share=MIN_SHARE, measure=args.measure)
+                    min_share=MIN_SHARE, measure=args.measure, window=window)
     extra = dict(fairness=fairness, release_in_flight=args.release)
     pass_tests.write_files(plan, args.outdir, pass_tests.expectations(plan, extra))
     print(f"{len(plan.frames)} frames, users and weights {weights}, every codeword decoded with the wrong "
