@@ -85,7 +85,8 @@ top_ic                   four users, one per layer, N = 512, correlated channel 
                          once, after one extra pass and never, with every grant replayed against deficit round robin
 top_dead                 antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third
                          pass
-top_fair_short           two frames of saturated users with weights 15, 10, 5 and 1, grants replayed, shares reported
+top_fair_short           two 512-point frames of saturated users with weights 15, 10, 5 and 1, every grant replayed,
+                         shares printed
 top_release              frames due for release while their passes are in flight: no version flip after release,
                          every write answered before its job's completion
 top_load_short           two frames of the full load with D = 1: no overflow, every codeword's first pass written,
@@ -112,7 +113,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
-* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T.
 
 Load runs
@@ -127,10 +128,14 @@ top_load_d13     eight frames of D = 13, first passes only
 top_load_d1      eight frames of D = 1, first passes only
 top_load_fail    eight frames of D = 13, every codeword decoded with the wrong redundancy version so that it
                  fails, MAX_PASSES 4 and weight 4 (the load of DR-9)
-top_fair         eight two-symbol frames of saturated users with weights 15, 10, 5 and 1 (eight frames without
-                 jobs follow), each user's share of extra passes within 10 % of its weight share
+top_fair         saturated users with weights 15, 10, 5 and 1 in two-symbol 2048-point frames, three warm-up
+                 frames, eight measured frames and eight frames without jobs: each user's share of the extra
+                 passes granted in the eight frames within 10 % of its weight share, and every user with an
+                 eligible codeword at every decision in them
 top_fair_equal   the same with equal weights
 ================ ===========================================================================================
+
+In the eight measured frames ``make load`` counted 571 extra-pass grants in each fairness run. With weights 15, 10, 5 and 1 the users took 276, 184, 92 and 19, within 0.1 % of their weight shares for the three heavier users and 3.2 % above it for the lightest. With equal weights each took 142 or 143. Every grant of both runs matched the model's round robin. The per-user table and the host's pacing are in ``dv/tests/top/README.rst``.
 
 Requirements not yet covered
 ----------------------------
