@@ -1,3 +1,4 @@
+import bisect
 import json
 import sys
 from dataclasses import dataclass, field
@@ -470,6 +471,7 @@ def check(outdir, report=print):
             starts.setdefault(event.fields[1], event.cycle)
 
     latencies = {}
+    first_ends = None
     for tag_text, job in expect["jobs"].items():
         tag = int(tag_text)
         record = completions.get(tag)
@@ -498,6 +500,15 @@ def check(outdir, report=print):
                 period = 4 * (timing["n"] + timing["ncp"])
                 end = start + (timing["symbols"] + 1) * period
                 latency = ((record["first_pass_time"] - end) % (1 << 32)) / period
+                if record["extra_passes"]:
+                    # FIRST_PASS_TIME counts the data writes of extra passes too, so it can come before
+                    # the last first pass; the first passes' end is then taken from the write log
+                    if first_ends is None:
+                        first_ends = first_pass_ends(expect, events, writes)
+                    if first_ends.get(tag) is None:
+                        failures.append(f"tag {tag:04x}: the write log lacks the first-pass data of a codeword")
+                        continue
+                    latency = (first_ends[tag] - end) / period
                 latencies[tag] = (job["frame_id"], job["user"], latency)
                 if latency > expect["latency_limit"]:
                     failures.append(f"tag {tag:04x} user {job['user']} frame {job['frame_id']}: first-pass "
@@ -533,6 +544,43 @@ def check(outdir, report=print):
         if len(result.errors) > 20:
             failures.append(f"{len(result.errors) - 20} more replay errors")
     return failures
+
+
+def first_pass_ends(expect, events, writes):
+    """Per job, the cycle by which the first pass of every codeword had written its decoded data
+    with a response. A pass writes one stride per codeword, and a codeword's first pass writes
+    before any later pass of it, so its first stride of beats is the first pass."""
+    convert = time_to_cycle(events)
+    if convert is None:
+        return {}
+    ranges = sorted((job["out_addr"], job["out_addr"] + job["num_cw"] * job["out_stride"], int(tag), job["out_stride"])
+                    for tag, job in expect["jobs"].items())
+    lows = [entry[0] for entry in ranges]
+    open_bursts = {}
+    beats = {}
+    ends = {}
+    for kind, time, values in writes:
+        if kind == "AW":
+            identifier, address, length = values
+            open_bursts.setdefault(identifier, []).append((address, length + 1))
+        elif kind == "B" and open_bursts.get(values[0]):
+            address, count = open_bursts[values[0]].pop(0)
+            index = bisect.bisect_right(lows, address) - 1
+            if index < 0 or address >= ranges[index][1]:
+                continue
+            low, _, tag, stride = ranges[index]
+            key = (tag, (address - low) // stride)
+            if key in ends:
+                continue
+            beats[key] = beats.get(key, 0) + count
+            if 16 * beats[key] >= stride:
+                ends[key] = convert(time)
+    result = {}
+    for tag_text, job in expect["jobs"].items():
+        tag = int(tag_text)
+        cycles = [ends.get((tag, index)) for index in range(job["num_cw"])]
+        result[tag] = None if None in cycles else max(cycles)
+    return result
 
 
 def check_writes(expect, events, writes, completions):
