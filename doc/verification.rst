@@ -114,7 +114,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
 * every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
-* for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T.
+* for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 
 Load runs
 ---------
