@@ -35,10 +35,10 @@ def release_lag(config):
 
 def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING, n=512, warmup=0):
     """Saturated users: every codeword is sent with redundancy version 0 and decoded as version 2,
-    so it never passes its CRC and stays eligible until its frame is released. Short frames keep
-    every codeword of several frames open at once, so each user always has one eligible. The
-    warm-up frames carry jobs ahead of the measured ones, and the trailing frames carry no job and
-    only force the release of the last frames with jobs."""
+    so it never passes its CRC and stays eligible until MAX_PASSES or its frame's release.
+    Two-symbol frames keep the codewords of several frames open at once, so each user always has
+    one eligible once the warm-up frames have had their first passes. The trailing frames carry no
+    job and only force the release of the last frames with jobs."""
     loaded = warmup + frames
     users = {}
     for user in weights:
@@ -54,7 +54,7 @@ def build(frames, weights, seed, symbols=SYMBOLS, trailing=TRAILING, n=512, warm
         if index < loaded:
             for position, (user, weight) in enumerate(sorted(weights.items())):
                 first = position * 96
-                # every frame with jobs has its own buffers, so no write is ever taken for another job's
+                # own buffers per frame, so the write check never takes one job's write for another's
                 jobs.append(job_plan(user, frame_id, 0x3000 + frame_id * 16 + user, [(first, first + 95)], 0b11, 2,
                                      CODE_ENTRY, CODE, LENGTH, config, weight=weight, max_passes=MAX_PASSES, rv=0,
                                      decode_rv=2, slot=index))
