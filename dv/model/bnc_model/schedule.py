@@ -175,7 +175,8 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
     """Check every extra-pass grant of a monitor log against eligibility and deficit round robin.
 
     descriptors maps (user, frame_id) to (tag, weight, max_passes, pages, columns) of the job pushed
-    for it, the last two optional, and quotas maps a user to its QUOTA. A user whose quota room is uncertain is tried both ways.
+    for it, the last two optional, and quotas maps a user to its QUOTA. A user whose quota room is
+    uncertain is tried both ways.
     Each grant is checked against the eligible users as they stood between its decision cycle
     and `lag` cycles before, and the deficits move as the first matching snapshot says.
     """
