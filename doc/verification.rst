@@ -137,6 +137,8 @@ top_fair_equal   the same with equal weights
 
 In the eight measured frames ``make load`` counted 571 extra-pass grants in each fairness run. With weights 15, 10, 5 and 1 the users took 276, 184, 92 and 19, within 0.1 % of their weight shares for the three heavier users and 3.2 % above it for the lightest. With equal weights each took 142 or 143. Every grant of both runs matched the model's round robin. The per-user table and the host's pacing are in ``dv/tests/top/README.rst``.
 
+In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and OVERFLOW_COUNT zero, so no first-pass LLR was dropped for an extra pass. The scheduler granted 432 extra passes, every one of them matched the model's round robin, and the worst first-pass latency was 2.62 T.
+
 Requirements not yet covered
 ----------------------------
 
