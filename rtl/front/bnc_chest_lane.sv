@@ -41,6 +41,8 @@ module bnc_chest_lane
   localparam int TAG_DEPTH = 32;
   localparam int OUTSTANDING_W = 6;
   localparam int ROOM_W = WINDOW_ADDR_W + 1;
+  // taps added to every scaled window to hold the bridge residual around each response
+  localparam int WINDOW_MARGIN = 16;
 
   typedef enum logic [1:0] {
     SEQ_BLOCKS,
@@ -88,7 +90,8 @@ module bnc_chest_lane
   logic [3:0] log2_points;
   logic [3:0] shift;
   logic [QUARTER_W-1:0] quarter;
-  logic [10:0] scaled;
+  logic [10:0] widened;
+  logic [QUARTER_W-1:0] width_limit;
   logic [QUARTER_W-1:0] width;
   logic [QUARTER_W:0] gap;
   logic [QUARTER_W-1:0] third;
@@ -207,12 +210,13 @@ module bnc_chest_lane
   assign prep_start = block_available && !prep_busy && !ready_r[prep_set_r] &&
       !(stream_active_r && stream_set_r == prep_set_r);
 
-  // W_P = min(ceil(W P / N), P / 4), noise taps in the middle third of the gap
+  // W_P = min(ceil(W P / N) + 16, 7P / 32), noise taps in the middle third of the gap
   assign log2_points = 4'(9 + int'(seq_cfg.cfg.fft_size));
   assign shift = log2_points - seq_interval.log2_size;
   assign quarter = QUARTER_W'((11'd1 << (seq_interval.log2_size - LOG2_W'(2))));
-  assign scaled = (11'(seq_cfg.cfg.tap_window) + (11'd1 << shift) - 1'b1) >> shift;
-  assign width = (scaled > 11'(quarter)) ? quarter : QUARTER_W'(scaled);
+  assign widened = (11'(seq_cfg.cfg.tap_window) + (11'(WINDOW_MARGIN + 1) << shift) - 1'b1) >> shift;
+  assign width_limit = quarter - (quarter >> 3);
+  assign width = (widened > 11'(width_limit)) ? width_limit : QUARTER_W'(widened);
   assign gap = (QUARTER_W + 1)'(quarter) - (QUARTER_W + 1)'(width);
   assign third = QUARTER_W'((20'(gap) * 20'd683) >> 11);
   assign two_thirds = QUARTER_W'((20'({gap, 1'b0}) * 20'd683) >> 11);

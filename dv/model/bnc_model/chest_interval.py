@@ -13,6 +13,8 @@ GRID = 32
 INTERVALS_MAX = 50
 BLOCK_MIN = 64
 PAD_MIN = 16
+# taps added to every scaled window, for the bridge residual around each response
+WINDOW_MARGIN = 16
 BRIDGE_FRAC = 20
 RECIPROCAL_56 = 299593
 RECIPROCAL_56_SHIFT = 24
@@ -81,9 +83,9 @@ def check(ranges):
 
 
 def window_taps(tap_window, n, size):
-    """Window width in taps of a block: tap_window scaled by size / N, rounded up, at most a quarter."""
+    """Window width in taps of a block: tap_window scaled by size / N, rounded up, plus the margin, at most 7P/32."""
     shift = (n // size).bit_length() - 1
-    return min((tap_window + (1 << shift) - 1) >> shift, size // 4)
+    return min(((tap_window + (1 << shift) - 1) >> shift) + WINDOW_MARGIN, 7 * size // 32)
 
 
 def _ends(values):

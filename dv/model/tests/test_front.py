@@ -268,9 +268,11 @@ def test_block_sizes():
                                                                      456, 480, 800)}
     assert sizes == {32: 64, 48: 64, 49: 128, 112: 128, 113: 256, 224: 256, 226: 256, 227: 256, 228: 512, 455: 512,
                      456: 1024, 480: 1024, 800: 1024}
-    assert chest_interval.window_taps(256, 2048, 1024) == 128
-    assert chest_interval.window_taps(100, 2048, 64) == 4
-    assert chest_interval.window_taps(512, 2048, 64) == 16
+    assert chest_interval.window_taps(256, 2048, 1024) == 144
+    assert chest_interval.window_taps(64, 2048, 256) == 24
+    assert chest_interval.window_taps(100, 2048, 512) == 41
+    assert chest_interval.window_taps(448, 2048, 1024) == 224
+    assert chest_interval.window_taps(100, 2048, 64) == 14
 
 
 def test_schedule_matches_lane_timing():
