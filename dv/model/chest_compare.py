@@ -180,7 +180,8 @@ def pilot_frame(rng, n, k, snr_db):
     while True:
         taps = channel.kronecker_taps(rng)
         signal = frame.FrameSignal(config, taps, np.zeros((1, k, 4), dtype=complex), [])
-        stream = frame.build_stream([signal], channel.noise_variance(snr_db), rng, lead=10)
+        noise = 0.0 if snr_db is None else channel.noise_variance(snr_db)
+        stream = frame.build_stream([signal], noise, rng, lead=10)
         body = stream.samples[:, 10 + config.ncp:10 + config.ncp + n]
         pilot = front.ingress_fft(body, n)[:, frame.used_bins(k, n)]
         if stream.clipped == 0 and np.abs(pilot.real).max() < 32767 and np.abs(pilot.imag).max() < 32767:
@@ -211,6 +212,17 @@ def noise_errors(candidate, n, k, snr_db, draws, short=False):
         _, noise = run(candidate, config, pilot, ranges, n // 8)
         errors.append(10 * np.log10(noise / present))
     return errors
+
+
+def leakage_db(candidate, n, k, draws):
+    """Noise-free noise_var against the pilot power: the signal's own leakage into the noise taps, in dB."""
+    rng = np.random.default_rng(n + k)
+    levels = []
+    for _ in range(draws):
+        config, _, pilot = pilot_frame(rng, n, k, None)
+        _, noise = run(candidate, config, pilot, [(0, k - 1)], n // 8)
+        levels.append(10 * np.log10(noise / np.mean(np.abs(pilot) ** 2)))
+    return levels
 
 
 def band_edge(candidate, seed):
@@ -264,6 +276,30 @@ def decode_full(candidate, seed):
     return passed
 
 
+def load_errors(candidate):
+    """Per-user estimate error of the two frames of top_load_short, over each interval and its 8 end subcarriers."""
+    import gen_load
+    import pass_tests
+
+    plan = gen_load.build(2, 1, False, 1)
+    pass_tests.transmit(plan)
+    whole, ends = [], []
+    for plan_frame in plan.frames:
+        config = plan_frame.config
+        pilot = scenario.fixed_spectra(config, plan.stream.samples, plan_frame.signal.start)[0]
+        truth = receiver.true_channel(config, plan_frame.taps, receiver.fft_scale(config, plan.stream.gain))
+        ranges = [r for job in plan_frame.jobs for r in job.descriptor.ranges]
+        estimate, _ = run(candidate, config, pilot, ranges, plan.tap_window)
+        for first, last in ranges:
+            part = slice(first, last + 1)
+            error = np.abs(estimate[part] - truth[part]) ** 2
+            power = np.mean(np.abs(truth[part]) ** 2)
+            edge = np.r_[0:8, last - first - 7:last - first + 1]
+            whole.append(10 * np.log10(error.mean() / power))
+            ends.append(10 * np.log10(error[edge].mean() / power))
+    return whole, ends
+
+
 def schedule_report(draws):
     """Cycles from the last pilot value to the last channel write, by the sequencing rules, worst case searched."""
     rng = np.random.default_rng(2)
@@ -293,6 +329,7 @@ def main():
     parser.add_argument("--draws", type=int, default=4)
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
     parser.add_argument("--schedule-draws", type=int, default=6000)
+    parser.add_argument("--scatter-draws", type=int, default=10)
     args = parser.parse_args()
 
     noise_shapes = [(2048, 1600), (1024, 896), (512, 448)]
@@ -303,6 +340,9 @@ def main():
         print(f"  boundary case: {failing} of 6400 estimates above {LIMIT_DB} dB, worst {worst:.1f} dB")
         failing, worst = limit_failures(candidate, *layered_case(5))
         print(f"  users on every layer: {failing} of 25600 estimates above {LIMIT_DB} dB, worst {worst:.1f} dB")
+        whole, ends = load_errors(candidate)
+        print(f"  eight users of top_load_short: {min(whole):.1f} to {max(whole):.1f} dB per user, "
+              f"{min(ends):.1f} to {max(ends):.1f} dB on the 8 subcarriers at each interval end")
         apart, shared = isolation(candidate, 5)
         print(f"  one user's channel changed: other users' estimates change by at most {apart:.3g} on other "
               f"subcarriers and {shared:.3g} on shared subcarriers (LSB)")
@@ -313,6 +353,17 @@ def main():
                     errors = noise_errors(candidate, n, k, snr_db, args.draws, short)
                     row.append(f"{snr_db} dB {min(errors):+.2f}/{max(errors):+.2f}")
                 print(f"  noise_var N={n} K={k} {'short' if short else 'whole band'}: " + ", ".join(row))
+        for snr_db in (10, 40):
+            row = []
+            for short in (False, True):
+                errors = noise_errors(candidate, 512, 448, snr_db, args.scatter_draws, short)
+                row.append(f"{'short' if short else 'whole band'} mean {np.mean(errors):+.2f} std {np.std(errors):.2f}")
+            print(f"  noise_var N=512 K=448 {snr_db} dB over {args.scatter_draws} draws: " + ", ".join(row))
+        row = []
+        for n, k in noise_shapes:
+            levels = leakage_db(candidate, n, k, args.draws)
+            row.append(f"N={n} {min(levels):.1f}/{max(levels):.1f}")
+        print("  noise-free noise_var against the pilot power, whole band (dB): " + ", ".join(row))
         print(f"  band-edge allocations N=512, 16 outermost subcarriers: {band_edge(candidate, 7):.1f} dB")
         for seed in args.seeds:
             estimated, true = decode_full(candidate, seed)
