@@ -121,7 +121,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - noise_var read 3.8 dB low for intervals of 24, because the bridge's noise is correlated with the interval's and removes noise-tap energy.
      - Each block is weighted by its exact noise gain, 16 M L less a constant table entry per block size and window width. On the grid, uncorrected intervals of 32 would read 2.1 to 2.9 dB low.
-     - ``test_noise_weight_matches_exact_gain`` (within 0.05 dB) and ``test_noise_var_within_one_db`` with short intervals. The N = 512, 40 dB cases fail from signal leakage and are marked expected failures.
+     - ``test_noise_weight_matches_exact_gain`` (within 0.05 dB) and ``test_noise_var_within_one_db`` with short intervals. The N = 512, 40 dB cases read +1.48 and +1.62 dB from leakage and draw-to-draw scatter and are marked expected failures.
    * - F6
      - medium
      - The block-size table gave 512 for L = 225 to 227, where the rule gives 256.
@@ -137,6 +137,11 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The latency formula left out the first interval's position, the intermediate intervals, the layer stage and the zero writes, and its bound was exceeded by a valid frame.
      - The budget is given by the sequencing rules, computed by a cycle schedule of them: at most 4687 cycles (0.55 T) after the last pilot value at N = 2048 in the cases searched. Zero writes end before antenna 3's last pilot value.
      - ``front_chest_sizes`` measures 4687 cycles (0.55 T) on the longest shape found, and ``chest_interval.schedule`` matches the measured cycles of every estimator test run at antenna spacing N.
+   * - F9
+     - high
+     - Eight users of 192 and 224 subcarriers on four layers at N = 2048, W = 64 and 40 dB SNR: the window of ceil(W P / N) = 8 taps in each block of 256 cuts off the responses, which a delay between taps and the bridge residual spread over more taps than the delay spread alone, so the estimates lie 27 to 36 dB below the channel and 11 of 32 codewords of ``top_load_short`` decode, against 32 with the true channel.
+     - Every window keeps 16 taps more than the scaled tap window, at most 7P/32. The estimates of that case lie 48 to 51 dB below the channel and 30 of the 32 codewords decode.
+     - ``test_chest_users`` (full-size single user and eight users with their own channels or one shared channel, each against the true channel, one shared-channel seed an expected failure), and the estimator tests bit-exact on the RTL.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

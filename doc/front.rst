@@ -246,9 +246,11 @@ Each antenna's block goes through the FFT above with re and im swapped at its in
 Windows and noise
 ~~~~~~~~~~~~~~~~~
 
-A block has quarters of Q = P/4 taps, layer l's response starts at tap l Q, and the window keeps W_P = min(ceil(W P / N), Q) taps per layer, where W = tap_window. The window is centred on the start of the response, with lead = floor(W_P / 2) taps ahead of it, because the bridge leaves its residual energy on both sides of each response. Tap n belongs to layer l < L (L = num_layers) when r = (n + lead) mod P has floor(r / Q) = l and r mod Q < W_P. With the lead at half the window, a response is kept for W/2 samples of delay after its start and W/2 before it.
+A block has quarters of Q = P/4 taps, layer l's response starts at tap l Q, and the window keeps W_P = min(ceil(W P / N) + 16, 7P/32) taps per layer, where W = tap_window. The window is centred on the start of the response, with lead = floor(W_P / 2) taps ahead of it, because the bridge leaves its residual energy on both sides of each response. Tap n belongs to layer l < L (L = num_layers) when r = (n + lead) mod P has floor(r / Q) = l and r mod Q < W_P. With the lead at half the window, a response is kept for W/2 samples of delay after its start and W/2 before it, and 8 taps more on each side.
 
-Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna, and the TAP_WINDOW limit of 7N/32 keeps W_P at most 7P/32, so G >= 2 and M >= 4 in every block. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
+The scaled part ceil(W P / N) follows the delay spread, which takes P/N as many taps in a block as in the N-point symbol. The 16 added taps hold what does not shrink with the block: a delay that falls between taps, and the bridge's residual, spread each response over several taps on both sides whatever P is. Without them a block of 256 points at N = 2048 and W = 64 keeps 8 taps, and at 40 dB SNR the estimates of eight users of 192 and 224 subcarriers on four layers lie only 27 to 36 dB below the channel. The price is noise: an estimate inside the interval carries W_P / P of the pilot's noise variance per subcarrier, 10.3 dB below it for 24 taps of 256 instead of 15 dB for 8. The limit of 7P/32 leaves a gap of at least P/32 taps between windows for the noise taps.
+
+Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna, and W_P is at most 7P/32, so G >= 2 and M >= 4 in every block. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
 
    energy = sum over blocks of E P^2, weight = sum over blocks of max(16 M L - F(P, W_P), 0)
 
@@ -381,7 +383,7 @@ Outputs
 Accuracy
 ~~~~~~~~
 
-The figures come from the bit-exact model (``make chest-compare``, candidate quintic). The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over draws that do not clip. "Short" allocations split the band into intervals of 32 and 64 subcarriers.
+The figures come from the bit-exact model (``make chest-compare``, candidate quintic, and the model tests named). The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over draws that do not clip. "Short" allocations split the band into intervals of 32 and 64 subcarriers.
 
 .. list-table::
    :header-rows: 1
@@ -394,19 +396,38 @@ The figures come from the bit-exact model (``make chest-compare``, candidate qui
    * - different users on every layer, 13 users with their own channels, N = 2048, W = 256, noise-free
      - every estimate below -25.6 dB of its own user's channel
    * - one user's channel changed
-     - estimates on every other subcarrier bit-identical, up to 2 LSB change on subcarriers shared on other layers
+     - estimates on every other subcarrier bit-identical, up to 2.24 LSB change on subcarriers shared on other layers
+   * - eight users of 192 and 224 subcarriers on four layers, one channel, N = 2048, K = 1600, W = 64, 40 dB, the two frames of ``top_load_short``
+     - -48.1 to -51.3 dB per user, -43.9 to -47.6 dB on the 8 subcarriers at each interval end
    * - noise_var, N = 2048 and 1024, K = 1600 and 896, whole band and short, W = N/8, 10 to 40 dB SNR
-     - within -0.26 to +0.68 dB
+     - within -0.54 to +0.57 dB
    * - noise_var, N = 512, K = 448, whole band and short, 10 to 30 dB SNR
-     - within -0.39 to +0.42 dB
+     - within -0.53 to +0.70 dB
    * - noise_var, N = 512, K = 448, 40 dB SNR
-     - +0.57 to +1.13 dB whole band, +1.34 to +1.92 dB short (outside the 1 dB target)
+     - +0.12 to +0.76 dB whole band, +0.26 to +0.62 dB short
    * - allocations at both band edges, N = 512, K = 448, 40 dB, 16 outermost subcarriers
-     - -42.1 dB
-   * - full-size single-user case at 40 dB, four seeds
+     - -42.8 dB
+   * - full-size single-user case of ``top_full`` at 40 dB, four seeds
      - 32 of 32 codewords pass in each, as with the true channel
 
-At N = 512 and 40 dB SNR the signal's own leakage into the noise taps, 46 to 49 dB below the signal, is no longer small against the noise and noise_var reads high. At 60 dB it reads 9 to 16 dB high. The noise figures rest on four draws per point.
+The noise figures rest on four draws per point, and at N = 512 single draws scatter more than four show. Over ten draws per point N = 512 reads +0.37 dB (whole band) and +0.51 dB (short) high on average at 40 dB SNR, with standard deviations of 0.26 and 0.18 dB, and +0.02 and -0.02 dB with 0.38 dB at 10 dB SNR. The scatter comes from the few noise-only degrees of freedom of short blocks, where the windows take up to 7/8 of the taps. The bias at 40 dB is the signal's own leakage into the noise taps, which lies 51 to 56 dB below the pilot power at N = 512 without noise, against 66 dB at N = 1024 and 2048. At N = 512 the 12-sample delay of the test channel turns each residue class by 0.59 rad per step of 4 subcarriers, which a quintic bridge of 8 steps (an interval of 224 in a block of 256) follows less closely than at the larger sizes.
+
+Decoding with the estimate is compared with decoding with the true channel, both with the estimate's noise_var, in the model test ``test_chest_users`` at N = 2048, K = 1600, four layers, 256-QAM, the rate-5/6 code of the load tests, W = 64 and 40 dB SNR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Case, seeds 1 to 3
+     - Codewords that pass with the estimate of those that pass with the true channel
+   * - one user over the whole band, two data symbols, 32 codewords per seed
+     - every one
+   * - eight users of 192 and 224 subcarriers, one data symbol, two codewords per user, each user with its own channel
+     - 48 of 48
+   * - the same with one channel for all users
+     - 44 of 45, the one lost in seed 1 (an expected failure of the test)
+
+The estimate's own noise is 10.3 dB below the pilot noise in the blocks of 256 points of the eight-user case, and the errors of the four layers add in every antenna, so the channel error comes to about 4 dB below the noise and lowers the detector SINR by about 1.5 dB against the true channel. A codeword closer than that to its threshold can fail with the estimate alone.
 
 Channel ring
 ------------
@@ -444,6 +465,7 @@ Known issues
 
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
 - noise_var is pooled over all users of a frame, so a user with a wrong pilot or a long channel raises every user's noise_var (Windows and noise).
-- noise_var reads up to +1.92 dB high at N = 512 and 40 dB SNR in the model, outside the 1 dB target, because of the signal's leakage into the noise taps. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.27 dB.
+- At N = 512, single draws of noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.
+- Against the true channel the estimate costs about 1.5 dB of detector SINR with four layers at 40 dB SNR in blocks of 256 points, and one codeword of the shared-channel eight-user case fails with the estimate alone (Accuracy).
 - The window-store room rule counts a block's taps from its entry into the inverse FFT, 1071 cycles before they are written, which is stricter than necessary. It never delayed a block in the cases searched.
 - The bridge multipliers (48 x 21 bits, split into three partial products per Horner step) and the coefficient preparation have not been through synthesis at the slow corner.
