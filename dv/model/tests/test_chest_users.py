@@ -13,8 +13,8 @@ QM = 8
 LOAD_WIDTHS = (192, 224, 192, 192, 224, 192, 192, 192)
 
 
-def full_config(symbols, root=7):
-    config = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=symbols, num_layers=4, nzc=1601, root=root)
+def full_config(symbols):
+    config = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=symbols, num_layers=4, nzc=1601, root=7)
     config.check()
     return config
 
