@@ -94,6 +94,10 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
                 job.code, detect.demap(disturbed, bias_values[part], louder, job.qm).reshape(-1),
                 job.rv, job.qm, poly=scenario.crc_poly)
             robust &= again.crc_pass
+
+        # A decode that stops only in the last allowed iteration is left out, because a one-LSB
+        # difference in a few detector outputs can push it past the limit.
+        robust &= received.result.iterations < job.code.max_iterations
         results.append(CodewordResult(received, None, robust))
     return results
 

@@ -1,3 +1,4 @@
+import dataclasses
 import importlib.util
 from pathlib import Path
 
@@ -60,6 +61,20 @@ def test_small_single_user_files(tmp_path):
     data = b"".join(int(fields[1], 16).to_bytes(16, "little") for fields in beats[:len(image) // 16])
     assert data == image
     assert int(beats[0][0], 16) == setup.jobs[0].descriptor.out_addr
+
+
+def test_decode_in_last_iteration_is_not_robust():
+    generator = load("gen_single_user")
+    needed = scenario.run_model(generator.build("small", 3)).jobs[0].codewords[0].received.result.iterations
+    setup = generator.build("small", 3)
+    entry = setup.jobs[0]
+    code = dataclasses.replace(entry.job.code, max_iterations=needed)
+    entry.job.code = code
+    setup.codes[entry.descriptor.code] = code
+    codeword = scenario.run_model(setup).jobs[0].codewords[0]
+    assert codeword.received.crc_pass
+    assert codeword.received.result.iterations == needed
+    assert not codeword.robust
 
 
 def test_model_receiver_recovers_grid_at_high_snr():
