@@ -17,7 +17,8 @@ BIAS_FRAC = 16
 NOISE_FRAC = 24
 LLR_MAX = 31
 
-LEVEL_SCALE = {2: 46341, 4: 20724, 6: 10112, 8: 5026}
+# level spacing scale, 2^18 / sqrt(2), sqrt(10), sqrt(42) and sqrt(170)
+LEVEL_SCALE = {2: 185364, 4: 82897, 6: 40450, 8: 20106}
 MAGNITUDE_SETS = {
     (4, 1): ((1,), (3,)),
     (6, 1): ((1, 3), (5, 7)),
@@ -136,16 +137,16 @@ def demap(s, bias, noise, qm):
     for axis, component in enumerate((s.real, s.imag)):
         r = component.astype(np.int64)
         p = np.abs(r) * spacing
-        distance = {m: q * m * m - 8 * p * m for m in magnitudes}
+        distance = {m: q * m * m - 32 * p * m for m in magnitudes}
         nearest = np.min(np.stack([distance[m] for m in magnitudes]), axis=0)
-        differences = [np.where(r < 0, -(q + 8 * p - nearest), q + 8 * p - nearest)]
+        differences = [np.where(r < 0, -(q + 32 * p - nearest), q + 32 * p - nearest)]
         for level in range(1, half_bits):
             zeros, ones = MAGNITUDE_SETS[(qm, level)]
             best_one = np.min(np.stack([distance[m] for m in ones]), axis=0)
             best_zero = np.min(np.stack([distance[m] for m in zeros]), axis=0)
             differences.append(best_one - best_zero)
         for level, difference in enumerate(differences):
-            magnitude = np.minimum(np.abs(difference) >> np.maximum(shift - 18, 0), 511)
+            magnitude = np.minimum(np.abs(difference) >> np.maximum(shift - 14, 0), 511)
             value = np.minimum((magnitude * mantissa + (1 << 20)) >> 21, LLR_MAX)
             value = np.where(zero, LLR_MAX, value)
             llrs[..., 2 * level + axis] = np.sign(difference) * value

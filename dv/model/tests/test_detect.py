@@ -1,3 +1,6 @@
+import importlib.util
+from pathlib import Path
+
 import numpy as np
 import pytest
 
@@ -39,6 +42,29 @@ def test_demapper_against_float_maxlog(rng, qm):
     # the 6-bit value is twice the natural max-log LLR, saturated
     assert np.max(np.abs(fixed - np.clip(np.round(2 * exact), -31, 31))) <= 1
     assert np.array_equal(np.sign(fixed)[np.abs(exact) > 0.5], np.sign(exact)[np.abs(exact) > 0.5])
+
+
+@pytest.mark.parametrize("qm", [2, 4, 6, 8])
+def test_demapper_matches_unit_reference(rng, qm):
+    # the demapper testbench's generator restates the integer steps on Python integers
+    path = Path(__file__).resolve().parents[2] / "unit" / "detect_demap" / "gen.py"
+    spec = importlib.util.spec_from_file_location("demap_reference", path)
+    reference = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(reference)
+    count = 2000
+    bits = rng.integers(0, 2, qm * count)
+    gains = rng.uniform(0.3, 1.99, count)
+    noise = rng.uniform(0.0005, 0.5, count)
+    values = gains * coding.modulate(bits, qm) + np.sqrt(noise / 2) * (
+        rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    s = np.clip(np.round(values.real * 4096), -32768, 32767) + 1j * np.clip(np.round(values.imag * 4096), -32768, 32767)
+    bias = np.round(gains * 65536).astype(np.int64)
+    variance = np.ceil(noise * 2 ** 24).astype(np.int64)
+    fixed = detect.demap(s, bias, variance, qm)
+    for index in range(count):
+        lane = dict(bits=qm, s_re=int(s[index].real), s_im=int(s[index].imag), bias=int(bias[index]),
+                    noise=int(variance[index]))
+        assert fixed[index].tolist() == reference.demap(lane)[:qm]
 
 
 def test_demapper_hand_case():
