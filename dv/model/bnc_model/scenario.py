@@ -95,6 +95,19 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
                 job.rv, job.qm, poly=scenario.crc_poly)
             robust &= again.crc_pass
 
+        # The rounding trials move every detector output by up to two LSB and every noise value by
+        # up to 3%, about as far as the RTL's own weights move them from the model's.
+        for _ in range(3 if robust else 0):
+            moved = (values[part] + rng.integers(-2, 3, per_codeword)
+                     + 1j * rng.integers(-2, 3, per_codeword))
+            moved = (np.clip(moved.real, -32768, 32767) + 1j * np.clip(moved.imag, -32768, 32767))
+            scaled = np.clip(np.ceil(noise_values[part] * rng.uniform(0.97, 1.03, per_codeword)), 0,
+                             (1 << detect.NOISE_FRAC) - 1).astype(np.int64)
+            again = coding.receive_codeword(
+                job.code, detect.demap(moved, bias_values[part], scaled, job.qm).reshape(-1),
+                job.rv, job.qm, poly=scenario.crc_poly)
+            robust &= again.crc_pass
+
         # A decode that stops only in the last allowed iteration is left out, because a one-LSB
         # difference in a few detector outputs can push it past the limit.
         robust &= received.result.iterations < job.code.max_iterations
