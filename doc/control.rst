@@ -162,7 +162,7 @@ A job is closed for extra passes once it has started and any of these holds: it 
 
 ``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. A choice whose codeword was closed meanwhile is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
 
-Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. The estimate never falls below the pages rate recovery holds, because pages are freed before the result.
+Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. A job's n enters n_max two cycles after its admission, when ``pages_r`` has followed the job table, because the slot can still show a former job's n before then. Room is registered, so it follows n_max one cycle later. A decision in those three cycles is judged with the user's former n_max. The estimate never falls below the pages rate recovery holds, because pages are freed before the result. An assertion checks that every live job's n is within its user's n_max once admission has settled.
 
 Deficit round robin
 ~~~~~~~~~~~~~~~~~~~

@@ -114,8 +114,8 @@ module bnc_pass_control
   logic [OPEN_W:0] pending_total_next;
   logic engine_room;
   held_t [NUM_USERS-1:0] user_held_next;
-  logic admit_d_r;
-  job_t admit_slot_d_r;
+  logic [1:0] admit_d_r;
+  job_t [1:0] admit_slot_d_r;
   logic [NUM_JOBS-1:0] counting;
   logic [NUM_JOBS-1:0] pending_add;
   logic [NUM_JOBS-1:0] pending_sub;
@@ -383,11 +383,11 @@ module bnc_pass_control
       user_pages_r <= '0;
       user_held_r <= '0;
       room_r <= '0;
-      admit_d_r <= 1'b0;
+      admit_d_r <= '0;
       admit_slot_d_r <= '0;
     end else begin
-      admit_d_r <= i_admit;
-      admit_slot_d_r <= i_admit_slot;
+      admit_d_r <= {admit_d_r[0], i_admit};
+      admit_slot_d_r <= {admit_slot_d_r[0], i_admit_slot};
       user_held_r <= user_held_next;
       for (int user = 0; user < NUM_USERS; user++) begin
         held_t reserve;
@@ -396,12 +396,14 @@ module bnc_pass_control
           weight_r[user] <= i_admit_weight;
         end
 
-        // largest codeword of the user's live jobs
+        // Largest codeword of the user's live jobs. The admitted job's pages
+        // are read two cycles after admission, when pages_r has followed the
+        // job table, because the slot can still hold a former job's value.
         if (!user_live[user]) begin
           user_pages_r[user] <= '0;
-        end else if (admit_d_r && i_user[admit_slot_d_r] == user_t'(user) &&
-                     pages_r[admit_slot_d_r] > user_pages_r[user]) begin
-          user_pages_r[user] <= pages_r[admit_slot_d_r];
+        end else if (admit_d_r[1] && i_user[admit_slot_d_r[1]] == user_t'(user) &&
+                     pages_r[admit_slot_d_r[1]] > user_pages_r[user]) begin
+          user_pages_r[user] <= pages_r[admit_slot_d_r[1]];
         end
 
         reserve = user_sweeping[user] ? held_t'({user_pages_r[user], 1'b0}) : '0;
@@ -537,5 +539,14 @@ module bnc_pass_control
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_total_r <= (OPEN_W + 1)'(NUM_ENGINES));
+
+  // every live job's codeword counts in its user's n_max once admission has settled
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_pages_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[job] && !(i_admit && i_admit_slot == job_t'(job)) &&
+        !(admit_d_r[0] && admit_slot_d_r[0] == job_t'(job)) &&
+        !(admit_d_r[1] && admit_slot_d_r[1] == job_t'(job)) |->
+        user_pages_r[i_user[job]] >= pages_r[job]);
+  end
 
 endmodule

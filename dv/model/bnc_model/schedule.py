@@ -154,6 +154,7 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
     drr = DeficitRoundRobin({user: 0 for user in range(NUM_USERS)})
     result = Replay()
     history = []
+    room_history = []
 
     def snapshot():
         eligible = {user: bool(tracks) for user, tracks in state.eligible_by_user().items()}
@@ -191,11 +192,17 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                         1 for track in state.codewords.values() if track.job == slot and track.in_flight)
                 job.stopped = bool(stopped)
                 job.release_due = bool(release_due)
+                if job.stopped:
+                    # a job whose completion is formed holds no pages, whatever its stop notice left
+                    for track in state.codewords.values():
+                        if track.job == slot:
+                            track.holding = 0
         elif event.kind == "K":
             cw, job, extra, dropped, partial = values
             track = state.codewords.get(cw)
             if track is not None and dropped:
                 track.dropped = True
+                track.holding = 0
             elif track is not None and extra:
                 track.dropped = False
             elif track is not None:
@@ -208,9 +215,9 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                 continue
             if pass_number != track.passes:
                 error(cycle, f"codeword {cw} decoded as pass {pass_number} after {track.passes} passes")
+            # pages stay counted until the result, because rate recovery frees them only after the decode
             track.in_flight = True
             track.dropped = False
-            track.holding = 0
         elif event.kind == "R":
             engine, cw, job, crc_ok, dropped, harq_written, extrinsic_sent = values
             track = state.codewords.get(cw)
@@ -245,11 +252,16 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
             if track is None:
                 error(cycle, f"extra pass of codeword {cw} that no job owns")
                 continue
-            track.holding = state.jobs[track.job].pages if track.job in state.jobs else 0
             if pass_number == 0:
-                # a quota retry is a first pass and takes no part in the round robin
+                # a quota retry is a first pass and takes no part in the round robin, but needs room
+                window = [rooms for when, rooms in room_history if decided - lag <= when <= decided]
+                window.append({track.user: state.room(track.user)})
+                if all(rooms.get(track.user) is False for rooms in window):
+                    error(cycle, f"retry of codeword {cw} (user {track.user}) without quota room")
+                track.holding = state.jobs[track.job].pages if track.job in state.jobs else 0
                 track.in_flight = True
                 continue
+            track.holding = state.jobs[track.job].pages if track.job in state.jobs else 0
             if track.in_flight:
                 error(cycle, f"codeword {cw} granted while a pass of it is in flight")
             result.grants += 1
@@ -293,6 +305,9 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
             track.granted.append(cycle)
             result.timeline.append((cycle, track.user, cw, pass_number))
         history.append((cycle, snapshot(), oldest_map(state)))
+        room_history.append((cycle, {user: state.room(user) for user in range(NUM_USERS)}))
+        while room_history and room_history[0][0] < oldest_needed:
+            room_history.pop(0)
     return result
 
 
