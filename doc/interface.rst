@@ -873,6 +873,6 @@ Further passes (interference-cancellation passes) are shared among users by defi
 
 A codeword is eligible when its previous pass has been published (the remapper flipped its version), no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES, its job is running and its frame's release is not due. A user takes part in a decision only when it has an eligible codeword and quota room. Among a user's eligible codewords the oldest (first allocated) is taken. A per-codeword pass is granted only while fewer than two per-codeword passes (one per decoder) are granted and without a decode command.
 
-Quota room is judged from pages the block can account for. A codeword of a job takes n = ceil(Qm ceil(C / 16) / 32) pages. A user's pages count n for every first-pass codeword reported and not yet decoded and for every per-codeword pass granted and not yet decoded or dropped. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's live jobs.
+Quota room is judged from pages the block can account for. A codeword of a job takes n = ceil(Qm ceil(C / 16) / 32) pages. A user's pages count n for every first-pass codeword that has been reported and has no decode result yet, and for every per-codeword pass that has been granted and has neither a decode result nor a dropped report. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's jobs from their admission until their frame is released. A user whose QUOTA equals n is therefore granted a pass only while its count is zero and none of its frames is being swept.
 
 The release of a frame becomes due when a later frame needs its weight region or one of its data slots. The weight ring is needed when the frames whose channel estimate was stored take more than its 3200 entries together, and the oldest frame is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
