@@ -1,6 +1,8 @@
 module bnc_cw_table
   import bnc_pkg::*;
-(
+#(
+    parameter int CODEWORDS = NUM_CW
+) (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
     input  logic                                   i_admit,
@@ -32,29 +34,32 @@ module bnc_cw_table
     output logic           [             1:0]      o_end_valid,
     output job_t           [             1:0]      o_end_job,
     output logic           [             1:0]      o_end_final,
-    output cw_soft_t       [      NUM_CW-1:0]      o_cw_soft,
-    output logic           [      NUM_CW-1:0]      o_wait_extra,
-    output logic           [      NUM_CW-1:0]      o_retry,
-    output logic           [      NUM_CW-1:0]      o_in_flight,
-    output user_t          [      NUM_CW-1:0]      o_user,
-    output job_t           [      NUM_CW-1:0]      o_job
+    output cw_soft_t       [   CODEWORDS-1:0]      o_cw_soft,
+    output logic           [   CODEWORDS-1:0]      o_wait_extra,
+    output logic           [   CODEWORDS-1:0]      o_retry,
+    output logic           [   CODEWORDS-1:0]      o_in_flight,
+    output user_t          [   CODEWORDS-1:0]      o_user,
+    output job_t           [   CODEWORDS-1:0]      o_job
 );
 
+  localparam int INDEX_W = $clog2(CODEWORDS);
   localparam int END_RESULT = 0;
   localparam int END_PUBLISH = 1;
 
-  soft_state_e [NUM_CW-1:0] state_r;
-  logic [NUM_CW-1:0] version_r;
-  job_t [NUM_CW-1:0] job_r;
-  user_t [NUM_CW-1:0] user_r;
-  logic [NUM_CW-1:0] in_flight_r;
-  logic [NUM_CW-1:0] result_seen_r;
-  logic [NUM_CW-1:0] publish_seen_r;
-  logic [NUM_CW-1:0] flipped_r;
-  logic [NUM_CW-1:0] crc_r;
-  logic [NUM_CW-1:0][3:0] pass_r;
-  logic [NUM_CW-1:0] wait_extra_r;
-  logic [NUM_CW-1:0] retry_r;
+  typedef logic [INDEX_W-1:0] index_t;
+
+  soft_state_e [CODEWORDS-1:0] state_r;
+  logic [CODEWORDS-1:0] version_r;
+  job_t [CODEWORDS-1:0] job_r;
+  user_t [CODEWORDS-1:0] user_r;
+  logic [CODEWORDS-1:0] in_flight_r;
+  logic [CODEWORDS-1:0] result_seen_r;
+  logic [CODEWORDS-1:0] publish_seen_r;
+  logic [CODEWORDS-1:0] flipped_r;
+  logic [CODEWORDS-1:0] crc_r;
+  logic [CODEWORDS-1:0][3:0] pass_r;
+  logic [CODEWORDS-1:0] wait_extra_r;
+  logic [CODEWORDS-1:0] retry_r;
 
   // pass ends, at most one from a result and one from a publish report
   logic result_end;
@@ -66,26 +71,26 @@ module bnc_cw_table
   job_t result_job;
   job_t publish_job;
 
-  assign result_job = job_r[i_result.cw];
-  assign publish_job = job_r[i_publish.cw];
+  assign result_job = job_r[index_t'(i_result.cw)];
+  assign publish_job = job_r[index_t'(i_publish.cw)];
 
   // A pass with extrinsic output ends when both its result and its publish
   // report have arrived, in either order or together.
-  assign result_end = i_result_valid && in_flight_r[i_result.cw] &&
-      (!i_result.extrinsic_sent || publish_seen_r[i_result.cw] ||
+  assign result_end = i_result_valid && in_flight_r[index_t'(i_result.cw)] &&
+      (!i_result.extrinsic_sent || publish_seen_r[index_t'(i_result.cw)] ||
       (i_publish_valid && i_publish.cw == i_result.cw));
-  assign publish_end = i_publish_valid && in_flight_r[i_publish.cw] &&
-      result_seen_r[i_publish.cw] && !(i_result_valid && i_result.cw == i_publish.cw);
+  assign publish_end = i_publish_valid && in_flight_r[index_t'(i_publish.cw)] &&
+      result_seen_r[index_t'(i_publish.cw)] && !(i_result_valid && i_result.cw == i_publish.cw);
 
-  assign result_crc = crc_r[i_result.cw] || (i_result.crc_ok && !i_result.dropped);
+  assign result_crc = crc_r[index_t'(i_result.cw)] || (i_result.crc_ok && !i_result.dropped);
   assign result_published = i_result.extrinsic_sent &&
       ((i_publish_valid && i_publish.cw == i_result.cw) ? i_publish.flipped :
-      flipped_r[i_result.cw]);
+      flipped_r[index_t'(i_result.cw)]);
   assign result_park = !result_crc && result_published && !i_extra_closed[result_job] &&
-      pass_r[i_result.cw] + 1'b1 < i_max_passes[result_job] && pass_r[i_result.cw] != '1;
-  assign publish_park = !crc_r[i_publish.cw] && i_publish.flipped &&
+      pass_r[index_t'(i_result.cw)] + 1'b1 < i_max_passes[result_job] && pass_r[index_t'(i_result.cw)] != '1;
+  assign publish_park = !crc_r[index_t'(i_publish.cw)] && i_publish.flipped &&
       !i_extra_closed[publish_job] &&
-      pass_r[i_publish.cw] + 1'b1 < i_max_passes[publish_job] && pass_r[i_publish.cw] != '1;
+      pass_r[index_t'(i_publish.cw)] + 1'b1 < i_max_passes[publish_job] && pass_r[index_t'(i_publish.cw)] != '1;
 
   always_comb begin
     o_end_valid = {publish_end, result_end};
@@ -110,12 +115,12 @@ module bnc_cw_table
       wait_extra_r <= '0;
       retry_r <= '0;
     end else begin
-      for (int cw = 0; cw < NUM_CW; cw++) begin
+      for (int cw = 0; cw < CODEWORDS; cw++) begin
         logic abort_now;
         abort_now = i_abort_valid && job_r[cw] == i_abort_job;
 
         // allocation keeps the version bit
-        if (i_admit && NUM_CW_JOB_W'(cw_t'(cw) - i_admit_base) < i_admit_count) begin
+        if (i_admit && NUM_CW_JOB_W'(index_t'(index_t'(cw) - index_t'(i_admit_base))) < i_admit_count) begin
           state_r[cw] <= SOFT_NONE;
           job_r[cw] <= i_admit_job;
           user_r[cw] <= i_admit_user;
@@ -129,7 +134,7 @@ module bnc_cw_table
           retry_r[cw] <= 1'b0;
         end else begin
           // codeword reports, first passes and per-codeword passes
-          if (i_ready_valid && i_ready.cw == cw_t'(cw)) begin
+          if (i_ready_valid && index_t'(i_ready.cw) == index_t'(cw)) begin
             if (!i_ready.dropped) begin
               in_flight_r[cw] <= 1'b1;
               result_seen_r[cw] <= 1'b0;
@@ -144,7 +149,7 @@ module bnc_cw_table
           end
 
           // grants
-          if (i_grant_valid && i_grant_cw == cw_t'(cw)) begin
+          if (i_grant_valid && index_t'(i_grant_cw) == index_t'(cw)) begin
             in_flight_r[cw] <= 1'b1;
             result_seen_r[cw] <= 1'b0;
             publish_seen_r[cw] <= 1'b0;
@@ -158,7 +163,7 @@ module bnc_cw_table
           end
 
           // results and publish reports
-          if (i_result_valid && i_result.cw == cw_t'(cw)) begin
+          if (i_result_valid && index_t'(i_result.cw) == index_t'(cw)) begin
             result_seen_r[cw] <= 1'b1;
             crc_r[cw] <= result_crc;
             if (result_end) begin
@@ -166,7 +171,7 @@ module bnc_cw_table
               wait_extra_r[cw] <= result_park;
             end
           end
-          if (i_publish_valid && i_publish.cw == cw_t'(cw)) begin
+          if (i_publish_valid && index_t'(i_publish.cw) == index_t'(cw)) begin
             publish_seen_r[cw] <= 1'b1;
             flipped_r[cw] <= i_publish.flipped;
             if (i_publish.flipped && state_r[cw] != SOFT_ABORTED && !abort_now) begin
@@ -197,12 +202,12 @@ module bnc_cw_table
     end
   end
 
-  assign o_ready_pass  = pass_r[i_ready.cw];
-  assign o_grant_pass  = pass_r[i_grant_cw] + 1'b1;
-  assign o_result_pass = pass_r[i_result.cw];
+  assign o_ready_pass  = pass_r[index_t'(i_ready.cw)];
+  assign o_grant_pass  = pass_r[index_t'(i_grant_cw)] + 1'b1;
+  assign o_result_pass = pass_r[index_t'(i_result.cw)];
 
   always_comb begin
-    for (int cw = 0; cw < NUM_CW; cw++) begin
+    for (int cw = 0; cw < CODEWORDS; cw++) begin
       o_cw_soft[cw].state   = state_r[cw];
       o_cw_soft[cw].version = version_r[cw];
     end
@@ -221,18 +226,18 @@ module bnc_cw_table
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_grant_valid |-> !in_flight_r[i_grant_cw] &&
-      (i_grant_retry ? retry_r[i_grant_cw] : wait_extra_r[i_grant_cw]));
+      i_grant_valid |-> !in_flight_r[index_t'(i_grant_cw)] &&
+      (i_grant_retry ? retry_r[index_t'(i_grant_cw)] : wait_extra_r[index_t'(i_grant_cw)]));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_result_valid && !i_result.dropped |-> in_flight_r[i_result.cw] &&
-      !result_seen_r[i_result.cw]);
+      i_result_valid && !i_result.dropped |-> in_flight_r[index_t'(i_result.cw)] &&
+      !result_seen_r[index_t'(i_result.cw)]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_publish_valid |-> !publish_seen_r[i_publish.cw] && job_r[i_publish.cw] == i_publish.job);
+      i_publish_valid |-> !publish_seen_r[index_t'(i_publish.cw)] && job_r[index_t'(i_publish.cw)] == i_publish.job);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ready_valid && i_ready.extra |-> in_flight_r[i_ready.cw]);
+      i_ready_valid && i_ready.extra |-> in_flight_r[index_t'(i_ready.cw)]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (wait_extra_r & in_flight_r) == '0);
 

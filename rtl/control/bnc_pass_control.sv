@@ -1,7 +1,9 @@
 module bnc_pass_control
   import bnc_pkg::*;
   import bnc_control_pkg::*;
-(
+#(
+    parameter int CODEWORDS = NUM_CW
+) (
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
     input  logic                                                i_admit,
@@ -50,7 +52,7 @@ module bnc_pass_control
     output logic           [    NUM_JOBS-1:0]                   o_detect_open,
     output logic           [    NUM_JOBS-1:0]                   o_closed,
     output logic           [    NUM_JOBS-1:0]                   o_publish_open,
-    output cw_soft_t       [      NUM_CW-1:0]                   o_cw_soft,
+    output cw_soft_t       [   CODEWORDS-1:0]                   o_cw_soft,
     output logic                                                o_pass_valid,
     input  logic                                                i_pass_ready,
     output pass_cmd_t                                           o_pass
@@ -129,11 +131,11 @@ module bnc_pass_control
   logic [1:0] end_valid;
   job_t [1:0] end_job;
   logic [1:0] end_final;
-  logic [NUM_CW-1:0] wait_extra;
-  logic [NUM_CW-1:0] retry_mask;
-  logic [NUM_CW-1:0] in_flight;
-  user_t [NUM_CW-1:0] cw_user;
-  job_t [NUM_CW-1:0] cw_job;
+  logic [CODEWORDS-1:0] wait_extra;
+  logic [CODEWORDS-1:0] retry_mask;
+  logic [CODEWORDS-1:0] in_flight;
+  user_t [CODEWORDS-1:0] cw_user;
+  job_t [CODEWORDS-1:0] cw_job;
   logic commit;
   cw_t commit_cw;
   job_t commit_job;
@@ -440,7 +442,9 @@ module bnc_pass_control
 
   assign engine_room = 32'(pending_total_r) < NUM_ENGINES;
 
-  bnc_cw_table u_cw_table (
+  bnc_cw_table #(
+      .CODEWORDS(CODEWORDS)
+  ) u_cw_table (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_admit        (i_admit),
@@ -480,7 +484,9 @@ module bnc_pass_control
       .o_job          (cw_job)
   );
 
-  bnc_pass_select u_pass_select (
+  bnc_pass_select #(
+      .CODEWORDS(CODEWORDS)
+  ) u_pass_select (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_wait_extra     (wait_extra),

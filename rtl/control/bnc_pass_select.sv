@@ -1,12 +1,14 @@
 module bnc_pass_select
   import bnc_pkg::*;
-(
+#(
+    parameter int CODEWORDS = NUM_CW
+) (
     input  logic                           i_clk,
     input  logic                           i_rst_n,
-    input  logic      [   NUM_CW-1:0]      i_wait_extra,
-    input  logic      [   NUM_CW-1:0]      i_retry,
-    input  user_t     [   NUM_CW-1:0]      i_cw_user,
-    input  job_t      [   NUM_CW-1:0]      i_cw_job,
+    input  logic      [CODEWORDS-1:0]      i_wait_extra,
+    input  logic      [CODEWORDS-1:0]      i_retry,
+    input  user_t     [CODEWORDS-1:0]      i_cw_user,
+    input  job_t      [CODEWORDS-1:0]      i_cw_job,
     input  cw_t                            i_oldest,
     input  logic      [NUM_USERS-1:0]      i_user_room,
     input  logic      [NUM_USERS-1:0][3:0] i_user_weight,
@@ -25,10 +27,13 @@ module bnc_pass_select
     output pass_cmd_t                      o_pass
 );
 
-  localparam int GROUPS = 16;
-  localparam int GROUP_SIZE = NUM_CW / GROUPS;
+  localparam int GROUPS = CODEWORDS >= 64 ? 16 : 2;
+  localparam int GROUP_SIZE = CODEWORDS / GROUPS;
   localparam int MEMBER_W = $clog2(GROUP_SIZE);
   localparam int GROUP_W = $clog2(GROUPS);
+  localparam int INDEX_W = $clog2(CODEWORDS);
+
+  typedef logic [INDEX_W-1:0] index_t;
 
   typedef enum logic [2:0] {
     SELECT_IDLE,
@@ -61,8 +66,8 @@ module bnc_pass_select
   user_t drr_user;
 
   // oldest matching codeword in two stages
-  logic [NUM_CW-1:0] match;
-  logic [NUM_CW-1:0] match_high;
+  logic [CODEWORDS-1:0] match;
+  logic [CODEWORDS-1:0] match_high;
   logic [GROUPS-1:0] any_high_r;
   logic [GROUPS-1:0] any_low_r;
   logic [GROUPS-1:0][MEMBER_W-1:0] first_high_r;
@@ -71,15 +76,16 @@ module bnc_pass_select
   cw_t found_cw;
   logic found_r;
   cw_t found_cw_r;
+  index_t found_index;
   logic commit_ok;
   logic pass_valid_r;
   pass_cmd_t pass_r;
 
   for (genvar user = 0; user < NUM_USERS; user++) begin : g_user_eligible
-    logic [NUM_CW-1:0] waiting;
+    logic [CODEWORDS-1:0] waiting;
 
     always_comb begin
-      for (int cw = 0; cw < NUM_CW; cw++) begin
+      for (int cw = 0; cw < CODEWORDS; cw++) begin
         waiting[cw] = i_wait_extra[cw] && i_cw_user[cw] == user_t'(user);
       end
     end
@@ -125,7 +131,7 @@ module bnc_pass_select
 
   // codewords of the target, oldest index first from the allocation ring's start
   always_comb begin
-    for (int cw = 0; cw < NUM_CW; cw++) begin
+    for (int cw = 0; cw < CODEWORDS; cw++) begin
       match[cw] = retry_mode_r ? i_retry[cw] && i_cw_job[cw] == target_job_r :
           i_wait_extra[cw] && i_cw_user[cw] == target_user_r;
       match_high[cw] = match[cw] && cw_t'(cw) >= i_oldest;
@@ -157,12 +163,12 @@ module bnc_pass_select
     for (int group = GROUPS - 1; group >= 0; group--) begin
       if (any_low_r[group]) begin
         found = 1'b1;
-        found_cw = {GROUP_W'(group), first_low_r[group]};
+        found_cw = cw_t'({GROUP_W'(group), first_low_r[group]});
       end
     end
     for (int group = GROUPS - 1; group >= 0; group--) begin
       if (any_high_r[group]) begin
-        found_cw = {GROUP_W'(group), first_high_r[group]};
+        found_cw = cw_t'({GROUP_W'(group), first_high_r[group]});
       end
     end
   end
@@ -174,11 +180,13 @@ module bnc_pass_select
     end
   end
 
+  assign found_index = index_t'(found_cw_r);
+
   // The codeword is checked again, because its job can have closed or the
   // codeword been granted while the choice was made.
   assign commit_ok = state_r == SELECT_COMMIT && found_r && i_engine_room &&
-      (retry_mode_r ? i_retry[found_cw_r] && i_retry_open[i_cw_job[found_cw_r]] :
-      i_wait_extra[found_cw_r] && i_extra_open[i_cw_job[found_cw_r]]);
+      (retry_mode_r ? i_retry[found_index] && i_retry_open[i_cw_job[found_index]] :
+      i_wait_extra[found_index] && i_extra_open[i_cw_job[found_index]]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -213,7 +221,7 @@ module bnc_pass_select
           if (commit_ok) begin
             pass_valid_r <= 1'b1;
             pass_r.cw <= found_cw_r;
-            pass_r.job <= i_cw_job[found_cw_r];
+            pass_r.job <= i_cw_job[found_index];
             pass_r.pass <= retry_mode_r ? '0 : i_grant_pass;
           end
         end
@@ -227,7 +235,7 @@ module bnc_pass_select
 
   assign o_commit = commit_ok;
   assign o_commit_cw = found_cw_r;
-  assign o_commit_job = i_cw_job[found_cw_r];
+  assign o_commit_job = i_cw_job[found_index];
   assign o_commit_retry = retry_mode_r;
   assign o_pass_valid = pass_valid_r && i_rst_n;
   assign o_pass = pass_r;

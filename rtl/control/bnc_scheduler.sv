@@ -1,6 +1,8 @@
 module bnc_scheduler
   import bnc_pkg::*;
-(
+#(
+    parameter int CODEWORDS = NUM_CW
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cycle_t i_cycle,
@@ -51,6 +53,7 @@ module bnc_scheduler
   localparam int RECORD_W = $clog2(RECORDS);
   localparam int COUNT_W = NUM_CW_JOB_W;
   localparam int OUTSTANDING_W = 11;
+  localparam cw_t CW_MASK = cw_t'(CODEWORDS - 1);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [RECORD_W-1:0] record_t;
@@ -136,6 +139,8 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_drops;
   logic [NUM_JOBS-1:0] detect_open;
   logic [NUM_JOBS-1:0] closed;
+  cw_t oldest_cw;
+  cw_soft_t [CODEWORDS-1:0] cw_soft;
 
   // events per job
   logic [NUM_JOBS-1:0] ready_hit;
@@ -194,13 +199,13 @@ module bnc_scheduler
   // codeword indices, allocated as a ring and freed in frame order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_cw_r <= (CW_W + 1)'(NUM_CW);
+      free_cw_r <= (CW_W + 1)'(CODEWORDS);
       alloc_r   <= '0;
     end else begin
       free_cw_r <= free_cw_r - (admit ? (CW_W + 1)'(i_job.desc.num_cw) : '0) +
           (retire ? retire_cw : '0);
       if (admit) begin
-        alloc_r <= alloc_r + CW_W'(i_job.desc.num_cw);
+        alloc_r <= (alloc_r + CW_W'(i_job.desc.num_cw)) & CW_MASK;
       end
     end
   end
@@ -352,6 +357,7 @@ module bnc_scheduler
   assign compl_immediate = i_job_valid && o_job_ready && immediate;
 
   bnc_job_account #(
+      .CODEWORDS    (CODEWORDS),
       .RECORDS      (RECORDS),
       .OUTSTANDING_W(OUTSTANDING_W)
   ) u_job_account (
@@ -413,7 +419,9 @@ module bnc_scheduler
     end
   end
 
-  bnc_dispatch u_dispatch (
+  bnc_dispatch #(
+      .CODEWORDS(CODEWORDS)
+  ) u_dispatch (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_candidate      (candidate),
@@ -468,7 +476,11 @@ module bnc_scheduler
   assign first_report = i_cw_ready_valid && !i_cw_ready.extra && valid_r[i_cw_ready.job] &&
       (phase_r[i_cw_ready.job] == PHASE_RUN || phase_r[i_cw_ready.job] == PHASE_DRAIN);
 
-  bnc_pass_control u_pass_control (
+  assign oldest_cw = (alloc_r + CW_W'(free_cw_r)) & CW_MASK;
+
+  bnc_pass_control #(
+      .CODEWORDS(CODEWORDS)
+  ) u_pass_control (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_admit          (admit),
@@ -489,7 +501,7 @@ module bnc_scheduler
       .i_release_due    (job_release_due),
       .i_slots_left     (job_slots_left),
       .i_sweeping       (job_sweeping),
-      .i_oldest         (alloc_r + CW_W'(free_cw_r)),
+      .i_oldest         (oldest_cw),
       .i_users          (i_users),
       .i_notice_valid   (abort_job_valid_r),
       .i_notice_job     (abort_job_r),
@@ -517,11 +529,17 @@ module bnc_scheduler
       .o_detect_open    (detect_open),
       .o_closed         (closed),
       .o_publish_open   (publish_open),
-      .o_cw_soft        (o_cw_soft),
+      .o_cw_soft        (cw_soft),
       .o_pass_valid     (o_pass_valid),
       .i_pass_ready     (i_pass_ready),
       .o_pass           (o_pass)
   );
+
+  // indices past a reduced table read as SOFT_NONE
+  always_comb begin
+    o_cw_soft = '0;
+    o_cw_soft[CODEWORDS-1:0] = cw_soft;
+  end
 
   logic unused_inputs;
 
@@ -534,7 +552,7 @@ module bnc_scheduler
       o_decode
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cw_r <= (CW_W + 1)'(NUM_CW));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_cw_r <= (CW_W + 1)'(CODEWORDS));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_dma_done_valid |-> valid_r[i_dma_done.job] && phase_r[i_dma_done.job] != PHASE_STOPPED);
@@ -553,7 +571,8 @@ module bnc_scheduler
       issued_r[o_decode.job] != results_r[o_decode.job]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_decode_valid |-> count_t'(o_decode.cw - cw_base_r[o_decode.job]) < num_cw_r[o_decode.job]);
+      o_decode_valid |-> count_t'((o_decode.cw - cw_base_r[o_decode.job]) & CW_MASK) <
+      num_cw_r[o_decode.job]);
 `endif
 
 endmodule
