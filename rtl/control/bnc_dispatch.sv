@@ -1,7 +1,9 @@
 module bnc_dispatch
   import bnc_pkg::*;
   import bnc_control_pkg::*;
-(
+#(
+    parameter int CODEWORDS = NUM_CW
+) (
     input  logic                                         i_clk,
     input  logic                                         i_rst_n,
     input  logic        [NUM_JOBS-1:0]                   i_candidate,
@@ -50,7 +52,12 @@ module bnc_dispatch
     DISPATCH_OFFER
   } dispatch_state_e;
 
-  logic [NUM_CW-1:0] dropped_r;
+  localparam int INDEX_W = $clog2(CODEWORDS);
+  localparam cw_t CW_MASK = cw_t'(CODEWORDS - 1);
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  logic [CODEWORDS-1:0] dropped_r;
   logic select_valid;
   job_t select_job;
   cw_t select_cw;
@@ -80,7 +87,7 @@ module bnc_dispatch
   // codewords whose LLRs were dropped are passed over, one per cycle
   always_ff @(posedge i_clk) begin
     if (i_mark) begin
-      dropped_r[i_mark_cw] <= i_mark_dropped;
+      dropped_r[index_t'(i_mark_cw)] <= i_mark_dropped;
     end
   end
 
@@ -96,13 +103,13 @@ module bnc_dispatch
   );
 
   // The choice is a few cycles old, so the job is checked again here.
-  assign select_cw = i_cw_base[select_job] + CW_W'(i_next[select_job]);
+  assign select_cw = (i_cw_base[select_job] + CW_W'(i_next[select_job])) & CW_MASK;
 
   always_comb begin
     o_reserve = '0;
     o_skip = '0;
     if (state_r == DISPATCH_IDLE && select_valid && i_candidate[select_job]) begin
-      if (dropped_r[select_cw]) begin
+      if (dropped_r[index_t'(select_cw)]) begin
         o_skip[select_job] = 1'b1;
       end else begin
         o_reserve[select_job] = 1'b1;
@@ -191,7 +198,7 @@ module bnc_dispatch
       from_queue_r <= 1'b0;
     end else if (queue_take) begin
       job_r <= queue_head.job;
-      number_r <= NUM_CW_JOB_W'(queue_head.cw - i_cw_base[queue_head.job]);
+      number_r <= NUM_CW_JOB_W'((queue_head.cw - i_cw_base[queue_head.job]) & CW_MASK);
       cw_r <= queue_head.cw;
       pass_r <= queue_head.pass;
       from_queue_r <= 1'b1;

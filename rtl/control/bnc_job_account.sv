@@ -2,6 +2,7 @@ module bnc_job_account
   import bnc_pkg::*;
   import bnc_control_pkg::*;
 #(
+    parameter  int CODEWORDS     = NUM_CW,
     parameter  int RECORDS       = 16,
     parameter  int OUTSTANDING_W = 11,
     localparam int RECORD_W      = $clog2(RECORDS),
@@ -323,8 +324,8 @@ module bnc_job_account
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pushed));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ready_hit != '0 |-> i_cw_ready.cw == i_cw_base[i_cw_ready.job] +
-      CW_W'(ready_r[i_cw_ready.job]));
+      i_ready_hit != '0 |-> i_cw_ready.cw == ((i_cw_base[i_cw_ready.job] +
+      CW_W'(ready_r[i_cw_ready.job])) & cw_t'(CODEWORDS - 1)));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_ready_hit != '0 |-> ready_r[i_cw_ready.job] != i_num_cw[i_cw_ready.job]);
