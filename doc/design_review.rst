@@ -51,7 +51,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Read literally, isolation fails when an aborted user's layers enter another user's cancellation as zero prior, although no memory was touched.
      - The invariant is stated precisely, with a stated SNR margin, and a fault found at validation must leave the others bit-identical.
-     - Top-level ``top_iso_invalid``, ``top_iso_window``, ``top_iso_abort``, ``top_iso_watchdog`` and ``top_iso_axi`` pass (the other users' data and completion fields as without the fault, with a 0.5 dB margin). ``top_iso_quota`` fails on the quota-room rule, a listed known issue.
+     - Top-level ``top_iso_invalid``, ``top_iso_window``, ``top_iso_abort``, ``top_iso_watchdog``, ``top_iso_quota`` and ``top_iso_axi`` pass (the other users' data and completion fields as without the fault, with a 0.5 dB margin).
    * - DR-9
      - high
      - Extra-pass detection was granted far faster than the decoders could take it, waiting passes filled every quota, and the sweep dropped first-pass LLRs.
