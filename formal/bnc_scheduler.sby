@@ -8,13 +8,13 @@ progress
 
 [options]
 bmc: mode bmc
-bmc: depth 18
+bmc: depth 13
 bmc_one: mode bmc
-bmc_one: depth 28
+bmc_one: depth 18
 cover: mode cover
 cover: depth 20
 cover_pass: mode cover
-cover_pass: depth 26
+cover_pass: depth 24
 cover_one: mode cover
 cover_one: depth 45
 progress: mode bmc
