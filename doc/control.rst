@@ -258,7 +258,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - ``dv/unit/host``
      - reset value and access type of every register and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, interrupts, abort forwarding and miss, reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, and the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the user's largest codeword, within QUOTA)
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 
@@ -274,7 +274,7 @@ Each unit has its own testbench with an independent model of the rules above and
      - passed, 851 register and job checks per seed
    * - scheduler
      - 1 to 16
-     - passed, 160 to 203 completions, 2,640 to 3,090 decodes, about 600 round robin decisions against the reference and 605 to 609 grants checked per seed. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 128, 65 and 13 of 400 extra passes (shares 0.485, 0.320, 0.163 and 0.033 against 0.484, 0.323, 0.161 and 0.032)
+     - passed, 163 to 205 completions, 2,670 to 3,270 decodes, 616 to 620 round robin decisions against the reference and 622 to 629 grants checked per seed, each also for quota room. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 128, 65 and 13 of 400 extra passes (shares 0.485, 0.320, 0.163 and 0.033 against 0.484, 0.323, 0.161 and 0.032)
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed

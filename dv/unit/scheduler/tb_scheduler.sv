@@ -958,6 +958,99 @@ module tb_scheduler;
     detect_list.push_back(detection);
   endtask
 
+  // pages counted against each user's quota, kept for the last ROOM_LAG cycles
+  localparam int ROOM_LAG = 12;
+
+  int pages_held[MAX_JOBS];
+  bit pages_stopped[MAX_JOBS];
+  int user_held[NUM_USERS];
+  int held_history[NUM_USERS][$];
+  bit pass_counted;
+  int room_checks;
+
+  function automatic int job_pages(input int index);
+    int columns;
+    columns = model[index].e_len / qm(model[index].modulation);
+    return ((columns + 15) / 16 * qm(model[index].modulation) + 31) / 32;
+  endfunction
+
+  function automatic int largest_pages(input int user);
+    int largest;
+    largest = 0;
+    for (int slot = 0; slot < NUM_JOBS; slot++) begin
+      if (jobs[slot].valid && slot_job[slot] >= 0 && int'(model[slot_job[slot]].user) == user &&
+          job_pages(
+              slot_job[slot]
+          ) > largest) begin
+        largest = job_pages(slot_job[slot]);
+      end
+    end
+    return largest;
+  endfunction
+
+  function automatic void count_pages(input int index, input int pages);
+    if (index >= 0 && !pages_stopped[index]) begin
+      pages_held[index] += pages;
+      user_held[model[index].user] += pages;
+    end
+  endfunction
+
+  // Every pass, extra or retry, needs room: the fewest pages counted while the
+  // decision was made, plus the user's largest codeword, within QUOTA.
+  task automatic check_room();
+    int index;
+    int user;
+    int fewest;
+    index  = slot_job[pass.job];
+    user   = int'(model[index].user);
+    fewest = 1 << 30;
+    foreach (held_history[user][entry]) begin
+      if (held_history[user][entry] < fewest) fewest = held_history[user][entry];
+    end
+    if (!users[user].enable || fewest + largest_pages(user) > int'(users[user].quota)) begin
+      $fatal(1, "pass of codeword %0d granted to user %0d without quota room: %0d held, %0d each, QUOTA %0d",
+             pass.cw, user, fewest, largest_pages(user), users[user].quota);
+    end
+    room_checks++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n || in_reset) begin
+      foreach (pages_held[index]) pages_held[index] = 0;
+      foreach (user_held[user]) user_held[user] = 0;
+      foreach (held_history[user]) held_history[user].delete();
+      pass_counted = 0;
+    end else begin
+      foreach (held_history[user]) begin
+        held_history[user].push_back(user_held[user]);
+        if (held_history[user].size() > ROOM_LAG) void'(held_history[user].pop_front());
+      end
+      if (pass_valid && !pass_counted) begin
+        check_room();
+        count_pages(slot_job[pass.job], job_pages(slot_job[pass.job]));
+        pass_counted = 1;
+      end
+      if (pass_valid && pass_ready) pass_counted = 0;
+      if (cw_ready_valid && slot_job[cw_ready.job] >= 0) begin
+        if (!cw_ready.extra && !cw_ready.dropped) begin
+          count_pages(slot_job[cw_ready.job], job_pages(slot_job[cw_ready.job]));
+        end
+        if (cw_ready.extra && cw_ready.dropped) begin
+          count_pages(slot_job[cw_ready.job], -job_pages(slot_job[cw_ready.job]));
+        end
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        if (result_valid[engine] && result_ready[engine] && slot_job[result[engine].job] >= 0) begin
+          count_pages(slot_job[result[engine].job], -job_pages(slot_job[result[engine].job]));
+        end
+      end
+      if (abort_job_valid && slot_job[abort_job] >= 0) begin
+        count_pages(slot_job[abort_job], -pages_held[slot_job[abort_job]]);
+        pages_stopped[slot_job[abort_job]] = 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     pass_done_valid <= 1'b0;
     if (rst_n && env_on) begin
@@ -1254,7 +1347,9 @@ module tb_scheduler;
     end
   end
 
-  // weight release in frame order after every job and the sweep
+  // Weight release in frame order after the sweep and after every job's
+  // completion is formed. The release can come in the cycle the completion is
+  // first offered, so the job table's stop flag is read as well.
   always @(posedge clk) begin
     if (rst_n && weight_release) begin
       int frame;
@@ -1265,8 +1360,10 @@ module tb_scheduler;
       if (frame < 0) $fatal(1, "weight release with no frame to release");
       if (!frames[frame].swept) $fatal(1, "frame %0d released before its sweep", frame);
       for (int index = 0; index < job_count; index++) begin
-        if (model[index].frame == frame && model[index].admitted && !model[index].presented) begin
-          $fatal(1, "frame %0d released before job %0d completed", frame, index);
+        if (model[index].frame == frame && model[index].admitted && !model[index].presented &&
+            !(model[index].slot >= 0 && jobs[model[index].slot].stopped)) begin
+          $fatal(1, "frame %0d released before job %0d (user %0d, slot %0d) completed", frame, index,
+                 model[index].user, model[index].slot);
         end
       end
       frames[frame].released = 1;
@@ -1790,6 +1887,27 @@ module tb_scheduler;
     wait_cycles(20);
     check_released();
 
+    // a quota of one codeword's pages with passes beyond the first and retries
+    section("a quota of one codeword's pages with passes beyond the first and retries");
+    frame_a = new_frame(8'd98, FFT_512, 2);
+    index = extra_job(frame_a, 4'd13, 4, 15, 3);
+    model[index].drop_percent = 100;
+    users[13].quota = QUOTA_W'(job_pages(index));
+    offer_queue.push_back(index);
+    frame_b = extra_job(frame_a, 4'd14, 4, 15, 3);
+    offer_queue.push_back(frame_b);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    // the sweep's reserve leaves no room until the frame is swept
+    while (report_queue.size() != 0) @(posedge clk);
+    sweep_frame(frame_a);
+    wait_completions(100000);
+    if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
+    if (job_drops(index) == 0) $fatal(1, "no codeword of job %0d dropped", index);
+    users[13].quota = 10'd1023;
+    wait_cycles(20);
+    check_released();
+
     // reset in mid-traffic, then a frame from the first cycle after it
     section("reset in mid-traffic, then a frame from the first cycle after it");
     frame_a = new_frame(8'd80, FFT_2048, 3);
@@ -1811,6 +1929,7 @@ module tb_scheduler;
              completions, decode_count, edf_checks, released_frames);
     $display("scheduler: %0d round robin decisions, %0d grants checked, %0d publish reports",
              drr_decisions, grants_checked, publishes);
+    $display("scheduler: %0d grants checked for quota room", room_checks);
     $display("TEST PASSED");
     $finish;
   end
