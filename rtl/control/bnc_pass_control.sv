@@ -1,7 +1,9 @@
 module bnc_pass_control
   import bnc_pkg::*;
   import bnc_control_pkg::*;
-(
+#(
+    parameter int CODEWORDS = NUM_CW
+) (
     input  logic                                                i_clk,
     input  logic                                                i_rst_n,
     input  logic                                                i_admit,
@@ -50,7 +52,7 @@ module bnc_pass_control
     output logic           [    NUM_JOBS-1:0]                   o_detect_open,
     output logic           [    NUM_JOBS-1:0]                   o_closed,
     output logic           [    NUM_JOBS-1:0]                   o_publish_open,
-    output cw_soft_t       [      NUM_CW-1:0]                   o_cw_soft,
+    output cw_soft_t       [   CODEWORDS-1:0]                   o_cw_soft,
     output logic                                                o_pass_valid,
     input  logic                                                i_pass_ready,
     output pass_cmd_t                                           o_pass
@@ -114,8 +116,8 @@ module bnc_pass_control
   logic [OPEN_W:0] pending_total_next;
   logic engine_room;
   held_t [NUM_USERS-1:0] user_held_next;
-  logic admit_d_r;
-  job_t admit_slot_d_r;
+  logic [1:0] admit_d_r;
+  job_t [1:0] admit_slot_d_r;
   logic [NUM_JOBS-1:0] counting;
   logic [NUM_JOBS-1:0] pending_add;
   logic [NUM_JOBS-1:0] pending_sub;
@@ -129,11 +131,11 @@ module bnc_pass_control
   logic [1:0] end_valid;
   job_t [1:0] end_job;
   logic [1:0] end_final;
-  logic [NUM_CW-1:0] wait_extra;
-  logic [NUM_CW-1:0] retry_mask;
-  logic [NUM_CW-1:0] in_flight;
-  user_t [NUM_CW-1:0] cw_user;
-  job_t [NUM_CW-1:0] cw_job;
+  logic [CODEWORDS-1:0] wait_extra;
+  logic [CODEWORDS-1:0] retry_mask;
+  logic [CODEWORDS-1:0] in_flight;
+  user_t [CODEWORDS-1:0] cw_user;
+  job_t [CODEWORDS-1:0] cw_job;
   logic commit;
   cw_t commit_cw;
   job_t commit_job;
@@ -383,11 +385,11 @@ module bnc_pass_control
       user_pages_r <= '0;
       user_held_r <= '0;
       room_r <= '0;
-      admit_d_r <= 1'b0;
+      admit_d_r <= '0;
       admit_slot_d_r <= '0;
     end else begin
-      admit_d_r <= i_admit;
-      admit_slot_d_r <= i_admit_slot;
+      admit_d_r <= {admit_d_r[0], i_admit};
+      admit_slot_d_r <= {admit_slot_d_r[0], i_admit_slot};
       user_held_r <= user_held_next;
       for (int user = 0; user < NUM_USERS; user++) begin
         held_t reserve;
@@ -396,12 +398,14 @@ module bnc_pass_control
           weight_r[user] <= i_admit_weight;
         end
 
-        // largest codeword of the user's live jobs
+        // Largest codeword of the user's live jobs. The admitted job's pages
+        // are read two cycles after admission, when pages_r has followed the
+        // job table, because the slot can still hold a former job's value.
         if (!user_live[user]) begin
           user_pages_r[user] <= '0;
-        end else if (admit_d_r && i_user[admit_slot_d_r] == user_t'(user) &&
-                     pages_r[admit_slot_d_r] > user_pages_r[user]) begin
-          user_pages_r[user] <= pages_r[admit_slot_d_r];
+        end else if (admit_d_r[1] && i_user[admit_slot_d_r[1]] == user_t'(user) &&
+                     pages_r[admit_slot_d_r[1]] > user_pages_r[user]) begin
+          user_pages_r[user] <= pages_r[admit_slot_d_r[1]];
         end
 
         reserve = user_sweeping[user] ? held_t'({user_pages_r[user], 1'b0}) : '0;
@@ -438,7 +442,9 @@ module bnc_pass_control
 
   assign engine_room = 32'(pending_total_r) < NUM_ENGINES;
 
-  bnc_cw_table u_cw_table (
+  bnc_cw_table #(
+      .CODEWORDS(CODEWORDS)
+  ) u_cw_table (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_admit        (i_admit),
@@ -478,7 +484,9 @@ module bnc_pass_control
       .o_job          (cw_job)
   );
 
-  bnc_pass_select u_pass_select (
+  bnc_pass_select #(
+      .CODEWORDS(CODEWORDS)
+  ) u_pass_select (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_wait_extra     (wait_extra),
@@ -537,5 +545,14 @@ module bnc_pass_control
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_total_r <= (OPEN_W + 1)'(NUM_ENGINES));
+
+  // every live job's codeword counts in its user's n_max once admission has settled
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_pages_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[job] && !(i_admit && i_admit_slot == job_t'(job)) &&
+        !(admit_d_r[0] && admit_slot_d_r[0] == job_t'(job)) &&
+        !(admit_d_r[1] && admit_slot_d_r[1] == job_t'(job)) |->
+        user_pages_r[i_user[job]] >= pages_r[job]);
+  end
 
 endmodule
