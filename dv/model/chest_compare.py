@@ -17,6 +17,8 @@ LIMIT_DB = -25.0
 # quintic: the fixed-point model, per-residue quintic bridge
 # fit: per-residue line subtracted, residual zero-padded, lines added back per layer, floating point
 CANDIDATES = ("cubic", "quintic", "fit")
+# schedule search, delay-spread limit, estimate cost against the true channel, edge-correction candidates
+PARTS = ("schedule", "delay", "cost", "candidates")
 
 
 def pilot_values(config):
@@ -97,13 +99,15 @@ def run(candidate, config, pilot, ranges, tap_window):
     return float_estimate(config, pilot, ranges, tap_window, candidate)
 
 
-def frequency_case(users, layers, n=2048, k=1600, nzc=1597, root=25):
-    """Pilot spectra from per-user channels on each layer, noise-free and rounded like the unit tests."""
+def frequency_case(users, layers, n=2048, k=1600, nzc=1597, root=25, noise=0.0, rng=None):
+    """Pilot spectra from per-user channels on each layer, rounded like the unit tests, with optional white noise."""
     config = frame.FrameConfig(n=n, ncp=n // 16, k=k, symbols=1, num_layers=layers, nzc=nzc, root=root)
     truth = np.zeros((k, 4, 4), dtype=complex)
     for layer, first, last, response in users:
         truth[first:last + 1, :, layer] = response[first:last + 1]
     spectra = np.einsum("kal,lk->ak", truth, pilot_values(config))
+    if noise:
+        spectra = spectra + np.sqrt(noise) * channel.complex_gaussian(rng, spectra.shape)
     return config, truth, np.round(spectra.real) + 1j * np.round(spectra.imag)
 
 
@@ -171,11 +175,16 @@ def isolation(candidate, seed):
     return apart, shared
 
 
-def pilot_frame(rng, n, k, snr_db):
-    """Pilot spectra through the bit-exact ingress FFT; draws that clip or saturate are skipped."""
+def zc_length(k):
     nzc = k + 1
     while not frame.is_prime(nzc):
         nzc += 1
+    return nzc
+
+
+def pilot_frame(rng, n, k, snr_db):
+    """Pilot spectra through the bit-exact ingress FFT; draws that clip or saturate are skipped."""
+    nzc = zc_length(k)
     config = frame.FrameConfig(n=n, ncp=n // 16, k=k, symbols=1, num_layers=4, nzc=nzc, root=5)
     while True:
         taps = channel.kronecker_taps(rng)
@@ -233,6 +242,132 @@ def band_edge(candidate, seed):
     estimate, _ = run(candidate, config, pilot, ranges, 64)
     outer = np.r_[0:16, 432:448]
     return receiver.error_db(estimate[outer], truth[outer])
+
+
+# two-path user on layer 0, flat users on layers 1 to 3 of the same subcarriers
+PATH_AMPLITUDE = 1000.0
+SPREAD_LIMIT_DB = -40.0
+
+
+def two_path_case(n, k, ranges, spread, tap_window, spread_ranges=None, noise_db=None, seed=1):
+    """Estimate error of the two-path user and of the other layers on its subcarriers, noise_var excess.
+
+    The user on layer 0 has two equal paths spread samples apart on spread_ranges (every range by default) and a
+    flat channel elsewhere. With noise_db the spectra carry white noise that far below one layer's power, and
+    the pooled noise_var is compared with the noise actually present.
+    """
+    spread_ranges = ranges if spread_ranges is None else spread_ranges
+    rng = np.random.default_rng(seed)
+    bins = frame.used_bins(k, n)
+    phases = np.exp(2j * np.pi * rng.random((4, 4)))
+    two_paths = (1 + np.exp(-2j * np.pi * spread * bins / n)) / np.sqrt(2)
+    users = []
+    for layer in range(4):
+        for first, last in ranges:
+            shape = two_paths if layer == 0 and (first, last) in spread_ranges else np.ones(k)
+            users.append((layer, first, last, PATH_AMPLITUDE * shape[:, None] * phases[layer][None, :]))
+    noise = 0.0 if noise_db is None else PATH_AMPLITUDE ** 2 * 10.0 ** (-noise_db / 10)
+    config, truth, spectra = frequency_case(users, 4, n, k, zc_length(k), 25, noise, rng)
+    estimate, noise_var = run("quintic", config, spectra, ranges, tap_window)
+    spread_at = np.zeros(k, dtype=bool)
+    for first, last in spread_ranges:
+        spread_at[first:last + 1] = True
+    errors = []
+    for layer in range(4):
+        error = np.sum(np.abs(estimate[spread_at, :, layer] - truth[spread_at, :, layer]) ** 2)
+        errors.append(10 * np.log10(error / np.sum(np.abs(truth[spread_at, :, layer]) ** 2)))
+    excess = None
+    if noise_db is not None:
+        present = np.mean(np.abs(spectra - np.einsum("kal,lk->ak", truth, pilot_values(config))) ** 2)
+        excess = 10 * np.log10(noise_var / present)
+    return errors[0], max(errors[1:]), excess
+
+
+def supported_spread(n, k, length):
+    """Largest multiple of N/256 up to which every spread keeps every layer at or below the limit, both windows."""
+    step = n // 256
+    spread = 0
+    while spread + step <= n // 8:
+        worst = max(max(two_path_case(n, k, [(0, length - 1)], spread + step, tap_window)[:2])
+                    for tap_window in (n // 8, 7 * n // 32))
+        if worst > SPREAD_LIMIT_DB:
+            break
+        spread += step
+    return spread
+
+
+def delay_report():
+    print("two equal paths on layer 0, flat users on layers 1 to 3 of the same subcarriers, noise-free:")
+    halves = [(0, 799), (800, 1599)]
+    short_512 = [(32 * i, 32 * i + 31) for i in range(14)]
+    cases = [(2048, 1600, 448, halves, 160), (2048, 1600, 448, halves, 200), (2048, 1600, 256, halves, 160),
+             (512, 448, 64, [(0, 223), (224, 447)], 24), (512, 448, 112, short_512, 40)]
+    for n, k, tap_window, ranges, spread in cases:
+        own, other = two_path_case(n, k, ranges, spread, tap_window)[:2]
+        print(f"  N={n} W={tap_window} intervals of {ranges[0][1] + 1} d={spread}: two-path user {own:.1f} dB, "
+              f"other layers {other:.1f} dB")
+    print("pooled noise_var with noise 40 dB below each layer, against the noise present:")
+    cases = [(2048, 1600, 448, halves, halves[:1], 160), (2048, 1600, 448, halves, halves[:1], 200),
+             (2048, 1600, 448, halves, halves, 200), (2048, 1600, 256, halves, halves, 64),
+             (512, 448, 112, short_512, short_512, 40), (512, 448, 112, short_512, short_512[:1], 40),
+             (512, 448, 112, short_512, short_512, 8)]
+    for n, k, tap_window, ranges, spread_ranges, spread in cases:
+        row = []
+        for seed in (1, 2):
+            row.append(two_path_case(n, k, ranges, spread, tap_window, spread_ranges, 40, seed)[2])
+        print(f"  N={n} W={tap_window} intervals of {ranges[0][1] + 1}, two-path user on {len(spread_ranges)} of "
+              f"{len(ranges)}, d={spread}: {min(row):+.1f}/{max(row):+.1f} dB")
+    print(f"largest d on the N/256 grid with every layer at or below {SPREAD_LIMIT_DB:.0f} dB, W = N/8 and 7N/32:")
+    for n, k in ((2048, 1600), (1024, 896), (512, 448)):
+        row = [f"{length}:{supported_spread(n, k, length)}" for length in range(32, k // 2 + 1, 32)]
+        print(f"  N={n} interval length:d " + " ".join(row))
+
+
+def detector_loss_db(estimate, truth, noise):
+    """Post-MMSE SINR loss per subcarrier and layer, the filter and the detector's bias taken from the estimate."""
+    def sinr(values):
+        weights = receiver.mmse_weights(values, noise)
+        actual = weights.w @ truth
+        assumed = np.einsum("kll->kl", weights.w @ values)
+        gain = np.einsum("kll->kl", actual)
+        error = (np.sum(np.abs(actual) ** 2, axis=2) - np.abs(gain) ** 2 + np.abs(gain - assumed) ** 2
+                 + noise * np.sum(np.abs(weights.w) ** 2, axis=2))
+        return np.abs(assumed) ** 2 / error
+    return 10 * np.log10(sinr(truth) / sinr(estimate))
+
+
+def estimate_cost(n, k, ranges, tap_window, draws, margin):
+    """Estimate noise and total error against the pilot noise, and detector SINR loss, four layers at 40 dB."""
+    rng = np.random.default_rng(7 * n + len(ranges))
+    saved = chest_interval.WINDOW_MARGIN
+    chest_interval.WINDOW_MARGIN = margin
+    own, total, loss = [], [], []
+    try:
+        for _ in range(draws):
+            config, truth, pilot = pilot_frame(rng, n, k, 40)
+            clean = np.einsum("kal,lk->ak", truth, pilot_values(config))
+            present = np.mean(np.abs(pilot - clean) ** 2)
+            estimate, _ = run("quintic", config, pilot, ranges, tap_window)
+            noise_free, _ = run("quintic", config, np.round(clean.real) + 1j * np.round(clean.imag), ranges,
+                                tap_window)
+            own.append(10 * np.log10(np.mean(np.abs(estimate - noise_free) ** 2) / present))
+            total.append(10 * np.log10(np.mean(np.abs(estimate - truth) ** 2) / present))
+            loss.append(float(np.mean(detector_loss_db(estimate, truth, present))))
+    finally:
+        chest_interval.WINDOW_MARGIN = saved
+    return own, total, loss
+
+
+def cost_report(draws):
+    print("four layers, 40 dB, against the pilot noise: estimate noise, total error, detector SINR loss (dB):")
+    for n, k in ((2048, 1600), (1024, 896), (512, 448)):
+        shapes = (("whole band", [(0, k - 1)]), ("intervals of 32", [(32 * i, 32 * i + 31) for i in range(k // 32)]))
+        for label, ranges in shapes:
+            for tap_window in sorted({n // 8, 64}):
+                for margin, rule in ((chest_interval.WINDOW_MARGIN, "current"), (0, "previous")):
+                    own, total, loss = estimate_cost(n, k, ranges, tap_window, draws, margin)
+                    print(f"  N={n} {label} W={tap_window} {rule} window: noise {min(own):.1f}/{max(own):.1f}, "
+                          f"error {min(total):.1f}/{max(total):.1f}, loss {min(loss):.2f}/{max(loss):.2f}")
 
 
 def decode_full(candidate, seed):
@@ -330,10 +465,18 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
     parser.add_argument("--schedule-draws", type=int, default=6000)
     parser.add_argument("--scatter-draws", type=int, default=10)
+    parser.add_argument("--parts", nargs="+", default=list(PARTS), choices=PARTS)
     args = parser.parse_args()
 
     noise_shapes = [(2048, 1600), (1024, 896), (512, 448)]
-    schedule_report(args.schedule_draws)
+    if "schedule" in args.parts:
+        schedule_report(args.schedule_draws)
+    if "delay" in args.parts:
+        delay_report()
+    if "cost" in args.parts:
+        cost_report(args.draws)
+    if "candidates" not in args.parts:
+        return 0
     for candidate in args.candidates:
         print(f"{candidate}:")
         failing, worst = limit_failures(candidate, *boundary_case())
