@@ -174,11 +174,12 @@ The boundaries of a frame are k = 0, K/2 and K, and FIRST and LAST + 1 of every 
 
 Admission for a frame closes at its frame start, so the job set is fixed before the pilot arrives. As each antenna of the pilot streams in, the estimator compares every subcarrier k with the 256 range ends of ``i_jobs`` to find the boundary after k and whether a range covers k, and so follows the runs between boundaries. The runs give each antenna's end-value slots, and antenna 0 writes the interval table. The jobs of the frame must stay in ``i_jobs`` until the frame is reported on ``o_chan_frame``.
 
-The estimator relies on three rules that the host enforces (interface specification, frame configuration and job validation) and does not check them itself:
+The estimator relies on two rules that the host enforces (interface specification, frame configuration and job validation) and does not check them itself:
 
 - every active range has FIRST and LAST + 1 on a multiple of 32 (job reason GRID);
-- K is a multiple of 64, so DC at K/2 lies on the same grid;
-- TAP_WINDOW is at most 7N/32 (448, 224 and 112 at N = 2048, 1024 and 512).
+- K is a multiple of 64, so DC at K/2 lies on the same grid.
+
+The host also limits TAP_WINDOW to 7N/32 (448, 224 and 112 at N = 2048, 1024 and 512). The estimator does not need that limit, because every block's window is capped at 7P/32 taps on its own (Windows and noise). The limit keeps the cap from narrowing a window below the TAP_WINDOW that was programmed.
 
 Every interval of a valid frame is then a multiple of 32 subcarriers long, at least 32, so the bridge finds six values of each residue class at both ends. A frame has at most K/32 = 50 intervals, the size of the interval table. The rules concern each range alone, so no check across the jobs of a frame is needed. The estimator accepts any allocation and estimates intervals off the grid by the same rules, but the limits and the accuracy figures below hold for valid frames only. Intervals after the 50th, which only a frame that the host refuses can have, are not estimated and their entries are written with zero. An allocation that starts at k = 0 or ends at k = K-1 needs no rule of its own, because the band edge is an interval end like any other.
 
@@ -246,9 +247,13 @@ Each antenna's block goes through the FFT above with re and im swapped at its in
 Windows and noise
 ~~~~~~~~~~~~~~~~~
 
-A block has quarters of Q = P/4 taps, layer l's response starts at tap l Q, and the window keeps W_P = min(ceil(W P / N) + 16, 7P/32) taps per layer, where W = tap_window. The window is centred on the start of the response, with lead = floor(W_P / 2) taps ahead of it, because the bridge leaves its residual energy on both sides of each response. Tap n belongs to layer l < L (L = num_layers) when r = (n + lead) mod P has floor(r / Q) = l and r mod Q < W_P. With the lead at half the window, a response is kept for W/2 samples of delay after its start and W/2 before it, and 8 taps more on each side.
+A block has quarters of Q = P/4 taps, layer l's response starts at tap l Q, and the window keeps W_P = min(ceil(W P / N) + 16, 7P/32) taps per layer, where W = tap_window. The window is centred on the start of the response, with lead = floor(W_P / 2) taps ahead of it, because the bridge leaves its residual energy on both sides of each response. Tap n belongs to layer l < L (L = num_layers) when r = (n + lead) mod P has floor(r / Q) = l and r mod Q < W_P. With the lead at half the window, a response is kept for W/2 samples of delay after its start and W/2 before it, and the margin W_P - ceil(W P / N) is shared between the two sides.
 
-The scaled part ceil(W P / N) follows the delay spread, which takes P/N as many taps in a block as in the N-point symbol. The 16 added taps hold what does not shrink with the block: a delay that falls between taps, and the bridge's residual, spread each response over several taps on both sides whatever P is. Without them a block of 256 points at N = 2048 and W = 64 keeps 8 taps, and at 40 dB SNR the estimates of eight users of 192 and 224 subcarriers on four layers lie only 27 to 36 dB below the channel. The price is noise: an estimate inside the interval carries W_P / P of the pilot's noise variance per subcarrier, 10.3 dB below it for 24 taps of 256 instead of 15 dB for 8. The limit of 7P/32 leaves a gap of at least P/32 taps between windows for the noise taps.
+The margin is the full 16 taps, 8 on each side, only while ceil(W P / N) <= 7P/32 - 16, which holds for W up to 3N/32 in blocks of 128 points, 5N/32 in blocks of 256, 3N/16 in blocks of 512 and 13N/64 in blocks of 1024. Above that the 7P/32 limit takes part of it. Blocks of 64 points have W_P = 14 for every W. At N = 2048 and W = 256 they keep 3 taps on each side beyond the scaled window and blocks of 128 keep 6, and at W = 7N/32 no block has any margin.
+
+TAP_WINDOW is the span of delays, in samples, that each layer's window passes, half of it after the start of the response. It must be at least twice the delay spread of every channel of the frame. It does not set how well a response inside the window is estimated. A path d samples after the first turns each residue class by 8 pi d / N per step of four subcarriers, and the bridge, a quintic fitted to six values at each end of the class, follows such a turn closely only up to about pi/4 per step. The estimate error therefore grows with d/N and with shorter intervals, and hardly depends on W. The delay spread that the estimator supports is given under Accuracy, and it does not grow with CP_LEN or TAP_WINDOW.
+
+The scaled part ceil(W P / N) follows the delay spread, which takes P/N as many taps in a block as in the N-point symbol. The 16 added taps hold what does not shrink with the block: a delay that falls between taps, and the bridge's residual, spread each response over several taps on both sides whatever P is. Without them a block of 256 points at N = 2048 and W = 64 keeps 8 taps, and at 40 dB SNR the estimates of eight users of 192 and 224 subcarriers on four layers lie only 27 to 36 dB below the channel. The price is noise. An estimate inside the interval carries about W_P / P of the pilot's noise variance per subcarrier, 10.3 dB below it for 24 taps of 256 instead of 15 dB for 8, and the bridge adds to that near the interval ends (Accuracy). The limit of 7P/32 leaves a gap of at least P/32 taps between windows for the noise taps, whatever TAP_WINDOW is.
 
 Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna, and W_P is at most 7P/32, so G >= 2 and M >= 4 in every block. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
 
@@ -262,7 +267,7 @@ which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in
 
 Without the bridge a noise tap would carry L / P^2 of the white-noise variance. The bridge is built from the interval's own noisy end values, so its noise is correlated with the interval's and removes part of the noise-tap energy, about 14 subcarriers' worth per noise tap whatever L is. Left uncorrected, this reads 2.1 to 2.9 dB low for intervals of 32 and 1.0 to 1.2 dB low for 64. F(P, W_P) is a constant table of that loss for each block size and window width (496 entries of 17 bits, with 4 fraction bits). An entry is 16 (M L_ref - P^2 g) rounded, where g is the sum over the block's noise taps of the squared magnitudes of the linear map from the interval's values to the taps (the bridge with its quantized step fraction, then the inverse transform) and L_ref is the shortest grid length of the block size (32, 64, 128, 256 and 480 for P = 64 to 1024). The weight then matches P^2 g within 0.01 dB for every grid length and every W_P. The table is generated by ``chest_interval.noise_deficit`` in the model.
 
-The noise variance is pooled over every block of the frame, so one user's pilot affects every user's noise_var. A user that sends a wrong pilot sequence, or a channel much longer than the window, puts its own signal energy into the noise taps of its intervals and raises noise_var for all users of the frame (by 37 dB with a wrong root at N = 2048 and 40 dB SNR). Its intervals stay in the pool after its job is aborted, because the pool is formed during the pilot. The Gram unit and the demapper of every other user then work with a sigma^2 that is too large, which can make that user's codewords fail. This is a limitation of the pooled estimate and is listed under known issues.
+The noise variance is pooled over every block of the frame, so one user's pilot affects every user's noise_var. A user that sends a wrong pilot sequence, or whose channel has a longer delay spread than the estimator supports, puts its own signal energy into the noise taps of its intervals and raises noise_var for all users of the frame (by 37 dB with a wrong root at N = 2048 and 40 dB SNR, and by 9 to 33 dB in the delay-spread cases under Accuracy). This happens even when the delay lies well inside the window. Its intervals stay in the pool after its job is aborted, because the pool is formed during the pilot. The Gram unit and the demapper of every other user then work with a sigma^2 that is too large, which can make that user's codewords fail. This is a limitation of the pooled estimate and is listed under known issues.
 
 Layer transforms
 ~~~~~~~~~~~~~~~~
@@ -383,7 +388,7 @@ Outputs
 Accuracy
 ~~~~~~~~
 
-The figures come from the bit-exact model (``make chest-compare``, candidate quintic, and the model tests named). The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over draws that do not clip. "Short" allocations split the band into intervals of 32 and 64 subcarriers.
+The figures come from the bit-exact model (``make chest-compare``, candidate quintic, and the model tests named). Its delay-spread and cost figures can be run alone with ``dv/model/chest_compare.py --parts delay cost``. The test channels are Kronecker channels with exponential correlation 0.5 at the receiver and 0.3 at the transmitter and taps at 0, 3, 7 and 12 samples, and noise_var is compared with the noise actually present in the pilot spectrum, over draws that do not clip. "Short" allocations split the band into intervals of 32 and 64 subcarriers. In the two-path cases, the user on layer 0 has two equal paths d samples apart and users on layers 1 to 3 of the same subcarriers have flat channels, and the error of the other users is the worst of the three.
 
 .. list-table::
    :header-rows: 1
@@ -409,8 +414,110 @@ The figures come from the bit-exact model (``make chest-compare``, candidate qui
      - -42.8 dB
    * - full-size single-user case of ``top_full`` at 40 dB, four seeds
      - 32 of 32 codewords pass in each, as with the true channel
+   * - two paths, N = 2048, W = 448, intervals of 800, noise-free
+     - -27.2 dB for the two-path user and -29.6 dB for the others at d = 160, -22.4 and -25.2 dB at d = 200
+   * - two paths, N = 512, W = 64, intervals of 224, d = 24, noise-free
+     - -31.2 dB for the two-path user, -34.2 dB for the others
+   * - two paths, N = 512, W = 112, intervals of 32, d = 40, noise-free
+     - -13.3 dB for the two-path user, -15.5 dB for the others
+   * - noise_var of every user, two paths, N = 2048, W = 448, intervals of 800, the two-path user on one half, noise 40 dB below each layer, two draws
+     - +8.9 to +9.0 dB at d = 160, +16.3 to +16.4 dB at d = 200 (+19.2 to +19.3 dB with the two-path user on both halves)
+   * - noise_var of every user, two paths, N = 512, W = 112, intervals of 32, d = 40, 40 dB, two draws
+     - +21.7 to +21.8 dB with the two-path user on one interval of 14, +33.1 dB on all 14
+   * - noise_var of every user, two paths at the supported delay spread, 40 dB, two draws
+     - +0.3 to +0.5 dB at N = 2048, W = 256, intervals of 800, d = 64, and +0.2 to +0.6 dB at N = 512, W = 112, intervals of 32, d = 8
+
+The estimate of a channel is accurate only while its delay spread stays within the bound below, which is set by the bridge and not by the window (Windows and noise). The table gives, for each interval length, the largest d on a grid of N/256 up to which every two-path delay keeps the estimates of all four users at or below -40 dB of their channels, at both TAP_WINDOW = N/8 and 7N/32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Interval length
+     - N = 2048
+     - N = 1024
+     - N = 512
+   * - 32
+     - 40
+     - 16
+     - 10
+   * - 64
+     - 40
+     - 24
+     - 12
+   * - 96 and 128
+     - 48
+     - 24
+     - 12
+   * - 160 to 352
+     - 56
+     - 28
+     - 14
+   * - 384 to 448
+     - 64
+     - 32
+     - no such interval
+   * - 480
+     - 56
+     - no such interval
+     - no such interval
+   * - 512 to 768
+     - 64
+     - no such interval
+     - no such interval
+   * - 800
+     - 72
+     - no such interval
+     - no such interval
+
+The supported delay spread is therefore N/64 samples for every valid allocation (32, 16 and 8 at N = 2048, 1024 and 512), and up to N/32, the shortest cyclic prefix, only in intervals of 384 subcarriers and more. A user whose delay spread exceeds the bound of its intervals degrades its own estimate, the estimates of the users that share its subcarriers on other layers, and the pooled noise_var of every user of the frame, even when TAP_WINDOW covers the delay. The 12-sample test channel is beyond the bound of intervals of 32 at N = 512 and at the bound of intervals of 64 to 128.
 
 The noise figures rest on four draws per point, and at N = 512 single draws scatter more than four show. Over ten draws per point N = 512 reads +0.37 dB (whole band) and +0.51 dB (short) high on average at 40 dB SNR, with standard deviations of 0.26 and 0.18 dB, and +0.02 and -0.02 dB with 0.38 dB at 10 dB SNR. The scatter comes from the few noise-only degrees of freedom of short blocks, where the windows take up to 7/8 of the taps. The bias at 40 dB is the signal's own leakage into the noise taps, which lies 51 to 56 dB below the pilot power at N = 512 without noise, against 66 dB at N = 1024 and 2048. At N = 512 the 12-sample delay of the test channel turns each residue class by 0.59 rad per step of 4 subcarriers, which a quintic bridge of 8 steps (an interval of 224 in a block of 256) follows less closely than at the larger sizes.
+
+An estimate carries about W_P / P of the pilot noise, so its cost against the true channel depends mostly on the block size, and blocks of 64 points keep 14 taps at every W. The table gives the cost with four layers at 40 dB SNR on the test channel, over four draws per row. The estimate noise is the difference between the estimates of the noisy pilot and of the same pilot without noise, and the error is the difference from the true channel, both per antenna and layer against the noise present in the pilot spectrum. The SINR loss compares the post-MMSE SINR of every subcarrier and layer with the filter and the detector bias computed from the true channel against those computed from the estimate, both with the true noise variance, and is averaged in dB.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Case
+     - Estimate noise (dB)
+     - Error (dB)
+     - SINR loss (dB)
+   * - N = 2048, whole band, W = 64
+     - -12.7 to -11.8
+     - -12.6 to -11.7
+     - 0.74 to 0.91
+   * - N = 2048, whole band, W = 256
+     - -8.5 to -8.4
+     - -8.5 to -8.3
+     - 1.82 to 1.92
+   * - N = 2048, intervals of 32, W = 64 or 256
+     - -5.6
+     - -5.6 to -5.5
+     - 2.90 to 2.95
+   * - N = 1024, whole band, W = 64
+     - -10.1 to -9.8
+     - -10.0 to -9.6
+     - 1.38 to 1.47
+   * - N = 1024, whole band, W = 128
+     - -8.0 to -7.8
+     - -7.9 to -7.8
+     - 2.03 to 2.16
+   * - N = 1024, intervals of 32, W = 64 or 128
+     - -5.7 to -5.6
+     - -5.6 to -5.4
+     - 2.93 to 2.98
+   * - N = 512, whole band, W = 64
+     - -7.2 to -7.0
+     - -6.1 to -5.3
+     - 2.47 to 2.64
+   * - N = 512, intervals of 32, W = 64
+     - -5.8 to -5.6
+     - -2.0 to -1.1
+     - 3.45 to 3.74
+
+At N = 512 the error lies well above the estimate noise, because the 12-sample test channel is at or beyond the supported delay spread there. With the previous window rule, ceil(W P / N) taps without the margin, the estimate noise at W = N/8 is 0.4 to 1.6 dB lower and the SINR loss up to 0.6 dB lower. At W = 64, however, intervals of 32 then lose 22.8 to 25.0 dB at N = 2048 and 13.9 to 16.1 dB at N = 1024, because a window of two taps of 64 cannot hold the response.
 
 Decoding with the estimate is compared with decoding with the true channel, both with the estimate's noise_var, in the model test ``test_chest_users`` at N = 2048, K = 1600, four layers, 256-QAM, the rate-5/6 code of the load tests, W = 64 and 40 dB SNR.
 
@@ -427,7 +534,7 @@ Decoding with the estimate is compared with decoding with the true channel, both
    * - the same with one channel for all users
      - 44 of 45, the one lost in seed 1 (an expected failure of the test)
 
-The estimate's own noise is 10.3 dB below the pilot noise in the blocks of 256 points of the eight-user case, and the errors of the four layers add in every antenna, so the channel error comes to about 4 dB below the noise and lowers the detector SINR by about 1.5 dB against the true channel. A codeword closer than that to its threshold can fail with the estimate alone.
+The estimate's own noise is 10.3 dB below the pilot noise in the blocks of 256 points of the eight-user case, and the errors of the four layers add in every antenna, so the channel error comes to about 4 dB below the noise and lowers the detector SINR by about 1.5 dB against the true channel. A codeword closer than that to its threshold can fail with the estimate alone. Allocations of 32 subcarriers cost about 3 dB (table above), and no decoding comparison has been run for them.
 
 Channel ring
 ------------
@@ -464,8 +571,9 @@ Known issues
 ------------
 
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
-- noise_var is pooled over all users of a frame, so a user with a wrong pilot or a long channel raises every user's noise_var (Windows and noise).
+- The estimator supports a delay spread of N/64 samples in every valid allocation and up to about N/32 only in intervals of 384 subcarriers and more (Accuracy). A user whose delay spread exceeds that bound degrades its own estimate, the estimates of the users that share its subcarriers on other layers, and the pooled noise_var of every user of the frame, even when the delay lies well inside TAP_WINDOW. At N = 2048, W = 448 and d = 200 its own estimate is at -22.4 dB, the others at -25.2 dB, and noise_var reads 16.4 dB high with the user on half the band.
+- noise_var is pooled over all users of a frame, so a user with a wrong pilot or a delay spread beyond the bound raises every user's noise_var (Windows and noise).
 - At N = 512, single draws of noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.
-- Against the true channel the estimate costs about 1.5 dB of detector SINR with four layers at 40 dB SNR in blocks of 256 points, and one codeword of the shared-channel eight-user case fails with the estimate alone (Accuracy).
+- Against the true channel the estimate costs 0.7 to 3.7 dB of detector SINR with four layers at 40 dB SNR, about 1.5 dB in blocks of 256 points and about 3 dB in blocks of 64, and one codeword of the shared-channel eight-user case fails with the estimate alone (Accuracy).
 - The window-store room rule counts a block's taps from its entry into the inverse FFT, 1071 cycles before they are written, which is stricter than necessary. It never delayed a block in the cases searched.
 - The bridge multipliers (48 x 21 bits, split into three partial products per Horner step) and the coefficient preparation have not been through synthesis at the slow corner.

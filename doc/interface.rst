@@ -392,7 +392,7 @@ A configuration is valid when every rule below holds. The host does not test whe
    * - ZC_ROOT
      - 1 <= ZC_ROOT < ZC_LENGTH
    * - TAP_WINDOW
-     - 1 to 7N/32 (every channel-estimator block keeps noise taps beside its windows)
+     - 1 to 7N/32 samples. TAP_WINDOW is the span of channel delays that the estimator's window passes for each layer, half of it after the start of the response (front-end specification, Windows and noise). The estimator caps the window of a block of P points at 7P/32 taps, the same span as 7N/32 samples, so a larger value could not be honoured.
 
 The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
 
