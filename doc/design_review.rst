@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
+The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases, and a review of the window change of F9 raised F10 to F13. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -130,7 +130,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F7
      - low
      - With TAP_WINDOW = 480 at N = 2048, blocks of 64 points have no noise taps, so noise_var was 0.
-     - TAP_WINDOW is limited to 7N/32, which leaves at least two gap taps in every block.
+     - TAP_WINDOW is limited to 7N/32, which left at least two gap taps in every block. Since the window change of F9 the 7P/32 cap inside W_P leaves a gap of at least P/32 taps in every block whatever TAP_WINDOW is (F13). The limit stays so that the cap never narrows a window below the programmed TAP_WINDOW, and a larger value is still refused with COMMIT_INVALID.
      - ``test_every_block_has_noise_taps_at_the_window_bound``, and the commit rule in ``host`` (TAP_WINDOW up to 7N/32).
    * - F8
      - low
@@ -140,8 +140,28 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F9
      - high
      - Eight users of 192 and 224 subcarriers on four layers at N = 2048, W = 64 and 40 dB SNR: the window of ceil(W P / N) = 8 taps in each block of 256 cuts off the responses, which a delay between taps and the bridge residual spread over more taps than the delay spread alone, so the estimates lie 27 to 36 dB below the channel and 11 of 32 codewords of ``top_load_short`` decode, against 32 with the true channel.
-     - Every window keeps 16 taps more than the scaled tap window, at most 7P/32. The estimates of that case lie 48 to 51 dB below the channel and 30 of the 32 codewords decode.
-     - ``test_chest_users`` (full-size single user and eight users with their own channels or one shared channel, each against the true channel, one shared-channel seed an expected failure), and the estimator tests bit-exact on the RTL.
+     - Every window keeps up to 16 taps more than the scaled tap window, W_P = min(ceil(W P / N) + 16, 7P/32). The estimates of that case lie 48 to 51 dB below the channel and 30 of the 32 codewords decode. A review of the change found that the smallest block, of 64 points, keeps G = 2 and M = 4, that the deficit table covers every reachable W_P, and that the noise weight is positive for every grid length, W_P and N (smallest 1106) and within 0.0096 dB of P^2 g. The widths fit, a tail within W/2 stays out of the next layer's window, and the 13-user case, the boundary case, the isolation figures (0 LSB on other subcarriers, 2.24 LSB on shared ones) and the cycle counts are unchanged. Its other findings are F10 to F13.
+     - ``test_chest_users`` (full-size single user and eight users with their own channels or one shared channel, each against the true channel, one shared-channel seed an expected failure), ``test_noise_weight_matches_exact_gain`` (four widths per grid length), ``test_every_block_has_noise_taps_at_the_window_bound``, ``test_users_on_every_layer_within_limit``, ``test_boundary_users_within_limit`` and ``test_other_subcarriers_bit_identical_when_one_user_changes`` in the model, ``make chest-compare`` (isolation figures and schedule), and the estimator tests bit-exact on the RTL.
+   * - F10
+     - high
+     - Four layers on the same subcarriers, the user on layer 0 with two equal paths d samples apart and the others flat, N = 2048, W = 448, intervals of 800, noise-free. At d = 200, well inside the window, the user's estimate is at -22.4 dB and the other users' at -25.2 dB, and with noise 40 dB below each layer the pooled noise_var of every user of the frame reads 16.4 dB high (the two-path user on half the band). At N = 512, W = 112 and intervals of 32, d = 40 gives -13.3 and -15.5 dB and noise_var 33.1 dB high.
+     - Not fixed, because it needs a different bridge, which has not been designed. The bridge follows the phase turn of each residue class, 8 pi d / N per step of four subcarriers, only up to about pi/4, so the error grows with d/N and with shorter intervals and hardly depends on W. The front-end specification gives the supported delay spread by interval length and N (N/64 samples in every valid allocation, about N/32 in intervals of 384 and more), says what TAP_WINDOW means, and lists the limit and its effect on other users and the pooled noise_var as a known issue.
+     - ``make chest-compare`` (delay part, the cases above and the delay-spread table). No model or RTL test checks the bound.
+   * - F11
+     - medium
+     - The specification gave the estimate's cost only for blocks of 256 points at N = 2048, about 1.5 dB of detector SINR. With four layers at 40 dB, intervals of 32 cost 2.90 to 2.98 dB at N = 2048 and 1024 and 3.45 to 3.74 dB at N = 512, the whole band at N = 512 2.47 to 2.64 dB. Against the previous window rule the estimate noise at W = N/8 is 0.4 to 1.6 dB higher.
+     - The front-end specification gives estimate noise, error and SINR loss by N, allocation and W, compares them with the previous window rule, and states the range of the loss as a known issue. The design is unchanged.
+     - ``make chest-compare`` (cost part). No decoding comparison has been run for intervals of 32.
+   * - F12
+     - low
+     - The specification said every window keeps 8 taps more on each side. Where the 7P/32 cap applies it does not. Blocks of 64 points have W_P = 14 whatever W, at N = 2048 and W = 256 blocks of 64 keep 3 taps on each side and blocks of 128 keep 6, and at W = 7N/32 no block has any margin.
+     - Wording. The front-end specification states that the full margin holds only for W up to 3N/32, 5N/32, 3N/16 and 13N/64 in blocks of 128, 256, 512 and 1024 points.
+     - None needed, because the rule is unchanged. ``front_chest`` and ``front_chest_sizes`` check it bit-exact, with frames where the cap applies (TAP_WINDOW = 256, 300 and 448 at N = 2048 and 112 at N = 512).
+   * - F13
+     - low
+     - The reason given for TAP_WINDOW <= 7N/32, that every block keeps noise taps (interface specification, the front-end host rules and F7), no longer holds, because the 7P/32 cap inside W_P now leaves a gap of at least P/32 taps on its own.
+     - Wording. The limit and its commit check stay, because the capped window could not honour a larger value and the commit refuses it rather than narrowing the window without notice. The estimator no longer relies on the limit.
+     - The commit rule in ``host`` (TAP_WINDOW up to 7N/32) and ``test_every_block_has_noise_taps_at_the_window_bound``.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 
