@@ -149,7 +149,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - ``make chest-compare`` (delay part, the cases above and the delay-spread table). No model or RTL test checks the bound.
    * - F11
      - medium
-     - The specification gave the estimate's cost only for blocks of 256 points at N = 2048, about 1.5 dB of detector SINR. With four layers at 40 dB, intervals of 32 cost 2.90 to 2.98 dB at N = 2048 and 1024 and 3.45 to 3.74 dB at N = 512, the whole band at N = 512 2.47 to 2.64 dB. Against the previous window rule the estimate noise at W = N/8 is 0.4 to 1.6 dB higher.
+     - The specification gave the estimate's cost only for blocks of 256 points at N = 2048, about 1.5 dB of detector SINR. With four layers at 40 dB, intervals of 32 cost 2.90 to 2.98 dB at N = 2048 and 1024 and 3.45 to 3.74 dB at N = 512, and the whole band at N = 512 costs 2.47 to 2.64 dB. Against the previous window rule the estimate noise at W = N/8 is 0.4 to 1.6 dB higher.
      - The front-end specification gives estimate noise, error and SINR loss by N, allocation and W, compares them with the previous window rule, and states the range of the loss as a known issue. The design is unchanged.
      - ``make chest-compare`` (cost part). No decoding comparison has been run for intervals of 32.
    * - F12
