@@ -1,9 +1,10 @@
 #!/bin/bash
 # run one top-level test: dv/run_top.sh <name> <generator> [generator options] [-- plusargs]
+# dv/run_top.sh --build only makes the shared build
 set -u
 name=$1
-generator=$2
-shift 2
+generator=${2:-}
+shift $(($# < 2 ? $# : 2))
 options=()
 plusargs=()
 while [ $# -gt 0 ] && [ "$1" != "--" ]; do
@@ -15,23 +16,38 @@ plusargs=("$@")
 
 python=${PYTHON:-python3}
 obj=build/top/obj
+build_log=build/top/build.log
 out=build/top/$name
-mkdir -p "$out"
-rm -f "$out/result"
+coverage_build=
+coverage_run=()
+if [ -n "${COVERAGE:-}" ]; then
+  obj=build/top/obj_cov
+  build_log=build/top/build_cov.log
+  coverage_build="--coverage-line --coverage-expr --coverage-user dv/coverage/coverage.vlt"
+  coverage_run=(+verilator+coverage+file+"$out/coverage.dat")
+fi
+if [ "$name" != --build ]; then
+  mkdir -p "$out"
+  rm -f "$out/result" "$out/coverage.dat"
+fi
 status=FAIL
 
 # one build serves every top-level test
 if [ ! -x "$obj/tb_top" ]; then
   mkdir -p "$obj"
   flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j 4 \
-    -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > build/top/build.log 2>&1"
+    $coverage_build -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > $build_log 2>&1"
+fi
+if [ "$name" = --build ]; then
+  [ -x "$obj/tb_top" ]
+  exit
 fi
 
 if [ ! -x "$obj/tb_top" ]; then
   echo "build failed" > "$out/run.log"
 elif ! $python "$generator" "$out" "${options[@]}" > "$out/gen.log" 2>&1; then
   echo "generator failed" > "$out/run.log"
-elif timeout ${TOP_TIMEOUT:-3000} "$obj/tb_top" +outdir="$out" "${plusargs[@]}" > "$out/run.log" 2>&1 \
+elif timeout ${TOP_TIMEOUT:-3000} "$obj/tb_top" +outdir="$out" "${plusargs[@]}" "${coverage_run[@]}" > "$out/run.log" 2>&1 \
     && grep -q '^TEST PASSED' "$out/run.log"; then
   status=PASS
 fi
@@ -43,6 +59,8 @@ if [ "$status" = PASS ] && [ -f "$out/post_check" ] \
 fi
 
 mkdir -p build/unit/$name
+echo "run $SECONDS seconds" > "$out/time"
+times >> "$out/time"
 echo "$status" > "$out/result"
 cp "$out/result" build/unit/$name/result
 echo "$status $name"

@@ -6,22 +6,35 @@ seed=${2:-1}
 dir=dv/unit/$name
 out=build/unit/$name
 python=${PYTHON:-python3}
+obj=$out/obj
 mkdir -p "$out"
 rm -f "$out/result"
+
+# COVERAGE=1 builds an instrumented copy beside the plain one
+coverage_build=()
+coverage_run=()
+if [ -n "${COVERAGE:-}" ]; then
+  obj=$out/obj_cov
+  coverage_build=(--coverage-line --coverage-expr --coverage-user dv/coverage/coverage.vlt)
+  coverage_run=(+verilator+coverage+file+"$out/coverage.dat")
+  rm -f "$out/coverage.dat"
+fi
 
 status=FAIL
 if [ -f "$dir/gen.py" ] && ! $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1; then
   echo "gen.py failed" >> "$out/gen.log"
 elif ! verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
-    -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$out/obj" -o "tb_$name" \
+    "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
     > "$out/build.log" 2>&1; then
   echo "build failed" >> "$out/build.log"
-elif ! (timeout 1800 "$out/obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
-    +seed="$seed" > "$out/run.log" 2>&1); then
+elif built=$SECONDS && ! (timeout 1800 "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
+    +seed="$seed" "${coverage_run[@]}" > "$out/run.log" 2>&1); then
   :
 elif grep -q '^TEST PASSED' "$out/run.log"; then
   status=PASS
 fi
 
+echo "build ${built:-$SECONDS} run $((SECONDS - ${built:-$SECONDS})) seconds" > "$out/time"
+times >> "$out/time"
 echo "$status" > "$out/result"
 echo "$status $name"
