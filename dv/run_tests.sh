@@ -6,18 +6,47 @@ jobs=${JOBS:-$(nproc)}
 known=dv/known_failures.txt
 mkdir -p build
 
-printf '%s\n' "$@" | xargs -P "$(( (jobs + 1) / 2 ))" -I{} dv/run_unit.sh {} "${SEED:-1}"
-
-# top-level tests share one build, made by the first of them, and then run side by side
 top_tests=()
 if [ -f dv/tests/top/tests.txt ]; then
   while read -r name rest; do
-    case "$name" in ''|'#'*) continue ;; esac
+    case "$name" in '' | '#'*) continue ;; esac
     top_tests+=("$name")
   done < dv/tests/top/tests.txt
-  grep -v -e '^#' -e '^[[:space:]]*$' dv/tests/top/tests.txt \
-    | xargs -P "$(( (jobs + 1) / 2 ))" -L 1 dv/run_top.sh
 fi
+
+# The shared top-level build is the longest single step, so it starts at once
+# beside the unit tests, and the model self-tests run beside both.
+if [ ${#top_tests[@]} -gt 0 ]; then
+  dv/run_top.sh --build &
+fi
+rm -f build/model_tests.result
+if [ -d dv/model/tests ]; then
+  (
+    if $python -m pytest -q dv/model/tests > build/model_tests.log 2>&1; then
+      echo PASS > build/model_tests.result
+    else
+      echo FAIL > build/model_tests.result
+    fi
+  ) &
+fi
+
+# one pool takes the unit tests and then the top-level tests, which wait for their build
+run_one() {
+  if [ "$1" = unit ]; then
+    dv/run_unit.sh "$2" "${SEED:-1}"
+  else
+    shift
+    dv/run_top.sh "$@"
+  fi
+}
+export -f run_one
+{
+  printf 'unit %s\n' "$@"
+  if [ ${#top_tests[@]} -gt 0 ]; then
+    grep -v -e '^#' -e '^[[:space:]]*$' dv/tests/top/tests.txt | sed 's/^/top /'
+  fi
+} | OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 xargs -P "$(((jobs + 1) / 2))" -L 1 bash -c 'run_one "$@"' _
+wait
 
 results=()
 for name in "$@" "${top_tests[@]}"; do
@@ -25,11 +54,7 @@ for name in "$@" "${top_tests[@]}"; do
 done
 
 if [ -d dv/model/tests ]; then
-  if $python -m pytest -q dv/model/tests > build/model_tests.log 2>&1; then
-    results+=("model_selftest PASS")
-  else
-    results+=("model_selftest FAIL")
-  fi
+  results+=("model_selftest $(cat build/model_tests.result 2>/dev/null || echo FAIL)")
   tail -3 build/model_tests.log
 fi
 
