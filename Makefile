@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test elab model formal mutants mutants-equiv load synth chest-compare clean unit-%
+.PHONY: all lint test coverage elab model formal mutants mutants-equiv load synth chest-compare clean unit-%
 
 all: lint test elab
 
@@ -33,6 +33,17 @@ unit-%:
 
 test: | $(BUILD)
 	@dv/run_tests.sh $(UNIT_TESTS)
+
+# the tests of make test, instrumented, then line, branch and expression figures per RTL file
+coverage: | $(BUILD)
+	@rm -f $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat
+	@COVERAGE=1 dv/run_tests.sh $(UNIT_TESTS) 2>&1 | tee $(BUILD)/coverage_tests.log; \
+	  tests=$${PIPESTATUS[0]}; \
+	  mkdir -p $(BUILD)/coverage && \
+	  verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat && \
+	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log && \
+	  $(PYTHON) dv/coverage/report.py $(BUILD)/coverage/merged.dat dv/coverage/coverage.vlt | tee $(BUILD)/coverage/report.txt; \
+	  report=$${PIPESTATUS[0]}; test $$tests -eq 0 -a $$report -eq 0
 
 # full-load throughput, latency and fairness runs, each up to four hours
 load: | $(BUILD)
