@@ -135,7 +135,41 @@ top_fair_equal   the same with equal weights
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, coverage measurement, and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, a completed coverage run (see Coverage below), and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test`` and ``make mutants`` in turn beside them. Elab is one single-threaded Yosys process, so it costs the tests about one core. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
+
+``dv/run_tests.sh`` starts the shared top-level build and the model self-tests at once, because the top-level build is the longest single step. The unit tests and then the top-level tests go through one pool of (JOBS + 1) / 2 slots, so the first top-level tests start as soon as the last unit tests are dispatched and the build is done. Each test writes its wall time (build and run for a unit test) and the CPU time of its processes to ``build/unit/<name>/time`` or ``build/top/<name>/time``.
+
+Lint was timed with ``/usr/bin/time`` and elab with Yosys's per-pass report (``yosys -d``), on a host whose load average stayed between 35 and 60 on 8 cores, so wall times are several times the CPU times and only the CPU times below are meaningful.
+
+=========================================== ===================== ==========================================
+Step                                        CPU time              Run
+=========================================== ===================== ==========================================
+``make lint``                               23 s (77 s wall)      Verilator and slang on the whole design
+``make elab``                               281 s (493 s wall)    whole design, flattened by read_slang
+``bnc_cw_table`` alone, as written          104 s                 the passes of ``make elab``
+``bnc_cw_table`` alone, one process per     20 s                  the same passes, on a copy
+entry
+=========================================== ===================== ==========================================
+
+Of the 281 s of ``make elab``, the largest passes are ``check`` (107 s), ``opt_clean`` (47 s), ``proc_prune`` (42 s), ``proc_mux`` (36 s), ``opt_expr`` (27 s) and parsing (15 s). read_slang flattens the design, which after ``proc`` holds 257,000 cells, 144,000 of them multiplexers. The codeword table (``bnc_cw_table``, 512 entries) is 100,000 of those cells and 27,661 of the processes' signals, and it takes 54 s of ``proc_prune`` and 35 s of ``proc_mux`` when read alone, because its whole update is one ``always_ff`` with a 512-iteration loop. A copy of the module with the same statements in one ``always_ff`` per entry of a generate loop takes 20 s in all, which would bring ``make elab`` to about 200 s of CPU time. The module itself is unchanged. Leaving ``proc_prune`` out makes ``proc_mux`` run for more than six minutes, so the pass order stays as it is. Mapping ``$bmux`` and ``$demux`` cells before ``check`` was tried on the saved netlist and did not finish, because the host ran out of memory.
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` with Verilator line coverage (which also gives the branch points), expression coverage and user cover points, merges every test's ``coverage.dat`` with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes annotated sources to ``build/coverage/annotated`` and prints a table per RTL file from ``dv/coverage/report.py``. It fails when a test fails unexpectedly, when no data came from the top-level build, when line or branch coverage of the RTL is below 90 %, when a cover point is missed, or when an exclusion has no reason.
+
+Points are counted by source location, merged over parameter sets and testbenches. A line counts as covered when every line point that spans it was reached. Verilator places line points in procedural blocks only, so a continuous assignment has no line, but the arms of its ``?:`` count as branches and its conditions as expressions. The branches are the arms of every ``if``, ``case`` and ``?:``, including the implicit ``else`` of an ``if`` without one. Expression figures are reported but have no target. A test that fails or times out writes no coverage file, so its coverage is not counted.
+
+Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each group under a comment that gives its reason. The testbench, bus-functional models and monitors are excluded, and so are the three generated constant tables (``bnc_sincos_table``, ``bnc_chest_deficit`` and ``bnc_recip_seed``), whose case arms are table entries rather than logic. No RTL line is excluded otherwise.
+
+The design contains no ``cover`` statement, and the test plan above names no cover point as a cover statement or counter, so the cover-point list of the report is empty.
+
+``make coverage`` has not completed a run. The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain build, and on the loaded host above it had not finished after 48 minutes. The five unit tests that finished (bfm, detect_demap, detect_pass, detect_sweep and dma) give 98.1 % of lines and 96.3 % of branches of the 19 RTL files they reach, which says nothing about the whole design. Coverage is therefore not part of CI, and no total figure is claimed.
 
 Mutants
 -------
