@@ -144,19 +144,21 @@ Continuous integration
 
 ``dv/run_tests.sh`` starts the shared top-level build and the model self-tests at once, because the top-level build is the longest single step. The unit tests and then the top-level tests go through one pool of (JOBS + 1) / 2 slots, so the first top-level tests start as soon as the last unit tests are dispatched and the build is done. Each test writes its wall time (build and run for a unit test) and the CPU time of its processes to ``build/unit/<name>/time`` or ``build/top/<name>/time``.
 
-Lint was timed with ``/usr/bin/time`` and elab with Yosys's per-pass report (``yosys -d``), on a host whose load average stayed between 35 and 60 on 8 cores, so wall times are several times the CPU times and only the CPU times below are meaningful.
+Lint and the unit test were timed with ``/usr/bin/time`` and elab with Yosys's per-pass report (``yosys -d``), on a host whose load average stayed between 35 and 60 on 8 cores, so wall times are several times the CPU times and only the CPU times below are meaningful.
 
-=========================================== ===================== ==========================================
-Step                                        CPU time              Run
-=========================================== ===================== ==========================================
-``make lint``                               23 s (77 s wall)      Verilator and slang on the whole design
-``make elab``                               281 s (493 s wall)    whole design, flattened by read_slang
-``bnc_cw_table`` alone, as written          104 s                 the passes of ``make elab``
-``bnc_cw_table`` alone, one process per     20 s                  the same passes, on a copy
-entry
-=========================================== ===================== ==========================================
+============================================= =================== ===============================================
+Step                                          CPU time            Run
+============================================= =================== ===============================================
+``make lint``                                 23 s (77 s wall)    Verilator and slang on the whole design
+``make elab``                                 281 s (493 s wall)  whole design, flattened by read_slang
+``make unit-scheduler``, plain                297 s (1153 s wall) on two cores (``taskset -c 0,1``), build 1132 s
+``bnc_cw_table`` alone, as written            104 s               the passes of ``make elab``
+``bnc_cw_table`` alone, one process per entry 20 s                the same passes, on a copy
+============================================= =================== ===============================================
 
 Of the 281 s of ``make elab``, the largest passes are ``check`` (107 s), ``opt_clean`` (47 s), ``proc_prune`` (42 s), ``proc_mux`` (36 s), ``opt_expr`` (27 s) and parsing (15 s). read_slang flattens the design, which after ``proc`` holds 257,000 cells, 144,000 of them multiplexers. The codeword table (``bnc_cw_table``, 512 entries) is 100,000 of those cells and 27,661 of the processes' signals, and it takes 54 s of ``proc_prune`` and 35 s of ``proc_mux`` when read alone, because its whole update is one ``always_ff`` with a 512-iteration loop. A copy of the module with the same statements in one ``always_ff`` per entry of a generate loop takes 20 s in all, which would bring ``make elab`` to about 200 s of CPU time. The module itself is unchanged. Leaving ``proc_prune`` out makes ``proc_mux`` run for more than six minutes, so the pass order stays as it is. Mapping ``$bmux`` and ``$demux`` cells before ``check`` was tried on the saved netlist and did not finish, because the host ran out of memory.
+
+A CI host with two cores needs at least half the summed CPU time of all stages. Lint and elab add about five minutes of one core. The CPU totals of ``make test`` and ``make mutants`` were not measured, because no full run of either finished on the loaded host, so no two-core figure is given for them. The mutant stage repeats a whole unit build for each of its 40 rows, and a scheduler build alone takes about 280 s of CPU time.
 
 Coverage
 --------
