@@ -10,12 +10,14 @@ DECISION_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 def read_points(path):
     points = collections.defaultdict(int)
     lines = {}
+    top_seen = False
     for text in open(path, encoding="latin-1"):
         if not text.startswith("C '"):
             continue
         key, count = text[3:].rsplit("' ", 1)
         fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
         name = fields["f"]
+        top_seen |= fields.get("h", "").startswith("tb_top.")
         if not name.startswith("rtl/") and fields["t"] != "user":
             continue
 
@@ -23,7 +25,7 @@ def read_points(path):
         point = (name, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
         points[point] += int(count)
         lines[point] = fields.get("S", fields["l"])
-    return points, lines
+    return points, lines, top_seen
 
 
 def expand(ranges):
@@ -61,9 +63,9 @@ def main():
     parser.add_argument("--gaps", type=int, default=25)
     args = parser.parse_args()
 
-    points, spans = read_points(args.data)
+    points, spans, top_seen = read_points(args.data)
     status = 0
-    if not any(name == "rtl/top/bnc_top.sv" for name, *_ in points):
+    if not top_seen:
         print("no coverage data from the top-level build")
         status = 1
 
