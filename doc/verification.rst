@@ -171,17 +171,17 @@ Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each grou
 
 The design contains no ``cover`` statement, and the test plan above names no cover point as a cover statement or counter, so the cover-point list of the report is empty.
 
-``make coverage`` has not completed a run, because the instrumented builds are slow. The figures below were taken with its parts: 37 top-level tests (every test of ``dv/tests/top/tests.txt`` except ``top_fair_short``, stopped, and ``top_iso_quota``, which failed, both known failures) run by ``COVERAGE=1 dv/run_top.sh``, and 11 of the 28 unit tests (bfm, detect_demap, detect_pass, detect_sweep, dma and the six lib tests) run by ``COVERAGE=1 dv/run_unit.sh``, merged and reported as ``make coverage`` does. The top-level build contains every RTL file except the macro wrappers, which lib_ram_macros brings in, and no other unit test defines a macro that changes the RTL, so the remaining unit tests can only add hits, and these totals are lower bounds for the whole suite.
+``make coverage`` has not completed a run, because the instrumented builds are slow. The figures below were taken with its parts: 37 top-level tests (every test of ``dv/tests/top/tests.txt`` except ``top_fair_short``, stopped, and ``top_iso_quota``, which failed, both known failures) run by ``COVERAGE=1 dv/run_top.sh``, and 26 of the 28 unit tests (all but host and scheduler, whose instrumented builds had not finished) run by ``COVERAGE=1 dv/run_unit.sh``, merged and reported as ``make coverage`` does. The top-level build contains every RTL file except the macro wrappers, which lib_ram_macros brings in, and no other unit test defines a macro that changes the RTL, so the two remaining unit tests can only add hits, and these totals are lower bounds for the whole suite.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,356 of 3,474        96.6 %
-Branches        2,612 of 2,763        94.5 %
-Expressions     4,351 of 4,524        96.2 %
+Lines           3,363 of 3,474        96.8 %
+Branches        2,624 of 2,763        95.0 %
+Expressions     4,400 of 4,524        97.3 %
 =============== ===================== =====================
 
-The largest gaps by uncovered points are ``bnc_qr`` (28, 76 % of branches), ``bnc_job_check`` (14), ``bnc_drr``, ``bnc_frame_table`` and ``bnc_demap_lane`` (8 each), and 20 of the 91 measured files are below 90 % of lines or branches. The report lists them with the lines of their missed points, and the annotated sources mark every one.
+The largest gaps by uncovered points are ``bnc_qr`` (28, 76 % of branches), ``bnc_job_check`` (14), ``bnc_drr``, ``bnc_frame_table`` and ``bnc_demap_lane`` (8 each), and 19 of the 94 measured files are below 90 % of lines or branches. Most of the points missed in ``bnc_qr`` lie in functions that check the rotation schedule at elaboration, which never run in simulation and are candidates for an exclusion. The report lists them with the lines of their missed points, and the annotated sources mark every one.
 
 The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain build. The instrumented simulations took 1.4 to 2.4 times the CPU time of plain runs of the same tests from a build a few commits older (top_iso_window 15.1 s against 11.1 s, top_dead 29.0 s against 12.3 s, top_load_short 60.5 s against 26.8 s). That is not a modest slowdown, so ``make test`` stays uninstrumented and ``make coverage`` is a separate target. It is not part of CI until a complete run has passed.
 
