@@ -142,7 +142,55 @@ In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and O
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, coverage measurement, and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, a completed coverage run (see Coverage below), and the scheduler's formal proofs in CI. The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test`` and ``make mutants`` in turn beside them. Elab is one single-threaded Yosys process, so it costs the tests about one core. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
+
+``dv/run_tests.sh`` starts the shared top-level build and the model self-tests at once, because the top-level build is the longest single step. The unit tests and then the top-level tests go through one pool of (JOBS + 1) / 2 slots, so the first top-level tests start as soon as the last unit tests are dispatched and the build is done. Each test writes its wall time (build and run for a unit test) and the CPU time of its processes to ``build/unit/<name>/time`` or ``build/top/<name>/time``.
+
+Lint and the unit test were timed with ``/usr/bin/time`` and elab with Yosys's per-pass report (``yosys -d``), on a host whose load average stayed between 35 and 60 on 8 cores, so wall times are several times the CPU times and only the CPU times below are meaningful.
+
+============================================= =================== ===============================================
+Step                                          CPU time            Run
+============================================= =================== ===============================================
+``make lint``                                 23 s (77 s wall)    Verilator and slang on the whole design
+``make elab``                                 281 s (493 s wall)  whole design, flattened by read_slang
+``make unit-scheduler``, plain                297 s (1153 s wall) on two cores (``taskset -c 0,1``), build 1132 s
+``bnc_cw_table`` alone, as written            104 s               the passes of ``make elab``
+``bnc_cw_table`` alone, one process per entry 20 s                the same passes, on a copy
+============================================= =================== ===============================================
+
+Of the 281 s of ``make elab``, the largest passes are ``check`` (107 s), ``opt_clean`` (47 s), ``proc_prune`` (42 s), ``proc_mux`` (36 s), ``opt_expr`` (27 s) and parsing (15 s). read_slang flattens the design, which after ``proc`` holds 257,000 cells, 144,000 of them multiplexers. The codeword table (``bnc_cw_table``, 512 entries) is 100,000 of those cells and 27,661 of the processes' signals, and it takes 54 s of ``proc_prune`` and 35 s of ``proc_mux`` when read alone, because its whole update is one ``always_ff`` with a 512-iteration loop. A copy of the module with the same statements in one ``always_ff`` per entry of a generate loop takes 20 s in all, which would bring ``make elab`` to about 200 s of CPU time. The module itself is unchanged. Leaving ``proc_prune`` out makes ``proc_mux`` run for more than six minutes, so the pass order stays as it is. Mapping ``$bmux`` and ``$demux`` cells before ``check`` was tried on the saved netlist and did not finish, because the host ran out of memory.
+
+A CI host with two cores needs at least half the summed CPU time of all stages. Lint and elab add about five minutes of one core. The CPU totals of ``make test`` and ``make mutants`` were not measured, because no full run of either finished on the loaded host, so no two-core figure is given for them. The mutant stage repeats a whole unit build for each of its 40 rows, and a scheduler build alone takes about 280 s of CPU time.
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` with Verilator line coverage (which also gives the branch points), expression coverage and user cover points, merges every test's ``coverage.dat`` with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes annotated sources to ``build/coverage/annotated`` and prints a table per RTL file from ``dv/coverage/report.py``. It fails when a test fails unexpectedly, when no data came from the top-level build, when line or branch coverage of the RTL is below 90 %, when a cover point is missed, or when an exclusion has no reason.
+
+Points are counted by source location, merged over parameter sets and testbenches. A line counts as covered when every line point that spans it was reached. Verilator places line points in procedural blocks only, so a continuous assignment has no line, but the arms of its ``?:`` count as branches and its conditions as expressions. The branches are the arms of every ``if``, ``case`` and ``?:``, including the implicit ``else`` of an ``if`` without one. Expression figures are reported but have no target. A test that fails or times out writes no coverage file, so its coverage is not counted.
+
+Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each group under a comment that gives its reason. The testbench, bus-functional models and monitors are excluded, and so are the three generated constant tables (``bnc_sincos_table``, ``bnc_chest_deficit`` and ``bnc_recip_seed``), whose case arms are table entries rather than logic. No RTL line is excluded otherwise.
+
+The design contains no ``cover`` statement, and the test plan above names no cover point as a cover statement or counter, so the cover-point list of the report is empty.
+
+``make coverage`` has not completed a run, because the instrumented builds are slow. The figures below were taken with its parts: 37 top-level tests (every test of ``dv/tests/top/tests.txt`` except ``top_fair_short``, stopped, and ``top_iso_quota``, which failed, both known failures) run by ``COVERAGE=1 dv/run_top.sh``, and 26 of the 28 unit tests (all but host and scheduler, whose instrumented builds had not finished) run by ``COVERAGE=1 dv/run_unit.sh``, merged and reported as ``make coverage`` does. The top-level build contains every RTL file except the macro wrappers, which lib_ram_macros brings in, and no other unit test defines a macro that changes the RTL, so the two remaining unit tests can only add hits, and these totals are lower bounds for the whole suite.
+
+=============== ===================== =====================
+Coverage        Covered               Share
+=============== ===================== =====================
+Lines           3,363 of 3,474        96.8 %
+Branches        2,624 of 2,763        95.0 %
+Expressions     4,400 of 4,524        97.3 %
+=============== ===================== =====================
+
+The largest gaps by uncovered points are ``bnc_qr`` (28, 76 % of branches), ``bnc_job_check`` (14), ``bnc_drr``, ``bnc_frame_table`` and ``bnc_demap_lane`` (8 each), and 19 of the 94 measured files are below 90 % of lines or branches. Most of the points missed in ``bnc_qr`` lie in functions that check the rotation schedule at elaboration, which never run in simulation and are candidates for an exclusion. The report lists them with the lines of their missed points, and the annotated sources mark every one.
+
+The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain build. The instrumented simulations took 1.4 to 2.4 times the CPU time of plain runs of the same tests from a build a few commits older (top_iso_window 15.1 s against 11.1 s, top_dead 29.0 s against 12.3 s, top_load_short 60.5 s against 26.8 s). That is not a modest slowdown, so ``make test`` stays uninstrumented and ``make coverage`` is a separate target. It is not part of CI until a complete run has passed.
 
 Mutants
 -------
