@@ -32,6 +32,7 @@ module bnc_rr_combine
 
   localparam int WINDOW_LANES = 2 * WORD_LLRS;
   localparam int SPAN_LANES = COMBINE_BANKS * WORD_LLRS;
+  localparam int SPAN_W = SPAN_LANES * ACC_W;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int EMIT_STAGES = 4;
   localparam acc_t ACC_MAX = acc_t'((1 << (ACC_W - 1)) - 1);
@@ -109,7 +110,10 @@ module bnc_rr_combine
   emit_meta_t [2:0] emit_meta_r;
   logic [1:0][COMBINE_BANKS-1:0] emit_read_r;
   logic [1:0][COMBINE_BANKS-1:0][COMBINE_WORD_W-1:0] emit_index_r;
+  acc_word_t [COMBINE_BANKS-1:0] bank_value;
+  acc_word_t [COMBINE_BANKS-1:0] rotated;
   acc_t [SPAN_LANES-1:0] span_r;
+  acc_t [SPAN_LANES-1:0] window;
   logic [LIFT_MAX-1:0][APP_W-1:0] app_r;
   logic [5:0] app_column_r;
   logic app_first_r;
@@ -366,30 +370,43 @@ module bnc_rr_combine
   end
 
   // window of 256 positions from the column's first word
+  always_comb begin
+    for (int bank = 0; bank < COMBINE_BANKS; bank++) begin
+      bank_value[bank] = (emit_read_r[1][bank] && word_valid_r[emit_index_r[1][bank]]) ?
+          bank_rdata[bank] : '0;
+    end
+    rotated = bank_value;
+    for (int step = 0; step < COMBINE_BANK_W; step++) begin
+      if (emit_meta_r[1].word[step]) begin
+        rotated = SPAN_W'({rotated, rotated} >> ((WORD_LLRS * ACC_W) << step));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    for (int slot = 0; slot < COMBINE_BANKS; slot++) begin
-      logic [COMBINE_BANK_W-1:0] bank;
-      bank = COMBINE_BANK_W'(slot) + emit_meta_r[1].word[COMBINE_BANK_W-1:0];
-      for (int lane = 0; lane < WORD_LLRS; lane++) begin
-        span_r[slot*WORD_LLRS+lane] <=
-            (emit_read_r[1][bank] && word_valid_r[emit_index_r[1][bank]]) ?
-            bank_rdata[bank][lane] : '0;
+    span_r <= rotated;
+  end
+
+  // the column's values start at its offset in the first word
+  always_comb begin
+    window = span_r;
+    for (int step = 0; step < POSITION_W; step++) begin
+      if (emit_meta_r[2].offset[step]) begin
+        window = window >> (ACC_W << step);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LIFT_MAX; lane++) begin
-      acc_t value;
-      value = span_r[lane+int'(emit_meta_r[2].offset)];
       if (lane >= int'(emit_lift_r)) begin
         app_r[lane] <= '0;
-      end else if (value > APP_MAX) begin
+      end else if (window[lane] > APP_MAX) begin
         app_r[lane] <= APP_W'(APP_MAX);
-      end else if (value < -APP_MAX) begin
+      end else if (window[lane] < -APP_MAX) begin
         app_r[lane] <= APP_W'(-APP_MAX);
       end else begin
-        app_r[lane] <= APP_W'(value);
+        app_r[lane] <= APP_W'(window[lane]);
       end
     end
     app_column_r <= emit_meta_r[2].column;
