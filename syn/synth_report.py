@@ -47,6 +47,10 @@ def macro_area(name):
 
 
 def parse_stat(text, unit):
+    # a hierarchical run lists every module and then the totals of the whole unit
+    hierarchy = "=== design hierarchy ==="
+    if hierarchy in text:
+        text = text.split(hierarchy, 1)[1]
     cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells\s*$", text, re.M)
     area = re.findall(r"Chip area for (?:top )?module '\\?%s':\s+([0-9.]+)" % re.escape(unit), text)
     if not cells or not area:
@@ -94,15 +98,25 @@ def flop_arrays(memory_json, unit):
     return arrays
 
 
-def macro_instances(netlist):
-    """Macros per RAM wrapper instance, from the synthesized netlist."""
+def macro_instances(netlist, unit):
+    """Macros per RAM wrapper instance, from the synthesized netlist.
+
+    In a hierarchical netlist a wrapper inside a kept module is named after that
+    module and counted once per module, whatever the number of its instances.
+    """
     groups = {}
     pattern = re.compile(r"^\s*(fakeram\w+|fakeregfile\w+)\s+\\?(\S+)")
+    module = unit
     with open(netlist, errors="replace") as lines:
         for line in lines:
+            header = re.match(r"^module\s+\\?(\S+?)\s*\(", line)
+            if header:
+                module = header.group(1)
             match = pattern.match(line)
             if match:
                 wrapper = match.group(2).split(".g_macros.")[0]
+                if module != unit:
+                    wrapper = f"{module}:{wrapper}"
                 key = (re.sub(r"\[\d+\]", "[*]", wrapper), match.group(1))
                 names, count = groups.get(key, (set(), 0))
                 names.add(wrapper)
@@ -140,7 +154,7 @@ def main():
             arrays = flop_arrays(work / "results" / base / "mem.json", unit)
             netlist = work / "results" / base / "1_2_yosys.v"
             read(netlist)
-            instances = macro_instances(netlist)
+            instances = macro_instances(netlist, unit)
         except Missing as error:
             failures.append(str(error))
             continue
