@@ -20,10 +20,10 @@ export ADDER_MAP_FILE =
 # syn/synth_report.py fails the run if a RAM wrapper still holds one in flops.
 export SYNTH_MEMORY_MAX_BITS = 32768
 
-# ABC's speed script did not finish on the flat channel estimator in two hours.
-# Units listed here keep every module above the flow's keep size (1,000 NAND2
-# equivalents on ASAP7), so ABC maps each distinct module once.
-BNC_HIERARCHICAL_UNITS = bnc_chest
+# ABC's speed script did not finish on the flat channel estimator or rate
+# recovery in two hours. These units keep every module above the flow's keep
+# size (1,000 NAND2 equivalents on ASAP7), so ABC maps each distinct module once.
+BNC_HIERARCHICAL_UNITS = bnc_chest bnc_rate_recovery
 ifneq ($(filter $(DESIGN_NAME),$(BNC_HIERARCHICAL_UNITS)),)
 export SYNTH_HIERARCHICAL = 1
 endif
