@@ -17,9 +17,21 @@ Front end                            slang, with ``BNC_ASAP7_MACROS`` defined
 Corners                              WC (SS, 0.63 V, 100 C) for setup and BC (FF, 0.77 V, 25 C) for hold
 Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the nine shapes below
 ``SYNTH_MEMORY_MAX_BITS``            32,768
+``SYNTH_HIERARCHICAL``               1 for ``bnc_chest`` and ``bnc_rate_recovery``, with the flow's keep size of 1,000 NAND2 equivalents, and 0 for every other unit
 ==================================== ========================================================================
 
 Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are ROMs of up to 30,720 bits that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
+
+Mapping time
+~~~~~~~~~~~~
+
+A flat unit is mapped by one run of the flow's ABC speed script, whose run time grows faster than the netlist. The coarse netlist that the flow writes before mapping (``mem.json`` in the unit's results folder) shows where the size of a unit comes from, and two units stand out.
+
+In rate recovery most of it was wide selects. The column output took each of its 128 values from a 256-value window at the lane number plus the column offset, which the flow built as 128 selects of 256 ways, although the offset has only 16 values. Together with the 16-way bank rotation in front of it, the column output held 331,000 of the unit's 874,000 select bits (multiplexer inputs). Both steps are now log shifters of four stages, over the first word and over the offset, and the unit holds 577,000 select bits. ``make unit-rate_recovery`` passes with the change. The largest selects left are the write-combining buffers of the gather stage (8 rows by 33 contexts of 96 bits), which both lanes read by context. They stay in flip-flops because both lanes write them and a completed group reads whole rows in the same cycle.
+
+The channel estimator contains 786 multipliers and 49 copies of the octant sine table, each a 1024-entry ROM of 30 bits in logic, spread over two identical lanes. A flat run was stopped after 72 minutes in ABC, and a second one was ended by the machine's out-of-memory handler at 5.1 GB, during technology mapping.
+
+The flat run of rate recovery before the change had not finished after 117 minutes in ABC, and no flat run of the changed unit was completed. Both units are therefore synthesized hierarchically. Every module instance above the keep size stays a module of its own, and ABC maps each of them in a run of its own, which is much shorter than one run over the whole unit. The slang front end makes a separate module of every instance, so repeated instances are still mapped once each. No optimization crosses a kept module boundary, so cells and area can come out somewhat higher than in a flat run. The timing step links the hierarchical netlist flat, as for every other unit.
 
 Constraints
 -----------
