@@ -94,6 +94,9 @@ LDPC ``u_code_table.u_circulants`` (2048 x 17)   1        ``fakeregfile_128x64``
 ``u_scheduler.u_dispatch.u_params``              1        ``fakeregfile_32x46``    4
 ``u_host.u_compl_ring``                          1        ``fakeregfile_32x46``    5
 ``u_host.u_job_check.u_queue``                   1        ``fakeregfile_32x46``    7
+``u_remapper.u_buffer``                          1        ``fakeram7_256x256``     4
+``u_remapper.u_starts.g_lane[*].u_ram``          2        ``fakeregfile_128x64``   2
+``u_soft_store.g_bank[*].u_bank``                4        ``fakeram7_2048x39``     25
 ================================================ ======== ======================== ================
 
 The LDPC rows are per engine. The table lists the instances of the units whose synthesis has finished (see Results). The detector's owner map (16 arrays of 1600 x 40) and codeword start records (two of 512 x 21) are written but not yet read by any logic, so synthesis removes them together with their macros.
@@ -103,7 +106,7 @@ Results
 
 The table gives the figures of ``make synth`` for every unit whose run has finished. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a shared machine, and the demapper's run shared eight cores with about fifty other jobs.
 
-Most figures come from an earlier run of ``make synth``, and the sources of many units have changed since. The column Sources says ``current`` where the unit's own files are as they are now (the shared package ``bnc_pkg`` has gained fields and a narrower soft-symbol format since) and ``changed`` where they are not. The changed units are the LDPC engine (its drain), the detector (pass control and owner map), the ingress (the FFT's stage skip), the scheduler (job, codeword and pass tables, the deficit round robin), the host (frame registers and job check), the DMA (its write path), the channel ring (two write lanes), and the remapper and soft store, which were empty modules in that run and are now built.
+Most figures come from an earlier run of ``make synth``, and the sources of many units have changed since. The column Sources says ``current`` where the unit's own files are as they are now (the shared package ``bnc_pkg`` has gained fields and a narrower soft-symbol format since) and ``changed`` where they are not. The changed units are the LDPC engine (its drain), the detector (pass control and owner map), the ingress (the FFT's stage skip), the scheduler (job, codeword and pass tables, the deficit round robin), the host (frame registers and job check), the DMA (its write path), and the channel ring (two write lanes). The demapper, remapper and soft store rows come from the latest run, on the current sources.
 
 ==================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
 Unit                 Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -119,36 +122,36 @@ Unit                 Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack
 ``bnc_dma``          1      22,969  2,698       0      +1779               +1708                0                 +25           1:32           changed
 ``bnc_channel_ring`` 1      25,554  59,685      208    -209996             +1996                0                 -30           1:35           changed
 ``bnc_symbol_store`` 1      6,076   215,210     64     +2153               +2079                0                 -30           0:39           current
-``bnc_remapper``     1      81      6           0      none                none                 0                 none          0:24           changed
-``bnc_soft_store``   1      193     14          0      none                none                 0                 none          0:23           changed
+``bnc_remapper``     1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
+``bnc_soft_store``   1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
 ==================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
 
-The thirteen units above, with the LDPC engine counted twice, hold 1,328,912 cells and 773,949 um^2, of which 604,898 um^2 are macros. They use 734 macros with 13,865,600 bits:
+The thirteen units above, with the LDPC engine counted twice, hold 1,395,285 cells and 1,129,442 um^2, of which 952,392 um^2 are macros. They use 842 macros with 22,147,712 bits:
 
 ======================== =======
 Macro                    Count
 ======================== =======
-``fakeram7_2048x39``     66
-``fakeram7_256x256``     70
+``fakeram7_2048x39``     166
+``fakeram7_256x256``     74
 ``fakeram7_64x256``      32
 ``fakeram_256x128``      16
 ``fakeram_256x64``       6
 ``fakeram7_128x64``      2
-``fakeregfile_128x64``   238
+``fakeregfile_128x64``   242
 ``fakeregfile_64x64``    170
 ``fakeregfile_32x46``    134
 ======================== =======
 
 The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of these units apart from the channel ring (below), and +85 ps after buffering (the Gram unit, from its exponent register to the off-diagonal products). The demapper's worst path runs from a symbol's order register to the pair minima of its lane, at +533 ps after buffering. A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
 
-No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. The worst netlist slack belongs to the channel ring, where the low write address bit selects the half-word mask of all 208 fakeregfile macros through one unbuffered net of 13,312 pins. Buffering brings it to +1996 ps. The remapper and the soft store were empty in that run and had no constrained path.
+No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. Two units have negative slack on the netlist, both on unbuffered nets to many macros that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1996 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering).
 
 Hold slack at the fast corner is at worst -30 ps in five units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis.
 
 Not run
 ~~~~~~~
 
-Four units have no figures, and nine of the thirteen above need a new run on their current sources. The last runs went as follows, all on a machine whose load stood between 40 and 60 on eight cores:
+Three units have no figures, and seven of the units above need a new run on their current sources. The last runs went as follows, all on a machine whose load stood between 40 and 60 on eight cores:
 
 =========================== =========================================================================================
 Unit                        State
