@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured so far already add up to about 1.3 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
+The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured so far already add up to about 2.2 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
 
 Flow
 ----
@@ -106,60 +106,62 @@ Results
 
 The table gives the figures of ``make synth`` for every unit whose run has finished. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a shared machine, and the demapper's run shared eight cores with about fifty other jobs.
 
-Most figures come from an earlier run of ``make synth``, and the sources of many units have changed since. The column Sources says ``current`` where the unit's own files are as they are now (the shared package ``bnc_pkg`` has gained fields and a narrower soft-symbol format since) and ``changed`` where they are not. The changed units are the LDPC engine (its drain), the detector (pass control and owner map), the ingress (the FFT's stage skip), the scheduler (job, codeword and pass tables, the deficit round robin), the host (frame registers and job check), the DMA (its write path), and the channel ring (two write lanes). The demapper, remapper and soft store rows come from the latest run, on the current sources.
+Most figures come from an earlier run of ``make synth``, and the sources of many units have changed since. The column Sources says ``current`` where the unit's own files are as they are now (the shared package ``bnc_pkg`` has gained fields and a narrower soft-symbol format since) and ``changed`` where they are not. The changed units are the LDPC engine (its drain), the detector (pass control and owner map), the ingress (the FFT's stage skip), the scheduler (job, codeword and pass tables, the deficit round robin), the host (frame registers and job check), the DMA (its write path), and the channel ring (two write lanes). The demapper, remapper, soft store and rate recovery rows come from the latest runs, on the current sources.
 
-==================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
-Unit                 Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
-==================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
-``bnc_ldpc_engine``  2      245,998 83,451      172    +80                 +876                 0                 -30           34:47          changed
-``bnc_weight_ring``  1      41,909  197,593     70     +1153               +1830                0                 +8            5:25           current
-``bnc_detector``     1      129,138 17,658      4      +697                +343                 0                 +24           37:52          changed
-``bnc_ingress``      1      135,888 52,392      26     +756                +587                 0                 +11           24:24          changed
-``bnc_demapper``     1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        current
-``bnc_scheduler``    1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
-``bnc_host``         1      69,743  9,566       12     +1361               +1301                0                 -30           5:26           changed
-``bnc_gram``         1      173,414 21,020      2      +490                +85                  0                 +11           23:15          current
-``bnc_dma``          1      22,969  2,698       0      +1779               +1708                0                 +25           1:32           changed
-``bnc_channel_ring`` 1      25,554  59,685      208    -209996             +1996                0                 -30           1:35           changed
-``bnc_symbol_store`` 1      6,076   215,210     64     +2153               +2079                0                 -30           0:39           current
-``bnc_remapper``     1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
-``bnc_soft_store``   1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
-==================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
+===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
+Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
+===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
+``bnc_ldpc_engine``   2      245,998 83,451      172    +80                 +876                 0                 -30           34:47          changed
+``bnc_weight_ring``   1      41,909  197,593     70     +1153               +1830                0                 +8            5:25           current
+``bnc_detector``      1      129,138 17,658      4      +697                +343                 0                 +24           37:52          changed
+``bnc_ingress``       1      135,888 52,392      26     +756                +587                 0                 +11           24:24          changed
+``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        current
+``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
+``bnc_host``          1      69,743  9,566       12     +1361               +1301                0                 -30           5:26           changed
+``bnc_gram``          1      173,414 21,020      2      +490                +85                  0                 +11           23:15          current
+``bnc_dma``           1      22,969  2,698       0      +1779               +1708                0                 +25           1:32           changed
+``bnc_channel_ring``  1      25,554  59,685      208    -209996             +1996                0                 -30           1:35           changed
+``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:39           current
+``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
+``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
+``bnc_rate_recovery`` 1      807,536 195,014     92     -1301               running              running           running       1:31:28        current
+===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
 
-The thirteen units above, with the LDPC engine counted twice, hold 1,395,285 cells and 1,129,442 um^2, of which 952,392 um^2 are macros. They use 842 macros with 22,147,712 bits:
+The fourteen units above, with the LDPC engine counted twice, hold 2,202,821 cells and 1,324,456 um^2, of which 1,039,260 um^2 are macros. They use 934 macros with 24,191,616 bits:
 
 ======================== =======
 Macro                    Count
 ======================== =======
-``fakeram7_2048x39``     166
+``fakeram7_2048x39``     190
 ``fakeram7_256x256``     74
 ``fakeram7_64x256``      32
 ``fakeram_256x128``      16
 ``fakeram_256x64``       6
 ``fakeram7_128x64``      2
-``fakeregfile_128x64``   242
+``fakeregfile_128x64``   246
 ``fakeregfile_64x64``    170
-``fakeregfile_32x46``    134
+``fakeregfile_32x46``    198
 ======================== =======
 
-The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of these units apart from the channel ring (below), and +85 ps after buffering (the Gram unit, from its exponent register to the off-diagonal products). The demapper's worst path runs from a symbol's order register to the pair minima of its lane, at +533 ps after buffering. A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
+Rate recovery was synthesized hierarchically on the current sources, and its timing after buffering was still running when this table was written. The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of the other units apart from the channel ring and the soft store (below), and +85 ps after buffering (the Gram unit, from its exponent register to the off-diagonal products). The demapper's worst path runs from a symbol's order register to the pair minima of its lane, at +533 ps after buffering. A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
 
-No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. Two units have negative slack on the netlist, both on unbuffered nets to many macros that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1996 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering).
+No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. Two units have negative slack on the netlist, both on unbuffered nets to many macros that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1996 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). Rate recovery has 312 failing endpoints on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and whether buffering repairs them is not yet known.
 
-Hold slack at the fast corner is at worst -30 ps in five units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis.
+Rate recovery comes out at 807,536 cells, far more than its function needs. The 16 banks of its combine buffer (20 x 192 bits each) lie under the wrappers' 4,096-bit macro limit, so they stay in flip-flops and take 345,000 cells, and the write-combining buffers of the gather stage take 219,000. Placing the combine banks in fakeregfile macros would remove most of the first figure, but it needs a lower macro limit for these arrays.
+
+Hold slack at the fast corner is at worst -30 ps in seven units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis.
 
 Not run
 ~~~~~~~
 
-Three units have no figures, and seven of the units above need a new run on their current sources. The last runs went as follows, all on a machine whose load stood between 40 and 60 on eight cores:
+The channel estimator, QR and back substitution have no figures, and seven of the units above need a new run on their current sources. The last runs went as follows, all on a machine whose load stood between 40 and 60 on eight cores:
 
 =========================== =========================================================================================
 Unit                        State
 =========================== =========================================================================================
-``bnc_rate_recovery``       hierarchical run of the changed unit started, and mapping its eight largest modules one at a time after 67 minutes (code table, combine and flush stages mapped, gather stage in ABC). An earlier flat run was ended by the out-of-memory handler after 23 minutes, and the one before stopped after 117 minutes in ABC.
-``bnc_chest``               hierarchical run started, and in ABC with 238 kept modules after 67 minutes, two of them mapped. A flat run was ended by the out-of-memory handler after 19 minutes, and the one before stopped after 72 minutes in ABC.
-``bnc_qr``                  flat run in ABC after 110 minutes. Its gate-level clean-up ran 47 times, each pass removing further flip-flops, which took about 80 of them.
-``bnc_backsub``             flat run in ABC after 90 minutes.
+``bnc_chest``               hierarchical run in ABC after 100 minutes, with 126 of its 238 kept modules mapped or in mapping. A flat run was ended by the out-of-memory handler after 19 minutes, and the one before stopped after 72 minutes in ABC.
+``bnc_qr``                  flat run in ABC after 145 minutes. Its gate-level clean-up ran 47 times, each pass removing further flip-flops, which took about 80 of them.
+``bnc_backsub``             flat run in ABC after 125 minutes.
 =========================== =========================================================================================
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
