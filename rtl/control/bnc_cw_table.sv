@@ -100,25 +100,27 @@ module bnc_cw_table
     o_end_final[END_PUBLISH] = !publish_park;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      state_r <= '{default: SOFT_NONE};
-      version_r <= '0;
-      job_r <= '0;
-      user_r <= '0;
-      in_flight_r <= '0;
-      result_seen_r <= '0;
-      publish_seen_r <= '0;
-      flipped_r <= '0;
-      crc_r <= '0;
-      pass_r <= '0;
-      wait_extra_r <= '0;
-      retry_r <= '0;
-    end else begin
-      for (int cw = 0; cw < CODEWORDS; cw++) begin
-        logic abort_now;
-        abort_now = i_abort_valid && job_r[cw] == i_abort_job;
+  // one process per entry keeps elaboration of the 512-entry table fast
+  logic [CODEWORDS-1:0] abort_now;
 
+  for (genvar cw = 0; cw < CODEWORDS; cw++) begin : g_entry
+    assign abort_now[cw] = i_abort_valid && job_r[cw] == i_abort_job;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_r[cw] <= SOFT_NONE;
+        version_r[cw] <= 1'b0;
+        job_r[cw] <= '0;
+        user_r[cw] <= '0;
+        in_flight_r[cw] <= 1'b0;
+        result_seen_r[cw] <= 1'b0;
+        publish_seen_r[cw] <= 1'b0;
+        flipped_r[cw] <= 1'b0;
+        crc_r[cw] <= 1'b0;
+        pass_r[cw] <= '0;
+        wait_extra_r[cw] <= 1'b0;
+        retry_r[cw] <= 1'b0;
+      end else begin
         // allocation keeps the version bit
         if (i_admit && NUM_CW_JOB_W'(index_t'(index_t'(cw) - index_t'(i_admit_base))) < i_admit_count) begin
           state_r[cw] <= SOFT_NONE;
@@ -174,7 +176,7 @@ module bnc_cw_table
           if (i_publish_valid && index_t'(i_publish.cw) == index_t'(cw)) begin
             publish_seen_r[cw] <= 1'b1;
             flipped_r[cw] <= i_publish.flipped;
-            if (i_publish.flipped && state_r[cw] != SOFT_ABORTED && !abort_now) begin
+            if (i_publish.flipped && state_r[cw] != SOFT_ABORTED && !abort_now[cw]) begin
               state_r[cw]   <= SOFT_PUBLISHED;
               version_r[cw] <= i_publish.version;
             end
@@ -194,7 +196,7 @@ module bnc_cw_table
             end
           end
 
-          if (abort_now) begin
+          if (abort_now[cw]) begin
             state_r[cw] <= SOFT_ABORTED;
           end
         end
