@@ -892,6 +892,10 @@ module tb_scheduler;
   // detector, one pass at a time, with the legality of every grant checked
   bit pass_offered;
   bit pass_offer_release;
+  bit pass_offer_stopped;
+  int race_job;
+  cycle_t race_report_cycle;
+  cycle_t race_retry_cycle;
 
   always @(posedge clk) begin
     if (!rst_n || !env_on) begin
@@ -901,12 +905,36 @@ module tb_scheduler;
       if (pass_valid && !pass_offered) begin
         pass_offered = 1;
         pass_offer_release = jobs[pass.job].release_due;
+        check_offer();
       end
       if (pass_valid && pass_ready) begin
         check_grant();
         pass_offered = 0;
       end
       pass_ready <= chance(pass_ready_percent);
+    end
+  end
+
+  // An abort ends its job in the cycle it arrives, and a grant is held on o_pass
+  // from the next cycle, so a pass of the job first offered later was granted
+  // after the abort. A pass granted before the stop notice may still be taken.
+  task automatic check_offer();
+    int index;
+    index = slot_job[pass.job];
+    pass_offer_stopped = index >= 0 && model[index].notified;
+    if (index >= 0 && model[index].abort_hit && cycle > model[index].abort_cycle + 1'b1) begin
+      $fatal(1, "pass %0d of codeword %0d offered at %0d after job %0d was aborted at %0d",
+             pass.pass, pass.cw, cycle, index, model[index].abort_cycle);
+    end
+    if (index >= 0 && index == race_job && pass.pass == '0 && race_retry_cycle == 0) begin
+      race_retry_cycle = cycle;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && cw_ready_valid && !cw_ready.extra && race_job >= 0 &&
+        slot_job[cw_ready.job] == race_job) begin
+      race_report_cycle = cycle;
     end
   end
 
@@ -919,7 +947,7 @@ module tb_scheduler;
     entry = cws[pass.cw];
     if (entry.job != index) $fatal(1, "pass for codeword %0d outside job %0d", pass.cw, index);
     if (pass_offer_release) $fatal(1, "pass granted to job %0d with its release due", index);
-    if (model[index].notified) $fatal(1, "pass granted to stopped job %0d", index);
+    if (pass_offer_stopped) $fatal(1, "pass granted to stopped job %0d", index);
     if (entry.in_flight) $fatal(1, "pass granted to codeword %0d with a pass in flight", pass.cw);
     if (pass.pass == '0) begin
       if (!entry.first_dropped || entry.decoded) begin
@@ -1549,6 +1577,9 @@ module tb_scheduler;
     drr_decisions = 0;
     grants_checked = 0;
     publishes = 0;
+    race_job = -1;
+    race_report_cycle = 0;
+    race_retry_cycle = 0;
     for (int user = 0; user < NUM_USERS; user++) user_weight[user] = 0;
     sweep_done = '0;
     cw_ready = '0;
@@ -1907,6 +1938,49 @@ module tb_scheduler;
     users[13].quota = 10'd1023;
     wait_cycles(20);
     check_released();
+
+    // a host abort in every cycle around the choice of a quota retry
+    section("a host abort in every cycle around the choice of a quota retry");
+    begin
+      int refused;
+      int granted;
+      refused = 0;
+      granted = 0;
+      for (int offset = 0; offset <= 20; offset++) begin
+        int guard;
+        frame_a = new_frame(8'(110 + offset), FFT_512, 1);
+        index = extra_job(frame_a, 4'd15, 1, 15, 3);
+        model[index].drop_percent = 100;
+        model[index].withhold = 1;
+        offer_queue.push_back(index);
+        wait_admitted(frame_a);
+        race_job = index;
+        race_report_cycle = 0;
+        race_retry_cycle = 0;
+        run_frame(frame_a, 0);
+        report_queue.push_back(index);
+        guard = 0;
+        while (race_report_cycle == 0) begin
+          @(posedge clk);
+          if (++guard > 2000) $fatal(1, "codeword of job %0d never reported", index);
+        end
+        while (cycle < race_report_cycle + cycle_t'(offset)) @(posedge clk);
+        abort(index);
+        if (!model[index].abort_hit) $fatal(1, "abort of job %0d missed", index);
+        $display("abort %0d cycles after the dropped report: retry %s", model[index].abort_cycle -
+                 race_report_cycle, race_retry_cycle == 0 ? "refused" : "granted");
+        if (race_retry_cycle == 0) refused++;
+        else granted++;
+        wait_completions(100000);
+        sweep_frame(frame_a);
+        wait_cycles(20);
+        check_released();
+      end
+      race_job = -1;
+      if (refused == 0 || granted == 0) begin
+        $fatal(1, "aborts missed the retry choice: %0d refused, %0d granted", refused, granted);
+      end
+    end
 
     // reset in mid-traffic, then a frame from the first cycle after it
     section("reset in mid-traffic, then a frame from the first cycle after it");
