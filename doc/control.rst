@@ -274,7 +274,7 @@ Each unit has its own testbench with an independent model of the rules above and
      - passed, 851 register and job checks per seed
    * - scheduler
      - 1 to 16
-     - passed, 163 to 205 completions, 2,670 to 3,270 decodes, 616 to 620 round robin decisions against the reference and 622 to 629 grants checked per seed, each also for quota room. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 128, 65 and 13 of 400 extra passes (shares 0.485, 0.320, 0.163 and 0.033 against 0.484, 0.323, 0.161 and 0.032)
+     - passed, 174 to 221 completions, 2,578 to 3,093 decodes and 640 to 644 grants checked per seed, each also for quota room, with every round robin decision against the reference. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 128, 65 and 13 of 400 extra passes (shares 0.485, 0.320, 0.163 and 0.033 against 0.484, 0.323, 0.161 and 0.032)
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed

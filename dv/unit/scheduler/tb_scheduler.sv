@@ -972,9 +972,14 @@ module tb_scheduler;
     cws[pass.cw].publish_seen = 0;
     cws[pass.cw].published = 0;
     model[index].grants++;
-    model[index].pass_open++;
-    undecoded_extra++;
     grants_checked++;
+
+    // a pass taken after its job's stop notice is never decoded, and the notice
+    // already cleared the job's open passes
+    if (!model[index].notified) begin
+      model[index].pass_open++;
+      undecoded_extra++;
+    end
     if (undecoded_extra > NUM_ENGINES) begin
       $fatal(1, "%0d per-codeword passes without a decode", undecoded_extra);
     end
