@@ -124,7 +124,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:39           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
 ``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
-``bnc_rate_recovery`` 1      807,536 195,014     92     -1301               running              running           running       1:31:28        current
+``bnc_rate_recovery`` 1      807,536 195,014     92     -1301               +444                 0                 +12           1:31:28        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== ========
 
 The fourteen units above, with the LDPC engine counted twice, hold 2,202,821 cells and 1,324,456 um^2, of which 1,039,260 um^2 are macros. They use 934 macros with 24,191,616 bits:
@@ -143,9 +143,9 @@ Macro                    Count
 ``fakeregfile_32x46``    198
 ======================== =======
 
-Rate recovery was synthesized hierarchically on the current sources, and its timing after buffering was still running when this table was written. The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of the other units apart from the channel ring and the soft store (below), and +85 ps after buffering (the Gram unit, from its exponent register to the off-diagonal products). The demapper's worst path runs from a symbol's order register to the pair minima of its lane, at +533 ps after buffering. A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
+Rate recovery was synthesized hierarchically on the current sources. The worst setup slack at the slow corner before placement is +80 ps on the synthesized netlist of the other units apart from the channel ring and the soft store (below), and +85 ps after buffering (the Gram unit, from its exponent register to the off-diagonal products). The demapper's worst path runs from a symbol's order register to the pair minima of its lane, at +533 ps after buffering. A finished unit needed at most 1.6 GB (the LDPC engine). The ingress keeps its five 1024 x 29 sine ROMs in logic.
 
-No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. Two units have negative slack on the netlist, both on unbuffered nets to many macros that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1996 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). Rate recovery has 312 failing endpoints on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and whether buffering repairs them is not yet known.
+No setup path fails at the slow corner after buffering in the units above, so there is no failing path to list. Two units have negative slack on the netlist, both on unbuffered nets to many macros that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1996 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). Rate recovery has 312 failing endpoints on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), a fanout that buffering repairs (+444 ps).
 
 Rate recovery comes out at 807,536 cells, far more than its function needs. The 16 banks of its combine buffer (20 x 192 bits each) lie under the wrappers' 4,096-bit macro limit, so they stay in flip-flops and take 345,000 cells, and the write-combining buffers of the gather stage take 219,000. Placing the combine banks in fakeregfile macros would remove most of the first figure, but it needs a lower macro limit for these arrays.
 
