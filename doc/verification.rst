@@ -178,17 +178,17 @@ Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each grou
 
 The design contains no ``cover`` statement, and the test plan above names no cover point as a cover statement or counter, so the cover-point list of the report is empty.
 
-``make coverage`` has not completed a run, because the instrumented builds are slow. The figures below were taken with its parts: 37 top-level tests (every test of ``dv/tests/top/tests.txt`` except ``top_fair_short``, stopped, and ``top_iso_quota``, which failed, both known failures) run by ``COVERAGE=1 dv/run_top.sh``, and 26 of the 28 unit tests (all but host and scheduler, whose instrumented builds had not finished) run by ``COVERAGE=1 dv/run_unit.sh``, merged and reported as ``make coverage`` does. The top-level build contains every RTL file except the macro wrappers, which lib_ram_macros brings in, and no other unit test defines a macro that changes the RTL, so the two remaining unit tests can only add hits, and these totals are lower bounds for the whole suite.
+One complete ``make coverage`` run passed on the design as landed, apart from a testbench-only fix of the scheduler unit test made after it: 68 tests passed and none failed. It took an hour of wall time with four tests at a time on a shared machine.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,363 of 3,474        96.8 %
-Branches        2,624 of 2,763        95.0 %
-Expressions     4,400 of 4,524        97.3 %
+Lines           3,387 of 3,475        97.5 %
+Branches        2,654 of 2,767        95.9 %
+Expressions     11,852 of 14,233      83.3 %
 =============== ===================== =====================
 
-The largest gaps by uncovered points are ``bnc_qr`` (28, 76 % of branches), ``bnc_job_check`` (14), ``bnc_drr``, ``bnc_frame_table`` and ``bnc_demap_lane`` (8 each), and 19 of the 94 measured files are below 90 % of lines or branches. Most of the points missed in ``bnc_qr`` lie in functions that check the rotation schedule at elaboration, which never run in simulation and are candidates for an exclusion. The report lists them with the lines of their missed points, and the annotated sources mark every one.
+The largest gaps by uncovered line and branch points are ``bnc_qr`` (28), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches include ``bnc_drr`` (74 % of lines), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (76 % of branches), ``bnc_backsub_cell`` (33 % of branches) and ``bnc_cmul`` (71 % of branches). Most of the points missed in ``bnc_qr`` lie in functions that check the rotation schedule at elaboration, which never run in simulation and are candidates for an exclusion. Expression coverage is low in ``bnc_cw_table`` (77 %), whose per-entry conditions are counted once for each of the 512 entries. The report lists every gap with the lines of its missed points, and the annotated sources mark every one.
 
 The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain build. The instrumented simulations took 1.4 to 2.4 times the CPU time of plain runs of the same tests from a build a few commits older (top_iso_window 15.1 s against 11.1 s, top_dead 29.0 s against 12.3 s, top_load_short 60.5 s against 26.8 s). That is not a modest slowdown, so ``make test`` stays uninstrumented and ``make coverage`` is a separate target. It is not part of CI until a complete run has passed.
 
