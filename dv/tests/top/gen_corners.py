@@ -10,7 +10,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bnc_model import channel, detect, frame, front, host, receiver, scenario  # noqa: E402
 from gen_errors import (LEAD, POLL_TIMEOUT, SETUP_TIMEOUT, TAP_WINDOW, Case, FramePlan, expect_reason,  # noqa: E402
-                        plan)
+                        plan, range_word)
 
 
 class CornerCase(Case):
@@ -134,10 +134,83 @@ def case_fft_change(seed):
     return case
 
 
+def guard_jobs(config, frame_id, first_user, tag_base):
+    """Jobs of one frame at the widest band that N allows, two of them against the guard band."""
+    k = config.k
+    symbols = config.symbols
+    inner = [(32, k - 33)]
+    inner_bits = symbols * (k - 64) * 2
+    edges = [(0, 31), (k - 32, k - 1)]
+    admitted = [
+        plan(f"k = 0 to 31 and {k - 32} to {k - 1}", first_user, frame_id, tag_base + 1, edges, 0b1, 2, 1,
+             symbols * 64 * 2),
+        plan("between the edge ranges", first_user + 1, frame_id, tag_base + 2, inner, 0b1, 2,
+             inner_bits // 768, 768),
+    ]
+    # LAST at or above K reaches into the guard band, which validation refuses as RANGES
+    rejected = [
+        plan(f"range {k - 32} to {k + 31} across the band edge", first_user + 2, frame_id, tag_base + 3,
+             [(k - 32, k + 31)], 0b1, 2, 1, symbols * 64 * 2, on_air=False),
+        plan(f"range {k} to {k + 31} wholly in the guard band", first_user + 3, frame_id, tag_base + 4,
+             [(k, k + 31)], 0b1, 2, 1, symbols * 32 * 2, on_air=False),
+        plan("second range up to LAST 2047", first_user + 4, frame_id, tag_base + 5, [(0, 31), (k - 32, 2047)],
+             0b1, 2, 1, symbols * 64 * 2, on_air=False),
+    ]
+    return admitted, rejected
+
+
+def case_guard(seed):
+    # K = N - N/8 leaves the narrowest guard band, at 512 and 1024 points in back-to-back frames
+    configs = [frame.FrameConfig(n=512, ncp=32, k=448, symbols=6, num_layers=1, nzc=443, root=5),
+               frame.FrameConfig(n=1024, ncp=64, k=896, symbols=6, num_layers=1, nzc=887, root=7)]
+    users = {user: host.BUDGET_OFF for user in range(1, 11)}
+    case = Case(users, seed)
+    groups = [guard_jobs(configs[0], 1, 1, 0x6A00), guard_jobs(configs[1], 2, 6, 0x6B00)]
+    frames = [FramePlan(1 + index, config, admitted + rejected)
+              for index, (config, (admitted, rejected)) in enumerate(zip(configs, groups))]
+    case.transmit(frames)
+
+    def validate(index):
+        admitted, rejected = groups[index]
+        for job in admitted:
+            expect_reason(case, job, configs[index], host.REASON_NONE)
+        for job in rejected:
+            expect_reason(case, job, configs[index], host.REASON_RANGES)
+        return admitted, rejected
+
+    case.base_setup()
+    setup = case.setup
+    case.commit(setup, frames[0])
+    admitted, rejected = validate(0)
+    for job in admitted + rejected:
+        case.push(setup, job)
+    case.wait_queue(setup)
+    case.check_immediate(setup, rejected)
+    setup.read(host.ERR_STATUS, 0)
+    setup.write(host.CTRL, 1)
+
+    run = case.run
+    run.comment("frame 2 is armed while frame 1 arrives")
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 1, SETUP_TIMEOUT * 4)
+    case.commit(run, frames[1])
+    admitted, rejected = validate(1)
+    for job in admitted + rejected:
+        case.push(run, job)
+    case.wait_queue(run)
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 2, SETUP_TIMEOUT * 4)
+    case.check_any_order(run, groups[0][0] + groups[1][0] + groups[1][1], POLL_TIMEOUT)
+    case.finish()
+    for job in groups[0][1] + groups[1][1]:
+        words = [range_word(first, last) for first, last in job.descriptor.ranges]
+        print(f"{job.note}: range words {' '.join(f'{word:08x}' for word in words)}")
+    return case
+
+
 CASES = {
     "dead_antenna": case_dead_antenna,
     "zero_element": case_zero_element,
     "fft_change": case_fft_change,
+    "guard": case_guard,
 }
 
 
