@@ -12,15 +12,23 @@ from pass_tests import coding, host  # noqa: E402
 # the faulty user, whose codewords never decode, so its soft symbols carry little and the others
 # keep their outcome whether they see them or a zero prior
 FAULTY = 2
-FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi")
+FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi", "abort_unpublished")
+
+# user 1 decodes in its first pass, so its soft symbols would carry much, and it is pushed last so
+# that its first-pass decode comes after those of the others (ties in deadline go to the lower slot)
+STRONG = 1
 
 # cycles after the frame start at which the abort is written
 ABORT_DELAY = 3000
 
 
+def faulty_user(fault):
+    return STRONG if fault == "abort_unpublished" else FAULTY
+
+
 def build(fault, seed):
     plan = gen_ic.build(seed)
-    job = next(job for job in plan.frames[0].jobs if job.descriptor.user == FAULTY)
+    job = next(job for job in plan.frames[0].jobs if job.descriptor.user == faulty_user(fault))
     descriptor = job.descriptor
     if fault == "invalid":
         # ranges out of order, so the descriptor fails validation while the user stays on air
@@ -40,13 +48,20 @@ def build(fault, seed):
     elif fault == "axi":
         stride = coding.decoded_stride(job.job.code)
         plan.errors.append((descriptor.out_addr, descriptor.out_addr + stride - 1, "W"))
+    elif fault == "abort_unpublished":
+        jobs = plan.frames[0].jobs
+        # the abort follows the first decoded data of user 4, the fourth of six first-pass decodes
+        plan.aborts.append((plan.frames[0].frame_id, descriptor.tag, 0))
+        plan.abort_triggers[descriptor.tag] = next(other.descriptor.out_addr for other in jobs
+                                                   if other.descriptor.user == 4)
     return plan, job
 
 
 def faulty_checks(fault, job):
     descriptor = job.descriptor
     num_cw = descriptor.num_cw
-    common = dict(user=(FAULTY, FAULTY), frame_id=(descriptor.frame_id,) * 2, num_cw=(num_cw, num_cw))
+    user = job.descriptor.user
+    common = dict(user=(user, user), frame_id=(descriptor.frame_id,) * 2, num_cw=(num_cw, num_cw))
     job.checks.clear()
     job.checks.update(common)
     if fault in ("invalid", "window"):
@@ -56,7 +71,7 @@ def faulty_checks(fault, job):
         for index in range(num_cw):
             job.checks[("memory", index)] = ("untouched", "untouched")
         job.checks["codewords"] = [dict(passes=[0, 0], failed=[0, 0])] * num_cw
-    elif fault == "abort":
+    elif fault in ("abort", "abort_unpublished"):
         job.checks.update(status=(host.ABORT,) * 2, crc_pass=(0, 0))
     elif fault == "watchdog":
         job.checks.update(status=(host.WATCHDOG_STATUS,) * 2, crc_pass=(0, 0))
@@ -100,6 +115,10 @@ def main():
 
     plan, job = build(args.fault, args.seed)
     pass_tests.transmit(plan)
+    if args.fault == "abort_unpublished":
+        # pushed last once the payloads are drawn
+        plan.frames[0].jobs.remove(job)
+        plan.frames[0].jobs.append(job)
     pass_tests.first_pass(plan)
     summary, problems = classify(plan, job.tag)
     for user, index, kind, passes, crc in summary:
@@ -109,9 +128,10 @@ def main():
     if problems:
         return 1
     faulty_checks(args.fault, job)
-    expectations = pass_tests.expectations(plan)
+    extra = dict(unpublished_abort=job.tag) if args.fault == "abort_unpublished" else None
+    expectations = pass_tests.expectations(plan, extra)
     pass_tests.write_files(plan, args.outdir, expectations)
-    print(f"fault {args.fault} on user {FAULTY}, tag {job.tag:04x}")
+    print(f"fault {args.fault} on user {job.descriptor.user}, tag {job.tag:04x}")
     return 0
 
 

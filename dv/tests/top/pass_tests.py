@@ -69,6 +69,8 @@ class Plan:
     stream: frame.Stream = None
     pop_lag: int = 1
     aborts: list = field(default_factory=list)
+    # TAG of an aborted job: address of the write burst that its abort waits for instead of a delay
+    abort_triggers: dict = field(default_factory=dict)
     errors: list = field(default_factory=list)
     latency_limit: float = None
     replay: bool = True
@@ -296,7 +298,10 @@ def run_script(plan):
                     timeout)
         for abort_frame, tag, delay in plan.aborts:
             if abort_frame == plan_frame.frame_id:
-                script.idle(delay)
+                if tag in plan.abort_triggers:
+                    script.wait_write(plan.abort_triggers[tag], timeout)
+                else:
+                    script.idle(delay)
                 script.comment(f"abort of tag {tag:04x}")
                 script.write(host.JOB_ABORT, tag)
         if index + 1 < len(frames):
@@ -526,6 +531,8 @@ def check(outdir, report=print):
                f"frame {worst[1][0]}) over {len(latencies)} jobs")
 
     failures += check_writes(expect, events, writes, completions)
+    if expect.get("unpublished_abort") is not None:
+        failures += check_unpublished_abort(outdir, expect, events, report)
 
     if expect.get("replay"):
         descriptors = {(job["user"], job["frame_id"]): (int(tag), job["weight"], job["max_passes"],
@@ -543,6 +550,48 @@ def check(outdir, report=print):
         failures += result.errors[:20]
         if len(result.errors) > 20:
             failures.append(f"{len(result.errors) - 20} more replay errors")
+    return failures
+
+
+def check_unpublished_abort(outdir, expect, events, report):
+    """The aborted job never publishes, and another job's extra pass is granted after the abort and
+    reads priors from the soft store, so its cancellation takes the aborted layers as zero prior."""
+    job = expect["jobs"][str(expect["unpublished_abort"])]
+    slots = {}
+    for event in events:
+        if event.kind == "J" and event.fields[1] and event.fields[2:4] == [job["user"], job["frame_id"]]:
+            slots.setdefault(event.fields[0], (event.fields[4], event.fields[5]))
+    if len(slots) != 1:
+        return [f"the aborted job of user {job['user']} was admitted into {len(slots)} slots"]
+    slot, (base, count) = next(iter(slots.items()))
+    codewords = range(base, base + count)
+    aborts = [event.cycle for event in events if event.kind == "X" and event.fields[0] == slot]
+    if not aborts:
+        return ["the aborted job has no abort in the pass log"]
+    abort = aborts[0]
+    failures = []
+    issued = [event.cycle for event in events if event.kind == "D" and event.fields[1] == slot]
+    results = [event.cycle for event in events if event.kind == "R" and event.fields[2] == slot]
+    flips = [event.cycle for event in events
+             if event.kind == "P" and event.fields[0] in codewords and event.fields[3]]
+    report(f"abort of slot {slot} at cycle {abort}, {sum(cycle < abort for cycle in issued)} of its decodes "
+           f"issued before it, {len(results)} results, {len(flips)} flips")
+    if flips:
+        failures.append(f"the aborted job flipped a soft version at cycle {flips[0]}, so the case under test "
+                        f"did not arise or its remap was published after the abort at {abort}")
+    later = [event for event in events if event.kind == "G" and event.cycle > abort and event.fields[2]
+             and event.fields[1] != slot]
+    report(f"{len(later)} extra passes of other jobs granted after the abort")
+    if not later:
+        failures.append("no extra pass of another job was granted after the abort")
+    log = Path(outdir) / "run.log"
+    reads = None
+    if log.exists():
+        for line in log.read_text().splitlines():
+            if line.startswith("soft checker:"):
+                reads = int(line.split()[2])
+    if not reads:
+        failures.append("the soft checker saw no extra-pass read")
     return failures
 
 
