@@ -825,6 +825,49 @@ def case_quota(seed):
     return case
 
 
+def case_quota_final(seed):
+    # User 5 has the pages of exactly one codeword (C = 1664, so 7 pages), and its codeword 1
+    # opens in the column after codeword 0 closes, while codeword 0 still holds its pages, so it
+    # is dropped. Codeword 2 opens four symbols later and is accepted. The retry of codeword 1
+    # has no quota room while the frame is swept, and once the sweep ends, frame 2 follows back
+    # to back, so a pass of C = 1664 needs ceil((4 C + 3328) / 2048) + 1 = 6 slots before the
+    # frame's first slot is written again and at most three remain. Codeword 1 is therefore final
+    # without a decode.
+    case = Case({5: host.BUDGET_OFF, 6: host.BUDGET_OFF, 7: host.BUDGET_OFF}, seed)
+    config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=13, num_layers=2, nzc=389, root=5)
+    length = 3328
+    case.users[5].quota = coding.llr_pages(length, 2)
+    short = plan("quota of one codeword", 5, 1, 0x5E11, [(0, 383)], 0b01, 2, 3, length)
+    other = plan("other user, enough quota", 6, 1, 0x6E12, [(0, 383)], 0b10, 2, 13, 768)
+    after = plan("user of the next frame", 7, 2, 0x7E13, [(0, 383)], 0b1, 2, 1, 768)
+    next_config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=1, num_layers=1, nzc=389, root=5)
+    frames = [FramePlan(1, config, [short, other]), FramePlan(2, next_config, [after])]
+    case.transmit(frames)
+
+    case.base_setup()
+    start(case, case.setup, frames[0], [short, other])
+    case.setup.read(host.ERR_STATUS, 0)
+    case.setup.write(host.CTRL, 1)
+    run = case.run
+    run.comment("frame 2 is armed while frame 1 arrives")
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 1, SETUP_TIMEOUT)
+    start(case, run, frames[1], [after])
+
+    completion = short.completion
+    completion.drop_count = 1
+    completion.crc_pass = 2
+    completion.decode_fail = 1
+    completion.passes = 2
+    completion.data_valid = 0
+    completion.harq_valid = 0
+    completion.status = host.completion_status(completion)
+    case.untouched_outputs[short.descriptor.tag] = (1,)
+    short.codewords[1].robust = True
+    case.check_any_order(run, [short, other, after], POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
 def case_overflow(seed):
     # the data symbols of frame 1 arrive at one sample every two cycles on every antenna, twice
     # the rate that the time buffers drain, and frame 2 starts with nothing armed; at N = 1024 a
@@ -982,6 +1025,7 @@ CASES = {
     "abort_decode": case_abort_decode,
     "watchdog": case_watchdog,
     "quota": case_quota,
+    "quota_final": case_quota_final,
     "overflow": case_overflow,
     "e_range": case_e_range,
     "window_dma": case_window_dma,
