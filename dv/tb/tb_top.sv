@@ -101,6 +101,10 @@ module tb_top;
   longint unsigned                                           reset_at;
   int unsigned                                               reset_cycles;
   logic            [  LITE_ADDR_WIDTH-1:0]                   reset_probe;
+  bit                                                        reset_write_on;
+  logic            [  LITE_DATA_WIDTH-1:0]                   reset_write;
+  bit                                                        reset_check_on;
+  logic            [  LITE_DATA_WIDTH-1:0]                   reset_probe_data;
   int unsigned                                               ant_period;
   int unsigned                                               ant_jitter;
   int unsigned                                               max_lost;
@@ -420,27 +424,46 @@ module tb_top;
       join_none
     end
 
-    // A read is presented in the first cycle out of reset and must be answered.
+    // A read, or with +reset_write a write and then a read of the same register, is presented in
+    // the first cycle out of reset and must be answered.
     u_host.set_delays(0, 0);
     rst_n <= 1'b1;
     probe_pending = 1;
     fork
       begin
         @(posedge clk);
-        if (!s_axil_arvalid) $fatal(1, "probe read missed the first cycle after reset");
+        if (reset_write_on && !(s_axil_awvalid && s_axil_wvalid))
+          $fatal(1, "probe write missed the first cycle after reset");
+        if (!reset_write_on && !s_axil_arvalid)
+          $fatal(1, "probe read missed the first cycle after reset");
       end
       begin
         repeat (PROBE_TIMEOUT) begin
           @(posedge clk);
           if (!probe_pending) break;
         end
-        if (probe_pending) $fatal(1, "probe read not answered in %0d cycles", PROBE_TIMEOUT);
+        if (probe_pending) $fatal(1, "probe access not answered in %0d cycles", PROBE_TIMEOUT);
       end
     join_none
+    if (reset_write_on) begin
+      u_host.write32(reset_probe, reset_write, resp);
+      if (u_host.last_aborted || resp != RESP_OKAY)
+        $fatal(1, "probe write of %h after reset answered %0d", reset_probe, resp);
+    end
     u_host.read32(reset_probe, data, resp);
     probe_pending = 0;
     if (u_host.last_aborted || resp != RESP_OKAY)
       $fatal(1, "probe read of %h after reset answered %0d", reset_probe, resp);
+    if (reset_check_on && data != reset_probe_data)
+      $fatal(
+          1,
+          "probe read of %h after reset returned %h, expected %h",
+          reset_probe,
+          data,
+          reset_probe_data
+      );
+    $display("tb_top: probe %s of %h in the first cycle after reset, read back %h",
+             reset_write_on ? "write" : "read", reset_probe, data);
     u_host.set_delays(3, 3);
 
     if (file_exists({outdir, "/after_reset.regs"}))
@@ -476,6 +499,12 @@ module tb_top;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 8;
     if (!$value$plusargs("reset_probe=%h", reset_probe)) reset_probe = '0;
+    reset_write_on = $value$plusargs("reset_write=%h", reset_write);
+    reset_check_on = $value$plusargs("reset_probe_data=%h", reset_probe_data);
+    if (reset_write_on && !reset_check_on) begin
+      reset_check_on   = 1;
+      reset_probe_data = reset_write;
+    end
     if (!$value$plusargs("ant_period=%d", ant_period)) ant_period = 4;
     if (!$value$plusargs("ant_jitter=%d", ant_jitter)) ant_jitter = 0;
     if (!$value$plusargs("max_lost=%d", max_lost)) max_lost = 0;
