@@ -63,6 +63,9 @@ top_err_watchdog         watchdog expiring in the sweep, then a frame with the w
 top_err_window_dma       window shrunk after admission under one codeword's output: request refused, data discarded
 top_err_decode_fail      channel at -3 dB SNR: every codeword fails, DECODE_FAIL counted, HARQ output written
 top_err_quota            quota of one codeword, two codewords dropped in mid-frame, the other user unaffected
+top_err_quota_final      quota of one codeword in a 13-symbol frame followed back to back by the next: the dropped
+                         middle codeword is final without a decode (QUOTA, DATA_VALID 0), the codewords before and after
+                         it and the other user decode
 top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed (known failure)
 top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted (known failure)
 top_harq_retx            failing first transmission, two retransmissions with RV 2 and 3 combined with the previous
@@ -74,13 +77,17 @@ top_regs_map             reset value and access type of every register, unmapped
 top_regs_shadow          pending configuration rewritten after the commit, a refused commit of the same FRAME_ID,
                          a dropped write to a code entry in use and a refused invalidate, then the frame decoded
 top_reset_traffic        reset with a memory burst open and decodes in flight, a sample and a register read in
-                         the first cycle after it, then a frame decoded
+                         the first cycle after it (ID checked), then a frame decoded
+top_reset_first_write    as top_reset_traffic, with CTRL.ENABLE written in the first cycle after reset and read back
 top_rand_init_small      top_small from random initial state (known failure)
 top_rand_init_multi      top_multi from random initial state (known failure)
 top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers
 top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
                          exact zero between layers 0 and 1 (22 of 384, counted by the generator, which fails below 1)
 top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
+top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames: one user on the first and last 32
+                         subcarriers next to the guard band and one between them, decoded, and ranges with LAST at or
+                         above K (into the guard band) refused with reason RANGES
 top_ic                   four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at
                          once, after one extra pass and never, with every grant replayed against deficit round robin
 top_dead                 antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third
@@ -97,6 +104,10 @@ top_iso_abort,           extra passes: their data and completion fields as witho
 top_iso_watchdog,
 top_iso_quota,
 top_iso_axi
+top_iso_abort_in_decode  a user that decodes in its first pass aborted while that decode is in the engine, so it never
+                         publishes: another user's extra passes after the abort, its data and counts against the model
+                         with the aborted layer at zero prior, and no version flip of the aborted job (post-run check)
+top_iso_abort_publish    the same user aborted at its own first decoded-data write: no version flip after the abort
 ======================== =================================================================================================
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.

@@ -155,6 +155,9 @@ def guard_jobs(config, frame_id, first_user, tag_base):
              [(k, k + 31)], 0b1, 2, 1, symbols * 32 * 2, on_air=False),
         plan("second range up to LAST 2047", first_user + 4, frame_id, tag_base + 5, [(0, 31), (k - 32, 2047)],
              0b1, 2, 1, symbols * 64 * 2, on_air=False),
+        # off the grid as well, and RANGES comes first in the reason order
+        plan(f"range {k - 32} to {k}, one subcarrier into the guard band", first_user + 5, frame_id, tag_base + 6,
+             [(k - 32, k)], 0b1, 2, 1, symbols * 33 * 2, on_air=False),
     ]
     return admitted, rejected
 
@@ -163,9 +166,9 @@ def case_guard(seed):
     # K = N - N/8 leaves the narrowest guard band, at 512 and 1024 points in back-to-back frames
     configs = [frame.FrameConfig(n=512, ncp=32, k=448, symbols=6, num_layers=1, nzc=443, root=5),
                frame.FrameConfig(n=1024, ncp=64, k=896, symbols=6, num_layers=1, nzc=887, root=7)]
-    users = {user: host.BUDGET_OFF for user in range(1, 11)}
+    users = {user: host.BUDGET_OFF for user in range(1, 13)}
     case = Case(users, seed)
-    groups = [guard_jobs(configs[0], 1, 1, 0x6A00), guard_jobs(configs[1], 2, 6, 0x6B00)]
+    groups = [guard_jobs(configs[0], 1, 1, 0x6A00), guard_jobs(configs[1], 2, 7, 0x6B00)]
     frames = [FramePlan(1 + index, config, admitted + rejected)
               for index, (config, (admitted, rejected)) in enumerate(zip(configs, groups))]
     case.transmit(frames)

@@ -12,7 +12,7 @@ from pass_tests import coding, host  # noqa: E402
 # the faulty user, whose codewords never decode, so its soft symbols carry little and the others
 # keep their outcome whether they see them or a zero prior
 FAULTY = 2
-FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi", "abort_unpublished")
+FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi", "abort_in_decode", "abort_publish", "none")
 
 # user 1 decodes in its first pass, so its soft symbols would carry much, and it is pushed last so
 # that its first-pass decode comes after those of the others (ties in deadline go to the lower slot)
@@ -23,7 +23,8 @@ ABORT_DELAY = 3000
 
 
 def faulty_user(fault):
-    return STRONG if fault == "abort_unpublished" else FAULTY
+    # "none" is the stimulus of the abort_ cases without the abort
+    return STRONG if fault.startswith("abort_") or fault == "none" else FAULTY
 
 
 def build(fault, seed):
@@ -48,12 +49,16 @@ def build(fault, seed):
     elif fault == "axi":
         stride = coding.decoded_stride(job.job.code)
         plan.errors.append((descriptor.out_addr, descriptor.out_addr + stride - 1, "W"))
-    elif fault == "abort_unpublished":
+    elif fault == "abort_in_decode":
         jobs = plan.frames[0].jobs
         # the abort follows the first decoded data of user 4, the fourth of six first-pass decodes
         plan.aborts.append((plan.frames[0].frame_id, descriptor.tag, 0))
         plan.abort_triggers[descriptor.tag] = next(other.descriptor.out_addr for other in jobs
                                                    if other.descriptor.user == 4)
+    elif fault == "abort_publish":
+        # the abort follows the job's own first decoded data, while its extrinsic stream is published
+        plan.aborts.append((plan.frames[0].frame_id, descriptor.tag, 0))
+        plan.abort_triggers[descriptor.tag] = descriptor.out_addr
     return plan, job
 
 
@@ -71,8 +76,11 @@ def faulty_checks(fault, job):
         for index in range(num_cw):
             job.checks[("memory", index)] = ("untouched", "untouched")
         job.checks["codewords"] = [dict(passes=[0, 0], failed=[0, 0])] * num_cw
-    elif fault in ("abort", "abort_unpublished"):
+    elif fault in ("abort", "abort_in_decode"):
         job.checks.update(status=(host.ABORT,) * 2, crc_pass=(0, 0))
+    elif fault == "abort_publish":
+        # the decode result may be taken before the abort
+        job.checks.update(status=(host.ABORT,) * 2)
     elif fault == "watchdog":
         job.checks.update(status=(host.WATCHDOG_STATUS,) * 2, crc_pass=(0, 0))
     elif fault == "quota":
@@ -115,20 +123,23 @@ def main():
 
     plan, job = build(args.fault, args.seed)
     pass_tests.transmit(plan)
-    if args.fault == "abort_unpublished":
+    if faulty_user(args.fault) == STRONG:
         # pushed last once the payloads are drawn
         plan.frames[0].jobs.remove(job)
         plan.frames[0].jobs.append(job)
     pass_tests.first_pass(plan)
-    summary, problems = classify(plan, job.tag)
+    summary, problems = classify(plan, None if args.fault == "none" else job.tag)
     for user, index, kind, passes, crc in summary:
         print(f"user {user} codeword {index}: decodes {kind}")
     for text in problems:
         print(text)
     if problems:
         return 1
-    faulty_checks(args.fault, job)
-    extra = dict(unpublished_abort=job.tag) if args.fault == "abort_unpublished" else None
+    if args.fault != "none":
+        faulty_checks(args.fault, job)
+    extra = None
+    if args.fault.startswith("abort_"):
+        extra = dict(abort_check=(job.tag, args.fault == "abort_in_decode"))
     expectations = pass_tests.expectations(plan, extra)
     pass_tests.write_files(plan, args.outdir, expectations)
     print(f"fault {args.fault} on user {job.descriptor.user}, tag {job.tag:04x}")

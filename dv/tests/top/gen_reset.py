@@ -17,7 +17,7 @@ RESET_GAP = 6000
 IDLE_UNTIL_RESET = 400000
 
 
-def build(seed):
+def build(seed, enabled=False):
     case = Case({2: host.BUDGET_OFF, 3: host.BUDGET_OFF}, seed)
     long_config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=8, num_layers=1, nzc=389, root=5)
     config = small_config(1)
@@ -55,7 +55,9 @@ def build(seed):
     case.setup = host.Script()
     script = case.setup
     script.comment("reset cleared the queue, the ring, the armed configuration and the user table")
-    for address, value in ((host.CTRL, 0), (host.STATUS, 0), (host.ERR_STATUS, 0), (host.JOB_LEVEL, 0),
+    if enabled:
+        script.comment("CTRL.ENABLE was written in the first cycle after reset")
+    for address, value in ((host.CTRL, int(enabled)), (host.STATUS, 0), (host.ERR_STATUS, 0), (host.JOB_LEVEL, 0),
                            (host.COMPL_LEVEL, 0), (host.FRAME_ARMED, 0), (host.FRAME_CURRENT, 0),
                            (host.CODE_STATUS, 0), (host.IRQ_STATUS, 0), (host.CRC_POLY, 0x864CFB)):
         script.read(address, value)
@@ -83,9 +85,11 @@ def main():
     parser = argparse.ArgumentParser(description="reset in mid-traffic and the frame after it")
     parser.add_argument("outdir")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--enabled", action="store_true",
+                        help="the testbench writes CTRL.ENABLE in the first cycle after reset (+reset_write)")
     args = parser.parse_args()
 
-    case = build(args.seed)
+    case = build(args.seed, args.enabled)
     case.summary()
     case.write(args.outdir, check=False)
     case.after_reset.save(Path(args.outdir) / "after_reset.regs")

@@ -531,8 +531,8 @@ def check(outdir, report=print):
                f"frame {worst[1][0]}) over {len(latencies)} jobs")
 
     failures += check_writes(expect, events, writes, completions)
-    if expect.get("unpublished_abort") is not None:
-        failures += check_unpublished_abort(outdir, expect, events, report)
+    if expect.get("abort_check") is not None:
+        failures += check_abort_flips(outdir, expect, events, report)
 
     if expect.get("replay"):
         descriptors = {(job["user"], job["frame_id"]): (int(tag), job["weight"], job["max_passes"],
@@ -553,10 +553,12 @@ def check(outdir, report=print):
     return failures
 
 
-def check_unpublished_abort(outdir, expect, events, report):
-    """The aborted job never publishes, and another job's extra pass is granted after the abort and
-    reads priors from the soft store, so its cancellation takes the aborted layers as zero prior."""
-    job = expect["jobs"][str(expect["unpublished_abort"])]
+def check_abort_flips(outdir, expect, events, report):
+    """The aborted job flips no soft version after its abort (with "never", none at all), and another
+    job's extra pass is granted after the abort and reads priors from the soft store, so its
+    cancellation takes the aborted layers as zero prior."""
+    tag, never = expect["abort_check"]
+    job = expect["jobs"][str(tag)]
     slots = {}
     for event in events:
         if event.kind == "J" and event.fields[1] and event.fields[2:4] == [job["user"], job["frame_id"]]:
@@ -576,9 +578,13 @@ def check_unpublished_abort(outdir, expect, events, report):
              if event.kind == "P" and event.fields[0] in codewords and event.fields[3]]
     report(f"abort of slot {slot} at cycle {abort}, {sum(cycle < abort for cycle in issued)} of its decodes "
            f"issued before it, {len(results)} results, {len(flips)} flips")
-    if flips:
+    if never and flips:
         failures.append(f"the aborted job flipped a soft version at cycle {flips[0]}, so the case under test "
                         f"did not arise or its remap was published after the abort at {abort}")
+    late_flips = [cycle for cycle in flips if cycle > abort]
+    if late_flips:
+        failures.append(f"the aborted job flipped a soft version at cycle {late_flips[0]}, after its abort at "
+                        f"cycle {abort}")
     later = [event for event in events if event.kind == "G" and event.cycle > abort and event.fields[2]
              and event.fields[1] != slot]
     report(f"{len(later)} extra passes of other jobs granted after the abort")
