@@ -66,6 +66,8 @@ top_err_quota            quota of one codeword, two codewords dropped in mid-fra
 top_err_quota_final      quota of one codeword in a 13-symbol frame followed back to back by the next: the dropped
                          middle codeword is final without a decode (QUOTA, DATA_VALID 0), the codewords before and after
                          it and the other user decode
+top_err_quota_none       quota one page below a codeword: every codeword dropped and final without a decode, QUOTA,
+                         outputs untouched, the other user unaffected
 top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed (known failure)
 top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted (known failure)
 top_harq_retx            failing first transmission, two retransmissions with RV 2 and 3 combined with the previous
@@ -108,6 +110,7 @@ top_iso_abort_in_decode  a user that decodes in its first pass aborted while tha
                          publishes: another user's extra passes after the abort, its data and counts against the model
                          with the aborted layer at zero prior, and no version flip of the aborted job (post-run check)
 top_iso_abort_publish    the same user aborted at its own first decoded-data write: no version flip after the abort
+top_iso_no_abort         the stimulus of the two runs above without the abort, every user against the model
 ======================== =================================================================================================
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.

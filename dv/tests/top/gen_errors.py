@@ -868,6 +868,27 @@ def case_quota_final(seed):
     return case
 
 
+def case_quota_none(seed):
+    # a quota one page short of a codeword: every codeword is dropped and final without a decode
+    case = Case({5: host.BUDGET_OFF, 6: host.BUDGET_OFF}, seed)
+    case.users[5].quota = coding.llr_pages(768, 2) - 1
+    config = small_config(2)
+    starved = plan("quota below one codeword", 5, 1, 0x5E21, [(0, 383)], 0b01, 2, 2, 768)
+    other = plan("other user, enough quota", 6, 1, 0x6E22, [(0, 383)], 0b10, 2, 2, 768)
+    frames = [FramePlan(1, config, [starved, other])]
+    case.transmit(frames)
+
+    case.base_setup()
+    start(case, case.setup, frames[0], [starved, other])
+    case.setup.read(host.ERR_STATUS, 0)
+    case.setup.write(host.CTRL, 1)
+    ended_before_decoding(case, starved, host.QUOTA)
+    starved.completion.drop_count = starved.descriptor.num_cw
+    case.check_any_order(case.run, [starved, other], POLL_TIMEOUT)
+    case.finish()
+    return case
+
+
 def case_overflow(seed):
     # the data symbols of frame 1 arrive at one sample every two cycles on every antenna, twice
     # the rate that the time buffers drain, and frame 2 starts with nothing armed; at N = 1024 a
@@ -1026,6 +1047,7 @@ CASES = {
     "watchdog": case_watchdog,
     "quota": case_quota,
     "quota_final": case_quota_final,
+    "quota_none": case_quota_none,
     "overflow": case_overflow,
     "e_range": case_e_range,
     "window_dma": case_window_dma,
