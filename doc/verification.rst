@@ -90,6 +90,7 @@ top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each 
 top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames: one user on the first and last 32
                          subcarriers next to the guard band and one between them, decoded, and ranges with LAST at or
                          above K (into the guard band) refused with reason RANGES
+top_corner_guard_layers  the same allocations on four layers with two data symbols per frame
 top_ic                   four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at
                          once, after one extra pass and never, with every grant replayed against deficit round robin
 top_dead                 antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third

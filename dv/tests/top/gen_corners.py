@@ -138,14 +138,17 @@ def guard_jobs(config, frame_id, first_user, tag_base):
     """Jobs of one frame at the widest band that N allows, two of them against the guard band."""
     k = config.k
     symbols = config.symbols
+    layers = config.num_layers
+    mask = (1 << layers) - 1
     inner = [(32, k - 33)]
-    inner_bits = symbols * (k - 64) * 2
+    inner_bits = symbols * (k - 64) * layers * 2
     edges = [(0, 31), (k - 32, k - 1)]
+    length = next(length for length in (768, 1024) if inner_bits % length == 0)
     admitted = [
-        plan(f"k = 0 to 31 and {k - 32} to {k - 1}", first_user, frame_id, tag_base + 1, edges, 0b1, 2, 1,
-             symbols * 64 * 2),
-        plan("between the edge ranges", first_user + 1, frame_id, tag_base + 2, inner, 0b1, 2,
-             inner_bits // 768, 768),
+        plan(f"k = 0 to 31 and {k - 32} to {k - 1}", first_user, frame_id, tag_base + 1, edges, mask, 2, 1,
+             symbols * 64 * layers * 2),
+        plan("between the edge ranges", first_user + 1, frame_id, tag_base + 2, inner, mask, 2,
+             inner_bits // length, length),
     ]
     # LAST at or above K reaches into the guard band, which validation refuses as RANGES
     rejected = [
@@ -162,10 +165,10 @@ def guard_jobs(config, frame_id, first_user, tag_base):
     return admitted, rejected
 
 
-def case_guard(seed):
+def case_guard(seed, configs=None):
     # K = N - N/8 leaves the narrowest guard band, at 512 and 1024 points in back-to-back frames
-    configs = [frame.FrameConfig(n=512, ncp=32, k=448, symbols=6, num_layers=1, nzc=443, root=5),
-               frame.FrameConfig(n=1024, ncp=64, k=896, symbols=6, num_layers=1, nzc=887, root=7)]
+    configs = configs or [frame.FrameConfig(n=512, ncp=32, k=448, symbols=6, num_layers=1, nzc=443, root=5),
+                          frame.FrameConfig(n=1024, ncp=64, k=896, symbols=6, num_layers=1, nzc=887, root=7)]
     users = {user: host.BUDGET_OFF for user in range(1, 13)}
     case = Case(users, seed)
     groups = [guard_jobs(configs[0], 1, 1, 0x6A00), guard_jobs(configs[1], 2, 7, 0x6B00)]
@@ -209,11 +212,19 @@ def case_guard(seed):
     return case
 
 
+def case_guard_layers(seed):
+    # the same allocations on four layers, two data symbols each
+    return case_guard(seed, [frame.FrameConfig(n=512, ncp=32, k=448, symbols=2, num_layers=4, nzc=443, root=5),
+                             frame.FrameConfig(n=1024, ncp=64, k=896, symbols=2, num_layers=4, nzc=887,
+                                               root=7)])
+
+
 CASES = {
     "dead_antenna": case_dead_antenna,
     "zero_element": case_zero_element,
     "fft_change": case_fft_change,
     "guard": case_guard,
+    "guard_layers": case_guard_layers,
 }
 
 
