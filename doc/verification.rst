@@ -111,6 +111,8 @@ top_iso_abort_in_decode  a user that decodes in its first pass aborted while tha
                          publishes: another user's extra passes after the abort, its data and counts against the model
                          with the aborted layer at zero prior, and no version flip of the aborted job (post-run check)
 top_iso_abort_publish    the same user aborted at its own first decoded-data write: no version flip after the abort
+top_iso_abort_flip       the same user aborted so that its stop notice comes one cycle before its publish report (the
+                         post-run check requires the report within 3 cycles): the flip is refused
 top_iso_no_abort         the stimulus of the two runs above without the abort, every user against the model
 ======================== =================================================================================================
 

@@ -12,7 +12,7 @@ from pass_tests import coding, host  # noqa: E402
 # the faulty user, whose codewords never decode, so its soft symbols carry little and the others
 # keep their outcome whether they see them or a zero prior
 FAULTY = 2
-FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi", "abort_in_decode", "abort_publish", "none")
+FAULTS = ("invalid", "window", "abort", "watchdog", "quota", "axi", "abort_in_decode", "abort_publish", "abort_at", "none")
 
 # user 1 decodes in its first pass, so its soft symbols would carry much, and it is pushed last so
 # that its first-pass decode comes after those of the others (ties in deadline go to the lower slot)
@@ -27,7 +27,7 @@ def faulty_user(fault):
     return STRONG if fault.startswith("abort_") or fault == "none" else FAULTY
 
 
-def build(fault, seed):
+def build(fault, seed, abort_delay=ABORT_DELAY):
     plan = gen_ic.build(seed)
     job = next(job for job in plan.frames[0].jobs if job.descriptor.user == faulty_user(fault))
     descriptor = job.descriptor
@@ -59,6 +59,8 @@ def build(fault, seed):
         # the abort follows the job's own first decoded data, while its extrinsic stream is published
         plan.aborts.append((plan.frames[0].frame_id, descriptor.tag, 0))
         plan.abort_triggers[descriptor.tag] = descriptor.out_addr
+    elif fault == "abort_at":
+        plan.aborts.append((plan.frames[0].frame_id, descriptor.tag, abort_delay))
     return plan, job
 
 
@@ -78,7 +80,7 @@ def faulty_checks(fault, job):
         job.checks["codewords"] = [dict(passes=[0, 0], failed=[0, 0])] * num_cw
     elif fault in ("abort", "abort_in_decode"):
         job.checks.update(status=(host.ABORT,) * 2, crc_pass=(0, 0))
-    elif fault == "abort_publish":
+    elif fault in ("abort_publish", "abort_at"):
         # the decode result may be taken before the abort
         job.checks.update(status=(host.ABORT,) * 2)
     elif fault == "watchdog":
@@ -116,12 +118,16 @@ def main():
     parser.add_argument("outdir")
     parser.add_argument("--fault", choices=FAULTS, default="invalid")
     parser.add_argument("--seed", type=int, default=2)
+    parser.add_argument("--abort-delay", type=int, default=ABORT_DELAY,
+                        help="cycles from the frame start seen by the host to the abort, for --fault abort_at")
+    parser.add_argument("--publish-within", type=int,
+                        help="the aborted job's publish report must follow its abort within this many cycles")
     parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
     args = parser.parse_args()
     if args.check:
         return pass_tests.main_check(args.outdir)
 
-    plan, job = build(args.fault, args.seed)
+    plan, job = build(args.fault, args.seed, args.abort_delay)
     pass_tests.transmit(plan)
     if faulty_user(args.fault) == STRONG:
         # pushed last once the payloads are drawn
@@ -140,6 +146,8 @@ def main():
     extra = None
     if args.fault.startswith("abort_"):
         extra = dict(abort_check=(job.tag, args.fault == "abort_in_decode"))
+        if args.publish_within is not None:
+            extra["abort_publish_within"] = args.publish_within
     expectations = pass_tests.expectations(plan, extra)
     pass_tests.write_files(plan, args.outdir, expectations)
     print(f"fault {args.fault} on user {job.descriptor.user}, tag {job.tag:04x}")

@@ -581,6 +581,12 @@ def check_abort_flips(outdir, expect, events, report):
     if never and flips:
         failures.append(f"the aborted job flipped a soft version at cycle {flips[0]}, so the case under test "
                         f"did not arise or its remap was published after the abort at {abort}")
+    window = expect.get("abort_publish_within")
+    if window is not None:
+        reports = [event.cycle for event in events if event.kind == "P" and event.fields[0] in codewords]
+        if not any(abort <= cycle <= abort + window for cycle in reports):
+            failures.append(f"no publish report of the aborted job within {window} cycles after its abort at "
+                            f"cycle {abort} (reports at {reports}), so the case under test did not arise")
     late_flips = [cycle for cycle in flips if cycle > abort]
     if late_flips:
         failures.append(f"the aborted job flipped a soft version at cycle {late_flips[0]}, after its abort at "
