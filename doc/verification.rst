@@ -57,9 +57,9 @@ top_err_budget           a job over its user's decoding budget
 top_err_axi_write        SLVERR on one user's decoded-data writes
 top_err_overlap          overlapping allocations and a second job of one user
 top_err_window           buffers outside the user's window
-top_err_abort            abort while the data symbols arrive, then an abort of a completed job (ABORT_MISS) (known failure)
-top_err_abort_decode     abort as the first decoded data of the job is written, no later write of the job (known failure)
-top_err_watchdog         watchdog expiring in the sweep, then a frame with the watchdog off (known failure)
+top_err_abort            abort while the data symbols arrive, then an abort of a completed job (ABORT_MISS)
+top_err_abort_decode     abort as the first decoded data of the job is written, no later write of the job
+top_err_watchdog         watchdog expiring in the sweep, then a frame with the watchdog off
 top_err_window_dma       window shrunk after admission under one codeword's output: request refused, data discarded
 top_err_decode_fail      channel at -3 dB SNR: every codeword fails, DECODE_FAIL counted, HARQ output written
 top_err_quota            quota of one codeword, two codewords dropped in mid-frame, the other user unaffected
@@ -68,10 +68,10 @@ top_err_quota_final      quota of one codeword in a 13-symbol frame followed bac
                          it and the other user decode
 top_err_quota_none       quota one page below a codeword: every codeword dropped and final without a decode, QUOTA,
                          outputs untouched, the other user unaffected
-top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed (known failure)
-top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted (known failure)
+top_err_overflow         data symbols at four times the sample rate, then a frame with nothing armed
+top_err_e_range          E just above 66 Ncb, and 61 Ncb with a prior, refused, and both limits admitted
 top_harq_retx            failing first transmission, two retransmissions with RV 2 and 3 combined with the previous
-                         HARQ output, HARQ outputs and decoded data bit-exact, no read for NEW_DATA 1 (known failure)
+                         HARQ output, HARQ outputs and decoded data bit-exact, no read for NEW_DATA 1
 top_harq_read_error      SLVERR on the first beat of each prior: prior discarded, READ_ERROR_COUNT, HARQ_VALID 0
 top_harq_window          window shrunk below the HARQ input after admission, and HARQ input validation
 top_regs_map             reset value and access type of every register, unmapped addresses, host-side ERR_STATUS
@@ -81,8 +81,8 @@ top_regs_shadow          pending configuration rewritten after the commit, a ref
 top_reset_traffic        reset with a memory burst open and decodes in flight, a sample and a register read in
                          the first cycle after it (ID checked), then a frame decoded
 top_reset_first_write    as top_reset_traffic, with CTRL.ENABLE written in the first cycle after reset and read back
-top_rand_init_small      top_small from random initial state (known failure)
-top_rand_init_multi      top_multi from random initial state (known failure)
+top_rand_init_small      top_small from random initial state
+top_rand_init_multi      top_multi from random initial state
 top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers
 top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
                          exact zero between layers 0 and 1 (22 of 384, counted by the generator, which fails below 1)
