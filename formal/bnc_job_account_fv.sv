@@ -3,14 +3,16 @@ module bnc_job_account_fv
   import bnc_control_pkg::*;
 #(
     parameter int ACCEPT_WAIT = 4,
-    parameter int BOUND = ACCEPT_WAIT + 2
+    parameter int BOUND = ACCEPT_WAIT + 1
 ) (
-    input logic                  i_clk,
-    input logic                  i_immediate,
-    input logic  [NUM_JOBS-1:0]  i_valid,
-    input logic  [NUM_JOBS-1:0]  i_done,
-    input logic                  i_compl_ready,
-    input job_t                  i_tracked
+    input logic                i_clk,
+    input logic                i_immediate,
+    input logic                i_admit,
+    input job_t                i_admit_slot,
+    input logic [NUM_JOBS-1:0] i_finish,
+    input logic [NUM_JOBS-1:0] i_release,
+    input logic                i_compl_ready,
+    input job_t                i_tracked
 );
 
   localparam int WAIT_W = 8;
@@ -22,6 +24,10 @@ module bnc_job_account_fv
   logic compl_valid;
   logic compl_ready;
   completion_t compl;
+  logic admit;
+  logic [NUM_JOBS-1:0] valid_r;
+  logic [NUM_JOBS-1:0] done_r;
+  logic [NUM_JOBS-1:0] stopped_r;
 
   bnc_job_account u_job_account (
       .i_clk               (i_clk),
@@ -29,9 +35,9 @@ module bnc_job_account_fv
       .i_cycle             ('0),
       .i_immediate_load    (i_immediate && !immediate_valid),
       .i_job               ('0),
-      .i_admit             (1'b0),
-      .i_admit_slot        ('0),
-      .i_valid             (i_valid),
+      .i_admit             (admit),
+      .i_admit_slot        (i_admit_slot),
+      .i_valid             (valid_r),
       .i_phase             (phase),
       .i_end_kind          ('{default: END_NONE}),
       .i_record            ('0),
@@ -83,9 +89,37 @@ module bnc_job_account_fv
 
   assign rst_n = reset_done_r;
 
+  // Slots go through the job table's phases: admitted into a free slot, done,
+  // stopped when the completion is loaded, and released.
+
+  assign admit = i_admit && !valid_r[i_admit_slot];
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      valid_r <= '0;
+      done_r <= '0;
+      stopped_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (admit && i_admit_slot == job_t'(job)) begin
+          valid_r[job] <= 1'b1;
+          done_r[job] <= 1'b0;
+          stopped_r[job] <= 1'b0;
+        end else if (pushed[job]) begin
+          done_r[job] <= 1'b0;
+          stopped_r[job] <= 1'b1;
+        end else if (valid_r[job] && !stopped_r[job] && i_finish[job]) begin
+          done_r[job] <= 1'b1;
+        end else if (stopped_r[job] && i_release[job]) begin
+          valid_r[job] <= 1'b0;
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
-      phase[job] = i_done[job] ? PHASE_DONE : PHASE_RUN;
+      phase[job] = done_r[job] ? PHASE_DONE : stopped_r[job] ? PHASE_STOPPED : PHASE_RUN;
     end
   end
 
@@ -110,7 +144,7 @@ module bnc_job_account_fv
   logic lower_done;
   logic [WAIT_W-1:0] waited_r;
 
-  assign done = i_valid & i_done;
+  assign done = valid_r & done_r;
 
   always_comb begin
     lower_done = 1'b0;
@@ -165,7 +199,9 @@ module bnc_job_account_fv
       done[tracked_r] && first && !pushed[tracked_r] && waited_r == WAIT_W'(BOUND - 1) |=>
       !(done[tracked_r] && first) || pushed[tracked_r]);
 
-  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(pushed) && (pushed & ~done) == '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(
+      pushed
+  ) && (pushed & ~done) == '0);
 `endif
 
   cover property (@(posedge i_clk) disable iff (!rst_n)
