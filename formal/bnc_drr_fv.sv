@@ -14,10 +14,10 @@ module bnc_drr_fv
 
   typedef logic [COUNT_W-1:0] count_t;
 
-  logic rst_n;
-  logic busy;
-  logic done;
-  logic granted;
+  logic  rst_n;
+  logic  busy;
+  logic  done;
+  logic  granted;
   user_t user;
 
   bnc_drr u_drr (
@@ -120,12 +120,14 @@ module bnc_drr_fv
 
   // Each decision the tracked user loses either visits it, which takes at
   // least one visit off what it needs, or moves the position past a winner
-  // that lies between the position and the tracked user. The potential below
-  // therefore falls by one or more per lost decision.
-  count_t potential;
+  // that lies between the position and the tracked user. Either way the
+  // measure below, 16 (visits - 1) plus the distance from the position, falls
+  // by one or more per lost decision.
+  count_t remaining;
 
-  assign potential = count_t'(PASS_COST) * (visits(deficit[tracked_r], weight_r) - 1'b1) +
-      count_t'(user_t'(tracked_r - position));
+  assign remaining = count_t'(PASS_COST) * (visits(
+      deficit[tracked_r], weight_r
+  ) - 1'b1) + count_t'(user_t'(tracked_r - position));
 
   // properties, in the form the proof takes
   always_comb begin
@@ -141,8 +143,9 @@ module bnc_drr_fv
     if (rst_n) begin
       assert (stage == phase_r);
       assert (!granted || done);
-      assert (!(waiting_r && !tracked_granted) ||
-          lost_r + potential <= decision_bound(weight_r) - 1'b1);
+      assert (!(waiting_r && !tracked_granted) || lost_r + remaining <= decision_bound(
+          weight_r
+      ) - 1'b1);
       assert (!waiting_r || weight_r != '0);
     end
   end
@@ -152,8 +155,9 @@ module bnc_drr_fv
   assert property (@(posedge i_clk) disable iff (!rst_n)
       accepted |=> busy && !done ##1 busy && !done ##1 busy && done ##1 !busy);
 
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      waiting_r |-> lost_r < decision_bound(weight_r));
+  assert property (@(posedge i_clk) disable iff (!rst_n) waiting_r |-> lost_r < decision_bound(
+      weight_r
+  ));
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       done && waiting_r && !tracked_granted |=> lost_r == $past(

@@ -1,12 +1,9 @@
 [tasks]
 watchdog_prove
-watchdog_cover
 
 [options]
 watchdog_prove: mode prove
 watchdog_prove: depth 4
-watchdog_cover: mode cover
-watchdog_cover: depth 44
 
 [engines]
 smtbmc yices

@@ -5,21 +5,21 @@ module bnc_job_table_fv
     parameter int LIMIT = 8,
     parameter int BOUND = LIMIT + 32
 ) (
-    input logic                  i_clk,
-    input logic                  i_admit,
-    input job_t                  i_admit_slot,
-    input logic  [          3:0] i_admit_record,
-    input logic  [NUM_JOBS-1:0]  i_abort_hit,
-    input logic                  i_frame_start,
-    input logic  [          3:0] i_frame_start_record,
-    input logic  [         15:0] i_orphan,
-    input logic  [         15:0] i_frame_end,
-    input logic                  i_retire,
-    input logic  [          3:0] i_retire_record,
-    input logic  [NUM_JOBS-1:0]  i_finish,
-    input logic  [NUM_JOBS-1:0]  i_drained,
-    input logic  [NUM_JOBS-1:0]  i_pushed,
-    input job_t                  i_tracked
+    input logic                i_clk,
+    input logic                i_admit,
+    input job_t                i_admit_slot,
+    input logic [         3:0] i_admit_record,
+    input logic [NUM_JOBS-1:0] i_abort_hit,
+    input logic                i_frame_start,
+    input logic [         3:0] i_frame_start_record,
+    input logic [        15:0] i_orphan,
+    input logic [        15:0] i_frame_end,
+    input logic                i_retire,
+    input logic [         3:0] i_retire_record,
+    input logic [NUM_JOBS-1:0] i_finish,
+    input logic [NUM_JOBS-1:0] i_drained,
+    input logic [NUM_JOBS-1:0] i_pushed,
+    input job_t                i_tracked
 );
 
   localparam int AGE_W = 8;
@@ -92,12 +92,12 @@ module bnc_job_table_fv
 
   // The proof connects these to the watchdog scan after flattening, because
   // the RTL is read apart from this module.
-  job_t watch_index;
-  logic watch_check;
-  job_t watch_job;
+  job_t   watch_index;
+  logic   watch_check;
+  job_t   watch_job;
   cycle_t watch_time;
-  logic watch_compare;
-  job_t watch_compare_job;
+  logic   watch_compare;
+  job_t   watch_compare_job;
   cycle_t watch_compare_time;
   cycle_t watch_elapsed;
 
@@ -126,7 +126,7 @@ module bnc_job_table_fv
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      cycle_r <= '0;
+      cycle_r  <= '0;
       settle_r <= '0;
     end else begin
       cycle_r <= cycle_r + 1'b1;
@@ -141,11 +141,10 @@ module bnc_job_table_fv
   // admission into a free slot, release of stopped jobs only, counts and
   // completions only in the phases that the scheduler gives them
   always_comb begin
-    admit = i_admit && !valid[i_admit_slot];
+    admit  = i_admit && !valid[i_admit_slot];
     retire = i_retire;
     for (int job = 0; job < NUM_JOBS; job++) begin
-      if (valid[job] && record[job] == i_retire_record &&
-          phase[job] != PHASE_STOPPED) begin
+      if (valid[job] && record[job] == i_retire_record && phase[job] != PHASE_STOPPED) begin
         retire = 1'b0;
       end
       final_count[job] = i_finish[job] ? num_cw[job] : '0;
@@ -204,13 +203,14 @@ module bnc_job_table_fv
   // the same properties as sequences
   assert property (@(posedge i_clk) disable iff (!rst_n)
       tracked_open && age_r == age_t'(BOUND) |=> !tracked_open ||
-      $past(admit && i_admit_slot == tracked_r));
+      $past(
+      admit && i_admit_slot == tracked_r
+  ));
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       tracked_open && i_abort_hit[tracked_r] |=> phase[tracked_r] == PHASE_DRAIN);
 `endif
 
-  cover property (@(posedge i_clk) disable iff (!rst_n)
-      tracked_open && age_r == age_t'(BOUND));
+  cover property (@(posedge i_clk) disable iff (!rst_n) tracked_open && age_r == age_t'(BOUND));
 
 endmodule
