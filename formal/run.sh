@@ -1,47 +1,117 @@
 #!/bin/bash
-# scheduler proofs, then the same properties in Verilator: formal/run.sh [task ...]
+# scheduler proofs, then the same properties in Verilator: formal/run.sh [ci | task ...]
 set -u
 out=build/formal
-tasks=${*:-bmc bmc_one cover cover_pass}
-status=0
 mkdir -p "$out"
 
-# two tasks at a time, each stopped at 600 seconds
-printf '%s\n' $tasks | xargs -P 2 -I {} sh -c \
-  'timeout 600 sby -f -d "$1/{}" formal/bnc_scheduler.sby {} > "$1/{}.log" 2>&1' sh "$out"
+# task, proof file
+proofs="drr_prove:bnc_drr dispatch_prove:bnc_dispatch watchdog_prove:bnc_job_table
+completion_prove:bnc_job_account drr_cover:bnc_drr dispatch_cover:bnc_dispatch
+completion_cover:bnc_job_account bmc:bnc_scheduler bmc_one:bnc_scheduler cover:bnc_scheduler
+cover_pass:bnc_scheduler cover_one:bnc_scheduler progress:bnc_scheduler"
+ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove"
+full_tasks="$ci_tasks drr_cover dispatch_cover completion_cover bmc bmc_one cover cover_pass"
+
+case "${1:-}" in
+  ci)
+    tasks=$ci_tasks limit=300 progress_seeds=20 scheduler_seeds=0
+    ;;
+  "")
+    tasks=$full_tasks limit=600 progress_seeds=50 scheduler_seeds=50
+    ;;
+  *)
+    tasks=$* limit=600 progress_seeds=0 scheduler_seeds=0
+    ;;
+esac
+status=0
+
+run_task() {
+  local task=$1 file=$2 limit=$3 start=$SECONDS
+  timeout -k 10 "$limit" sby -f -d "$out/$task" "formal/$file.sby" "$task" > "$out/$task.log" 2>&1
+  echo $? > "$out/$task.rc"
+  echo $((SECONDS - start)) > "$out/$task.time"
+}
+export -f run_task
+export out
+
+# two tasks at a time, each stopped at the limit
+jobs=""
 for task in $tasks; do
-  grep -q 'DONE (PASS' "$out/$task.log" || status=1
-  result=$(grep -o 'DONE ([A-Z]*' "$out/$task.log" | tail -1 | cut -c7-)
-  echo "${result:-TIMEOUT} $task"
+  file=$(printf '%s\n' $proofs | grep "^$task:" | cut -d: -f2)
+  rm -f "$out/$task.rc"
+  if [ -z "$file" ]; then
+    echo "FAIL $task (no such task)"
+    status=1
+  else
+    jobs="$jobs $task $file $limit"
+  fi
+done
+printf '%s\n' $jobs | xargs -r -P 2 -n 3 bash -c 'run_task "$@"' _
+
+for task in $tasks; do
+  [ -f "$out/$task.rc" ] || continue
+  rc=$(cat "$out/$task.rc")
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+    result=TIMEOUT
+  elif grep -q 'DONE (PASS' "$out/$task.log"; then
+    result=PASS
+  else
+    result=FAIL
+  fi
+  [ "$result" = PASS ] || status=1
+  echo "$result $task ($(cat "$out/$task.time") s)"
 done
 
-# random stimulus within the proof's assumptions, more frames than the proof
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "${VERILATOR_JOBS:-2}" \
+# build one simulation and run its seeds: name, seeds, top, sources
+simulate() {
+  local name=$1 seeds=$2 top=$3 failed=0
+  shift 3
+  [ "$seeds" -gt 0 ] || return 0
+  if ! timeout -k 10 "$limit" verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+      -j "${VERILATOR_JOBS:-2}" "$@" --top-module "$top" -Mdir "$out/$name" -o "$top" \
+      > "$out/$name.log" 2>&1; then
+    echo "FAIL $name (build)"
+    status=1
+    return 1
+  fi
+  for seed in $(seq 1 "$seeds"); do
+    if ! timeout 60 "$out/$name/$top" +seed="$seed" > "$out/${name}_$seed.log" 2>&1 ||
+        ! grep -q '^TEST PASSED' "$out/${name}_$seed.log"; then
+      failed=$((failed + 1))
+    fi
+  done
+  if [ "$failed" -ne 0 ]; then
+    echo "FAIL $name ($failed of $seeds seeds)"
+    status=1
+    return 1
+  fi
+}
+
+# random stimulus within the progress harnesses' environments
+if simulate progress_sim "$progress_seeds" tb_progress_fv \
+    rtl/pkg/bnc_pkg.sv rtl/control/bnc_control_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/lib/bnc_fifo.sv \
+    rtl/control/bnc_drr.sv rtl/control/bnc_edf_select.sv rtl/control/bnc_dispatch.sv \
+    rtl/control/bnc_job_table.sv rtl/control/bnc_job_account.sv formal/bnc_drr_fv.sv \
+    formal/bnc_dispatch_fv.sv formal/bnc_job_table_fv.sv formal/bnc_job_account_fv.sv \
+    formal/tb_progress_fv.sv && [ "$progress_seeds" -gt 0 ]; then
+  echo "PASS progress_sim ($progress_seeds seeds)"
+fi
+
+# random stimulus within the scheduler wrapper's assumptions, more frames than the proof
+if simulate scheduler_sim "$scheduler_seeds" tb_scheduler_fv \
     rtl/pkg/bnc_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/lib/bnc_fifo.sv rtl/control/bnc_control_pkg.sv \
     rtl/control/bnc_frame_table.sv rtl/control/bnc_edf_select.sv rtl/control/bnc_drr.sv \
     rtl/control/bnc_cw_table.sv rtl/control/bnc_pass_select.sv rtl/control/bnc_pass_control.sv \
     rtl/control/bnc_dispatch.sv rtl/control/bnc_job_table.sv rtl/control/bnc_job_account.sv \
-    rtl/control/bnc_scheduler.sv formal/bnc_scheduler_fv.sv formal/tb_scheduler_fv.sv \
-    --top-module tb_scheduler_fv -Mdir "$out/sim" -o tb_scheduler_fv > "$out/sim.log" 2>&1; then
-  echo "FAIL sim build"
-  exit 1
-fi
-failed=0
-for seed in $(seq 1 50); do
-  if ! "$out/sim/tb_scheduler_fv" +seed="$seed" > "$out/sim_$seed.log" 2>&1 ||
-      ! grep -q '^TEST PASSED' "$out/sim_$seed.log"; then
-    failed=$((failed + 1))
+    rtl/control/bnc_scheduler.sv formal/bnc_scheduler_fv.sv formal/tb_scheduler_fv.sv &&
+    [ "$scheduler_seeds" -gt 0 ]; then
+  # the seeds together must grant extra passes, or the pass properties were never exercised
+  extra=$(cat "$out"/scheduler_sim_*.log | awk '/^extra passes/ { total += $3 } END { print total + 0 }')
+  if [ "$extra" -eq 0 ]; then
+    status=1
+    echo "FAIL scheduler_sim (no extra pass granted in $scheduler_seeds seeds)"
+  else
+    echo "PASS scheduler_sim ($scheduler_seeds seeds, $extra extra passes)"
   fi
-done
-# the seeds together must grant extra passes, or the pass properties were never exercised
-extra=$(cat "$out"/sim_*.log | awk '/^extra passes/ { total += $3 } END { print total + 0 }')
-if [ "$failed" -ne 0 ]; then
-  status=1
-  echo "FAIL sim ($failed of 50 seeds)"
-elif [ "$extra" -eq 0 ]; then
-  status=1
-  echo "FAIL sim (no extra pass granted in 50 seeds)"
-else
-  echo "PASS sim (50 seeds, $extra extra passes)"
 fi
 exit $status

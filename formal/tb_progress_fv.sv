@@ -107,17 +107,20 @@ module tb_progress_fv;
 
   // completion order
   logic immediate;
-  logic [NUM_JOBS-1:0] account_valid;
-  logic [NUM_JOBS-1:0] account_done;
+  logic account_admit;
+  job_t account_admit_slot;
+  logic [NUM_JOBS-1:0] account_finish;
+  logic [NUM_JOBS-1:0] account_release;
   logic compl_ready;
   job_t account_tracked;
-  logic [NUM_JOBS-1:0] account_pushed;
 
   bnc_job_account_fv u_job_account_fv (
       .i_clk        (clk),
       .i_immediate  (immediate),
-      .i_valid      (account_valid),
-      .i_done       (account_done),
+      .i_admit      (account_admit),
+      .i_admit_slot (account_admit_slot),
+      .i_finish     (account_finish),
+      .i_release    (account_release),
       .i_compl_ready(compl_ready),
       .i_tracked    (account_tracked)
   );
@@ -175,10 +178,13 @@ module tb_progress_fv;
 
     immediate = chance(100);
     compl_ready = chance(300);
+    account_admit = chance(300);
+    account_admit_slot = job_t'($urandom);
+    account_finish = '0;
+    account_release = '0;
     for (int job = 0; job < NUM_JOBS; job++) begin
-      if (account_pushed[job]) account_done[job] = 1'b0;
-      if (chance(15)) account_done[job] = 1'b1;
-      if (chance(5)) account_valid[job] = !account_valid[job];
+      if (chance(15)) account_finish[job] = 1'b1;
+      if (chance(30)) account_release[job] = 1'b1;
     end
   endtask
 
@@ -204,7 +210,6 @@ module tb_progress_fv;
     if (u_job_table_fv.tracked_open) begin
       if (int'(u_job_table_fv.age_r) > age_max) age_max <= int'(u_job_table_fv.age_r);
     end
-    account_pushed <= u_job_account_fv.pushed;
     if (u_job_account_fv.pushed[account_tracked] && u_job_account_fv.first) begin
       loaded <= loaded + 1;
       if (int'(u_job_account_fv.waited_r) > account_waited_max) begin
@@ -228,9 +233,6 @@ module tb_progress_fv;
     loaded = 0;
     account_waited_max = 0;
     account_tracked = job_t'($urandom);
-    account_valid = '1;
-    account_done = '0;
-    account_pushed = '0;
     drr_tracked = user_t'($urandom);
     dispatch_tracked = job_t'($urandom);
     table_tracked = job_t'($urandom);
