@@ -1,16 +1,18 @@
 [tasks]
 watchdog_prove
+watchdog_long_prove
 
 [options]
-watchdog_prove: mode prove
-watchdog_prove: depth 4
+mode prove
+depth 4
 
 [engines]
 smtbmc yices
 
 [script]
 read_slang --ignore-assertions --top bnc_job_table bnc_pkg.sv bnc_control_pkg.sv bnc_job_table.sv
-read_slang -D FORMAL_PROBES --top bnc_job_table_fv bnc_pkg.sv bnc_control_pkg.sv bnc_job_table_fv.sv
+watchdog_prove: read_slang -D FORMAL_PROBES --top bnc_job_table_fv bnc_pkg.sv bnc_control_pkg.sv bnc_job_table_fv.sv
+watchdog_long_prove: read_slang -D FORMAL_PROBES -G LIMIT=200 --top bnc_job_table_fv bnc_pkg.sv bnc_control_pkg.sv bnc_job_table_fv.sv
 hierarchy -top bnc_job_table_fv
 proc
 flatten

@@ -22,7 +22,7 @@ module bnc_job_table_fv
     input job_t                i_tracked
 );
 
-  localparam int AGE_W = 8;
+  localparam int AGE_W = $clog2(BOUND + 64);
 
   typedef logic [AGE_W-1:0] age_t;
 

@@ -6,11 +6,11 @@ mkdir -p "$out"
 
 # task, proof file
 proofs="drr_prove:bnc_drr dispatch_prove:bnc_dispatch watchdog_prove:bnc_job_table
-completion_prove:bnc_job_account drr_cover:bnc_drr dispatch_cover:bnc_dispatch
+completion_prove:bnc_job_account watchdog_long_prove:bnc_job_table drr_cover:bnc_drr dispatch_cover:bnc_dispatch
 completion_cover:bnc_job_account bmc:bnc_scheduler bmc_one:bnc_scheduler cover:bnc_scheduler
 cover_pass:bnc_scheduler cover_one:bnc_scheduler progress:bnc_scheduler"
 ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove"
-full_tasks="$ci_tasks drr_cover dispatch_cover completion_cover bmc bmc_one cover cover_pass"
+full_tasks="$ci_tasks watchdog_long_prove drr_cover dispatch_cover completion_cover bmc bmc_one cover cover_pass"
 
 case "${1:-}" in
   ci)
