@@ -192,10 +192,10 @@ module bnc_job_table_fv
   always_comb begin
     if (rst_n) begin
       assert (!tracked_open || cycle_r - job_time[tracked_r] == cycle_t'(age_r));
-      assert (!tracked_open || age_r < age_t'(LIMIT) + age_t'(since_scan >= 5'd3 ?
-          since_scan - 5'd1 : since_scan + 5'd31));
-      assert (!settled_r || watch_job == watch_index - 1'b1);
-      assert (!settled_r || watch_compare_job == watch_index - 2'd2);
+      assert (!tracked_open || age_r < age_t'(LIMIT) + (since_scan >= 5'd3 ?
+          age_t'(since_scan) - age_t'(1) : age_t'(since_scan) + age_t'(31)));
+      assert (!settled_r || watch_job == watch_index - job_t'(1));
+      assert (!settled_r || watch_compare_job == watch_index - job_t'(2));
     end
   end
 
