@@ -5,8 +5,13 @@ The scheduler (``bnc_scheduler`` with ``bnc_frame_table``, ``bnc_dispatch``, ``b
 
 The RTL is read with ``read_slang --ignore-assertions -G CODEWORDS=4``, because Yosys takes only a clocked assertion of one expression and the units' own assertions use implication. The wrapper is then read on its own, with its assertions, and its instance of the scheduler refers to the module already read. Its CODEWORDS parameter must therefore equal the value in the first read, and the override warning of that second read is switched off. Registers without a reset start at zero in the proofs (``setundef -zero -init``).
 
+Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
+
+Scheduler wrapper
+-----------------
+
 Environment
------------
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -48,7 +53,7 @@ Environment
 The tracked tag is a free value taken in reset. The environment offers it at most once after reset, so every completion with that tag belongs to the tracked job, whether the job is admitted or completed at once as LATE or INVALID.
 
 Properties
-----------
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -59,7 +64,7 @@ Properties
    * - completion uniqueness
      - a completion with the tracked tag is taken from ``o_compl`` only after the tracked job was admitted, and at most once
    * - progress
-     - the tracked job completes within BOUND cycles of its admission
+     - the tracked job completes within BOUND cycles of its admission (stated but not proved, see below)
    * - live decode
      - while ``o_decode_valid`` is asserted, the command's job slot is valid and not stopped
    * - own codeword
@@ -77,6 +82,45 @@ Properties
 
 Cover points show that the tracked job can complete with STATUS_OK, STATUS_WATCHDOG or STATUS_ABORT after a decode, with STATUS_INPUT_ERROR and with STATUS_LATE, that a retry is granted, that the nothing-lost check is reached, and that an extra pass is granted.
 
+Progress bounds
+---------------
+
+Each progress property is a monitor counter in the wrapper and an immediate assertion on it, which is the form Yosys proves, and the same property written as a concurrent assertion for Verilator. A wrapper reads registers inside its unit through probe signals. The proof drives them with ``connect -set`` after flattening, because the RTL is read apart from the wrapper, and simulation drives them by hierarchical reference. The strengthening invariants that the induction needs are assertions in the same wrappers, so they are proved with the bound and also checked in simulation.
+
+A wrapper's inputs are free apart from rules that the rest of the scheduler keeps, which are built into the wrapper: a job is admitted only into a free slot, a frame record is released only when its jobs are stopped, a per-codeword pass is queued only while the queue has room, a decode result comes only for a command taken on that engine, and a slot is DONE once per admission. Two waits on neighbouring units are assumed, and each is named below with its proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Unit
+     - Bound
+     - Condition
+   * - ``bnc_drr``
+     - granted at the latest in decision 16 ceil(16 / w)
+     - the user is a candidate with the same weight w > 0 at the start of every decision
+   * - ``bnc_dispatch``
+     - reserved, or its dropped codeword passed over, at the latest in cycle DECODE_WAIT + 7 of the condition
+     - the job is a candidate ahead of every other candidate by the earliest-deadline rule (wrapped deadline, then lower slot) in every cycle
+   * - ``bnc_job_table``
+     - out of WAIT and RUN at the latest in cycle LIMIT + 33 after the admission cycle, and in DRAIN the cycle after an abort hit
+     - the watchdog limit LIMIT is nonzero and unchanged
+   * - ``bnc_job_account``
+     - loaded into the output register at the latest in cycle ACCEPT_WAIT + 1 of the condition
+     - the job is DONE and no lower slot is DONE
+
+The round robin has the only bound that counts decisions rather than cycles. A user that is a candidate needs v = ceil((16 - d) / w) more visits, at most ceil(16 / w), and lies p places (0 to 15) after the visit position. If it loses a decision in which it was visited k times, v falls by k and stays at least 1. If it was not visited, the winner reached 16 in its first round and lies between the position and the user, and the position moves past the winner, so p falls while v is unchanged. The measure 16 (v - 1) + p therefore falls by at least one per lost decision, and it starts below 16 ceil(16 / w). The wrapper counts lost decisions and asserts that the count plus the measure, taken from the deficit and position registers, stays below the bound. A change of the user's weight restarts the count. A decision is done three cycles after the cycle that starts it, and the round robin is busy in those three cycles, so back-to-back decisions are four cycles apart. In the scheduler ``bnc_pass_select`` starts a decision only when it is idle, no pass is held on ``o_pass`` and the engines have room, and a granted decision spends three more cycles finding and committing the codeword, so decisions are at least seven cycles apart. Retries go ahead of the round robin, and the time that ``o_pass`` waits for the detector and the engine room waits for decodes come from the neighbouring units, so no bound in cycles is proved for an extra pass.
+
+The dispatcher's choice is three cycles old. In the first three cycles of the condition it can still reserve another job, at the latest in the third. That command is read and addressed in the next two cycles, offered from the cycle after and taken within DECODE_WAIT more, and the dispatcher is idle again in the next cycle, where the choice names the tracked job. Per-codeword passes are taken from the queue only while no job is a candidate, so they cannot start while the tracked job waits. The cover task reaches the worst case. The proof assumes that a decoder takes an offered command within DECODE_WAIT cycles. The specification sets no such limit, so the bound is in terms of it. Jobs with earlier deadlines go first, as the specification allows, and each of their codewords keeps the dispatcher busy for at most DECODE_WAIT + 5 cycles. The invariants say that after three cycles of the condition the earliest-deadline choice names the job, and they limit the count for each dispatcher state.
+
+The watchdog scan visits each slot once in 32 cycles and decides two cycles after the visit, from the elapsed time read one cycle after it. A job whose age reaches LIMIT just after its visit therefore waits for the next visit. The invariants equate the elapsed time with the wrapper's age count and bound the age by LIMIT plus the cycles since the scan last visited the slot. The bound is 8 cycles tighter than the 40 that the control section gives, and simulation reaches it exactly. It is proved for LIMIT 8 and LIMIT 200.
+
+The completion register loads the lowest DONE slot first, and an immediate completion only when no slot is DONE. Both orders are asserted in the wrapper, and the cover task reaches the bound. The proof assumes that the output register is taken within ACCEPT_WAIT cycles. The host takes it whenever the completion ring has room, and the interface section holds completions back while the ring is full, so the obligation falls on software to pop the ring. This is the only fairness assumption among the four proofs that the specification places on the environment. When several jobs are DONE at once, which happens while the output register is held, they leave in slot order. The interface section gives the order in which their outcomes were decided instead, and the two differ when a higher slot was decided first.
+
+A job with lower DONE slots waits for them. A lower slot is given back only when its frame record is released, records are released oldest first, and a record is not released while one of its jobs is DONE. A lower slot can therefore complete ahead of the tracked job at most twice (once in a record older than the tracked job's and once more after it is reused), and the job in slot j is loaded within (2 j + 1)(ACCEPT_WAIT + 1) cycles of becoming DONE. This argument is not proved.
+
+Two more steps between an abort or watchdog decision and a free slot are not proved either. A DRAIN job waits for its passes in flight, decode results, publish reports and write responses, whose timing the neighbouring units set. The release of a frame record, and with it the reuse of its job slots, waits for older records and for the sweep of the frame. A released slot is free in the next cycle, and admission can take it then.
+
 Results
 -------
 
@@ -89,6 +133,36 @@ Results
      - Size
      - Engine
      - Result
+   * - ``drr_prove``
+     - round robin bound, decision timing
+     - 16 users, free candidates, weights and starts
+     - smtbmc yices, k-induction, depth 6
+     - proved, unbounded (103 s)
+   * - ``dispatch_prove``
+     - first-pass dispatch bound
+     - 32 jobs, CODEWORDS 4, deadlines within 8 of 0xFFFFFFFC, DECODE_WAIT 4
+     - smtbmc yices, k-induction, depth 6
+     - proved, unbounded (34 s)
+   * - ``watchdog_prove``
+     - watchdog bound, abort to DRAIN
+     - 32 slots, LIMIT 8
+     - smtbmc yices, k-induction, depth 4
+     - proved, unbounded (23 s)
+   * - ``watchdog_long_prove``
+     - as ``watchdog_prove``
+     - 32 slots, LIMIT 200
+     - smtbmc yices, k-induction, depth 4
+     - proved, unbounded (35 s)
+   * - ``completion_prove``
+     - completion order and bound
+     - 32 slots, ACCEPT_WAIT 4
+     - smtbmc yices, k-induction, depth 8
+     - proved, unbounded (11 s)
+   * - ``drr_cover``, ``dispatch_cover``, ``completion_cover``
+     - a grant after three lost decisions, and each bound's last cycle
+     - as the proofs
+     - smtbmc yices
+     - reached at steps 17, 13 and 8
    * - ``bmc``
      - uniqueness, live decode, own codeword, own pass, exclusive pass, pass order, decode once, nothing lost
      - two jobs, LIMIT 8, waits 4
@@ -120,11 +194,11 @@ Results
      - abc bmc3
      - not run on this harness and never proved. Before the codeword table joined the scheduler, step 67 had not finished after 9 minutes
 
-``make formal`` (``formal/run.sh``) runs ``bmc``, ``bmc_one``, ``cover`` and ``cover_pass``, two at a time, each stopped at 600 seconds, and then the random run described below. It passed in 13 minutes of wall time and 17 minutes of CPU time on a host whose load average was between 14 and 40, with the times above. The other tasks are run by name (``formal/run.sh progress``) and have no result within 600 seconds.
+``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, each stopped at 600 seconds, and then both random runs described below. ``formal/run.sh ci`` runs the four unbounded proofs of the progress bounds with a limit of 300 seconds each and 20 seeds of their random run. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets another limit in seconds.
 
-The depth is the number of cycles from the reset cycle. The model keeps the full 32 job slots and 16 frame records, about 11,000 flip-flop bits, and the solver time per step grows quickly past step 11 with two live jobs, so depth 13 is the deepest that stays well inside the limit with two jobs and depth 18 with one. At depth 13 both jobs can be admitted, reported, dropped and retried, and the tracked job can complete as LATE, INVALID or with an input error, but a decode result, a normal completion (step 16) and an extra pass (step 22) lie beyond it. At depth 18 a single job can also complete after a decode (the cover point for STATUS_OK is reached at step 16), but an extra pass is still out of reach. Extra passes are therefore shown reachable by ``cover_pass`` and checked against the pass properties only by the random run and by ``dv/unit/scheduler``. A watchdog expiry lies beyond both passing depths, so its meeting with an abort or a normal finish is also covered only by the random run and ``dv/unit/scheduler``.
+``formal/run.sh ci`` passed in 194 s of wall time and 152 s of CPU time on a host whose load average was about 45 on 8 cores, with the times in the table. The four scheduler tasks take most of the full run, and their front end alone (reading and preparing the scheduler) took 6 to 9 minutes on that host, so none of them is in the CI subset. In the last full run, on the same host, every progress task passed (``drr_prove`` took 286 s there) and ``bmc``, ``bmc_one``, ``cover`` and ``cover_pass`` each reached the 600-second limit, so ``make formal`` failed with four TIMEOUT results. Their results in the table come from an earlier run that passed on a less loaded host. The whole run took 1,984 s of wall time and 795 s of CPU time. Run again on their own with a limit of 1,700 seconds on the same host, ``bmc`` passed to depth 13 in 1,078 s of wall time (262 s of CPU time) and ``bmc_one`` to depth 18 in 1,014 s (232 s), so the limit rather than the design stopped them. ``cover`` and ``cover_pass`` were not run again.
 
-The progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
+The wrapper's own progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission, as ``watchdog_prove`` shows. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
 
 Simulation
 ----------
@@ -132,6 +206,8 @@ Simulation
 The wrapper's properties and assumptions are concurrent assertions, so they also run in Verilator. ``formal/tb_scheduler_fv.sv`` drives the wrapper with random inputs that keep to its assumptions, for 4,000 cycles and 200 frames instead of four, with two jobs, LIMIT 48, waits of 4 and BOUND 100, and with the scheduler's own assertions on. A violated assumption fails the run like a violated property. ``formal/run.sh`` runs seeds 1 to 50 and fails unless the seeds together grant at least one extra pass.
 
 The run passed seeds 1 to 100. Seeds 1 to 50 granted 196 extra passes and 424 retries together, and the nothing-lost check was met in 34 of them. Seed 1 completes 285 jobs, among them 49 with STATUS_OK, 12 with STATUS_DECODE_FAIL, 6 with STATUS_QUOTA, 15 by the watchdog, 36 by abort, 35 with an input error, 60 LATE and 56 INVALID, and it grants 9 extra passes and 17 retries.
+
+``formal/tb_progress_fv.sv`` drives the four progress wrappers together for 20,000 cycles with random inputs that change slowly, so that a user or job stays eligible long enough to approach its bound. Their environments are built into the wrappers from free inputs, so every random input keeps to them. A seed fails unless every wrapper met its condition at least once. Seeds 1 to 50 passed (``make formal``). Each seed granted the tracked user 331 to 554 times, after at most 52 lost decisions, far inside the bound for its weight at the time. The preferred job was reserved after at most 10 cycles, a job stayed open for at most 40 cycles with LIMIT 8, and the tracked completion was loaded after at most 4 cycles, which are the three bounds exactly.
 
 The same properties are also written per job slot as concurrent assertions at the end of ``bnc_scheduler``, so that ``dv/unit/scheduler`` checks them against its own traffic. They are left out of synthesis.
 
@@ -159,11 +235,13 @@ What the reduction leaves out
 
 The proofs and the random run do not cover the following.
 
-* Only slots 0 and 1 and users 0 and 1 are used, so the completion order among many DONE jobs, the earliest-deadline choice among more than two candidates and a round robin over more than two users are not covered. The codeword table has four entries, so running out of codeword indices is reached, but the 512-entry table itself is covered only by simulation.
+* The scheduler wrapper uses only slots 0 and 1 and users 0 and 1. The completion order over 32 slots, the earliest-deadline choice among 32 candidates and the round robin over 16 users are proved only on their own units, by the progress proofs. The codeword table has four entries, so running out of codeword indices is reached, but the 512-entry table itself is covered only by simulation.
 * Every admissible job names the next frame, so no orphaned record is made. Symbol events with overflow and dropped frames are not produced, and each frame has one data symbol, so a release that becomes due for slot reuse is not produced.
 * The descriptor fields other than tag, user, frame, codeword count, PASS_WEIGHT, MAX_PASSES, ``late`` and ``reason`` are constant, and tags have two bits. Every codeword takes one page, so QUOTA values up to 3 cover room with and without the sweep's reserve but not unequal codeword sizes.
 * Reset is applied only in the first cycle, so a reset in mid-traffic is not covered.
 * The decoders hold one command at a time, the detector one pass, no HARQ reads are reported, a publish report never arrives before its result, and a write response never arrives before the result that announces it, so the signed write count never goes below zero.
 * Registers without a reset start at zero.
 * The watchdog limit is fixed.
-* A proof bounded to depth N says nothing about traces longer than N cycles. No property is proved unbounded.
+* A proof bounded to depth N says nothing about traces longer than N cycles. Only the four progress proofs are unbounded.
+* The progress proofs take one unit each, with its neighbours replaced by free inputs and the rules stated above. The bounds that join them (DRAIN to DONE, the wait behind lower DONE slots, frame record release) are argued, not proved, and no bound in cycles is proved for an extra pass or for a whole job.
+* The dispatch proof keeps deadlines within 8 cycles of one another and cuts the parameter RAM's read data and the two offset multipliers into free values, because they only form the command's addresses.

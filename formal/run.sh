@@ -14,13 +14,13 @@ full_tasks="$ci_tasks watchdog_long_prove drr_cover dispatch_cover completion_co
 
 case "${1:-}" in
   ci)
-    tasks=$ci_tasks limit=300 progress_seeds=20 scheduler_seeds=0
+    tasks=$ci_tasks limit=${FORMAL_LIMIT:-300} progress_seeds=20 scheduler_seeds=0
     ;;
   "")
-    tasks=$full_tasks limit=600 progress_seeds=50 scheduler_seeds=50
+    tasks=$full_tasks limit=${FORMAL_LIMIT:-600} progress_seeds=50 scheduler_seeds=50
     ;;
   *)
-    tasks=$* limit=600 progress_seeds=0 scheduler_seeds=0
+    tasks=$* limit=${FORMAL_LIMIT:-600} progress_seeds=0 scheduler_seeds=0
     ;;
 esac
 status=0
