@@ -137,17 +137,17 @@ Results
      - round robin bound, decision timing
      - 16 users, free candidates, weights and starts
      - smtbmc yices, k-induction, depth 6
-     - proved, unbounded (103 s)
+     - proved, unbounded (85 s)
    * - ``dispatch_prove``
      - first-pass dispatch bound
      - 32 jobs, CODEWORDS 4, deadlines within 8 of 0xFFFFFFFC, DECODE_WAIT 4
      - smtbmc yices, k-induction, depth 6
-     - proved, unbounded (34 s)
+     - proved, unbounded (24 s)
    * - ``watchdog_prove``
      - watchdog bound, abort to DRAIN
      - 32 slots, LIMIT 8
      - smtbmc yices, k-induction, depth 4
-     - proved, unbounded (23 s)
+     - proved, unbounded (19 s)
    * - ``watchdog_long_prove``
      - as ``watchdog_prove``
      - 32 slots, LIMIT 200
@@ -196,7 +196,7 @@ Results
 
 ``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, each stopped at 600 seconds, and then both random runs described below. ``formal/run.sh ci`` runs the four unbounded proofs of the progress bounds with a limit of 300 seconds each and 20 seeds of their random run. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets another limit in seconds.
 
-``formal/run.sh ci`` passed in 194 s of wall time and 152 s of CPU time on a host whose load average was about 45 on 8 cores, with the times in the table. The four scheduler tasks take most of the full run, and their front end alone (reading and preparing the scheduler) took 6 to 9 minutes on that host, so none of them is in the CI subset. In the last full run, on the same host, every progress task passed (``drr_prove`` took 286 s there) and ``bmc``, ``bmc_one``, ``cover`` and ``cover_pass`` each reached the 600-second limit, so ``make formal`` failed with four TIMEOUT results. Their results in the table come from an earlier run that passed on a less loaded host. The whole run took 1,984 s of wall time and 795 s of CPU time. Run again on their own with a limit of 1,700 seconds on the same host, ``bmc`` passed to depth 13 in 1,078 s of wall time (262 s of CPU time) and ``bmc_one`` to depth 18 in 1,014 s (232 s), so the limit rather than the design stopped them. ``cover`` and ``cover_pass`` were not run again.
+``formal/run.sh ci`` from an empty build folder, held to two cores with ``taskset -c 0,1``, passed in 144 s of wall time and 169 s of CPU time while the host's load average was about 20 on 8 cores, with the times in the table (``watchdog_long_prove`` was run by name). With a load average of about 45 and no core limit it took 194 s of wall time. The four scheduler tasks take most of the full run, and their front end alone (reading and preparing the scheduler) took 6 to 9 minutes at that load, so none of them is in the CI subset. In the last full run, at a load average of about 40, every progress task passed (``drr_prove`` took 286 s there) and ``bmc``, ``bmc_one``, ``cover`` and ``cover_pass`` each reached the 600-second limit, so ``make formal`` failed with four TIMEOUT results. Their results in the table come from an earlier run that passed on a less loaded host. The whole run took 1,984 s of wall time and 795 s of CPU time. Run again on their own with a limit of 1,700 seconds at the same load, ``bmc`` passed to depth 13 in 1,078 s of wall time (262 s of CPU time) and ``bmc_one`` to depth 18 in 1,014 s (232 s), so the limit rather than the design stopped them. ``cover`` and ``cover_pass`` were not run again.
 
 The wrapper's own progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission, as ``watchdog_prove`` shows. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
 
