@@ -111,7 +111,7 @@ A wrapper's inputs are free apart from rules that the rest of the scheduler keep
 
 The round robin has the only bound that counts decisions rather than cycles. A user that is a candidate needs v = ceil((16 - d) / w) more visits, at most ceil(16 / w), and lies p places (0 to 15) after the visit position. If it loses a decision in which it was visited k times, v falls by k and stays at least 1. If it was not visited, the winner reached 16 in its first round and lies between the position and the user, and the position moves past the winner, so p falls while v is unchanged. The measure 16 (v - 1) + p therefore falls by at least one per lost decision, and it starts below 16 ceil(16 / w). The wrapper counts lost decisions and asserts that the count plus the measure, taken from the deficit and position registers, stays below the bound. A change of the user's weight restarts the count. A decision is done three cycles after the cycle that starts it, and the round robin is busy in those three cycles, so back-to-back decisions are four cycles apart. In the scheduler ``bnc_pass_select`` starts a decision only when it is idle, no pass is held on ``o_pass`` and the engines have room, and a granted decision spends three more cycles finding and committing the codeword, so decisions are at least seven cycles apart. Retries go ahead of the round robin, and the time that ``o_pass`` waits for the detector and the engine room waits for decodes come from the neighbouring units, so no bound in cycles is proved for an extra pass.
 
-The dispatcher's choice is three cycles old. In the first three cycles of the condition it can still reserve another job, at the latest in the third. That command is read and addressed in the next two cycles, offered from the cycle after and taken within DECODE_WAIT more, and the dispatcher is idle again in the next cycle, where the choice names the tracked job. Per-codeword passes are taken from the queue only while no job is a candidate, so they cannot start while the tracked job waits. The cover task reaches the worst case. The proof assumes that a decoder takes an offered command within DECODE_WAIT cycles. The specification sets no such limit, so the bound is in terms of it. Jobs with earlier deadlines go first, as the specification allows, and each of their codewords keeps the dispatcher busy for at most DECODE_WAIT + 5 cycles. The invariants say that after three cycles of the condition the earliest-deadline choice names the job, and they limit the count for each dispatcher state.
+The dispatcher's choice is three cycles old. In the first three cycles of the condition it can still reserve another job, at the latest in the third. That command is read and addressed in the next two cycles, offered from the cycle after and taken within DECODE_WAIT more, and the dispatcher is idle again in the next cycle, where the choice names the tracked job. Per-codeword passes are taken from the queue only while no job is a candidate, so they cannot start while the tracked job waits. The cover task reaches the worst case. The proof assumes that a decoder takes an offered command within DECODE_WAIT cycles. The specification sets no such limit, so the bound is in terms of it. Jobs with earlier deadlines go first, as the specification allows, and each of their codewords keeps the dispatcher from one reservation to the next for at most DECODE_WAIT + 4 cycles. The invariants say that after three cycles of the condition the earliest-deadline choice names the job, and they limit the count for each dispatcher state.
 
 The watchdog scan visits each slot once in 32 cycles and decides two cycles after the visit, from the elapsed time read one cycle after it. A job whose age reaches LIMIT just after its visit therefore waits for the next visit. The invariants equate the elapsed time with the wrapper's age count and bound the age by LIMIT plus the cycles since the scan last visited the slot. The bound is 8 cycles tighter than the 40 that the control section gives, and simulation reaches it exactly. It is proved for LIMIT 8 and LIMIT 200.
 
