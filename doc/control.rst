@@ -167,7 +167,7 @@ Rate recovery gives the scheduler no page count, so room is estimated from what 
 Deficit round robin
 ~~~~~~~~~~~~~~~~~~~
 
-``bnc_drr`` decides in three cycles and takes a new decision only when the previous one is done, so it makes one decision every three cycles. The eligible set and the weights are sampled in the first cycle. For each eligible user with weight w > 0 and deficit d (0 to 15), stage one looks up the visits it needs, v = ceil((16 - d) / w), from a 256-entry constant table. Stage two orders users by the key {v - 1, (u - position) mod 16} and takes the smallest, which is the first user in visit order to reach 16. Stage three applies every visited user's update: the winner's deficit becomes d + v w - 16, every other eligible user visited k times (v - 1, or v when it lies before the winner in the last round) gains k w, and a visited user without an eligible codeword drops to zero. The position moves to the winner plus one. Weight-0 users are visited but never gain. The result is the one the visit-by-visit rule gives for the same eligible set, and an assertion checks that no other eligible user would have reached 16 first.
+``bnc_drr`` decides in three cycles and takes a new decision only when the previous one is done, so back-to-back decisions are four cycles apart. ``bnc_pass_select`` starts one only when it is idle and spends three more cycles finding and committing the granted codeword, so the scheduler makes at most one extra-pass decision every seven cycles. The eligible set and the weights are sampled in the first cycle. For each eligible user with weight w > 0 and deficit d (0 to 15), stage one looks up the visits it needs, v = ceil((16 - d) / w), from a 256-entry constant table. Stage two orders users by the key {v - 1, (u - position) mod 16} and takes the smallest, which is the first user in visit order to reach 16. Stage three applies every visited user's update: the winner's deficit becomes d + v w - 16, every other eligible user visited k times (v - 1, or v when it lies before the winner in the last round) gains k w, and a visited user without an eligible codeword drops to zero. The position moves to the winner plus one. Weight-0 users are visited but never gain. The result is the one the visit-by-visit rule gives for the same eligible set, and an assertion checks that no other eligible user would have reached 16 first.
 
 A user's weight is the PASS_WEIGHT of its most recently admitted job.
 

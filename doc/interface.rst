@@ -548,7 +548,7 @@ An admitted job counts for OVERLAP and DUPLICATE until its frame is released, wh
 Completion records
 ------------------
 
-Every job pushed into the queue produces exactly one completion, in the ring of 32 entries. COMPL_ENTRY0 to COMPL_ENTRY7 read the head record and read zero when the ring is empty. A write to COMPL_POP removes the head, and a pop of an empty ring changes nothing and sets ERR_STATUS.COMPL_UNDERFLOW. When the ring is full, completions are held back inside the block and never dropped. Completions of different jobs appear in the order in which their outcome was decided, which need not be the order of the jobs.
+Every job pushed into the queue produces exactly one completion, in the ring of 32 entries. COMPL_ENTRY0 to COMPL_ENTRY7 read the head record and read zero when the ring is empty. A write to COMPL_POP removes the head, and a pop of an empty ring changes nothing and sets ERR_STATUS.COMPL_UNDERFLOW. When the ring is full, completions are held back inside the block and never dropped. The order of completions of different jobs is free. It need not be the order of the jobs or the order in which their outcomes were decided, because several completions that wait for the ring at once enter it by internal slot number, and software matches completions to jobs by TAG.
 
 .. list-table::
    :header-rows: 1
