@@ -26,3 +26,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_lane.sv" -match "*'strea
 
 // the last Horner step of the bridge hands its step fraction on to nothing
 lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_bridge.sv" -match "*'step_t'*"
+
+// a request for macros has no effect on the behavioural build
+lint_off -rule UNUSEDPARAM -file "*rtl/lib/bnc_ram_1r1w.sv" -match "*'ALWAYS_MACROS'*"
