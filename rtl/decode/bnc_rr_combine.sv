@@ -140,11 +140,14 @@ module bnc_rr_combine
     return acc_t'(total);
   endfunction
 
+  // Every bank lies below the wrappers' macro size limit, but the sixteen of them in flops
+  // would take several times the area of their macros, so they are placed in macros anyway.
   for (genvar bank = 0; bank < COMBINE_BANKS; bank++) begin : g_bank
     bnc_ram_1r1w #(
-        .DEPTH  (COMBINE_DEPTH),
-        .WIDTH  (WORD_LLRS * ACC_W),
-        .OUT_REG(1'b1)
+        .DEPTH        (COMBINE_DEPTH),
+        .WIDTH        (WORD_LLRS * ACC_W),
+        .OUT_REG      (1'b1),
+        .ALWAYS_MACROS(1'b1)
     ) u_bank (
         .i_clk  (i_clk),
         .i_we   (bank_we[bank]),

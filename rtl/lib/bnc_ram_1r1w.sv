@@ -1,7 +1,8 @@
 module bnc_ram_1r1w #(
-    parameter int DEPTH   = 64,
-    parameter int WIDTH   = 64,
-    parameter bit OUT_REG = 1'b0
+    parameter int DEPTH = 64,
+    parameter int WIDTH = 64,
+    parameter bit OUT_REG = 1'b0,
+    parameter bit ALWAYS_MACROS = 1'b0
 ) (
     input logic i_clk,
     input logic i_we,
@@ -15,9 +16,10 @@ module bnc_ram_1r1w #(
   logic [WIDTH-1:0] array_rdata;
 
   // storage, where a read of the address being written returns the old word.
-  // The layout build tiles every large array with fakeregfile macros.
+  // The layout build tiles every large array with fakeregfile macros, and every
+  // array of an instance that sets ALWAYS_MACROS.
 `ifdef BNC_ASAP7_MACROS
-  if (DEPTH * WIDTH > bnc_ram_macro_pkg::MACRO_MIN_BITS) begin : g_macros
+  if (ALWAYS_MACROS || DEPTH * WIDTH > bnc_ram_macro_pkg::MACRO_MIN_BITS) begin : g_macros
     bnc_ram_1r1w_macros #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)

@@ -3,6 +3,7 @@ module tb_lib_ram_lane #(
     parameter int DEPTH = 64,
     parameter int WIDTH = 32,
     parameter bit OUT_REG = 1'b0,
+    parameter bit ALWAYS_MACROS = 1'b0,
     parameter int CYCLES = 20_000,
     parameter bit [31:0] SEED = 32'h1
 ) (
@@ -40,9 +41,10 @@ module tb_lib_ram_lane #(
 
   if (TWO_PORT) begin : g_two_port
     bnc_ram_1r1w #(
-        .DEPTH  (DEPTH),
-        .WIDTH  (WIDTH),
-        .OUT_REG(OUT_REG)
+        .DEPTH        (DEPTH),
+        .WIDTH        (WIDTH),
+        .OUT_REG      (OUT_REG),
+        .ALWAYS_MACROS(ALWAYS_MACROS)
     ) u_dut (
         .i_clk(i_clk),
         .i_we(we),

@@ -1,6 +1,6 @@
 module tb_lib_ram_macros;
 
-  localparam int LANES = 13;
+  localparam int LANES = 14;
   localparam int WATCHDOG_CYCLES = 100_000;
 
   logic clk = 1'b0;
@@ -163,6 +163,27 @@ module tb_lib_ram_macros;
       .i_clk (clk),
       .o_done(done[12])
   );
+
+  // three fakeregfile_64x64 slices below the size limit
+  tb_lib_ram_lane #(
+      .TWO_PORT(1'b1),
+      .DEPTH(20),
+      .WIDTH(192),
+      .OUT_REG(1'b1),
+      .ALWAYS_MACROS(1'b1),
+      .SEED(32'he0e)
+  ) u_lane13 (
+      .i_clk (clk),
+      .o_done(done[13])
+  );
+
+  // the small array must sit in macros, not in the flop branch
+  initial begin
+    if (u_lane13.g_two_port.u_dut.g_macros.u_macros.SLICES != 3 ||
+        u_lane13.g_two_port.u_dut.g_macros.u_macros.SHAPE != bnc_ram_macro_pkg::REGFILE_64X64) begin
+      $fatal(1, "20 x 192 array not tiled with three fakeregfile_64x64 macros");
+    end
+  end
 
   always @(posedge clk) begin
     if (&done) begin
