@@ -4,7 +4,7 @@
 Reads the flow's statistics, memory list and the timing log of every unit and
 prints the tables of doc/synthesis.rst. Exits non-zero when a unit's cell
 count, area, macro list or slack is missing or cannot be parsed, or when a RAM
-wrapper still holds an array over 4,096 bits in flip-flops.
+wrapper holds an array in flip-flops that the macro build places in macros.
 """
 
 import json
@@ -85,17 +85,32 @@ def parse_timing(text, unit):
 
 
 def flop_arrays(memory_json, unit):
+    """Arrays left in logic, and the RAM wrapper arrays that should be macros.
+
+    The flow flattens the wrappers into their unit before it writes the list, so
+    a wrapper's array is known by its source file. Under BNC_ASAP7_MACROS a
+    wrapper keeps an array in flip-flops only in its g_array branch, which is
+    never taken above 4,096 bits or for an instance that sets ALWAYS_MACROS. A
+    wrapper array outside that branch means the macro build was not used.
+    """
     data = json.loads(read(memory_json))
     arrays = []
+    misplaced = []
     for module, info in data["modules"].items():
-        for cell in info["cells"].values():
+        for name, cell in info["cells"].items():
             if not cell["type"].startswith("$mem"):
                 continue
             size = int(cell["parameters"]["SIZE"], 2)
             width = int(cell["parameters"]["WIDTH"], 2)
+            source = cell.get("attributes", {}).get("src", "")
+            path = cell.get("attributes", {}).get("hdlname", name).split()
+            wrapper = re.search(r"bnc_ram_1(p|r1w)\.sv:", source) is not None
+            if wrapper and (size * width > MACRO_MIN_BITS or "g_array" not in path):
+                misplaced.append((".".join(path), size, width))
             if size * width > MACRO_MIN_BITS:
-                arrays.append((module, size, width, int(cell["parameters"]["WR_PORTS"], 2)))
-    return arrays
+                arrays.append((module, ".".join(path), size, width,
+                               int(cell["parameters"]["WR_PORTS"], 2)))
+    return arrays, misplaced
 
 
 def macro_instances(netlist, unit):
@@ -151,18 +166,18 @@ def main():
             cells, area, macros, macro_area = parse_stat(
                 read(work / "reports" / base / "synth_stat.txt"), unit)
             timing = parse_timing(read(work / "logs" / base / "sta_synth.log"), unit)
-            arrays = flop_arrays(work / "results" / base / "mem.json", unit)
+            arrays, misplaced = flop_arrays(work / "results" / base / "mem.json", unit)
             netlist = work / "results" / base / "1_2_yosys.v"
             read(netlist)
             instances = macro_instances(netlist, unit)
         except Missing as error:
             failures.append(str(error))
             continue
-        for module, size, width, writes in arrays:
+        for module, path, size, width, writes in arrays:
             kind = "ROM" if writes == 0 else "array"
-            print(f"note: {unit} keeps a {size}x{width} {kind} in logic ({module})")
-            if module.startswith("bnc_ram_1"):
-                failures.append(f"{unit}: RAM wrapper {module} holds {size}x{width} in flip-flops")
+            print(f"note: {unit} keeps a {size}x{width} {kind} in logic ({module}, {path})")
+        for path, size, width in misplaced:
+            failures.append(f"{unit}: RAM wrapper array {path} holds {size}x{width} in flip-flops")
         for (wrapper, name), (names, count) in sorted(instances.items()):
             print(f"instance {unit} {wrapper} x{len(names)} {name} {count // len(names)} each")
         gigabytes, wall = peak_memory(work / f"{unit}.time")
