@@ -62,6 +62,21 @@ module bnc_rr_gather
   open_t [LLR_LANES-1:0] state_out;
   logic [LLR_LANES-1:0][POSITION_W-1:0] position;
   row_llrs_t [LLR_LANES-1:0][ROWS_MAX-1:0] gathered;
+
+  typedef logic [ROWS_MAX-1:0][LLR_W-1:0] column_llrs_t;
+
+  typedef struct packed {
+    logic                  valid;
+    context_t              target;
+    logic [POSITION_W-1:0] position;
+    column_llrs_t          llr;
+  } column_write_t;
+
+  logic [LLR_LANES-1:0] read_enable;
+  context_t [LLR_LANES-1:0] read_context;
+  column_llrs_t [LLR_LANES-1:0][LLR_LANES-1:0][WORD_LLRS-1:0] stored;
+  logic [CONTEXTS-1:0][WORD_LLRS-1:0] lane1_wrote_r;
+  column_write_t [LLR_LANES-1:0] written_r;
   beat_record_t beat_record;
   logic beat_push;
 
@@ -237,27 +252,89 @@ module bnc_rr_gather
     end
   end
 
-  // Write-combining buffers, one array per row. They stay in flops because both lanes
-  // write and a completed group reads whole rows in the same cycle.
-  for (genvar row = 0; row < ROWS_MAX; row++) begin : g_row
-    row_llrs_t [CONTEXTS-1:0] wcb_r;
+  // Write-combining buffers. Every lane writes its own set of arrays and every lane reads
+  // its own copy of each, so two columns go in and two groups come out in one cycle. A
+  // group's read is issued as its last column is accepted, one cycle ahead of the record.
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      read_enable[lane] = accept && i_llr[lane].valid &&
+          (i_llr[lane].column[POSITION_W-1:0] == '1 || i_llr[lane].last);
+      read_context[lane] = context_of(i_llr[lane].job, i_llr[lane].extra);
+    end
+  end
 
-    always_ff @(posedge i_clk) begin
+  for (genvar writer = 0; writer < LLR_LANES; writer++) begin : g_writer
+    for (genvar reader = 0; reader < LLR_LANES; reader++) begin : g_reader
+      for (genvar slot = 0; slot < WORD_LLRS; slot++) begin : g_slot
+        // each array is far below the macro size limit, but all of them in flops with
+        // their context selects took several times the area of their macros
+        bnc_ram_1r1w #(
+            .DEPTH        (CONTEXTS),
+            .WIDTH        ($bits(column_llrs_t)),
+            .OUT_REG      (1'b0),
+            .ALWAYS_MACROS(1'b1)
+        ) u_ram (
+            .i_clk  (i_clk),
+            .i_we   (store[writer] && position[writer] == POSITION_W'(slot)),
+            .i_waddr(contexts[writer]),
+            .i_wdata(beat_r[writer].llr),
+            .i_re   (read_enable[reader]),
+            .i_raddr(read_context[reader]),
+            .o_rdata(stored[writer][reader][slot])
+        );
+      end
+    end
+  end
+
+  // lane of the last write to every buffer position
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane1_wrote_r <= '0;
+    end else begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         if (store[lane]) begin
-          wcb_r[contexts[lane]][position[lane]] <= beat_r[lane].llr[row];
+          lane1_wrote_r[contexts[lane]][position[lane]] <= lane == 1;
         end
       end
     end
+  end
 
-    // words of a completed group, with this beat's own columns merged in
-    always_comb begin
+  // The read of a group misses the columns written in the cycle it was issued, because a
+  // read of the row being written returns the old row. Those columns are kept for a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      written_r <= '0;
+    end else begin
       for (int lane = 0; lane < LLR_LANES; lane++) begin
-        gathered[lane][row] = wcb_r[contexts[lane]];
-        if (lane == 1 && store[0] && context0 == context1) begin
-          gathered[lane][row][position[0]] = beat_r[0].llr[row];
+        written_r[lane].valid <= store[lane];
+        written_r[lane].target <= contexts[lane];
+        written_r[lane].position <= position[lane];
+        written_r[lane].llr <= beat_r[lane].llr;
+      end
+    end
+  end
+
+  // words of a completed group, with the last cycle's and this beat's columns merged in
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      column_llrs_t [WORD_LLRS-1:0] group_columns;
+      for (int slot = 0; slot < WORD_LLRS; slot++) begin
+        group_columns[slot] = lane1_wrote_r[contexts[lane]][slot] ?
+            stored[1][lane][slot] : stored[0][lane][slot];
+      end
+      for (int older = 0; older < LLR_LANES; older++) begin
+        if (written_r[older].valid && written_r[older].target == contexts[lane]) begin
+          group_columns[written_r[older].position] = written_r[older].llr;
         end
-        gathered[lane][row][position[lane]] = beat_r[lane].llr[row];
+      end
+      if (lane == 1 && store[0] && context0 == context1) begin
+        group_columns[position[0]] = beat_r[0].llr;
+      end
+      group_columns[position[lane]] = beat_r[lane].llr;
+      for (int row = 0; row < ROWS_MAX; row++) begin
+        for (int slot = 0; slot < WORD_LLRS; slot++) begin
+          gathered[lane][row][slot] = group_columns[slot][row];
+        end
       end
     end
   end
@@ -387,6 +464,10 @@ module bnc_rr_gather
         take[lane] |-> beat_r[lane].columns != '0 && beat_r[lane].column < beat_r[lane].columns);
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         take[lane] |-> beat_r[lane].last == (beat_r[lane].column == beat_r[lane].columns - 1'b1));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        store[lane] && group_done[lane] |-> $past(
+        {read_enable[lane], read_context[lane]}
+    ) == {1'b1, contexts[lane]});
   end
 
 endmodule
