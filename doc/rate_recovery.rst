@@ -131,6 +131,25 @@ load of an aborted job, first beat after abort     ``drop`` set on every beat
 HARQ read with an error beat                       prior discarded, channel LLRs alone
 ================================================== ===============================================================
 
+Storage
+-------
+
+Every array of the unit sits behind the RAM wrappers. The three large stores are listed below with the macros that the layout build (``BNC_ASAP7_MACROS``) gives them. The codeword table, the page links, the free list and the queues follow the wrappers' size rule.
+
+============================== ======================= ================== ================================
+Array                          Wrapper                 Words x bits       Macros in the layout build
+============================== ======================= ================== ================================
+LLR memory                     ``bnc_ram_1p``, 8       2048 x 96          3 ``fakeram7_2048x39`` each
+combine buffer                 ``bnc_ram_1r1w``, 16    20 x 192           3 ``fakeregfile_64x64`` each
+write-combining buffers        ``bnc_ram_1r1w``, 64    33 x 48            1 ``fakeregfile_64x64`` each
+============================== ======================= ================== ================================
+
+Word w of the combine buffer (positions 16 w to 16 w + 15) is held in bank w mod 16 at row floor(w / 16). The column output reads sixteen consecutive words in one cycle, one from every bank, and the accumulation reads two adjacent words and writes two per cycle, so every bank has one read and one write port. The accumulation writes a sum three cycles after it reads the word and takes the sums still in flight from its own registers, so it never depends on what a read of the row being written returns.
+
+The write-combining buffers hold one column of 8 LLRs per context (33 words) and word position (16 arrays). Both lanes write a column and both can complete a group in one cycle, so every lane writes its own set of 16 arrays and every lane reads its own copy of both sets, which makes 64 arrays. A flag per context and position records which lane wrote last and selects between the two sets. A group is read in the cycle its last column is accepted, one cycle before its record is built, and the columns written in that cycle are taken from a register.
+
+The banks of the combine buffer (3,840 bits) and the write-combining arrays (1,584 bits) lie below the wrappers' 4,096-bit rule, and their instances set ``ALWAYS_MACROS`` to place them in macros anyway. Held in flip-flops with their selects, they had taken about 345,000 and 219,000 cells in ``make synth``.
+
 Timing
 ------
 
