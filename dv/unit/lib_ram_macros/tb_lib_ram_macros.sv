@@ -1,6 +1,6 @@
 module tb_lib_ram_macros;
 
-  localparam int LANES = 14;
+  localparam int LANES = 15;
   localparam int WATCHDOG_CYCLES = 100_000;
 
   logic clk = 1'b0;
@@ -177,11 +177,29 @@ module tb_lib_ram_macros;
       .o_done(done[13])
   );
 
-  // the small array must sit in macros, not in the flop branch
+  // one fakeregfile_64x64 below the size limit, depth not a power of two
+  tb_lib_ram_lane #(
+      .TWO_PORT(1'b1),
+      .DEPTH(33),
+      .WIDTH(48),
+      .OUT_REG(1'b0),
+      .ALWAYS_MACROS(1'b1),
+      .SEED(32'hf0f)
+  ) u_lane14 (
+      .i_clk (clk),
+      .o_done(done[14])
+  );
+
+  // the small arrays must sit in macros, not in the flop branch
   initial begin
     if (u_lane13.g_two_port.u_dut.g_macros.u_macros.SLICES != 3 ||
         u_lane13.g_two_port.u_dut.g_macros.u_macros.SHAPE != bnc_ram_macro_pkg::REGFILE_64X64) begin
       $fatal(1, "20 x 192 array not tiled with three fakeregfile_64x64 macros");
+    end
+    if (u_lane14.g_two_port.u_dut.g_macros.u_macros.SLICES != 1 ||
+        u_lane14.g_two_port.u_dut.g_macros.u_macros.BANKS != 1 ||
+        u_lane14.g_two_port.u_dut.g_macros.u_macros.SHAPE != bnc_ram_macro_pkg::REGFILE_64X64) begin
+      $fatal(1, "33 x 48 array not placed in one fakeregfile_64x64 macro");
     end
   end
 
