@@ -22,7 +22,8 @@ fi
 rm -f build/model_tests.result
 if [ -d dv/model/tests ]; then
   (
-    if $python -m pytest -q dv/model/tests > build/model_tests.log 2>&1; then
+    if /usr/bin/time -a -o build/steps.log -f "pytest model %e %U %S" \
+        $python -m pytest -q --durations=25 dv/model/tests > build/model_tests.log 2>&1; then
       echo PASS > build/model_tests.result
     else
       echo FAIL > build/model_tests.result

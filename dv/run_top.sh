@@ -32,10 +32,22 @@ if [ "$name" != --build ]; then
 fi
 status=FAIL
 
+# each step appends its wall, user and system seconds to build/steps.log
+steps=${STEP_LOG:-$PWD/build/steps.log}
+step() {
+  local label=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -a -o "$steps" -f "$label %e %U %S" "$@"
+  else
+    "$@"
+  fi
+}
+
 # one build serves every top-level test
 if [ ! -x "$obj/tb_top" ]; then
   mkdir -p "$obj"
-  flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j 4 \
+  step "top_build $name" flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j 4 \
     $coverage_build -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > $build_log 2>&1"
 fi
 if [ "$name" = --build ]; then
@@ -45,16 +57,16 @@ fi
 
 if [ ! -x "$obj/tb_top" ]; then
   echo "build failed" > "$out/run.log"
-elif ! $python "$generator" "$out" "${options[@]}" > "$out/gen.log" 2>&1; then
+elif ! step "top_gen $name" $python "$generator" "$out" "${options[@]}" > "$out/gen.log" 2>&1; then
   echo "generator failed" > "$out/run.log"
-elif timeout ${TOP_TIMEOUT:-3000} "$obj/tb_top" +outdir="$out" "${plusargs[@]}" "${coverage_run[@]}" > "$out/run.log" 2>&1 \
+elif step "top_sim $name" timeout ${TOP_TIMEOUT:-3000} "$obj/tb_top" +outdir="$out" "${plusargs[@]}" "${coverage_run[@]}" > "$out/run.log" 2>&1 \
     && grep -q '^TEST PASSED' "$out/run.log"; then
   status=PASS
 fi
 
 # a generator that leaves post_check in the test folder also checks the run's monitor logs
 if [ "$status" = PASS ] && [ -f "$out/post_check" ] \
-    && ! $python "$generator" "$out" --check > "$out/check.log" 2>&1; then
+    && ! step "top_check $name" $python "$generator" "$out" --check > "$out/check.log" 2>&1; then
   status=FAIL
 fi
 

@@ -10,6 +10,18 @@ obj=$out/obj
 mkdir -p "$out"
 rm -f "$out/result"
 
+# each step appends its wall, user and system seconds to build/steps.log
+steps=${STEP_LOG:-$PWD/build/steps.log}
+step() {
+  local label=$1
+  shift
+  if [ -x /usr/bin/time ]; then
+    /usr/bin/time -a -o "$steps" -f "$label %e %U %S" "$@"
+  else
+    "$@"
+  fi
+}
+
 # COVERAGE=1 builds an instrumented copy beside the plain one
 coverage_build=()
 coverage_run=()
@@ -21,13 +33,13 @@ if [ -n "${COVERAGE:-}" ]; then
 fi
 
 status=FAIL
-if [ -f "$dir/gen.py" ] && ! $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1; then
+if [ -f "$dir/gen.py" ] && ! step "unit_gen $name" $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1; then
   echo "gen.py failed" >> "$out/gen.log"
-elif ! verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
+elif ! step "unit_build $name" verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
     "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
     > "$out/build.log" 2>&1; then
   echo "build failed" >> "$out/build.log"
-elif built=$SECONDS && ! (timeout 1800 "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
+elif built=$SECONDS && ! (step "unit_run $name" timeout 1800 "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
     +seed="$seed" "${coverage_run[@]}" > "$out/run.log" 2>&1); then
   :
 elif grep -q '^TEST PASSED' "$out/run.log"; then

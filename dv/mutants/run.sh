@@ -39,7 +39,8 @@ run_one() {
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   NEW="$indent$new" LINE=$line awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
-  (cd "$copy" && dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
+  (cd "$copy" && /usr/bin/time -a -o "$root/build/steps.log" -f "mutant $id $test %e %U %S" \
+    dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
   if [ -f "$copy/build/unit/$test/build.log" ] && grep -q "build failed" "$copy/build/unit/$test/build.log"; then
     echo "$id NO_BUILD"
   elif [ "$(cat "$copy/build/unit/$test/result" 2>/dev/null)" = PASS ]; then
