@@ -14,16 +14,26 @@ if [ -f dv/tests/top/tests.txt ]; then
   done < dv/tests/top/tests.txt
 fi
 
+# One pool slot per core, fewer where memory is short, because a slot can
+# hold a C++ compile or a simulation of up to about 1.5 GB.
+memory=$(awk '/^MemAvailable:/ { print int($2 / 1500000) }' /proc/meminfo 2> /dev/null)
+slots=$jobs
+if [ -n "$memory" ] && [ "$memory" -lt "$slots" ]; then
+  slots=$((memory > 0 ? memory : 1))
+fi
+export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
+
 # The shared top-level build is the longest single step, so it starts at once
-# beside the unit tests, and the model self-tests run beside both.
+# with every core, and the model self-tests run beside it.
 if [ ${#top_tests[@]} -gt 0 ]; then
   dv/run_top.sh --build &
 fi
 rm -f build/model_tests.result
 if [ -d dv/model/tests ]; then
   (
-    if /usr/bin/time -a -o build/steps.log -f "pytest model %e %U %S" \
-        $python -m pytest -q --durations=25 dv/model/tests > build/model_tests.log 2>&1; then
+    timer=()
+    [ -x /usr/bin/time ] && timer=(/usr/bin/time -a -o build/steps.log -f "pytest model %e %U %S %M")
+    if "${timer[@]}" $python -m pytest -q --durations=25 dv/model/tests > build/model_tests.log 2>&1; then
       echo PASS > build/model_tests.result
     else
       echo FAIL > build/model_tests.result
@@ -31,7 +41,11 @@ if [ -d dv/model/tests ]; then
   ) &
 fi
 
-# one pool takes the unit tests and then the top-level tests, which wait for their build
+# The pool takes the longest jobs first, so the last ones to finish are short.
+# The top-level tests follow the unit tests, which keep the pool busy while
+# the top-level build runs.
+long_units="scheduler bfm front_chest"
+long_tops="top_full top_load_short top_fair_short top_ic top_release"
 run_one() {
   if [ "$1" = unit ]; then
     dv/run_unit.sh "$2" "${SEED:-1}"
@@ -42,11 +56,24 @@ run_one() {
 }
 export -f run_one
 {
-  printf 'unit %s\n' "$@"
+  for name in $long_units; do
+    if printf '%s\n' "$@" | grep -qx "$name"; then
+      echo "unit $name"
+    fi
+  done
+  for name in "$@"; do
+    grep -qw -- "$name" <<< "$long_units" || echo "unit $name"
+  done
   if [ ${#top_tests[@]} -gt 0 ]; then
-    grep -v -e '^#' -e '^[[:space:]]*$' dv/tests/top/tests.txt | sed 's/^/top /'
+    grep -v -e '^#' -e '^[[:space:]]*$' dv/tests/top/tests.txt > build/top_tests.txt
+    for name in $long_tops; do
+      grep "^$name " build/top_tests.txt | sed 's/^/top /'
+    done
+    for name in "${top_tests[@]}"; do
+      grep -qw -- "$name" <<< "$long_tops" || grep "^$name " build/top_tests.txt | sed 's/^/top /'
+    done
   fi
-} | OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 xargs -P "$(((jobs + 1) / 2))" -L 1 bash -c 'run_one "$@"' _
+} | OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 xargs -P "$slots" -L 1 bash -c 'run_one "$@"' _
 wait
 
 results=()

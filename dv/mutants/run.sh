@@ -39,8 +39,9 @@ run_one() {
   indent=$(sed -n "${line}p" "$copy/$file" | sed 's/[^[:space:]].*//')
   NEW="$indent$new" LINE=$line awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
-  (cd "$copy" && /usr/bin/time -a -o "$root/build/steps.log" -f "mutant $id $test %e %U %S" \
-    dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
+  local timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -a -o "$root/build/steps.log" -f "mutant $id $test %e %U %S %M")
+  (cd "$copy" && "${timer[@]}" dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
   if [ -f "$copy/build/unit/$test/build.log" ] && grep -q "build failed" "$copy/build/unit/$test/build.log"; then
     echo "$id NO_BUILD"
   elif [ "$(cat "$copy/build/unit/$test/result" 2>/dev/null)" = PASS ]; then
@@ -52,14 +53,30 @@ run_one() {
 export -f run_one
 export work root
 
+# one slot per core, fewer where memory is short, and one compiler per build
+memory=$(awk '/^MemAvailable:/ { print int($2 / 1500000) }' /proc/meminfo 2> /dev/null)
+slots=$jobs
+if [ -n "$memory" ] && [ "$memory" -lt "$slots" ]; then
+  slots=$((memory > 0 ? memory : 1))
+fi
+export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
+
+# rows whose test builds longest go first
+long_tests="scheduler"
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
+  rank=9
+  if grep -qw -- "$test" <<< "$long_tests"; then
+    rank=0
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$rank" "$id" "$file" "$line" "$kind" "$old" "$new" "$test"
+done | sort -s -t$'\t' -k1,1n | cut -f2- | while IFS=$'\t' read -r id file line kind old new test; do
   if [ -n "$only" ] && ! grep -qw -- "$id" <<< "$only"; then
     continue
   fi
   if grep -qx "$test" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 6 -P "$(( (jobs + 1) / 2 ))" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
+done | xargs -0 -n 6 -P "$slots" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
 
 cat "$work/results.txt"
 total=$(wc -l < "$work/results.txt")
