@@ -147,25 +147,57 @@ The following have no test yet, because the logic they need is not built or the 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test`` and ``make mutants`` in turn beside them. Elab is one single-threaded Yosys process, so it costs the tests about one core. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
+``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test`` and ``make mutants`` in turn beside them. Elab is one single-threaded Yosys process, so starting it first keeps it off the end of the run. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
 
-``dv/run_tests.sh`` starts the shared top-level build and the model self-tests at once, because the top-level build is the longest single step. The unit tests and then the top-level tests go through one pool of (JOBS + 1) / 2 slots, so the first top-level tests start as soon as the last unit tests are dispatched and the build is done. Each test writes its wall time (build and run for a unit test) and the CPU time of its processes to ``build/unit/<name>/time`` or ``build/top/<name>/time``.
+Every step (a generator, a build, a simulation, a check, the model self-tests, a mutant, lint and elab) appends one line to ``build/steps.log`` with its label, wall time, user and system CPU seconds and peak memory in kilobytes, taken with ``/usr/bin/time``. ``.ci/run`` ends with the CPU seconds of each kind of step and their total, which is the figure to compare with the cores of a CI host.
 
-Lint and the unit test were timed with ``/usr/bin/time`` and elab with Yosys's per-pass report (``yosys -d``), on a host whose load average stayed between 35 and 60 on 8 cores, so wall times are several times the CPU times and only the CPU times below are meaningful.
+Scheduling
+~~~~~~~~~~
 
-============================================= =================== ===============================================
-Step                                          CPU time            Run
-============================================= =================== ===============================================
-``make lint``                                 23 s (77 s wall)    Verilator and slang on the whole design
-``make elab``                                 281 s (493 s wall)  whole design, flattened by read_slang
-``make unit-scheduler``, plain                297 s (1153 s wall) on two cores (``taskset -c 0,1``), build 1132 s
-``bnc_cw_table`` alone, as written            104 s               the passes of ``make elab``
-``bnc_cw_table`` alone, one process per entry 20 s                the same passes, on a copy
-============================================= =================== ===============================================
+``JOBS`` sets the number of cores and defaults to ``nproc``, which follows ``taskset``. ``dv/run_tests.sh`` and ``dv/mutants/run.sh`` run one job per core, but no more than one per 1.5 GB of available memory at their start, and each unit build in their pools compiles with one process (``VERILATOR_JOBS=1``). The shared top-level build starts first, beside the pool, with ``JOBS`` compilers, because every top-level test waits for it. The pools take the longest jobs first: the scheduler, bus-functional model and channel estimator unit tests, then the remaining unit tests, then the full-size, load, fairness and interference-cancellation top-level tests ahead of the others, and in the mutant stage the scheduler's rows.
 
-Of the 281 s of ``make elab``, the largest passes are ``check`` (107 s), ``opt_clean`` (47 s), ``proc_prune`` (42 s), ``proc_mux`` (36 s), ``opt_expr`` (27 s) and parsing (15 s). read_slang flattens the design, which after ``proc`` holds 257,000 cells, 144,000 of them multiplexers. The codeword table (``bnc_cw_table``, 512 entries) is 100,000 of those cells and 27,661 of the processes' signals, and it takes 54 s of ``proc_prune`` and 35 s of ``proc_mux`` when read alone, because its whole update is one ``always_ff`` with a 512-iteration loop. A copy of the module with the same statements in one ``always_ff`` per entry of a generate loop takes 20 s in all, which would bring ``make elab`` to about 200 s of CPU time. The module itself is unchanged. Leaving ``proc_prune`` out makes ``proc_mux`` run for more than six minutes, so the pass order stays as it is. Mapping ``$bmux`` and ``$demux`` cells before ``check`` was tried on the saved netlist and did not finish, because the host ran out of memory.
+A C++ compile of the generated model peaks at about 650 MB, the top-level build at ``-O0`` at 780 MB, and ``make elab`` at more than 2 GB. On two cores the pool, the top-level build and elab are expected to need about 6 GB together.
 
-A CI host with two cores needs at least half the summed CPU time of all stages. Lint and elab add about five minutes of one core. The CPU totals of ``make test`` and ``make mutants`` were not measured, because no full run of either finished on the loaded host, so no two-core figure is given for them. The mutant stage repeats a whole unit build for each of its 40 rows, and a scheduler build alone takes about 280 s of CPU time.
+C++ optimization
+~~~~~~~~~~~~~~~~
+
+Unit models are compiled at ``-O0`` (``UNIT_CXX_OPT``), because a unit test's build costs far more CPU time than its run. The top-level model keeps Verilator's ``-Os`` (``TOP_CXX_OPT``), because its 39 simulations together cost more than its build. The Verilator runtime library is compiled at ``-Os`` in both.
+
+ccache keeps every compiled object of the generated model under ``build/ccache``. A mutant's copy is built with the same flags and relative paths as its unit test, so only the files that hold the mutated line are compiled again. For the ``detect_pass`` row M41 the build took 10.5 s of CPU time against 48 s for the first build of the unit (12 of its 14 objects came from the cache).
+
+Figures
+~~~~~~~
+
+The figures below are CPU seconds (user and system) from ``build/steps.log`` and ``/usr/bin/time``, taken on a host whose load average stayed between 35 and 55 on 8 cores with less than 5 GB of memory free. Wall times there were 3 to 20 times the CPU times and are not given. System time was inflated by memory pressure, so the user time is given beside it where the difference matters.
+
+=================================== ========================= ========================================
+Step                                CPU time                  Note
+=================================== ========================= ========================================
+``make lint``                       34 s
+``make elab``                       more than 225 s           killed by the host's out-of-memory handler in ``check``
+model self-tests (pytest)           49 s                      215 cases
+Verilator runtime library           20 s                      once per cache, ``-Os``
+unit builds at ``-Os``              30 to 94 s user           bfm 94, front_chest 87, front_chest_boundary 77, detect_demap 47, dma 44, detect_pass 30, detect_sweep 30
+unit runs at ``-Os``                0 to 27 s each            scheduler 27, front_ingress 11, ldpc 8, all others under 4
+unit generators                     0 to 6 s each             detect_demap 6, front_chest 4
+scheduler unit, ``-Os``             704 s build, 27 s run     27 MB of generated C++, logs of an earlier run
+scheduler unit, ``-O0``             131 s build, 278 s run    168 s of the run is user time
+front_chest build, ``-O0``          46 s
+detect_pass build, ``-O0``          48 s                      28 s without the runtime library
+mutant build of M41, ``-O0``        10.5 s                    with the cache of its unit build
+top-level build, ``-O0``            207 s                     55 MB of generated C++
+top-level generators                0.4 to 3 s each
+top-level simulations, ``-Os``      10 to 27 s each           nine tests, logs of an earlier build
+=================================== ========================= ========================================
+
+The top-level build at ``-Os`` was not completed on this host. At the scheduler's rate of 26 s per megabyte of generated C++ it is about 1,400 s. ``top_full``, ``top_fair_short`` and ``top_release`` were not timed.
+
+Two cores
+~~~~~~~~~
+
+From the figures above, one ``.ci/run`` needs about 6,400 s of CPU time: the top-level build about 1,400 s, the 28 unit tests about 1,850 s (builds 1,300 s and runs 490 s), the 39 top-level tests about 900 s, the 40 mutants about 1,900 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the two scheduler rows (about 560 s) and the seven ``front_ingress`` rows (about 500 s) are most of its runs. On two cores this is about 55 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim. No complete run on two cores was made, so this is an estimate and not a measurement.
+
+Compiled at ``-Os`` throughout, the same run comes to about the same total. The unit tests would cost about 450 s more and the mutants about 450 s less, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` is kept for the unit models because it takes the scheduler unit test, the longest job in the pool, from about 730 s to about 410 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
 
 Coverage
 --------
