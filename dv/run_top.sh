@@ -45,14 +45,16 @@ step() {
 }
 
 # One build serves every top-level test. It takes every core, because the
-# tests wait for it. TOP_CXX_OPT sets its C++ optimization.
+# tests wait for it. TOP_CXX_OPT sets its C++ optimization. Verilator would
+# join the C++ files into one per compile job, and gcc at -Os takes more
+# than twice as long on the joined files, so they are kept apart.
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
 fi
 if [ ! -x "$obj/tb_top" ]; then
   mkdir -p "$obj"
   step "top_build $name" flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style \
-    -j ${JOBS:-$(nproc)} -MAKEFLAGS OPT_FAST=${TOP_CXX_OPT:--Os} $coverage_build -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > $build_log 2>&1"
+    -j ${JOBS:-$(nproc)} --output-groups 0 -MAKEFLAGS OPT_FAST=${TOP_CXX_OPT:--Os} $coverage_build -f rtl/bnc_top.f -f dv/tb/tb.f --top-module tb_top -Mdir $obj -o tb_top > $build_log 2>&1"
 fi
 if [ "$name" = --build ]; then
   [ -x "$obj/tb_top" ]

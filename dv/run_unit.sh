@@ -25,7 +25,7 @@ step() {
 # The model's C++ is compiled without optimization, because a unit test's
 # build costs far more CPU time than its run. UNIT_CXX_OPT=-Os restores
 # Verilator's default. ccache, where installed, keeps the runtime library and
-# the files a mutant leaves unchanged.
+# the files a mutant leaves unchanged, as long as the files are not joined.
 cxx_opt=${UNIT_CXX_OPT:--O0}
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
@@ -45,7 +45,7 @@ status=FAIL
 if [ -f "$dir/gen.py" ] && ! step "unit_gen $name" $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1; then
   echo "gen.py failed" >> "$out/gen.log"
 elif ! step "unit_build $name" verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
-    -MAKEFLAGS "OPT_FAST=$cxx_opt" "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
+    --output-groups 0 -MAKEFLAGS "OPT_FAST=$cxx_opt" "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
     > "$out/build.log" 2>&1; then
   echo "build failed" >> "$out/build.log"
 elif built=$SECONDS && ! (step "unit_run $name" timeout 1800 "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
