@@ -156,14 +156,14 @@ Scheduling
 
 ``JOBS`` sets the number of cores and defaults to ``nproc``, which follows ``taskset``. ``dv/run_tests.sh`` and ``dv/mutants/run.sh`` run one job per core, but no more than one per 1.5 GB of available memory at their start, and each unit build in their pools compiles with one process (``VERILATOR_JOBS=1``). The shared top-level build starts first, beside the pool, with ``JOBS`` compilers, because every top-level test waits for it. The pools take the longest jobs first: the scheduler, bus-functional model and channel estimator unit tests, then the remaining unit tests, then the full-size, load, fairness and interference-cancellation top-level tests ahead of the others, and in the mutant stage the scheduler's rows.
 
-A C++ compile of the generated model peaks at about 650 MB, the top-level build at ``-O0`` at 780 MB, and ``make elab`` at more than 2 GB. On two cores the pool, the top-level build and elab are expected to need about 6 GB together.
+A C++ compile of the generated model peaks at about 650 MB, the top-level build at 430 MB (780 MB at ``-O0``), and ``make elab`` at more than 2 GB. On two cores the pool, the top-level build and elab are expected to need about 6 GB together.
 
 C++ optimization
 ~~~~~~~~~~~~~~~~
 
-Unit models are compiled at ``-O0`` (``UNIT_CXX_OPT``), because a unit test's build costs far more CPU time than its run. The top-level model keeps Verilator's ``-Os`` (``TOP_CXX_OPT``), because its 39 simulations together cost more than its build. The Verilator runtime library is compiled at ``-Os`` in both.
+Unit models are compiled at ``-O0`` (``UNIT_CXX_OPT``), because a unit test's build costs far more CPU time than its run. The top-level model keeps Verilator's ``-Os`` (``TOP_CXX_OPT``), because its simulations run about ten times slower at ``-O0``, which would cost far more than the 530 s that ``-O0`` saves on its build. The Verilator runtime library is compiled at ``-Os`` in both.
 
-ccache keeps every compiled object of the generated model under ``build/ccache``. A mutant's copy is built with the same flags and relative paths as its unit test, so only the files that hold the mutated line are compiled again. For the ``detect_pass`` row M41 the build took 10.5 s of CPU time against 48 s for the first build of the unit (12 of its 14 objects came from the cache).
+ccache keeps every compiled object of the generated model under ``build/ccache``. A mutant's copy is built with the same flags and relative paths as its unit test, so only the files that hold the mutated line are compiled again. Verilator would join its C++ files into one per compile job (one in all for a unit build in the pool), which would leave nothing to reuse, so every build passes ``--output-groups 0``. For the ``detect_pass`` row M41 the build took 10.5 s of CPU time against 48 s for the first build of the unit (12 of its 14 objects came from the cache).
 
 Figures
 ~~~~~~~
@@ -180,24 +180,26 @@ Verilator runtime library           20 s                      once per cache, ``
 unit builds at ``-Os``              30 to 94 s user           bfm 94, front_chest 87, front_chest_boundary 77, detect_demap 47, dma 44, detect_pass 30, detect_sweep 30
 unit runs at ``-Os``                0 to 27 s each            scheduler 27, front_ingress 11, ldpc 8, all others under 4
 unit generators                     0 to 6 s each             detect_demap 6, front_chest 4
-scheduler unit, ``-Os``             704 s build, 27 s run     27 MB of generated C++, logs of an earlier run
-scheduler unit, ``-O0``             131 s build, 278 s run    168 s of the run is user time
+scheduler unit, ``-Os``             720 s build, 20 s run     27 MB of generated C++, one file alone more than 240 s
+scheduler unit, ``-O0``             131 s build, 278 s run    files joined per job, 168 s of the run is user time
 front_chest build, ``-O0``          46 s
 detect_pass build, ``-O0``          48 s                      28 s without the runtime library
 mutant build of M41, ``-O0``        10.5 s                    with the cache of its unit build
-top-level build, ``-O0``            207 s                     55 MB of generated C++
+top-level build, ``-Os``            733 s                     55 MB of generated C++, peak 430 MB
+top-level build, ``-O0``            207 s                     files joined per job
 top-level generators                0.4 to 3 s each
-top-level simulations, ``-Os``      10 to 27 s each           nine tests, logs of an earlier build
+top-level simulations, ``-Os``      8 to 27 s each            top_small 8, top_iso_invalid 9.5, and nine tests in the logs of an earlier build
+top_small simulation, ``-O0``       55 s
 =================================== ========================= ========================================
 
-The top-level build at ``-Os`` was not completed on this host. At the scheduler's rate of 26 s per megabyte of generated C++ it is about 1,400 s. ``top_full``, ``top_fair_short`` and ``top_release`` were not timed.
+``top_full``, ``top_fair_short`` and ``top_release`` were not timed. Apart from ``top_small`` and ``top_iso_invalid``, the top-level simulation figures come from an earlier build of the design.
 
 Two cores
 ~~~~~~~~~
 
-From the figures above, one ``.ci/run`` needs about 6,400 s of CPU time: the top-level build about 1,400 s, the 28 unit tests about 1,850 s (builds 1,300 s and runs 490 s), the 39 top-level tests about 900 s, the 40 mutants about 1,900 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the two scheduler rows (about 560 s) and the seven ``front_ingress`` rows (about 500 s) are most of its runs. On two cores this is about 55 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim. No complete run on two cores was made, so this is an estimate and not a measurement.
+From the figures above, one ``.ci/run`` needs about 5,400 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,850 s (builds 1,300 s and runs 490 s), the 39 top-level tests about 600 s, the 40 mutants about 1,900 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the two scheduler rows (about 560 s) and the seven ``front_ingress`` rows (about 500 s) are most of its runs. On two cores this is about 45 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim. No complete run on two cores was made, so this is an estimate and not a measurement.
 
-Compiled at ``-Os`` throughout, the same run comes to about the same total. The unit tests would cost about 450 s more and the mutants about 450 s less, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` is kept for the unit models because it takes the scheduler unit test, the longest job in the pool, from about 730 s to about 410 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
+Compiled at ``-Os`` throughout, the same run comes to about the same total. The unit tests would cost about 450 s more and the mutants about 450 s less, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` is kept for the unit models because it takes the scheduler unit test, the longest job in the pool, from about 740 s to about 410 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
 
 Coverage
 --------

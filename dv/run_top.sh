@@ -45,9 +45,9 @@ step() {
 }
 
 # One build serves every top-level test. It takes every core, because the
-# tests wait for it. TOP_CXX_OPT sets its C++ optimization. Verilator would
-# join the C++ files into one per compile job, and gcc at -Os takes more
-# than twice as long on the joined files, so they are kept apart.
+# tests wait for it. TOP_CXX_OPT sets its C++ optimization. The C++ files are
+# kept apart rather than joined per compile job, so that after an RTL change
+# ccache compiles only the files that changed.
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
 fi
