@@ -181,7 +181,7 @@ unit builds at ``-Os``              30 to 94 s user           bfm 94, front_ches
 unit runs at ``-Os``                0 to 27 s each            scheduler 27, front_ingress 11, ldpc 8, all others under 4
 unit generators                     0 to 6 s each             detect_demap 6, front_chest 4
 scheduler unit, ``-Os``             720 s build, 20 s run     27 MB of generated C++, one file alone more than 240 s
-scheduler unit, ``-O0``             131 s build, 278 s run    files joined per job, 168 s of the run is user time
+scheduler unit, ``-O0``             112 s build, 108 s run
 front_chest build, ``-O0``          46 s
 detect_pass build, ``-O0``          48 s                      28 s without the runtime library
 mutant build of M41, ``-O0``        10.5 s                    with the cache of its unit build
@@ -197,9 +197,9 @@ top_small simulation, ``-O0``       55 s
 Two cores
 ~~~~~~~~~
 
-From the figures above, one ``.ci/run`` needs about 5,400 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,850 s (builds 1,300 s and runs 490 s), the 39 top-level tests about 600 s, the 40 mutants about 1,900 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the two scheduler rows (about 560 s) and the seven ``front_ingress`` rows (about 500 s) are most of its runs. On two cores this is about 45 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim. No complete run on two cores was made, so this is an estimate and not a measurement.
+From the figures above, one ``.ci/run`` needs about 4,900 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,650 s (builds 1,200 s and runs 400 s), the 39 top-level tests about 600 s, the 40 mutants about 1,550 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the seven ``front_ingress`` rows (about 420 s) and the two scheduler rows (about 220 s) are most of its runs. On two cores this is about 41 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim. No complete run on two cores was made, so this is an estimate and not a measurement.
 
-Compiled at ``-Os`` throughout, the same run comes to about the same total. The unit tests would cost about 450 s more and the mutants about 450 s less, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` is kept for the unit models because it takes the scheduler unit test, the longest job in the pool, from about 740 s to about 410 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
+Compiled at ``-Os`` throughout, the unit tests would cost about 500 s more and the mutants about the same, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` takes the scheduler unit test, the longest job in the pool, from 740 s to 220 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
 
 Coverage
 --------
