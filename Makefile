@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test coverage elab model formal mutants mutants-equiv load synth chest-compare clean unit-%
+.PHONY: all lint test coverage elab model formal formal-ci mutants mutants-equiv load synth chest-compare clean unit-%
 
 all: lint test elab
 
@@ -60,6 +60,10 @@ model:
 
 formal:
 	formal/run.sh
+
+# the unbounded progress proofs of the scheduler units and their simulation, in CI
+formal-ci:
+	formal/run.sh ci
 
 mutants:
 	dv/mutants/run.sh
