@@ -24,6 +24,7 @@ module bnc_chest_layers
   localparam int FLIGHT_DEPTH = 8;
   localparam int RAMP_SHIFT = TWIDDLE_FRAC + DESPREAD_FRAC;
   localparam int RAMP_STAGES = 3;
+  localparam int BLOCK_ANGLE_BITS = BLOCK_LOG2_MAX;
 
   typedef logic signed [LAYER_DATA_W-1:0] layer_data_t;
 
@@ -53,19 +54,21 @@ module bnc_chest_layers
   logic [READ_LATENCY:0] read_valid_r;
   logic [READ_LATENCY:0] read_first_r;
   logic [READ_LATENCY:0][NUM_LAYERS-1:0] read_keep_r;
-  logic [READ_LATENCY:0][ANGLE_W-1:0] read_alpha_r;
+  logic [READ_LATENCY:0][BLOCK_ANGLE_BITS-1:0] read_alpha_r;
   logic [NUM_LAYERS-1:0][2*TAP_W-1:0] window_rdata;
   tap_iq_t [NUM_LAYERS-1:0] window_value_r;
   logic free_r;
   logic [QUARTER_W-1:0] free_width_r;
 
   // layer transforms
-  logic [NUM_LAYERS-1:0] replica_valid;
-  logic [NUM_LAYERS-1:0] replica_first;
+  logic [NUM_LAYERS-1:0][TAP_W-1:0] window_re;
+  logic [NUM_LAYERS-1:0][TAP_W-1:0] window_im;
+  logic replica_valid;
+  logic replica_first;
   layer_data_t [NUM_LAYERS-1:0] replica_re;
   layer_data_t [NUM_LAYERS-1:0] replica_im;
-  logic [NUM_LAYERS-1:0] layer_valid;
-  logic [NUM_LAYERS-1:0] layer_first;
+  logic layer_valid;
+  logic layer_first;
   layer_data_t [NUM_LAYERS-1:0] layer_re;
   layer_data_t [NUM_LAYERS-1:0] layer_im;
 
@@ -89,10 +92,11 @@ module bnc_chest_layers
   logic [QUARTER_W-1:0] ramp_lead_r;
   logic [LOG2_W-1:0] ramp_log2_r[2];
   logic [1:0] ramp_phase_r[2];
-  logic [NUM_LAYERS-1:0][ANGLE_W-1:0] ramp_alpha_r;
+  logic [NUM_LAYERS-1:0][BLOCK_ANGLE_BITS-1:0] ramp_alpha_r;
   ramp_t [TWIDDLE_LATENCY-1:0] post_r;
-  logic [NUM_LAYERS-1:0][1:0] estimate_tag;
-  chan_t [NUM_LAYERS-1:0] estimate;
+  logic [1:0] estimate_tag;
+  logic [NUM_LAYERS-1:0][CHAN_W-1:0] estimate_re;
+  logic [NUM_LAYERS-1:0][CHAN_W-1:0] estimate_im;
   logic [RING_W:0] entry;
   logic wr_valid_r;
   ring_addr_t wr_entry_r;
@@ -185,7 +189,8 @@ module bnc_chest_layers
       read_keep_r[0][layer] <= q_r < read_tag_r.width && 3'(layer) < read_tag_r.num_layers;
     end
     read_keep_r[READ_LATENCY:1] <= read_keep_r[READ_LATENCY-1:0];
-    read_alpha_r[0] <= ANGLE_W'((12'(q_r) * 12'(block_r)) << (4'd12 - read_tag_r.log2_size));
+    read_alpha_r[0] <= BLOCK_ANGLE_BITS'((BLOCK_ANGLE_BITS'(q_r) * BLOCK_ANGLE_BITS'(block_r)) <<
+                                         (LOG2_W'(BLOCK_ANGLE_BITS) - read_tag_r.log2_size));
     read_alpha_r[READ_LATENCY:1] <= read_alpha_r[READ_LATENCY-1:0];
   end
 
@@ -195,43 +200,50 @@ module bnc_chest_layers
     end
   end
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_transform
-    bnc_fft_twiddle #(
-        .WIDTH(TAP_W),
-        .OUT_W(LAYER_DATA_W),
-        .SHIFT(TWIDDLE_FRAC),
-        .TAG_W(2)
-    ) u_replica (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_tag  ({read_valid_r[READ_LATENCY], read_first_r[READ_LATENCY]}),
-        .i_re   (window_value_r[layer].re),
-        .i_im   (window_value_r[layer].im),
-        .i_alpha(read_alpha_r[READ_LATENCY]),
-        .o_tag  ({replica_valid[layer], replica_first[layer]}),
-        .o_re   (replica_re[layer]),
-        .o_im   (replica_im[layer])
-    );
-
-    bnc_fft #(
-        .LOG2_MAX(FFT_LOG2_MAX),
-        .SKIP    (LAYER_SKIP),
-        .IN_W    (LAYER_DATA_W),
-        .GROW    ('0),
-        .SCALE   ('0)
-    ) u_fft (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(replica_valid[layer]),
-        .i_first(replica_first[layer]),
-        .i_re   (replica_re[layer]),
-        .i_im   (replica_im[layer]),
-        .o_valid(layer_valid[layer]),
-        .o_first(layer_first[layer]),
-        .o_re   (layer_re[layer]),
-        .o_im   (layer_im[layer])
-    );
+  // the four layers share one angle, so one table serves them all
+  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_window_value
+    assign window_re[layer] = window_value_r[layer].re;
+    assign window_im[layer] = window_value_r[layer].im;
   end
+
+  bnc_fft_twiddle #(
+      .WIDTH     (TAP_W),
+      .OUT_W     (LAYER_DATA_W),
+      .SHIFT     (TWIDDLE_FRAC),
+      .TAG_W     (2),
+      .ANGLE_BITS(BLOCK_ANGLE_BITS),
+      .LANES     (NUM_LAYERS)
+  ) u_replica (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tag  ({read_valid_r[READ_LATENCY], read_first_r[READ_LATENCY]}),
+      .i_re   (window_re),
+      .i_im   (window_im),
+      .i_alpha({NUM_LAYERS{read_alpha_r[READ_LATENCY]}}),
+      .o_tag  ({replica_valid, replica_first}),
+      .o_re   (replica_re),
+      .o_im   (replica_im)
+  );
+
+  bnc_fft #(
+      .LOG2_MAX(FFT_LOG2_MAX),
+      .SKIP    (LAYER_SKIP),
+      .IN_W    (LAYER_DATA_W),
+      .GROW    ('0),
+      .SCALE   ('0),
+      .LANES   (NUM_LAYERS)
+  ) u_fft (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(replica_valid),
+      .i_first(replica_first),
+      .i_re   (replica_re),
+      .i_im   (replica_im),
+      .o_valid(layer_valid),
+      .o_first(layer_first),
+      .o_re   (layer_re),
+      .o_im   (layer_im)
+  );
 
   bnc_fifo #(
       .WIDTH($bits(chest_block_t)),
@@ -249,10 +261,10 @@ module bnc_chest_layers
   );
 
   // output position: sub-block c, in-block position r, m = c + 4 bitreverse(r)
-  assign flight_pop = layer_valid[0] && layer_first[0] && out_block_r == 2'd3;
+  assign flight_pop = layer_valid && layer_first && out_block_r == 2'd3;
   assign out_tag = flight_pop ? flight_tag : out_tag_r;
-  assign out_position = layer_first[0] ? '0 : out_position_r + 1'b1;
-  assign out_block = layer_first[0] ? out_block_r + 1'b1 : out_block_r;
+  assign out_position = layer_first ? '0 : out_position_r + 1'b1;
+  assign out_block = layer_first ? out_block_r + 1'b1 : out_block_r;
   assign m = 11'(out_block) + 11'({bit_reverse(
       11'(out_position), int'(out_tag.log2_size) - 2
   ), 2'b00});
@@ -262,7 +274,7 @@ module bnc_chest_layers
     if (!i_rst_n) begin
       out_block_r <= 2'd3;
       out_position_r <= '0;
-    end else if (layer_valid[0]) begin
+    end else if (layer_valid) begin
       out_block_r <= out_block;
       out_position_r <= out_position;
     end
@@ -275,8 +287,8 @@ module bnc_chest_layers
   end
 
   always_comb begin
-    ramp_in.valid = layer_valid[0];
-    ramp_in.last = layer_valid[0] && out_block == 2'd3 &&
+    ramp_in.valid = layer_valid;
+    ramp_in.last = layer_valid && out_block == 2'd3 &&
         11'(out_position) == (11'd1 << (out_tag.log2_size - LOG2_W'(2))) - 1'b1;
     ramp_in.keep = m < out_tag.length && !out_tag.lost;
     ramp_in.m = m;
@@ -305,30 +317,30 @@ module bnc_chest_layers
     ramp_phase_r[1] <= ramp_phase_r[0];
     ramp_product_r <= 18'(ramp_r[0].m) * 18'(ramp_lead_r);
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      ramp_alpha_r[layer] <= ANGLE_W'(((~ramp_product_r + 1'b1) & ((18'd1 << ramp_log2_r[1]) - 18'd1)) <<
-                                      (4'd12 - ramp_log2_r[1])) +
-          ANGLE_W'({2'(-(layer * int'(ramp_phase_r[1]))), 10'b0});
+      ramp_alpha_r[layer] <= BLOCK_ANGLE_BITS'(((~ramp_product_r + 1'b1) & ((18'd1 << ramp_log2_r[1]) - 18'd1)) <<
+                                               (LOG2_W'(BLOCK_ANGLE_BITS) - ramp_log2_r[1])) +
+          BLOCK_ANGLE_BITS'({2'(-(layer * int'(ramp_phase_r[1]))), (BLOCK_ANGLE_BITS - 2)'(0)});
     end
   end
 
-  for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_ramp
-    bnc_fft_twiddle #(
-        .WIDTH(LAYER_DATA_W),
-        .OUT_W(CHAN_W),
-        .SHIFT(RAMP_SHIFT),
-        .TAG_W(2)
-    ) u_ramp (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_tag  ({ramp_r[RAMP_STAGES-1].valid, ramp_r[RAMP_STAGES-1].last}),
-        .i_re   (ramp_re_r[RAMP_STAGES-1][layer]),
-        .i_im   (ramp_im_r[RAMP_STAGES-1][layer]),
-        .i_alpha(ramp_alpha_r[layer]),
-        .o_tag  (estimate_tag[layer]),
-        .o_re   (estimate[layer].re),
-        .o_im   (estimate[layer].im)
-    );
-  end
+  bnc_fft_twiddle #(
+      .WIDTH     (LAYER_DATA_W),
+      .OUT_W     (CHAN_W),
+      .SHIFT     (RAMP_SHIFT),
+      .TAG_W     (2),
+      .ANGLE_BITS(BLOCK_ANGLE_BITS),
+      .LANES     (NUM_LAYERS)
+  ) u_ramp (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_tag  ({ramp_r[RAMP_STAGES-1].valid, ramp_r[RAMP_STAGES-1].last}),
+      .i_re   (ramp_re_r[RAMP_STAGES-1]),
+      .i_im   (ramp_im_r[RAMP_STAGES-1]),
+      .i_alpha(ramp_alpha_r),
+      .o_tag  (estimate_tag),
+      .o_re   (estimate_re),
+      .o_im   (estimate_im)
+  );
 
   always_ff @(posedge i_clk) begin
     post_r <= {post_r[TWIDDLE_LATENCY-2:0], ramp_r[RAMP_STAGES-1]};
@@ -339,8 +351,8 @@ module bnc_chest_layers
       wr_valid_r <= 1'b0;
       written_r  <= 1'b0;
     end else begin
-      wr_valid_r <= estimate_tag[0][1] && post_r[TWIDDLE_LATENCY-1].keep;
-      written_r  <= estimate_tag[0][1] && estimate_tag[0][0];
+      wr_valid_r <= estimate_tag[1] && post_r[TWIDDLE_LATENCY-1].keep;
+      written_r  <= estimate_tag[1] && estimate_tag[0];
     end
   end
 
@@ -348,7 +360,9 @@ module bnc_chest_layers
     wr_entry_r   <= post_r[TWIDDLE_LATENCY-1].entry;
     wr_antenna_r <= post_r[TWIDDLE_LATENCY-1].antenna;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      wr_data_r[layer] <= (3'(layer) < post_r[TWIDDLE_LATENCY-1].num_layers) ? estimate[layer] : '0;
+      wr_data_r[layer] <= (3'(layer) < post_r[TWIDDLE_LATENCY-1].num_layers) ?
+      '{re: estimate_re[layer], im: estimate_im[layer]}
+      : '0;
     end
   end
 
@@ -363,11 +377,11 @@ module bnc_chest_layers
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flight_pop |-> flight_valid);
 
-  // the four layer pipelines run in step
-  for (genvar layer = 1; layer < NUM_LAYERS; layer++) begin : g_step_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        layer_valid[layer] == layer_valid[0] && layer_first[layer] == layer_first[0] &&
-        estimate_tag[layer] == estimate_tag[0]);
-  end
+  // the replica and ramp angles are whole multiples of 2 pi / 1024
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      read_valid_r[0] |-> read_tag_r.log2_size <= LOG2_W'(BLOCK_LOG2_MAX));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ramp_r[1].valid |-> ramp_log2_r[1] <= LOG2_W'(BLOCK_LOG2_MAX));
 
 endmodule

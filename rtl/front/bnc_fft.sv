@@ -6,18 +6,19 @@ module bnc_fft
     parameter int IN_W = 20,
     parameter logic [LOG2_MAX-1:0] GROW = '0,
     parameter logic [LOG2_MAX-1:0] SCALE = '1,
+    parameter int LANES = 1,
     localparam int OUT_W = IN_W + count_ones(32'(GROW))
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  logic                    i_first,
-    input  logic signed [ IN_W-1:0] i_re,
-    input  logic signed [ IN_W-1:0] i_im,
-    output logic                    o_valid,
-    output logic                    o_first,
-    output logic signed [OUT_W-1:0] o_re,
-    output logic signed [OUT_W-1:0] o_im
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic                        i_first,
+    input  logic [LANES-1:0][ IN_W-1:0] i_re,
+    input  logic [LANES-1:0][ IN_W-1:0] i_im,
+    output logic                        o_valid,
+    output logic                        o_first,
+    output logic [LANES-1:0][OUT_W-1:0] o_re,
+    output logic [LANES-1:0][OUT_W-1:0] o_im
 );
 
   localparam int LATENCY = fft_latency(LOG2_MAX, SKIP);
@@ -41,16 +42,16 @@ module bnc_fft
 
     logic in_valid;
     logic in_first;
-    logic signed [W_IN-1:0] in_re;
-    logic signed [W_IN-1:0] in_im;
-    logic bf_valid;
-    logic bf_first;
-    logic signed [W_OUT-1:0] bf_re;
-    logic signed [W_OUT-1:0] bf_im;
+    logic [LANES-1:0][W_IN-1:0] in_re;
+    logic [LANES-1:0][W_IN-1:0] in_im;
+    logic [LANES-1:0] bf_valid;
+    logic [LANES-1:0] bf_first;
+    logic [LANES-1:0][W_OUT-1:0] bf_re;
+    logic [LANES-1:0][W_OUT-1:0] bf_im;
     logic out_valid;
     logic out_first;
-    logic signed [W_OUT-1:0] out_re;
-    logic signed [W_OUT-1:0] out_im;
+    logic [LANES-1:0][W_OUT-1:0] out_re;
+    logic [LANES-1:0][W_OUT-1:0] out_im;
 
     if (stage == SKIP) begin : g_input
       assign in_valid = i_valid;
@@ -64,41 +65,42 @@ module bnc_fft
       assign in_im = g_stage[stage-1].out_im;
     end
 
-    bnc_fft_stage #(
-        .DELAY (DELAY),
-        .IN_W  (W_IN),
-        .MODE  (MODE),
-        .ROTATE(stage_rotates(LOG2_MAX, stage))
-    ) u_stage (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(in_valid),
-        .i_first(in_first),
-        .i_re   (in_re),
-        .i_im   (in_im),
-        .o_valid(bf_valid),
-        .o_first(bf_first),
-        .o_re   (bf_re),
-        .o_im   (bf_im)
-    );
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      bnc_fft_stage #(
+          .DELAY (DELAY),
+          .IN_W  (W_IN),
+          .MODE  (MODE),
+          .ROTATE(stage_rotates(LOG2_MAX, stage))
+      ) u_stage (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(in_valid),
+          .i_first(in_first),
+          .i_re   (in_re[lane]),
+          .i_im   (in_im[lane]),
+          .o_valid(bf_valid[lane]),
+          .o_first(bf_first[lane]),
+          .o_re   (bf_re[lane]),
+          .o_im   (bf_im[lane])
+      );
+    end
 
     if (stage_twiddles(LOG2_MAX, stage)) begin : g_twiddle
       // exponent from the position: lone stage (p mod d) b, pair (p mod d)(b1 + 2 b2)
       localparam int BLOCK_BITS = (stage == 0) ? DELAY_BIT + 1 : DELAY_BIT + 2;
-      localparam int ANGLE_SHIFT = ANGLE_W - BLOCK_BITS;
 
       logic [DELAY_BIT+1:0] position_r;
       logic [DELAY_BIT+1:0] position;
       logic [DELAY_BIT-1:0] offset;
       logic [1:0] factor;
-      logic [DELAY_BIT+1:0] exponent;
+      logic [BLOCK_BITS-1:0] exponent;
       logic angle_valid_r;
       logic angle_first_r;
-      logic signed [W_OUT-1:0] angle_re_r;
-      logic signed [W_OUT-1:0] angle_im_r;
-      logic [ANGLE_W-1:0] alpha_r;
+      logic [LANES-1:0][W_OUT-1:0] angle_re_r;
+      logic [LANES-1:0][W_OUT-1:0] angle_im_r;
+      logic [LANES-1:0][BLOCK_BITS-1:0] alpha_r;
 
-      assign position = bf_first ? '0 : position_r + 1'b1;
+      assign position = bf_first[0] ? '0 : position_r + 1'b1;
       assign offset   = position[DELAY_BIT-1:0];
 
       always_comb begin
@@ -107,7 +109,7 @@ module bnc_fft
         end else begin
           factor = {position[DELAY_BIT], position[DELAY_BIT+1]};
         end
-        exponent = (DELAY_BIT + 2)'(offset) * (DELAY_BIT + 2)'(factor);
+        exponent = BLOCK_BITS'(offset) * BLOCK_BITS'(factor);
       end
 
       always_ff @(posedge i_clk) begin
@@ -116,25 +118,28 @@ module bnc_fft
           angle_valid_r <= 1'b0;
           angle_first_r <= 1'b0;
         end else begin
-          if (bf_valid) begin
+          if (bf_valid[0]) begin
             position_r <= position;
           end
-          angle_valid_r <= bf_valid;
-          angle_first_r <= bf_first;
+          angle_valid_r <= bf_valid[0];
+          angle_first_r <= bf_first[0];
         end
       end
 
+      // the stage resolves 2^BLOCK_BITS angles, so its table holds only those
       always_ff @(posedge i_clk) begin
         angle_re_r <= bf_re;
         angle_im_r <= bf_im;
-        alpha_r <= ANGLE_W'(exponent) << ANGLE_SHIFT;
+        alpha_r <= {LANES{exponent}};
       end
 
       bnc_fft_twiddle #(
-          .WIDTH(W_OUT),
-          .OUT_W(W_OUT),
-          .SHIFT(TWIDDLE_FRAC),
-          .TAG_W(2)
+          .WIDTH     (W_OUT),
+          .OUT_W     (W_OUT),
+          .SHIFT     (TWIDDLE_FRAC),
+          .TAG_W     (2),
+          .ANGLE_BITS(BLOCK_BITS),
+          .LANES     (LANES)
       ) u_twiddle (
           .i_clk  (i_clk),
           .i_rst_n(i_rst_n),
@@ -147,10 +152,16 @@ module bnc_fft
           .o_im   (out_im)
       );
     end else begin : g_direct
-      assign out_valid = bf_valid;
-      assign out_first = bf_first;
+      assign out_valid = bf_valid[0];
+      assign out_first = bf_first[0];
       assign out_re = bf_re;
       assign out_im = bf_im;
+    end
+
+    // lanes run in step
+    for (genvar lane = 1; lane < LANES; lane++) begin : g_step_check
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          bf_valid[lane] == bf_valid[0] && bf_first[lane] == bf_first[0]);
     end
   end
 
