@@ -44,8 +44,8 @@ module bnc_fft
     logic in_first;
     logic [LANES-1:0][W_IN-1:0] in_re;
     logic [LANES-1:0][W_IN-1:0] in_im;
-    logic [LANES-1:0] bf_valid;
-    logic [LANES-1:0] bf_first;
+    logic bf_valid;
+    logic bf_first;
     logic [LANES-1:0][W_OUT-1:0] bf_re;
     logic [LANES-1:0][W_OUT-1:0] bf_im;
     logic out_valid;
@@ -65,25 +65,24 @@ module bnc_fft
       assign in_im = g_stage[stage-1].out_im;
     end
 
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      bnc_fft_stage #(
-          .DELAY (DELAY),
-          .IN_W  (W_IN),
-          .MODE  (MODE),
-          .ROTATE(stage_rotates(LOG2_MAX, stage))
-      ) u_stage (
-          .i_clk  (i_clk),
-          .i_rst_n(i_rst_n),
-          .i_valid(in_valid),
-          .i_first(in_first),
-          .i_re   (in_re[lane]),
-          .i_im   (in_im[lane]),
-          .o_valid(bf_valid[lane]),
-          .o_first(bf_first[lane]),
-          .o_re   (bf_re[lane]),
-          .o_im   (bf_im[lane])
-      );
-    end
+    bnc_fft_stage #(
+        .DELAY (DELAY),
+        .IN_W  (W_IN),
+        .MODE  (MODE),
+        .ROTATE(stage_rotates(LOG2_MAX, stage)),
+        .LANES (LANES)
+    ) u_stage (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(in_valid),
+        .i_first(in_first),
+        .i_re   (in_re),
+        .i_im   (in_im),
+        .o_valid(bf_valid),
+        .o_first(bf_first),
+        .o_re   (bf_re),
+        .o_im   (bf_im)
+    );
 
     if (stage_twiddles(LOG2_MAX, stage)) begin : g_twiddle
       // exponent from the position: lone stage (p mod d) b, pair (p mod d)(b1 + 2 b2)
@@ -100,7 +99,7 @@ module bnc_fft
       logic [LANES-1:0][W_OUT-1:0] angle_im_r;
       logic [LANES-1:0][BLOCK_BITS-1:0] alpha_r;
 
-      assign position = bf_first[0] ? '0 : position_r + 1'b1;
+      assign position = bf_first ? '0 : position_r + 1'b1;
       assign offset   = position[DELAY_BIT-1:0];
 
       always_comb begin
@@ -118,11 +117,11 @@ module bnc_fft
           angle_valid_r <= 1'b0;
           angle_first_r <= 1'b0;
         end else begin
-          if (bf_valid[0]) begin
+          if (bf_valid) begin
             position_r <= position;
           end
-          angle_valid_r <= bf_valid[0];
-          angle_first_r <= bf_first[0];
+          angle_valid_r <= bf_valid;
+          angle_first_r <= bf_first;
         end
       end
 
@@ -152,17 +151,12 @@ module bnc_fft
           .o_im   (out_im)
       );
     end else begin : g_direct
-      assign out_valid = bf_valid[0];
-      assign out_first = bf_first[0];
+      assign out_valid = bf_valid;
+      assign out_first = bf_first;
       assign out_re = bf_re;
       assign out_im = bf_im;
     end
 
-    // lanes run in step
-    for (genvar lane = 1; lane < LANES; lane++) begin : g_step_check
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          bf_valid[lane] == bf_valid[0] && bf_first[lane] == bf_first[0]);
-    end
   end
 
   assign o_valid = g_stage[LOG2_MAX-1].out_valid;

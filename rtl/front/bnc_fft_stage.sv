@@ -3,18 +3,19 @@ module bnc_fft_stage #(
     parameter  int IN_W   = 20,
     parameter  int MODE   = 0,
     parameter  bit ROTATE = 1'b0,
+    parameter  int LANES  = 1,
     localparam int OUT_W  = (MODE == 1) ? IN_W + 1 : IN_W
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_valid,
-    input  logic                    i_first,
-    input  logic signed [ IN_W-1:0] i_re,
-    input  logic signed [ IN_W-1:0] i_im,
-    output logic                    o_valid,
-    output logic                    o_first,
-    output logic signed [OUT_W-1:0] o_re,
-    output logic signed [OUT_W-1:0] o_im
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic                        i_first,
+    input  logic [LANES-1:0][ IN_W-1:0] i_re,
+    input  logic [LANES-1:0][ IN_W-1:0] i_im,
+    output logic                        o_valid,
+    output logic                        o_first,
+    output logic [LANES-1:0][OUT_W-1:0] o_re,
+    output logic [LANES-1:0][OUT_W-1:0] o_im
 );
 
   // butterfly modes
@@ -55,20 +56,10 @@ module bnc_fft_stage #(
   logic rotate;
   logic held_valid;
   logic held_first;
-  out_t held_re;
-  out_t held_im;
-  sum_t in_re;
-  sum_t in_im;
-  sum_t a_re;
-  sum_t a_im;
-  sum_t b_re;
-  sum_t b_im;
-  out_t feed_re;
-  out_t feed_im;
+  logic [LANES-1:0][1:0][OUT_W-1:0] held;
+  logic [LANES-1:0][1:0][OUT_W-1:0] feed;
   logic out_valid_r;
   logic out_first_r;
-  out_t out_re_r;
-  out_t out_im_r;
 
   // position in the block
   assign position = i_first ? '0 : position_r + 1'b1;
@@ -83,37 +74,19 @@ module bnc_fft_stage #(
     end
   end
 
-  // feedback delay line
+  // feedback delay line, one word for all lanes
   bnc_fft_delay #(
       .DEPTH(DELAY),
-      .WIDTH(2 * OUT_W),
+      .WIDTH(LANES * 2 * OUT_W),
       .TAG_W(2)
   ) u_delay (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_tag  ({i_valid, i_first}),
-      .i_data ({feed_re, feed_im}),
+      .i_data (feed),
       .o_tag  ({held_valid, held_first}),
-      .o_data ({held_re, held_im})
+      .o_data (held)
   );
-
-  // butterfly, -j on the input folded into the add and subtract
-  assign in_re = sum_t'(i_re);
-  assign in_im = sum_t'(i_im);
-  assign a_re  = sum_t'(held_re);
-  assign a_im  = sum_t'(held_im);
-  assign b_re  = rotate ? in_im : in_re;
-  assign b_im  = rotate ? -in_re : in_im;
-
-  always_comb begin
-    if (butterfly) begin
-      feed_re = finish(a_re - b_re);
-      feed_im = finish(a_im - b_im);
-    end else begin
-      feed_re = out_t'(i_re);
-      feed_im = out_t'(i_im);
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -125,20 +98,59 @@ module bnc_fft_stage #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (butterfly) begin
-      out_re_r <= finish(a_re + b_re);
-      out_im_r <= finish(a_im + b_im);
-    end else begin
-      out_re_r <= held_re;
-      out_im_r <= held_im;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    out_t held_re;
+    out_t held_im;
+    sum_t in_re;
+    sum_t in_im;
+    sum_t a_re;
+    sum_t a_im;
+    sum_t b_re;
+    sum_t b_im;
+    out_t feed_re;
+    out_t feed_im;
+    out_t out_re_r;
+    out_t out_im_r;
+
+    assign held_re = held[lane][1];
+    assign held_im = held[lane][0];
+
+    // butterfly, -j on the input folded into the add and subtract
+    assign in_re = sum_t'($signed(i_re[lane]));
+    assign in_im = sum_t'($signed(i_im[lane]));
+    assign a_re = sum_t'(held_re);
+    assign a_im = sum_t'(held_im);
+    assign b_re = rotate ? in_im : in_re;
+    assign b_im = rotate ? -in_re : in_im;
+
+    always_comb begin
+      if (butterfly) begin
+        feed_re = finish(a_re - b_re);
+        feed_im = finish(a_im - b_im);
+      end else begin
+        feed_re = out_t'($signed(i_re[lane]));
+        feed_im = out_t'($signed(i_im[lane]));
+      end
     end
+
+    assign feed[lane] = {feed_re, feed_im};
+
+    always_ff @(posedge i_clk) begin
+      if (butterfly) begin
+        out_re_r <= finish(a_re + b_re);
+        out_im_r <= finish(a_im + b_im);
+      end else begin
+        out_re_r <= held_re;
+        out_im_r <= held_im;
+      end
+    end
+
+    assign o_re[lane] = out_re_r;
+    assign o_im[lane] = out_im_r;
   end
 
   assign o_valid = out_valid_r;
   assign o_first = out_first_r;
-  assign o_re = out_re_r;
-  assign o_im = out_im_r;
 
   // assertions
   if (DELAY != 2 ** DELAY_BIT) begin : g_delay_check
