@@ -176,8 +176,6 @@ Points are counted by source location, merged over parameter sets and testbenche
 
 Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each group under a comment that gives its reason. The testbench, bus-functional models and monitors are excluded, and so are the three generated constant tables (``bnc_sincos_table``, ``bnc_chest_deficit`` and ``bnc_recip_seed``), whose case arms are table entries rather than logic. No RTL line is excluded otherwise.
 
-The design contains no ``cover`` statement, and the test plan above names no cover point as a cover statement or counter, so the cover-point list of the report is empty.
-
 One complete ``make coverage`` run passed on the design as landed, apart from a testbench-only fix of the scheduler unit test made after it: 68 tests passed and none failed. It took an hour of wall time with four tests at a time on a shared machine.
 
 =============== ===================== =====================
@@ -191,6 +189,253 @@ Expressions     11,852 of 14,233      83.3 %
 The largest gaps by uncovered line and branch points are ``bnc_qr`` (28), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches include ``bnc_drr`` (74 % of lines), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (76 % of branches), ``bnc_backsub_cell`` (33 % of branches) and ``bnc_cmul`` (71 % of branches). Most of the points missed in ``bnc_qr`` lie in functions that check the rotation schedule at elaboration, which never run in simulation and are candidates for an exclusion. Expression coverage is low in ``bnc_cw_table`` (77 %), whose per-entry conditions are counted once for each of the 512 entries. The report lists every gap with the lines of its missed points, and the annotated sources mark every one.
 
 The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain build. The instrumented simulations took 1.4 to 2.4 times the CPU time of plain runs of the same tests from a build a few commits older (top_iso_window 15.1 s against 11.1 s, top_dead 29.0 s against 12.3 s, top_load_short 60.5 s against 26.8 s). That is not a modest slowdown, so ``make test`` stays uninstrumented and ``make coverage`` is a separate target. It is not part of CI until a complete run has passed.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are kept in ``bnc_cover`` (``dv/tb/bnc_cover.sv``), which is bound into ``bnc_top`` in the top-level testbench and sees only the ports of the block. It rebuilds what it needs from the traffic. Register writes give the pending and armed frame configuration, each pushed descriptor by TAG and the code table headers, register reads give ERR_STATUS, the levels and every completion record read in order from COMPL_ENTRY0 to COMPL_ENTRY7, and the memory port gives the bursts of each job's buffers and every response. A frame starts when antenna 0 delivers a sample with TUSER while a configuration is armed and ends when its (D + 1)(N + CP_LEN) samples have been offered. Single events are ``cover property`` statements and the others are covergroup bins sampled by the module, so that ``--coverage-user`` writes both to the coverage data file. ``dv/coverage/report.py`` reads the table below, lists every bin of every row with its count from the merged data, and fails when one is missing from the data or was never hit, or when the data holds a point that the table does not name.
+
+A job counts as admitted when its completion has a STATUS other than INVALID or LATE, and as decoded when it is admitted and PASSES is nonzero. The stage of an abort is taken when its JOB_ABORT write is accepted, and the stage of a watchdog from the DONE_TIME of the completion, against the start and end of the job's frame and its first decoded-data burst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 28 10 14
+
+   * - Point
+     - Bins
+     - Event
+     - Sampled at
+     - Test
+   * - ``cg_frame.cp_size``
+     - ``n512`` ``n1024`` ``n2048``
+     - FFT_SIZE of a frame that started
+     - frame start
+     - top_small, top_multi, top_full
+   * - ``cg_frame.cp_layers``
+     - ``l1`` ``l2`` ``l3`` ``l4``
+     - NUM_LAYERS of a frame that started
+     - frame start
+     - top_small, top_multi, top_corner_dead_antenna, top_full
+   * - ``cg_frame.cp_symbols``
+     - ``d1`` ``d2_12`` ``d13``
+     - NUM_SYMBOLS of 1, 2 to 12 and 13
+     - frame start
+     - top_corner_fft_change, top_small, top_err_overflow
+   * - ``cg_frame.x_size_layers``
+     - ``n512_x_l1`` ``n512_x_l2`` ``n512_x_l3`` ``n512_x_l4`` ``n1024_x_l1`` ``n1024_x_l2`` ``n1024_x_l3`` ``n1024_x_l4`` ``n2048_x_l1`` ``n2048_x_l2`` ``n2048_x_l3`` ``n2048_x_l4``
+     - every FFT size with every layer count
+     - frame start
+     - top_small, top_multi, top_full, top_corner_*, top_err_*, top_fair_short
+   * - ``c_fft_change_down``
+     - 
+     - a smaller FFT size than the previous frame, starting within one symbol period of its end
+     - frame start
+     - top_corner_fft_change
+   * - ``c_fft_change_up``
+     - 
+     - the same with a larger FFT size
+     - frame start
+     - top_corner_fft_change
+   * - ``c_frame_dropped``
+     - 
+     - a sample with TUSER accepted while nothing is armed
+     - antenna 0
+     - top_err_overflow
+   * - ``c_frame_cut``
+     - 
+     - a sample with TUSER accepted before the current frame's samples have all been offered
+     - antenna 0
+     - top_err_binding
+   * - ``c_input_overflow``
+     - 
+     - a sample offered inside a frame while ``o_ant_tready`` is low
+     - antennas
+     - top_err_overflow
+   * - ``c_dead_antenna``
+     - 
+     - a frame in which one to three antennas deliver only zero samples
+     - frame end
+     - top_corner_dead_antenna, top_dead
+   * - ``cg_job.cp_modulation``
+     - ``qpsk`` ``qam16`` ``qam64`` ``qam256``
+     - MODULATION of a decoded job
+     - completion
+     - top_small, top_multi, top_full
+   * - ``cg_job.cp_layers``
+     - ``l1`` ``l2`` ``l3`` ``l4``
+     - layers in LAYER_MASK of a decoded job
+     - completion
+     - top_small, top_multi, top_full
+   * - ``cg_job.cp_ranges``
+     - ``r1`` ``r2`` ``r3`` ``r4``
+     - subcarrier ranges (LAST_RANGE + 1) of a decoded job
+     - completion
+     - top_small, top_multi
+   * - ``cg_job.cp_extra_passes``
+     - ``first_only`` ``one`` ``several``
+     - EXTRA_PASSES of 0, 1 and 2 or more in a decoded job
+     - completion
+     - top_small, top_ic, top_dead
+   * - ``cg_harq.cp_transmission``
+     - ``new_data`` ``combined_rv0`` ``combined_rv1`` ``combined_rv2`` ``combined_rv3``
+     - a decoded job with NEW_DATA 1, or with NEW_DATA 0 whose HARQ input was read with no read error, by RV
+     - completion
+     - top_small, top_harq_retx
+   * - ``cg_users.cp_users``
+     - ``one`` ``two_to_four`` ``five_to_fifteen`` ``sixteen``
+     - admitted jobs of one frame so far, counted at each of its completions
+     - completion
+     - top_small, top_multi, top_load_short
+   * - ``cg_allocation.cp_edge``
+     - ``lower_guard`` ``upper_guard`` ``across_dc``
+     - a range of a decoded job that starts at subcarrier 0, ends at K - 1 or spans K/2
+     - completion
+     - top_small, top_full
+   * - ``cg_status.cp_status``
+     - ``ok`` ``decode_fail`` ``invalid`` ``late`` ``input_error`` ``quota`` ``window`` ``axi_error`` ``watchdog`` ``abort``
+     - STATUS of a completion
+     - completion
+     - top_small, top_err_*, top_harq_read_error
+   * - ``cg_reason.cp_reason``
+     - ``user`` ``code`` ``layers`` ``ranges`` ``overlap`` ``capacity`` ``length`` ``window`` ``harq`` ``passes`` ``budget`` ``duplicate`` ``count`` ``e_range`` ``grid``
+     - INVALID_REASON of an INVALID completion
+     - completion
+     - top_err_ranges, top_err_overlap, top_err_window, top_err_budget, top_err_e_range, top_harq_window
+   * - ``cg_flag.cp_flag``
+     - ``input_error`` ``overflow_count`` ``drop_count`` ``window_count`` ``read_error`` ``write_error`` ``harq_invalid`` ``data_invalid`` ``partial_decode``
+     - INPUT_ERROR set, a nonzero count, HARQ_VALID or DATA_VALID 0 in an admitted job, or DECODE_FAIL and CRC_PASS both nonzero
+     - completion
+     - top_err_overflow, top_err_quota, top_err_window_dma, top_harq_read_error, top_err_axi_write, top_ic
+   * - ``cg_watchdog.cp_stage``
+     - ``before_frame`` ``during_symbols`` ``after_symbols``
+     - DONE_TIME of a WATCHDOG completion before its frame starts, while its symbols arrive, or after them
+     - completion
+     - top_err_watchdog, top_iso_watchdog
+   * - ``cg_abort.cp_stage``
+     - ``before_frame`` ``during_symbols`` ``after_symbols`` ``after_data`` ``after_completion`` ``no_job``
+     - JOB_ABORT of a pushed job before its frame starts, while its symbols arrive, after them, after its first decoded-data burst, after its completion was read, or of a TAG never pushed
+     - host write
+     - top_err_abort, top_err_abort_decode, top_iso_abort, top_regs_map
+   * - ``cg_err_status.cp_bit``
+     - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost``
+     - each ERR_STATUS bit read as 1
+     - host read
+     - top_regs_map, top_regs_shadow, top_err_overflow
+   * - ``c_commit_invalid``
+     - 
+     - FRAME_COMMIT with a pending configuration that breaks a rule of the frame configuration
+     - host write
+     - top_regs_map
+   * - ``c_commit_replaced``
+     - 
+     - valid FRAME_COMMIT while a configuration is armed
+     - host write
+     - top_regs_shadow
+   * - ``c_job_queue_full``
+     - 
+     - JOB_LEVEL read as 16 or STATUS.JOB_FULL read as 1
+     - host read
+     - top_regs_map
+   * - ``c_compl_ring_full``
+     - 
+     - COMPL_LEVEL read as 32 or STATUS.COMPL_FULL read as 1
+     - host read
+     - top_regs_map
+   * - ``c_compl_ring_empty``
+     - 
+     - COMPL_LEVEL read as 0 after a completion was read
+     - host read
+     - top_small
+   * - ``c_host_write_slverr``
+     - 
+     - a host write answered SLVERR
+     - host port
+     - top_regs_map
+   * - ``c_host_read_slverr``
+     - 
+     - a host read answered SLVERR
+     - host port
+     - top_regs_map
+   * - ``c_irq_completion``
+     - 
+     - ``o_irq_completion`` rises
+     - interrupts
+     - top_regs_map
+   * - ``c_irq_error``
+     - 
+     - ``o_irq_error`` rises
+     - interrupts
+     - top_regs_map
+   * - ``c_irq_frame``
+     - 
+     - ``o_irq_frame`` rises
+     - interrupts
+     - top_regs_shadow
+   * - ``cg_axi_error.cp_kind``
+     - ``data_write`` ``harq_write`` ``harq_read``
+     - a response error on a decoded-data write (ID 0 or 1), a HARQ write (ID 2) or a read
+     - memory port
+     - top_err_axi_write, top_iso_axi, top_harq_read_error
+   * - ``c_mem_aw_backpressure``
+     - 
+     - AWVALID held while AWREADY is low
+     - memory port
+     - top_small
+   * - ``c_mem_w_backpressure``
+     - 
+     - WVALID held while WREADY is low
+     - memory port
+     - top_small
+   * - ``c_mem_ar_backpressure``
+     - 
+     - ARVALID held while ARREADY is low
+     - memory port
+     - top_harq_retx
+   * - ``c_mem_write_limit``
+     - 
+     - a write burst accepted that makes 8 open on its ID
+     - memory port
+     - top_full
+   * - ``c_mem_read_limit``
+     - 
+     - a read burst accepted that makes 8 open
+     - memory port
+     - top_harq_retx
+   * - ``c_mem_split_4k``
+     - 
+     - a burst of fewer than 16 beats ending at a 4 KB boundary, followed on its ID by a burst from that boundary
+     - memory port
+     - top_full
+   * - ``c_reset_bursts_open``
+     - 
+     - reset asserted with a memory burst open
+     - reset
+     - top_reset_traffic
+   * - ``c_reset_samples``
+     - 
+     - reset asserted while antenna samples arrive
+     - reset
+     - top_reset_traffic
+   * - ``c_reset_host_busy``
+     - 
+     - reset asserted with a host access in progress
+     - reset
+     - top_reset_traffic
+   * - ``c_reset_jobs_open``
+     - 
+     - reset asserted with pushed jobs whose completion was not read
+     - reset
+     - top_reset_traffic
+   * - ``c_reset_first_host_access``
+     - 
+     - a host access offered in the first cycle after a mid-run reset
+     - reset
+     - top_reset_traffic
+   * - ``c_reset_first_sample_refused``
+     - 
+     - a sample offered and refused in the first cycle after a mid-run reset
+     - reset
+     - top_reset_traffic
 
 Mutants
 -------

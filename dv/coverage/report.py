@@ -1,15 +1,19 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import pathlib
 import re
 import sys
 
 DECISION_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+PLAN = pathlib.Path(__file__).resolve().parents[2] / "doc" / "verification.rst"
+PLAN_HEADING = "Cover points"
 
 
 def read_points(path):
     points = collections.defaultdict(int)
     lines = {}
+    covers = collections.defaultdict(int)
     top_seen = False
     for text in open(path, encoding="latin-1"):
         if not text.startswith("C '"):
@@ -18,14 +22,57 @@ def read_points(path):
         fields = dict(part.split("\x02", 1) for part in key.split("\x01") if "\x02" in part)
         name = fields["f"]
         top_seen |= fields.get("h", "").startswith("tb_top.")
-        if not name.startswith("rtl/") and fields["t"] != "user":
+
+        # cover properties by label, covergroup bins by group, coverpoint and bin
+        if fields["t"] == "user":
+            covers[fields.get("o", "")] += int(count)
+            continue
+        if fields["t"] == "covergroup":
+            covers[fields.get("h", "")] += int(count)
+            continue
+        if not name.startswith("rtl/"):
             continue
 
         # one point per source location, whatever the parameters or the testbench
         point = (name, int(fields["l"]), int(fields.get("n", 0)), fields["t"], fields.get("o", ""))
         points[point] += int(count)
         lines[point] = fields.get("S", fields["l"])
-    return points, lines, top_seen
+    return points, lines, covers, top_seen
+
+
+def read_plan(path):
+    # rows of the list-table under the cover-point heading: point, bins, event, sampled at, test
+    text = open(path, encoding="utf-8").read().splitlines()
+    rows = []
+    inside = False
+    cells = None
+    for number, line in enumerate(text):
+        if line.strip() == PLAN_HEADING and number + 1 < len(text) and set(text[number + 1].strip()) == {"~"}:
+            inside = True
+            continue
+        if not inside:
+            continue
+        if number + 1 < len(text) and text[number + 1].strip() and set(text[number + 1].strip()) <= set("=-~^") \
+                and len(text[number + 1].strip()) >= 3 and line.strip():
+            break
+        stripped = line.strip()
+        if stripped.startswith("* - "):
+            cells = [stripped[4:]]
+            rows.append(cells)
+        elif (stripped == "-" or stripped.startswith("- ")) and cells is not None:
+            cells.append(stripped[2:])
+        elif stripped and cells is not None and not stripped.startswith(".."):
+            cells[-1] += " " + stripped
+    expected = []
+    for cells in rows[1:]:
+        point = cells[0].strip("`")
+        bins = re.findall(r"``([^`]+)``", cells[1]) if len(cells) > 1 else []
+        test = cells[4] if len(cells) > 4 else ""
+        if bins:
+            expected.extend((f"{point}.{name}", test) for name in bins)
+        else:
+            expected.append((point, test))
+    return expected
 
 
 def expand(ranges):
@@ -61,9 +108,10 @@ def main():
     parser.add_argument("exclusions")
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--gaps", type=int, default=25)
+    parser.add_argument("--plan", default=str(PLAN))
     args = parser.parse_args()
 
-    points, spans, top_seen = read_points(args.data)
+    points, spans, cover_counts, top_seen = read_points(args.data)
     status = 0
     if not top_seen:
         print("no coverage data from the top-level build")
@@ -72,7 +120,6 @@ def main():
     line_hits = collections.defaultdict(lambda: collections.defaultdict(lambda: True))
     branch = collections.defaultdict(lambda: [0, 0])
     expr = collections.defaultdict(lambda: [0, 0])
-    covers = []
     missed = collections.defaultdict(list)
     for point, count in points.items():
         name, line, _, kind, comment = point
@@ -85,8 +132,6 @@ def main():
         if kind == "expr":
             expr[name][0] += count > 0
             expr[name][1] += 1
-        if kind == "user":
-            covers.append((name, line, comment, count))
         if count == 0 and kind in ("line", "branch"):
             missed[name].append(line)
 
@@ -107,12 +152,28 @@ def main():
         shown = ",".join(str(number) for number in sorted(set(where))[:12])
         print(f"  {len(where):5} {name}: lines {shown}")
 
-    print("\ncover points")
-    if not covers:
-        print("  none found")
-    for name, line, comment, count in sorted(covers):
-        print(f"  {'hit ' if count else 'MISSED'} {count:8} {name}:{line} {comment}")
-        status |= count == 0
+    # every planned point must be in the data and hit, and every point in the data must be planned
+    expected = read_plan(args.plan)
+    print(f"\ncover points ({args.plan})")
+    if not expected:
+        print("  no cover points found in the plan")
+        status = 1
+    hit = 0
+    for name, test in expected:
+        if name not in cover_counts:
+            print(f"  MISSED {'-':>8} {name} (not in the data, expected from {test})")
+            status = 1
+        elif cover_counts[name] == 0:
+            print(f"  MISSED {0:8} {name} (expected from {test})")
+            status = 1
+        else:
+            print(f"  hit    {cover_counts[name]:8} {name}")
+            hit += 1
+    planned = {name for name, _ in expected}
+    for name in sorted(set(cover_counts) - planned):
+        print(f"  UNPLANNED {cover_counts[name]:5} {name}")
+        status = 1
+    print(f"  {hit} of {len(expected)} cover points hit")
 
     unexplained = check_reasons(args.exclusions)
     for number in unexplained:

@@ -9,3 +9,4 @@ dv/tb/bnc_pass_monitor.sv
 dv/tb/bnc_write_monitor.sv
 dv/tb/bnc_soft_checker.sv
 dv/tb/tb_top.sv
+dv/tb/bnc_cover.sv
