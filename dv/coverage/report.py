@@ -154,7 +154,7 @@ def main():
 
     # every planned point must be in the data and hit, and every point in the data must be planned
     expected = read_plan(args.plan)
-    print(f"\ncover points ({args.plan})")
+    print("\ncover points")
     if not expected:
         print("  no cover points found in the plan")
         status = 1

@@ -668,9 +668,11 @@ module bnc_cover (
       if (int'((address - COMPL_ENTRY0) >> 2) == record_next) begin
         record[record_next] = data;
         record_next++;
-      end else begin
-        record_next = address == COMPL_ENTRY0 ? 1 : 0;
+      end else if (address == COMPL_ENTRY0) begin
         record[0]   = data;
+        record_next = 1;
+      end else begin
+        record_next = 0;
       end
       if (record_next == RECORD_WORDS) begin
         record_next = 0;
