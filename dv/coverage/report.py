@@ -56,6 +56,8 @@ def read_plan(path):
                 and len(text[number + 1].strip()) >= 3 and line.strip():
             break
         stripped = line.strip()
+        if rows and stripped and not line[0].isspace():
+            break
         if stripped.startswith("* - "):
             cells = [stripped[4:]]
             rows.append(cells)
