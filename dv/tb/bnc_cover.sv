@@ -157,6 +157,7 @@ module bnc_cover (
   int unsigned                              completions_seen;
 
   // current and previous frame on the antennas
+  bit                                       enable;
   bit                                       frame_open;
   frame_cfg_t                               frame;
   longint unsigned                          frame_samples;
@@ -612,6 +613,7 @@ module bnc_cover (
   task automatic host_write(input logic [15:0] address, input logic [31:0] data);
     int unsigned tag;
     job_t        job;
+    if (address == CTRL) enable = data[0];
     if (address == FRAME_CFG0) pending[0] = data;
     if (address == FRAME_CFG1) pending[1] = data;
     if (address == FRAME_CFG2) pending[2] = data;
@@ -750,6 +752,7 @@ module bnc_cover (
       end
       cycle       = 0;
       armed_valid = 0;
+      enable      = 0;
       frame_open  = 0;
       last_valid  = 0;
       record_next = 0;
@@ -768,7 +771,9 @@ module bnc_cover (
 
       // antennas
       sample_recent = i_ant_tvalid != '0 ? SAMPLE_CYCLES : (sample_recent != 0 ? sample_recent - 1 : 0);
-      if (i_ant_tvalid[0] && i_ant_tuser[0] && o_ant_tready[0]) begin
+      // The source ignores TREADY, so a frame start counts as offered while the inputs are
+      // enabled, even when a full time buffer refuses the sample.
+      if (enable && i_ant_tvalid[0] && i_ant_tuser[0]) begin
         if (armed_valid) begin
           start_frame(armed);
           armed_valid = 0;
@@ -781,7 +786,7 @@ module bnc_cover (
       if (frame_open) begin
         for (int antenna = 0; antenna < ANTENNAS; antenna++) begin
           if (i_ant_tvalid[antenna] && i_ant_tdata[antenna] != '0) frame_nonzero[antenna] = 1'b1;
-          if (i_ant_tvalid[antenna] && !o_ant_tready[antenna]) ev_input_overflow <= 1'b1;
+          if (enable && i_ant_tvalid[antenna] && !o_ant_tready[antenna]) ev_input_overflow <= 1'b1;
         end
         if (i_ant_tvalid[0]) frame_samples++;
         if (frame_samples == frame_total) end_frame();
