@@ -193,7 +193,7 @@ The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are kept in ``bnc_cover`` (``dv/tb/bnc_cover.sv``), which is bound into ``bnc_top`` in the top-level testbench and sees only the ports of the block. It rebuilds what it needs from the traffic. Register writes give the pending and armed frame configuration, each pushed descriptor by TAG and the code table headers, register reads give ERR_STATUS, the levels and every completion record read in order from COMPL_ENTRY0 to COMPL_ENTRY7, and the memory port gives the bursts of each job's buffers and every response. A frame starts when antenna 0 delivers a sample with TUSER while a configuration is armed and ends when its (D + 1)(N + CP_LEN) samples have been offered. Single events are ``cover property`` statements and the others are covergroup bins sampled by the module, so that ``--coverage-user`` writes both to the coverage data file. ``dv/coverage/report.py`` reads the table below, lists every bin of every row with its count from the merged data, and fails when one is missing from the data or was never hit, or when the data holds a point that the table does not name.
+The cover points are kept in ``bnc_cover`` (``dv/tb/bnc_cover.sv``), which is bound into ``bnc_top`` in the top-level testbench and sees only the ports of the block. It rebuilds what it needs from the traffic. Register writes give the pending and armed frame configuration, each pushed descriptor by TAG and the code table headers, register reads give ERR_STATUS, the levels and every completion record read in order from COMPL_ENTRY0 to COMPL_ENTRY7, and the memory port gives the bursts of each job's buffers and every response. A frame starts when antenna 0 offers a sample with TUSER while CTRL.ENABLE is 1 and a configuration is armed, and ends when its (D + 1)(N + CP_LEN) samples have been offered. The sample counts whether ``o_ant_tready`` takes it or not, because the source ignores TREADY. In ``top_err_overflow`` the frame start of the frame with nothing armed comes while antenna 0's time buffer is full and ``o_ant_tready`` is low, and the block still counts it in FRAME_DROPS. Single events are ``cover property`` statements and the others are covergroup bins sampled by the module, so that ``--coverage-user`` writes both to the coverage data file. ``dv/coverage/report.py`` reads the table below, lists every bin of every row with its count from the merged data, and fails when one is missing from the data or was never hit, or when the data holds a point that the table does not name.
 
 A job counts as admitted when its completion has a STATUS other than INVALID or LATE, and as decoded when it is admitted and PASSES is nonzero. The stage of an abort is taken when its JOB_ABORT write is accepted, and the stage of a watchdog from the DONE_TIME of the completion, against the start and end of the job's frame and its first decoded-data burst.
 
@@ -215,7 +215,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``l1`` ``l2`` ``l3`` ``l4``
      - NUM_LAYERS of a frame that started
      - frame start
-     - top_small, top_multi, top_corner_dead_antenna, top_full
+     - top_small, top_corner_zero_element, top_corner_dead_antenna, top_full
    * - ``cg_frame.cp_symbols``
      - ``d1`` ``d2_12`` ``d13``
      - NUM_SYMBOLS of 1, 2 to 12 and 13
@@ -225,7 +225,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``n512_x_l1`` ``n512_x_l2`` ``n512_x_l3`` ``n512_x_l4`` ``n1024_x_l1`` ``n1024_x_l2`` ``n1024_x_l3`` ``n1024_x_l4`` ``n2048_x_l1`` ``n2048_x_l2`` ``n2048_x_l3`` ``n2048_x_l4``
      - every FFT size with every layer count
      - frame start
-     - top_small, top_multi, top_full, top_corner_*, top_err_*, top_fair_short
+     - top_small, top_corner_zero_element, top_corner_dead_antenna, top_ic, top_err_overflow, top_multi, top_corner_fft_change, top_release, top_full. Not hit: n1024_x_l3, n1024_x_l4 and n2048_x_l3, which need a test with frames of those sizes and layer counts
    * - ``c_fft_change_down``
      - 
      - a smaller FFT size than the previous frame, starting within one symbol period of its end
@@ -245,7 +245,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - a sample with TUSER accepted before the current frame's samples have all been offered
      - antenna 0
-     - top_err_binding
+     - not hit, needs a test with a frame start inside a frame
    * - ``c_input_overflow``
      - 
      - a sample offered inside a frame while ``o_ant_tready`` is low
@@ -255,22 +255,22 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - a frame in which one to three antennas deliver only zero samples
      - frame end
-     - top_corner_dead_antenna, top_dead
+     - top_corner_dead_antenna
    * - ``cg_job.cp_modulation``
      - ``qpsk`` ``qam16`` ``qam64`` ``qam256``
      - MODULATION of a decoded job
      - completion
-     - top_small, top_multi, top_full
+     - top_small, top_ic, top_full. Not hit: qam64, which needs a decoded 64-QAM job
    * - ``cg_job.cp_layers``
      - ``l1`` ``l2`` ``l3`` ``l4``
      - layers in LAYER_MASK of a decoded job
      - completion
-     - top_small, top_multi, top_full
+     - top_small, top_err_overlap, top_full. Not hit: l3, which needs a decoded job on three layers
    * - ``cg_job.cp_ranges``
      - ``r1`` ``r2`` ``r3`` ``r4``
      - subcarrier ranges (LAST_RANGE + 1) of a decoded job
      - completion
-     - top_small, top_multi
+     - top_small, top_multi. Not hit: r3 and r4, which need decoded jobs with three and four ranges
    * - ``cg_job.cp_extra_passes``
      - ``first_only`` ``one`` ``several``
      - EXTRA_PASSES of 0, 1 and 2 or more in a decoded job
@@ -280,47 +280,47 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``new_data`` ``combined_rv0`` ``combined_rv1`` ``combined_rv2`` ``combined_rv3``
      - a decoded job with NEW_DATA 1, or with NEW_DATA 0 whose HARQ input was read with no read error, by RV
      - completion
-     - top_small, top_harq_retx
+     - top_small, top_harq_retx. Not hit: combined_rv0 and combined_rv1, which need retransmissions with RV 0 and 1
    * - ``cg_users.cp_users``
      - ``one`` ``two_to_four`` ``five_to_fifteen`` ``sixteen``
      - admitted jobs of one frame so far, counted at each of its completions
      - completion
-     - top_small, top_multi, top_load_short
+     - top_small, top_multi, top_load_short. Not hit: sixteen, which needs a frame with sixteen admitted users
    * - ``cg_allocation.cp_edge``
      - ``lower_guard`` ``upper_guard`` ``across_dc``
      - a range of a decoded job that starts at subcarrier 0, ends at K - 1 or spans K/2
      - completion
-     - top_small, top_full
+     - top_small
    * - ``cg_status.cp_status``
      - ``ok`` ``decode_fail`` ``invalid`` ``late`` ``input_error`` ``quota`` ``window`` ``axi_error`` ``watchdog`` ``abort``
      - STATUS of a completion
      - completion
-     - top_small, top_err_*, top_harq_read_error
+     - top_small, top_err_decode_fail, top_err_ranges, top_err_binding, top_err_overflow, top_err_quota, top_err_window_dma, top_err_axi_write, top_err_watchdog, top_err_abort
    * - ``cg_reason.cp_reason``
      - ``user`` ``code`` ``layers`` ``ranges`` ``overlap`` ``capacity`` ``length`` ``window`` ``harq`` ``passes`` ``budget`` ``duplicate`` ``count`` ``e_range`` ``grid``
      - INVALID_REASON of an INVALID completion
      - completion
-     - top_err_ranges, top_err_overlap, top_err_window, top_err_budget, top_err_e_range, top_harq_window
+     - top_regs_map, top_err_ranges, top_err_overlap, top_err_window, top_harq_window, top_err_budget, top_err_e_range. Not hit: code, layers, capacity, length, passes and count, which need descriptors with those faults at the top level (the host unit test has them)
    * - ``cg_flag.cp_flag``
      - ``input_error`` ``overflow_count`` ``drop_count`` ``window_count`` ``read_error`` ``write_error`` ``harq_invalid`` ``data_invalid`` ``partial_decode``
      - INPUT_ERROR set, a nonzero count, HARQ_VALID or DATA_VALID 0 in an admitted job, or DECODE_FAIL and CRC_PASS both nonzero
      - completion
-     - top_err_overflow, top_err_quota, top_err_window_dma, top_harq_read_error, top_err_axi_write, top_ic
+     - top_err_overflow, top_err_quota, top_err_window_dma, top_harq_read_error, top_err_axi_write, top_err_abort, top_err_watchdog
    * - ``cg_watchdog.cp_stage``
      - ``before_frame`` ``during_symbols`` ``after_symbols``
      - DONE_TIME of a WATCHDOG completion before its frame starts, while its symbols arrive, or after them
      - completion
-     - top_err_watchdog, top_iso_watchdog
+     - top_err_watchdog, top_iso_watchdog. Not hit: before_frame, which needs a watchdog that expires while the job waits for its frame
    * - ``cg_abort.cp_stage``
      - ``before_frame`` ``during_symbols`` ``after_symbols`` ``after_data`` ``after_completion`` ``no_job``
      - JOB_ABORT of a pushed job before its frame starts, while its symbols arrive, after them, after its first decoded-data burst, after its completion was read, or of a TAG never pushed
      - host write
-     - top_err_abort, top_err_abort_decode, top_iso_abort, top_regs_map
+     - top_err_abort, top_err_abort_decode, top_regs_map. Not hit: before_frame and after_symbols, which need an abort before the job's frame starts and one between its last symbol and its first decoded data
    * - ``cg_err_status.cp_bit``
      - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost``
      - each ERR_STATUS bit read as 1
      - host read
-     - top_regs_map, top_regs_shadow, top_err_overflow
+     - top_regs_map, top_regs_shadow, top_err_overflow. Not hit: frame_cut and channel_lost, which need an early frame start and a frame lost for channel-ring room
    * - ``c_commit_invalid``
      - 
      - FRAME_COMMIT with a pending configuration that breaks a rule of the frame configuration
@@ -360,7 +360,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - ``o_irq_completion`` rises
      - interrupts
-     - top_regs_map
+     - top_err_decode_fail
    * - ``c_irq_error``
      - 
      - ``o_irq_error`` rises
@@ -370,17 +370,17 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - ``o_irq_frame`` rises
      - interrupts
-     - top_regs_shadow
+     - top_err_overflow
    * - ``cg_axi_error.cp_kind``
      - ``data_write`` ``harq_write`` ``harq_read``
      - a response error on a decoded-data write (ID 0 or 1), a HARQ write (ID 2) or a read
      - memory port
-     - top_err_axi_write, top_iso_axi, top_harq_read_error
+     - top_err_axi_write, top_harq_read_error. Not hit: harq_write, which needs SLVERR on a HARQ output buffer
    * - ``c_mem_aw_backpressure``
      - 
      - AWVALID held while AWREADY is low
      - memory port
-     - top_small
+     - top_corner_zero_element
    * - ``c_mem_w_backpressure``
      - 
      - WVALID held while WREADY is low
@@ -395,12 +395,12 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - a write burst accepted that makes 8 open on its ID
      - memory port
-     - top_full
+     - not hit, needs a memory model whose write responses lag far enough for eight bursts of one stream to be open (at most five were open in any test)
    * - ``c_mem_read_limit``
      - 
      - a read burst accepted that makes 8 open
      - memory port
-     - top_harq_retx
+     - not hit, needs the same for eight HARQ reads
    * - ``c_mem_split_4k``
      - 
      - a burst of fewer than 16 beats ending at a 4 KB boundary, followed on its ID by a burst from that boundary
@@ -420,7 +420,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - reset asserted with a host access in progress
      - reset
-     - top_reset_traffic
+     - not hit, needs a reset while a host access is in progress
    * - ``c_reset_jobs_open``
      - 
      - reset asserted with pushed jobs whose completion was not read
@@ -436,6 +436,20 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - a sample offered and refused in the first cycle after a mid-run reset
      - reset
      - top_reset_traffic
+
+The top-level tests were run for their cover points alone, each with ``COVERAGE=1 dv/run_top.sh`` as listed in ``dv/tests/top/tests.txt``, from a build instrumented with ``--coverage-user`` only (no line or expression points). The data of the 39 runs was merged with ``verilator_coverage`` and read by ``dv/coverage/report.py``. Every test passed, and together they hit 108 of the 134 cover points. The 26 missed points are named in the Test column with the test that each needs, and the report fails on them. ``make coverage`` has not been run since the cover points were added, so the line and branch figures above come from the run before them. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
+
+=============================== ============= =============
+Group                           Points        Hit
+=============================== ============= =============
+frames and antennas             28            24
+decoded jobs                    27            20
+completion records              43            34
+host port                       21            19
+memory port                     9             6
+reset                           6             5
+total                           134           108
+=============================== ============= =============
 
 Mutants
 -------

@@ -163,10 +163,10 @@ def main():
     hit = 0
     for name, test in expected:
         if name not in cover_counts:
-            print(f"  MISSED {'-':>8} {name} (not in the data, expected from {test})")
+            print(f"  MISSED {'-':>8} {name}, not in the data ({test})")
             status = 1
         elif cover_counts[name] == 0:
-            print(f"  MISSED {0:8} {name} (expected from {test})")
+            print(f"  MISSED {0:8} {name} ({test})")
             status = 1
         else:
             print(f"  hit    {cover_counts[name]:8} {name}")
@@ -180,6 +180,9 @@ def main():
     unexplained = check_reasons(args.exclusions)
     for number in unexplained:
         print(f"exclusion without a reason: {args.exclusions} line {number}")
+    if totals[1] == 0 or totals[3] == 0:
+        print("no line or branch points of the RTL in the data")
+        status = 1
     line_total = percent(totals[0], totals[1])
     branch_total = percent(totals[2], totals[3])
     if line_total < args.min or branch_total < args.min:
