@@ -193,9 +193,9 @@ The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain 
 Cover points
 ~~~~~~~~~~~~
 
-The cover points are kept in ``bnc_cover`` (``dv/tb/bnc_cover.sv``), which is bound into ``bnc_top`` in the top-level testbench and sees only the ports of the block. It rebuilds what it needs from the traffic. Register writes give the pending and armed frame configuration, each pushed descriptor by TAG and the code table headers, register reads give ERR_STATUS, the levels and every completion record read in order from COMPL_ENTRY0 to COMPL_ENTRY7, and the memory port gives the bursts of each job's buffers and every response. A frame starts when antenna 0 offers a sample with TUSER while CTRL.ENABLE is 1 and a configuration is armed, and ends when its (D + 1)(N + CP_LEN) samples have been offered. The sample counts whether ``o_ant_tready`` takes it or not, because the source ignores TREADY. In ``top_err_overflow`` the frame start of the frame with nothing armed comes while antenna 0's time buffer is full and ``o_ant_tready`` is low, and the block still counts it in FRAME_DROPS. Single events are ``cover property`` statements and the others are covergroup bins sampled by the module, so that ``--coverage-user`` writes both to the coverage data file. ``dv/coverage/report.py`` reads the table below, lists every bin of every row with its count from the merged data, and fails when one is missing from the data or was never hit, or when the data holds a point that the table does not name.
+The cover points are kept in ``bnc_cover`` (``dv/tb/bnc_cover.sv``), which is bound into ``bnc_top`` in the top-level testbench and sees only the ports of the block. It rebuilds what it needs from the traffic. Register writes give the pending and armed frame configuration, each pushed descriptor by TAG and the code table headers, register reads give ERR_STATUS, the levels and every completion record read in order from COMPL_ENTRY0 to COMPL_ENTRY7, and the memory port gives the bursts of each job's buffers and every response. A frame starts when antenna 0 offers a sample with TUSER while CTRL.ENABLE is 1 and a configuration is armed, and ends when its (D + 1)(N + CP_LEN) samples have been offered. The sample counts whether ``o_ant_tready`` takes it or not, because the source ignores TREADY. In ``top_err_overflow`` the TUSER sample of the frame with nothing armed is offered while ``o_ant_tready`` of antenna 0 is low, and the block still counts the frame in FRAME_DROPS. Single events are ``cover property`` statements and the others are covergroup bins sampled by the module, so that ``--coverage-user`` writes both to the coverage data file. ``dv/coverage/report.py`` reads the table below, lists every bin of every row with its count from the merged data, and fails when one is missing from the data or was never hit, or when the data holds a point that the table does not name.
 
-A job counts as admitted when its completion has a STATUS other than INVALID or LATE, and as decoded when it is admitted and PASSES is nonzero. The stage of an abort is taken when its JOB_ABORT write is accepted, and the stage of a watchdog from the DONE_TIME of the completion, against the start and end of the job's frame and its first decoded-data burst.
+A job counts as admitted when its completion has a STATUS other than INVALID or LATE, and as decoded when it is admitted and PASSES is nonzero. The stage of an abort is taken when its JOB_ABORT write is accepted, against the start and end of the job's frame and its first decoded-data burst. The stage of a watchdog is taken from the DONE_TIME of the completion, against the start and end of the frame.
 
 .. list-table::
    :header-rows: 1
@@ -437,7 +437,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - reset
      - top_reset_traffic
 
-The top-level tests were run for their cover points alone, each with ``COVERAGE=1 dv/run_top.sh`` as listed in ``dv/tests/top/tests.txt``, from a build instrumented with ``--coverage-user`` only (no line or expression points). The data of the 39 runs was merged with ``verilator_coverage`` and read by ``dv/coverage/report.py``. Every test passed, and together they hit 108 of the 134 cover points. The 26 missed points are named in the Test column with the test that each needs, and the report fails on them. ``make coverage`` has not been run since the cover points were added, so the line and branch figures above come from the run before them. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
+The top-level tests were run for their cover points alone, each with ``COVERAGE=1 dv/run_top.sh`` as listed in ``dv/tests/top/tests.txt``, three at a time. The build that ``dv/run_top.sh`` found in ``build/top/obj_cov`` had been made with ``--coverage-user`` only, so the data holds no line or expression points. The data of the 39 runs was merged with ``verilator_coverage`` and read by ``dv/coverage/report.py``. Every test passed, and together they hit 108 of the 134 cover points. The 26 missed points are named in the Test column with the test that each needs, and the report fails on them. ``make coverage`` has not been run since the cover points were added, so the line and branch figures above come from the run before them. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
 =============================== ============= =============
 Group                           Points        Hit
