@@ -73,7 +73,7 @@ Antenna streams
 
 Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's symbols lost because the buffer was full is counted as an input overflow.
 
-TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one.
+TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one. A frame start is taken from TUSER whenever CTRL.ENABLE is 1, also while ``o_ant_tready`` is low because the time buffer is full, so the frame timing holds through an input overflow although the sample itself is lost.
 
 The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. Within the eight-symbol queue, a time buffer (4096 samples per antenna) that is full drops samples, which are counted.
 
