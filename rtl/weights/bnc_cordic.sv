@@ -79,66 +79,77 @@ module bnc_cordic
 
   value_t x_in;
   value_t y_in;
-  value_t x_r[CORDIC_ITER+1];
-  value_t y_r[CORDIC_ITER+1];
-  angle_t z_r[CORDIC_ITER+1];
-  logic [SIDE_W-1:0] side_r[LATENCY];
+  // packed and written by one process, so that synthesis keeps the stages as
+  // plain registers and infers no memory
+  value_t [CORDIC_ITER:0] x_nxt;
+  value_t [CORDIC_ITER:0] y_nxt;
+  angle_t [CORDIC_ITER:0] z_nxt;
+  value_t [CORDIC_ITER:0] x_r;
+  value_t [CORDIC_ITER:0] y_r;
+  angle_t [CORDIC_ITER:0] z_r;
+  logic [LATENCY-1:0][SIDE_W-1:0] side_r;
 
   assign x_in = value_t'(i_x) <<< (FRAC - IN_FRAC);
   assign y_in = value_t'(i_y) <<< (FRAC - IN_FRAC);
 
-  // quadrant correction
-  always_ff @(posedge i_clk) begin
-    if (i_advance) begin
-      x_r[0] <= x_in;
-      y_r[0] <= y_in;
-      z_r[0] <= i_z;
-      if (PREROTATE && VECTORING && x_in < 0) begin
-        if (y_in >= 0) begin
-          x_r[0] <= y_in;
-          y_r[0] <= -x_in;
-          z_r[0] <= QUARTER;
-        end else begin
-          x_r[0] <= -y_in;
-          y_r[0] <= x_in;
-          z_r[0] <= -QUARTER;
-        end
-      end else if (PREROTATE && !VECTORING && i_z > QUARTER) begin
-        x_r[0] <= -y_in;
-        y_r[0] <= x_in;
-        z_r[0] <= i_z - QUARTER;
-      end else if (PREROTATE && !VECTORING && i_z < -QUARTER) begin
-        x_r[0] <= y_in;
-        y_r[0] <= -x_in;
-        z_r[0] <= i_z + QUARTER;
-      end else if (VECTORING) begin
-        z_r[0] <= '0;
+  always_comb begin
+    // quadrant correction
+    x_nxt[0] = x_in;
+    y_nxt[0] = y_in;
+    z_nxt[0] = i_z;
+    if (PREROTATE && VECTORING && x_in < 0) begin
+      if (y_in >= 0) begin
+        x_nxt[0] = y_in;
+        y_nxt[0] = -x_in;
+        z_nxt[0] = QUARTER;
+      end else begin
+        x_nxt[0] = -y_in;
+        y_nxt[0] = x_in;
+        z_nxt[0] = -QUARTER;
       end
+    end else if (PREROTATE && !VECTORING && i_z > QUARTER) begin
+      x_nxt[0] = -y_in;
+      y_nxt[0] = x_in;
+      z_nxt[0] = i_z - QUARTER;
+    end else if (PREROTATE && !VECTORING && i_z < -QUARTER) begin
+      x_nxt[0] = y_in;
+      y_nxt[0] = -x_in;
+      z_nxt[0] = i_z + QUARTER;
+    end else if (VECTORING) begin
+      z_nxt[0] = '0;
+    end
+
+    // micro-rotations, one adder per value with the direction as carry in
+    for (int i = 0; i < CORDIC_ITER; i++) begin
+      value_t x_shifted;
+      value_t y_shifted;
+      logic   clockwise;
+      x_shifted  = value_t'(x_r[i]) >>> i;
+      y_shifted  = value_t'(y_r[i]) >>> i;
+      clockwise  = VECTORING ? !y_r[i][CORDIC_W-1] : z_r[i][ANGLE_W-1];
+      x_nxt[i+1] = x_r[i] + (y_shifted ^ {CORDIC_W{!clockwise}}) + CORDIC_W'(!clockwise);
+      y_nxt[i+1] = y_r[i] + (x_shifted ^ {CORDIC_W{clockwise}}) + CORDIC_W'(clockwise);
+      z_nxt[i+1] = z_r[i] + (clockwise ? ATAN[i] : -ATAN[i]);
     end
   end
 
-  // micro-rotations
-  for (genvar i = 0; i < CORDIC_ITER; i++) begin : g_iteration
-    logic clockwise;
-
-    assign clockwise = VECTORING ? !y_r[i][CORDIC_W-1] : z_r[i][ANGLE_W-1];
-
-    always_ff @(posedge i_clk) begin
-      if (i_advance) begin
-        if (clockwise) begin
-          x_r[i+1] <= x_r[i] + (y_r[i] >>> i);
-          y_r[i+1] <= y_r[i] - (x_r[i] >>> i);
-          z_r[i+1] <= z_r[i] + ATAN[i];
-        end else begin
-          x_r[i+1] <= x_r[i] - (y_r[i] >>> i);
-          y_r[i+1] <= y_r[i] + (x_r[i] >>> i);
-          z_r[i+1] <= z_r[i] - ATAN[i];
-        end
-      end
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      x_r <= x_nxt;
+      y_r <= y_nxt;
+      z_r <= z_nxt;
     end
   end
 
   // gain compensation and rounding
+  value_t x_last;
+  value_t y_last;
+  angle_t z_last;
+
+  assign x_last = x_r[CORDIC_ITER];
+  assign y_last = y_r[CORDIC_ITER];
+  assign z_last = z_r[CORDIC_ITER];
+
   if (COMPENSATE) begin : g_compensate
     product_t x_product_r;
     product_t y_product_r;
@@ -149,9 +160,9 @@ module bnc_cordic
 
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        x_product_r <= product_t'(x_r[CORDIC_ITER]) * product_t'(signed'({1'b0, CORDIC_KINV}));
-        y_product_r <= product_t'(y_r[CORDIC_ITER]) * product_t'(signed'({1'b0, CORDIC_KINV}));
-        z_hold_r <= z_r[CORDIC_ITER];
+        x_product_r <= product_t'(x_last) * product_t'(signed'({1'b0, CORDIC_KINV}));
+        y_product_r <= product_t'(y_last) * product_t'(signed'({1'b0, CORDIC_KINV}));
+        z_hold_r <= z_last;
         x_out_r <= round_out(x_product_r, PRODUCT_FRAC - OUT_FRAC);
         y_out_r <= round_out(y_product_r, PRODUCT_FRAC - OUT_FRAC);
         z_out_r <= z_hold_r;
@@ -168,9 +179,9 @@ module bnc_cordic
 
     always_ff @(posedge i_clk) begin
       if (i_advance) begin
-        x_out_r <= round_out(product_t'(x_r[CORDIC_ITER]), FRAC - OUT_FRAC);
-        y_out_r <= round_out(product_t'(y_r[CORDIC_ITER]), FRAC - OUT_FRAC);
-        z_out_r <= z_r[CORDIC_ITER];
+        x_out_r <= round_out(product_t'(x_last), FRAC - OUT_FRAC);
+        y_out_r <= round_out(product_t'(y_last), FRAC - OUT_FRAC);
+        z_out_r <= z_last;
       end
     end
 
