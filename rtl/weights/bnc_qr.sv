@@ -29,6 +29,9 @@ module bnc_qr
   localparam int Q_ROW[QR_ROTATIONS] = '{1, 2, 3, 2, 3, 3};
   localparam int OUT_TICK = QR_WRITE6;
 
+  // a pivot magnitude reaches the rotated rows this many ticks after it leaves the sub-unit
+  localparam int DIAG_DELAY = QR_LCS + QR_LMUL - QR_LMAG;
+
   function automatic int mul_tick(logic [2:0] rotation);
     return SUB_TICK[rotation] + QR_LCS;
   endfunction
@@ -150,7 +153,6 @@ module bnc_qr
   logic unused_in_tag;
   weight_tag_t tag_file[QR_SLOTS];
   logic signed [EXP_W-1:0] exponent_file[QR_SLOTS];
-  logic [MANT_W-1:0] diag_file[3][QR_SLOTS];
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
@@ -215,7 +217,7 @@ module bnc_qr
   logic [SUB_TAG_W-1:0] sub_tag_r;
   mant_t magnitude;
   logic [SUB_TAG_W-1:0] magnitude_tag;
-  mant_t magnitude_history_r[QR_PERIOD];
+  mant_t [DIAG_DELAY-1:0] magnitude_history_r;
 
   function automatic mant_t magnitude_delayed(int delay);
     return delay == 0 ? magnitude : magnitude_history_r[delay-1];
@@ -273,10 +275,7 @@ module bnc_qr
       sub_pivot_r <= sub_pivot;
       sub_element_r <= sub_element;
       sub_tag_r <= {sub_element == '0, sub_rotation, sub_load & slot_valid_r[sub_slot]};
-      magnitude_history_r[0] <= magnitude;
-      for (int delay = 1; delay < QR_PERIOD; delay++) begin
-        magnitude_history_r[delay] <= magnitude_history_r[delay-1];
-      end
+      magnitude_history_r <= {magnitude_history_r[DIAG_DELAY-2:0], magnitude};
     end
   end
 
@@ -313,21 +312,6 @@ module bnc_qr
           )]) begin
         magnitude_valid = 1'b1;
         magnitude_rotation = 3'(k);
-      end
-    end
-  end
-
-  // diagonal of r from the pivot magnitudes of rotations 3, 5 and 6
-  always_ff @(posedge i_clk) begin
-    if (advance_r) begin
-      if (phase_r == phase_t'(magnitude_tick(3'd2) % QR_PERIOD)) begin
-        diag_file[0][slot_back(slot_r, magnitude_tick(3'd2))] <= magnitude_of(magnitude);
-      end
-      if (phase_r == phase_t'(magnitude_tick(3'd4) % QR_PERIOD)) begin
-        diag_file[1][slot_back(slot_r, magnitude_tick(3'd4))] <= magnitude_of(magnitude);
-      end
-      if (phase_r == phase_t'(magnitude_tick(3'd5) % QR_PERIOD)) begin
-        diag_file[2][slot_back(slot_r, magnitude_tick(3'd5))] <= magnitude_of(magnitude);
       end
     end
   end
@@ -414,18 +398,15 @@ module bnc_qr
     );
   end
 
-  logic [2:0] rotation_delay_r[QR_LMUL];
+  logic [QR_LMUL-1:0][2:0] rotation_delay_r;
 
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      rotation_delay_r[0] <= mul_rotation_r;
-      for (int stage = 1; stage < QR_LMUL; stage++) begin
-        rotation_delay_r[stage] <= rotation_delay_r[stage-1];
-      end
+      rotation_delay_r <= {rotation_delay_r[QR_LMUL-2:0], mul_rotation_r};
     end
   end
 
-  // rotated rows back in column order
+  // rotated rows back in column order, the pivot row with its new diagonal
   logic [2:0] out_rotation;
   qr_row_t p_rotated;
   qr_row_t q_rotated;
@@ -436,6 +417,9 @@ module bnc_qr
     for (int column = 0; column < NUM_LAYERS; column++) begin
       p_rotated.a[column] = '0;
       q_rotated.a[column] = '0;
+      if (column == P_ROW[out_rotation]) begin
+        p_rotated.a[column].re = magnitude_history_r[DIAG_DELAY-1];
+      end
       for (int unit = 0; unit < UNITS_A; unit++) begin
         if (column == P_ROW[out_rotation] + 1 + unit) begin
           p_rotated.a[column] = unit_p_out[unit];
@@ -510,9 +494,9 @@ module bnc_qr
     if (advance_r && out_tick) begin
       out_r.tag <= tag_file[out_slot];
       out_r.exponent <= exponent_file[out_slot];
-      out_r.r_diag[0] <= diag_file[0][out_slot];
-      out_r.r_diag[1] <= diag_file[1][out_slot];
-      out_r.r_diag[2] <= diag_file[2][out_slot];
+      out_r.r_diag[0] <= row_read_data[0].a[0].re;
+      out_r.r_diag[1] <= row_read_data[1].a[1].re;
+      out_r.r_diag[2] <= p_rotated.a[2].re;
       out_r.r_diag[3] <= r44_re < 0 ? '0 : magnitude_of(r44_re);
       out_r.r_offdiag[0] <= row_read_data[0].a[1];
       out_r.r_offdiag[1] <= row_read_data[0].a[2];
