@@ -15,6 +15,7 @@ module bnc_qr
   typedef logic [QR_SLOT_W-1:0] qr_slot_t;
   typedef logic [$clog2(QR_PERIOD)-1:0] phase_t;
   typedef logic signed [MANT_W-1:0] mant_t;
+  typedef logic signed [MANT_W:0] pair_sum_t;
 
   localparam int ROWS = NUM_LAYERS;
   localparam int ROW_W = $bits(qr_row_t);
@@ -114,6 +115,10 @@ module bnc_qr
 
   function automatic logic [MANT_W-1:0] magnitude_of(mant_t value);
     return MANT_W'(value);
+  endfunction
+
+  function automatic pair_sum_t pair_sum(cplx_t value);
+    return pair_sum_t'(value.re) + pair_sum_t'(value.im);
   endfunction
 
   function automatic bit imag_out_of_bound(mant_t value);
@@ -281,6 +286,8 @@ module bnc_qr
 
   logic signed [COEF_W-1:0] rotation_c;
   coef_t rotation_s;
+  logic signed [COEF_W:0] rotation_s_diff;
+  logic signed [COEF_W:0] rotation_s_sum;
   logic [SUB_TAG_W-1:0] rotation_tag;
 
   bnc_qr_sub #(
@@ -295,6 +302,8 @@ module bnc_qr
       .o_magnitude_tag(magnitude_tag),
       .o_c            (rotation_c),
       .o_s            (rotation_s),
+      .o_s_diff       (rotation_s_diff),
+      .o_s_sum        (rotation_s_sum),
       .o_tag          (rotation_tag)
   );
 
@@ -319,8 +328,14 @@ module bnc_qr
   // row multiplier input
   logic mul_capture;
   logic [2:0] mul_rotation;
+  qr_row_t p_row;
+  qr_row_t q_row;
   qr_row_t p_row_r;
   qr_row_t q_row_r;
+  pair_sum_t [NUM_LAYERS-1:1] p_a_sum_r;
+  pair_sum_t [NUM_LAYERS-1:1] q_a_sum_r;
+  pair_sum_t [NUM_ANT-1:0] p_b_sum_r;
+  pair_sum_t [NUM_ANT-1:0] q_b_sum_r;
   logic [2:0] mul_rotation_r;
   logic mul_valid_r;
 
@@ -335,10 +350,21 @@ module bnc_qr
     end
   end
 
+  assign p_row = row_read_data[P_ROW[mul_rotation]];
+  assign q_row = row_read_data[Q_ROW[mul_rotation]];
+
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      p_row_r <= row_read_data[P_ROW[mul_rotation]];
-      q_row_r <= row_read_data[Q_ROW[mul_rotation]];
+      p_row_r <= p_row;
+      q_row_r <= q_row;
+      for (int column = 1; column < NUM_LAYERS; column++) begin
+        p_a_sum_r[column] <= pair_sum(p_row.a[column]);
+        q_a_sum_r[column] <= pair_sum(q_row.a[column]);
+      end
+      for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+        p_b_sum_r[antenna] <= pair_sum(p_row.b[antenna]);
+        q_b_sum_r[antenna] <= pair_sum(q_row.b[antenna]);
+      end
       mul_rotation_r <= mul_rotation;
     end
   end
@@ -351,9 +377,12 @@ module bnc_qr
     end
   end
 
-  // seven row multipliers, three on a and four on h^h
+  // seven row multipliers, three on a and four on h^h, with the sum re + im of
+  // every element formed as the rows are captured
   cplx_t unit_p_in[UNITS_A];
   cplx_t unit_q_in[UNITS_A];
+  pair_sum_t unit_p_sum[UNITS_A];
+  pair_sum_t unit_q_sum[UNITS_A];
   cplx_t unit_p_out[UNITS_A];
   cplx_t unit_q_out[UNITS_A];
   cplx_t b_p_out[NUM_ANT];
@@ -361,12 +390,16 @@ module bnc_qr
 
   always_comb begin
     for (int unit = 0; unit < UNITS_A; unit++) begin
-      unit_p_in[unit] = '0;
-      unit_q_in[unit] = '0;
+      unit_p_in[unit]  = '0;
+      unit_q_in[unit]  = '0;
+      unit_p_sum[unit] = '0;
+      unit_q_sum[unit] = '0;
       for (int column = 1; column < NUM_LAYERS; column++) begin
         if (column == P_ROW[mul_rotation_r] + 1 + unit) begin
-          unit_p_in[unit] = p_row_r.a[column];
-          unit_q_in[unit] = q_row_r.a[column];
+          unit_p_in[unit]  = p_row_r.a[column];
+          unit_q_in[unit]  = q_row_r.a[column];
+          unit_p_sum[unit] = p_a_sum_r[column];
+          unit_q_sum[unit] = q_a_sum_r[column];
         end
       end
     end
@@ -377,9 +410,13 @@ module bnc_qr
         .i_clk    (i_clk),
         .i_advance(advance_r),
         .i_c      (rotation_c),
-        .i_s      (rotation_s),
+        .i_s_re   (rotation_s.re),
+        .i_s_diff (rotation_s_diff),
+        .i_s_sum  (rotation_s_sum),
         .i_p      (unit_p_in[unit]),
         .i_q      (unit_q_in[unit]),
+        .i_p_sum  (unit_p_sum[unit]),
+        .i_q_sum  (unit_q_sum[unit]),
         .o_p      (unit_p_out[unit]),
         .o_q      (unit_q_out[unit])
     );
@@ -390,9 +427,13 @@ module bnc_qr
         .i_clk    (i_clk),
         .i_advance(advance_r),
         .i_c      (rotation_c),
-        .i_s      (rotation_s),
+        .i_s_re   (rotation_s.re),
+        .i_s_diff (rotation_s_diff),
+        .i_s_sum  (rotation_s_sum),
         .i_p      (p_row_r.b[antenna]),
         .i_q      (q_row_r.b[antenna]),
+        .i_p_sum  (p_b_sum_r[antenna]),
+        .i_q_sum  (q_b_sum_r[antenna]),
         .o_p      (b_p_out[antenna]),
         .o_q      (b_q_out[antenna])
     );

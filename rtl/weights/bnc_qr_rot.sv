@@ -4,15 +4,19 @@ module bnc_qr_rot
     input  logic                     i_clk,
     input  logic                     i_advance,
     input  logic signed [COEF_W-1:0] i_c,
-    input  coef_t                    i_s,
+    input  logic signed [COEF_W-1:0] i_s_re,
+    input  logic signed [  COEF_W:0] i_s_diff,
+    input  logic signed [  COEF_W:0] i_s_sum,
     input  cplx_t                    i_p,
     input  cplx_t                    i_q,
+    input  logic signed [  MANT_W:0] i_p_sum,
+    input  logic signed [  MANT_W:0] i_q_sum,
     output cplx_t                    o_p,
     output cplx_t                    o_q
 );
 
-  localparam int PRODUCT_W = COEF_W + MANT_W;
-  localparam int SUM_W = PRODUCT_W + 2;
+  localparam int PRODUCT_W = COEF_W + MANT_W + 1;
+  localparam int SUM_W = COEF_W + MANT_W + 2;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -34,34 +38,30 @@ module bnc_qr_rot
     return rounded[MANT_W-1:0];
   endfunction
 
-  // products
+  // three products per complex product with s, whose exact sums equal the four-product form
   product_t c_p_re_r;
   product_t c_p_im_r;
   product_t c_q_re_r;
   product_t c_q_im_r;
-  product_t sre_p_re_r;
-  product_t sre_p_im_r;
-  product_t sre_q_re_r;
-  product_t sre_q_im_r;
-  product_t sim_p_re_r;
-  product_t sim_p_im_r;
-  product_t sim_q_re_r;
-  product_t sim_q_im_r;
+  product_t s_q_sum_r;
+  product_t s_q_re_r;
+  product_t s_q_im_r;
+  product_t s_p_sum_r;
+  product_t s_p_re_r;
+  product_t s_p_im_r;
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      c_p_re_r   <= i_c * i_p.re;
-      c_p_im_r   <= i_c * i_p.im;
-      c_q_re_r   <= i_c * i_q.re;
-      c_q_im_r   <= i_c * i_q.im;
-      sre_p_re_r <= i_s.re * i_p.re;
-      sre_p_im_r <= i_s.re * i_p.im;
-      sre_q_re_r <= i_s.re * i_q.re;
-      sre_q_im_r <= i_s.re * i_q.im;
-      sim_p_re_r <= i_s.im * i_p.re;
-      sim_p_im_r <= i_s.im * i_p.im;
-      sim_q_re_r <= i_s.im * i_q.re;
-      sim_q_im_r <= i_s.im * i_q.im;
+      c_p_re_r  <= i_c * i_p.re;
+      c_p_im_r  <= i_c * i_p.im;
+      c_q_re_r  <= i_c * i_q.re;
+      c_q_im_r  <= i_c * i_q.im;
+      s_q_sum_r <= i_s_re * i_q_sum;
+      s_q_re_r  <= i_s_diff * i_q.re;
+      s_q_im_r  <= i_s_sum * i_q.im;
+      s_p_sum_r <= i_s_re * i_p_sum;
+      s_p_re_r  <= i_s_sum * i_p.re;
+      s_p_im_r  <= i_s_diff * i_p.im;
     end
   end
 
@@ -73,10 +73,10 @@ module bnc_qr_rot
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      p_re_r <= sum_t'(c_p_re_r) + sum_t'(sre_q_re_r) - sum_t'(sim_q_im_r);
-      p_im_r <= sum_t'(c_p_im_r) + sum_t'(sre_q_im_r) + sum_t'(sim_q_re_r);
-      q_re_r <= sum_t'(c_q_re_r) - sum_t'(sre_p_re_r) - sum_t'(sim_p_im_r);
-      q_im_r <= sum_t'(c_q_im_r) - sum_t'(sre_p_im_r) + sum_t'(sim_p_re_r);
+      p_re_r <= sum_t'(c_p_re_r) + sum_t'(s_q_sum_r) - sum_t'(s_q_im_r);
+      p_im_r <= sum_t'(c_p_im_r) + sum_t'(s_q_sum_r) + sum_t'(s_q_re_r);
+      q_re_r <= sum_t'(c_q_re_r) - sum_t'(s_p_sum_r) - sum_t'(s_p_im_r);
+      q_im_r <= sum_t'(c_q_im_r) - sum_t'(s_p_sum_r) + sum_t'(s_p_re_r);
     end
   end
 

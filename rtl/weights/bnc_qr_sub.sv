@@ -12,6 +12,8 @@ module bnc_qr_sub
     output logic        [ TAG_W-1:0] o_magnitude_tag,
     output logic signed [COEF_W-1:0] o_c,
     output coef_t                    o_s,
+    output logic signed [  COEF_W:0] o_s_diff,
+    output logic signed [  COEF_W:0] o_s_sum,
     output logic        [ TAG_W-1:0] o_tag
 );
 
@@ -183,9 +185,11 @@ module bnc_qr_sub
 
   assign {cosine4, negative4, zero4, tag4} = side4_out;
 
-  // sign select and the identity rotation
+  // sign select and the identity rotation, with the sums of s for the row multipliers
   logic signed [COEF_W-1:0] c_r;
   coef_t s_r;
+  logic signed [COEF_W:0] s_diff_r;
+  logic signed [COEF_W:0] s_sum_r;
   logic [TAG_W-1:0] tag_r;
 
   always_ff @(posedge i_clk) begin
@@ -193,16 +197,22 @@ module bnc_qr_sub
       if (zero4) begin
         c_r <= negative4 ? -ONE : ONE;
         s_r <= '0;
+        s_diff_r <= '0;
+        s_sum_r <= '0;
       end else begin
         c_r <= negative4 ? -cosine4 : cosine4;
         s_r <= s_rotated;
+        s_diff_r <= (COEF_W + 1)'(s_rotated.im) - (COEF_W + 1)'(s_rotated.re);
+        s_sum_r <= (COEF_W + 1)'(s_rotated.re) + (COEF_W + 1)'(s_rotated.im);
       end
       tag_r <= tag4;
     end
   end
 
-  assign o_c   = c_r;
-  assign o_s   = s_r;
-  assign o_tag = tag_r;
+  assign o_c      = c_r;
+  assign o_s      = s_r;
+  assign o_s_diff = s_diff_r;
+  assign o_s_sum  = s_sum_r;
+  assign o_tag    = tag_r;
 
 endmodule
