@@ -15,6 +15,7 @@ module bnc_qr
   typedef logic [QR_SLOT_W-1:0] qr_slot_t;
   typedef logic [$clog2(QR_PERIOD)-1:0] phase_t;
   typedef logic signed [MANT_W-1:0] mant_t;
+  typedef logic signed [MANT_W:0] pair_sum_t;
 
   localparam int ROWS = NUM_LAYERS;
   localparam int ROW_W = $bits(qr_row_t);
@@ -28,6 +29,9 @@ module bnc_qr
   localparam int P_ROW[QR_ROTATIONS] = '{0, 0, 0, 1, 1, 2};
   localparam int Q_ROW[QR_ROTATIONS] = '{1, 2, 3, 2, 3, 3};
   localparam int OUT_TICK = QR_WRITE6;
+
+  // a pivot magnitude reaches the rotated rows this many ticks after it leaves the sub-unit
+  localparam int DIAG_DELAY = QR_LCS + QR_LMUL - QR_LMAG;
 
   function automatic int mul_tick(logic [2:0] rotation);
     return SUB_TICK[rotation] + QR_LCS;
@@ -113,6 +117,10 @@ module bnc_qr
     return MANT_W'(value);
   endfunction
 
+  function automatic pair_sum_t pair_sum(cplx_t value);
+    return pair_sum_t'(value.re) + pair_sum_t'(value.im);
+  endfunction
+
   function automatic bit imag_out_of_bound(mant_t value);
     return value > mant_t'(PIVOT_IM_BOUND) || value < -mant_t'(PIVOT_IM_BOUND);
   endfunction
@@ -150,7 +158,6 @@ module bnc_qr
   logic unused_in_tag;
   weight_tag_t tag_file[QR_SLOTS];
   logic signed [EXP_W-1:0] exponent_file[QR_SLOTS];
-  logic [MANT_W-1:0] diag_file[3][QR_SLOTS];
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
@@ -215,7 +222,7 @@ module bnc_qr
   logic [SUB_TAG_W-1:0] sub_tag_r;
   mant_t magnitude;
   logic [SUB_TAG_W-1:0] magnitude_tag;
-  mant_t magnitude_history_r[QR_PERIOD];
+  mant_t [DIAG_DELAY-1:0] magnitude_history_r;
 
   function automatic mant_t magnitude_delayed(int delay);
     return delay == 0 ? magnitude : magnitude_history_r[delay-1];
@@ -273,15 +280,14 @@ module bnc_qr
       sub_pivot_r <= sub_pivot;
       sub_element_r <= sub_element;
       sub_tag_r <= {sub_element == '0, sub_rotation, sub_load & slot_valid_r[sub_slot]};
-      magnitude_history_r[0] <= magnitude;
-      for (int delay = 1; delay < QR_PERIOD; delay++) begin
-        magnitude_history_r[delay] <= magnitude_history_r[delay-1];
-      end
+      magnitude_history_r <= {magnitude_history_r[DIAG_DELAY-2:0], magnitude};
     end
   end
 
   logic signed [COEF_W-1:0] rotation_c;
   coef_t rotation_s;
+  logic signed [COEF_W:0] rotation_s_diff;
+  logic signed [COEF_W:0] rotation_s_sum;
   logic [SUB_TAG_W-1:0] rotation_tag;
 
   bnc_qr_sub #(
@@ -296,6 +302,8 @@ module bnc_qr
       .o_magnitude_tag(magnitude_tag),
       .o_c            (rotation_c),
       .o_s            (rotation_s),
+      .o_s_diff       (rotation_s_diff),
+      .o_s_sum        (rotation_s_sum),
       .o_tag          (rotation_tag)
   );
 
@@ -317,26 +325,17 @@ module bnc_qr
     end
   end
 
-  // diagonal of r from the pivot magnitudes of rotations 3, 5 and 6
-  always_ff @(posedge i_clk) begin
-    if (advance_r) begin
-      if (phase_r == phase_t'(magnitude_tick(3'd2) % QR_PERIOD)) begin
-        diag_file[0][slot_back(slot_r, magnitude_tick(3'd2))] <= magnitude_of(magnitude);
-      end
-      if (phase_r == phase_t'(magnitude_tick(3'd4) % QR_PERIOD)) begin
-        diag_file[1][slot_back(slot_r, magnitude_tick(3'd4))] <= magnitude_of(magnitude);
-      end
-      if (phase_r == phase_t'(magnitude_tick(3'd5) % QR_PERIOD)) begin
-        diag_file[2][slot_back(slot_r, magnitude_tick(3'd5))] <= magnitude_of(magnitude);
-      end
-    end
-  end
-
   // row multiplier input
   logic mul_capture;
   logic [2:0] mul_rotation;
+  qr_row_t p_row;
+  qr_row_t q_row;
   qr_row_t p_row_r;
   qr_row_t q_row_r;
+  pair_sum_t [NUM_LAYERS-1:1] p_a_sum_r;
+  pair_sum_t [NUM_LAYERS-1:1] q_a_sum_r;
+  pair_sum_t [NUM_ANT-1:0] p_b_sum_r;
+  pair_sum_t [NUM_ANT-1:0] q_b_sum_r;
   logic [2:0] mul_rotation_r;
   logic mul_valid_r;
 
@@ -351,10 +350,21 @@ module bnc_qr
     end
   end
 
+  assign p_row = row_read_data[P_ROW[mul_rotation]];
+  assign q_row = row_read_data[Q_ROW[mul_rotation]];
+
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      p_row_r <= row_read_data[P_ROW[mul_rotation]];
-      q_row_r <= row_read_data[Q_ROW[mul_rotation]];
+      p_row_r <= p_row;
+      q_row_r <= q_row;
+      for (int column = 1; column < NUM_LAYERS; column++) begin
+        p_a_sum_r[column] <= pair_sum(p_row.a[column]);
+        q_a_sum_r[column] <= pair_sum(q_row.a[column]);
+      end
+      for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+        p_b_sum_r[antenna] <= pair_sum(p_row.b[antenna]);
+        q_b_sum_r[antenna] <= pair_sum(q_row.b[antenna]);
+      end
       mul_rotation_r <= mul_rotation;
     end
   end
@@ -367,9 +377,12 @@ module bnc_qr
     end
   end
 
-  // seven row multipliers, three on a and four on h^h
+  // seven row multipliers, three on a and four on h^h, with the sum re + im of
+  // every element formed as the rows are captured
   cplx_t unit_p_in[UNITS_A];
   cplx_t unit_q_in[UNITS_A];
+  pair_sum_t unit_p_sum[UNITS_A];
+  pair_sum_t unit_q_sum[UNITS_A];
   cplx_t unit_p_out[UNITS_A];
   cplx_t unit_q_out[UNITS_A];
   cplx_t b_p_out[NUM_ANT];
@@ -377,12 +390,16 @@ module bnc_qr
 
   always_comb begin
     for (int unit = 0; unit < UNITS_A; unit++) begin
-      unit_p_in[unit] = '0;
-      unit_q_in[unit] = '0;
+      unit_p_in[unit]  = '0;
+      unit_q_in[unit]  = '0;
+      unit_p_sum[unit] = '0;
+      unit_q_sum[unit] = '0;
       for (int column = 1; column < NUM_LAYERS; column++) begin
         if (column == P_ROW[mul_rotation_r] + 1 + unit) begin
-          unit_p_in[unit] = p_row_r.a[column];
-          unit_q_in[unit] = q_row_r.a[column];
+          unit_p_in[unit]  = p_row_r.a[column];
+          unit_q_in[unit]  = q_row_r.a[column];
+          unit_p_sum[unit] = p_a_sum_r[column];
+          unit_q_sum[unit] = q_a_sum_r[column];
         end
       end
     end
@@ -393,9 +410,13 @@ module bnc_qr
         .i_clk    (i_clk),
         .i_advance(advance_r),
         .i_c      (rotation_c),
-        .i_s      (rotation_s),
+        .i_s_re   (rotation_s.re),
+        .i_s_diff (rotation_s_diff),
+        .i_s_sum  (rotation_s_sum),
         .i_p      (unit_p_in[unit]),
         .i_q      (unit_q_in[unit]),
+        .i_p_sum  (unit_p_sum[unit]),
+        .i_q_sum  (unit_q_sum[unit]),
         .o_p      (unit_p_out[unit]),
         .o_q      (unit_q_out[unit])
     );
@@ -406,26 +427,27 @@ module bnc_qr
         .i_clk    (i_clk),
         .i_advance(advance_r),
         .i_c      (rotation_c),
-        .i_s      (rotation_s),
+        .i_s_re   (rotation_s.re),
+        .i_s_diff (rotation_s_diff),
+        .i_s_sum  (rotation_s_sum),
         .i_p      (p_row_r.b[antenna]),
         .i_q      (q_row_r.b[antenna]),
+        .i_p_sum  (p_b_sum_r[antenna]),
+        .i_q_sum  (q_b_sum_r[antenna]),
         .o_p      (b_p_out[antenna]),
         .o_q      (b_q_out[antenna])
     );
   end
 
-  logic [2:0] rotation_delay_r[QR_LMUL];
+  logic [QR_LMUL-1:0][2:0] rotation_delay_r;
 
   always_ff @(posedge i_clk) begin
     if (advance_r) begin
-      rotation_delay_r[0] <= mul_rotation_r;
-      for (int stage = 1; stage < QR_LMUL; stage++) begin
-        rotation_delay_r[stage] <= rotation_delay_r[stage-1];
-      end
+      rotation_delay_r <= {rotation_delay_r[QR_LMUL-2:0], mul_rotation_r};
     end
   end
 
-  // rotated rows back in column order
+  // rotated rows back in column order, the pivot row with its new diagonal
   logic [2:0] out_rotation;
   qr_row_t p_rotated;
   qr_row_t q_rotated;
@@ -436,6 +458,9 @@ module bnc_qr
     for (int column = 0; column < NUM_LAYERS; column++) begin
       p_rotated.a[column] = '0;
       q_rotated.a[column] = '0;
+      if (column == P_ROW[out_rotation]) begin
+        p_rotated.a[column].re = magnitude_history_r[DIAG_DELAY-1];
+      end
       for (int unit = 0; unit < UNITS_A; unit++) begin
         if (column == P_ROW[out_rotation] + 1 + unit) begin
           p_rotated.a[column] = unit_p_out[unit];
@@ -510,9 +535,9 @@ module bnc_qr
     if (advance_r && out_tick) begin
       out_r.tag <= tag_file[out_slot];
       out_r.exponent <= exponent_file[out_slot];
-      out_r.r_diag[0] <= diag_file[0][out_slot];
-      out_r.r_diag[1] <= diag_file[1][out_slot];
-      out_r.r_diag[2] <= diag_file[2][out_slot];
+      out_r.r_diag[0] <= row_read_data[0].a[0].re;
+      out_r.r_diag[1] <= row_read_data[1].a[1].re;
+      out_r.r_diag[2] <= p_rotated.a[2].re;
       out_r.r_diag[3] <= r44_re < 0 ? '0 : magnitude_of(r44_re);
       out_r.r_offdiag[0] <= row_read_data[0].a[1];
       out_r.r_offdiag[1] <= row_read_data[0].a[2];
