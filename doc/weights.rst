@@ -137,6 +137,8 @@ Boundary cell (``bnc_backsub_boundary``)            819          -1208 ps       
 G, noise gains and exponent (``bnc_backsub_post``)   19949        -26175 ps       +234 ps
 =================================================== ============ =============== ===============
 
+The CORDIC and row-multiplier rows were measured before the CORDIC took one adder per value and the row multiplier three real products per complex product, and were not measured again. The figures of the whole units, from ``make synth``, are in ``doc/synthesis.rst``.
+
 Accuracy
 --------
 
