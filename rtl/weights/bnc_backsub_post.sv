@@ -16,10 +16,12 @@ module bnc_backsub_post
 );
 
   localparam int LATENCY = 12;
-  localparam int G_PRODUCT_W = X_W + MANT_W;
-  localparam int G_SUM_W = G_PRODUCT_W + 3;
+  localparam int X_LOW_W = X_W / 2;
+  localparam int G_PRODUCT_W = MANT_W + X_W - X_LOW_W + 1;
+  localparam int G_SUM_W = X_W + MANT_W + 3;
   localparam int G_SHIFT = X_FRAC + MANT_FRAC - GAIN_FRAC;
   localparam int SQUARE_W = 2 * X_W;
+  localparam int HALF_SQUARE_W = X_W + X_W - X_LOW_W + 1;
   localparam int SQUARE_SUM_W = SQUARE_W + 3;
   localparam int NGAIN_PRODUCT_W = NORM_W + MANT_W;
   localparam int NGAIN_SHIFT = NORM_FRAC + MANT_FRAC - NGAIN_FRAC;
@@ -30,6 +32,7 @@ module bnc_backsub_post
 
   typedef logic signed [G_PRODUCT_W-1:0] g_product_t;
   typedef logic signed [G_SUM_W-1:0] g_sum_t;
+  typedef logic signed [HALF_SQUARE_W-1:0] half_square_t;
   typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [SQUARE_SUM_W-1:0] square_sum_t;
 
@@ -108,8 +111,8 @@ module bnc_backsub_post
   logic [2:0] g_step_r[3];
   x_t g_w_r[2][NUM_ANT];
   cplx_t g_h_r[2][NUM_ANT];
-  g_product_t g_product_re_r[2][NUM_ANT][2];
-  g_product_t g_product_im_r[2][NUM_ANT][2];
+  g_product_t g_product_re_r[2][NUM_ANT][2][2];
+  g_product_t g_product_im_r[2][NUM_ANT][2][2];
   g_sum_t g_sum_re_r[2];
   g_sum_t g_sum_im_r[2];
   gain_t [NUM_LAYERS-1:0][NUM_LAYERS-1:0] g_r;
@@ -130,12 +133,26 @@ module bnc_backsub_post
       layer  = int'(g_step) / 2;
       column = 2 * (int'(g_step) % 2) + j;
       for (int ant = 0; ant < NUM_ANT; ant++) begin
+        logic signed [X_W-X_LOW_W-1:0] w_high_re;
+        logic signed [X_W-X_LOW_W-1:0] w_high_im;
+        logic signed [X_LOW_W:0] w_low_re;
+        logic signed [X_LOW_W:0] w_low_im;
         g_w_r[j][ant] <= w_r[layer][ant];
         g_h_r[j][ant] <= h_r[ant][column];
-        g_product_re_r[j][ant][0] <= g_w_r[j][ant].re * g_h_r[j][ant].re;
-        g_product_re_r[j][ant][1] <= g_w_r[j][ant].im * g_h_r[j][ant].im;
-        g_product_im_r[j][ant][0] <= g_w_r[j][ant].re * g_h_r[j][ant].im;
-        g_product_im_r[j][ant][1] <= g_w_r[j][ant].im * g_h_r[j][ant].re;
+
+        // upper and lower halves of w, added in the sum
+        w_high_re = g_w_r[j][ant].re[X_W-1:X_LOW_W];
+        w_high_im = g_w_r[j][ant].im[X_W-1:X_LOW_W];
+        w_low_re  = {1'b0, g_w_r[j][ant].re[X_LOW_W-1:0]};
+        w_low_im  = {1'b0, g_w_r[j][ant].im[X_LOW_W-1:0]};
+        g_product_re_r[j][ant][0][1] <= w_high_re * g_h_r[j][ant].re;
+        g_product_re_r[j][ant][0][0] <= w_low_re * g_h_r[j][ant].re;
+        g_product_re_r[j][ant][1][1] <= w_high_im * g_h_r[j][ant].im;
+        g_product_re_r[j][ant][1][0] <= w_low_im * g_h_r[j][ant].im;
+        g_product_im_r[j][ant][0][1] <= w_high_re * g_h_r[j][ant].im;
+        g_product_im_r[j][ant][0][0] <= w_low_re * g_h_r[j][ant].im;
+        g_product_im_r[j][ant][1][1] <= w_high_im * g_h_r[j][ant].re;
+        g_product_im_r[j][ant][1][0] <= w_low_im * g_h_r[j][ant].re;
       end
     end
     g_step_r[0] <= g_step;
@@ -150,8 +167,14 @@ module bnc_backsub_post
       sum_re = '0;
       sum_im = '0;
       for (int ant = 0; ant < NUM_ANT; ant++) begin
-        sum_re += g_sum_t'(g_product_re_r[j][ant][0]) - g_sum_t'(g_product_re_r[j][ant][1]);
-        sum_im += g_sum_t'(g_product_im_r[j][ant][0]) + g_sum_t'(g_product_im_r[j][ant][1]);
+        sum_re += (g_sum_t'(g_product_re_r[j][ant][0][1]) <<< X_LOW_W)
+            + g_sum_t'(g_product_re_r[j][ant][0][0])
+            - (g_sum_t'(g_product_re_r[j][ant][1][1]) <<< X_LOW_W)
+            - g_sum_t'(g_product_re_r[j][ant][1][0]);
+        sum_im += (g_sum_t'(g_product_im_r[j][ant][0][1]) <<< X_LOW_W)
+            + g_sum_t'(g_product_im_r[j][ant][0][0])
+            + (g_sum_t'(g_product_im_r[j][ant][1][1]) <<< X_LOW_W)
+            + g_sum_t'(g_product_im_r[j][ant][1][0]);
       end
       g_sum_re_r[j] <= sum_re;
       g_sum_im_r[j] <= sum_im;
@@ -169,8 +192,9 @@ module bnc_backsub_post
 
   // noise gains sigma^2 ||w_n||^2, one layer per tick, the row registered first
   logic [1:0] noise_layer;
-  logic [1:0] noise_layer_r[4];
+  logic [1:0] noise_layer_r[5];
   x_t noise_row_r[NUM_ANT];
+  half_square_t half_square_r[NUM_ANT][2][2];
   square_t square_r[NUM_ANT][2];
   logic [NORM_W-1:0] norm_r;
   logic [NGAIN_PRODUCT_W-1:0] ngain_product_r;
@@ -178,20 +202,31 @@ module bnc_backsub_post
 
   assign noise_layer = pipe_r[1] ? 2'd1 : pipe_r[2] ? 2'd2 : pipe_r[3] ? 2'd3 : 2'd0;
 
+  // each square is x times the two halves of x, joined one tick later
   always_ff @(posedge i_clk) begin
     for (int ant = 0; ant < NUM_ANT; ant++) begin
       logic signed [SQUARE_W-1:0] square_re;
       logic signed [SQUARE_W-1:0] square_im;
       noise_row_r[ant] <= w_r[noise_layer][ant];
-      square_re = noise_row_r[ant].re * noise_row_r[ant].re;
-      square_im = noise_row_r[ant].im * noise_row_r[ant].im;
+      half_square_r[ant][0][1] <= noise_row_r[ant].re * $signed(noise_row_r[ant].re[X_W-1:X_LOW_W]);
+      half_square_r[ant][0][0] <= noise_row_r[ant].re * $signed(
+          {1'b0, noise_row_r[ant].re[X_LOW_W-1:0]}
+      );
+      half_square_r[ant][1][1] <= noise_row_r[ant].im * $signed(noise_row_r[ant].im[X_W-1:X_LOW_W]);
+      half_square_r[ant][1][0] <= noise_row_r[ant].im * $signed(
+          {1'b0, noise_row_r[ant].im[X_LOW_W-1:0]}
+      );
+      square_re = (SQUARE_W'(half_square_r[ant][0][1]) <<< X_LOW_W)
+          + SQUARE_W'(half_square_r[ant][0][0]);
+      square_im = (SQUARE_W'(half_square_r[ant][1][1]) <<< X_LOW_W)
+          + SQUARE_W'(half_square_r[ant][1][0]);
       square_r[ant][0] <= square_re;
       square_r[ant][1] <= square_im;
     end
     noise_layer_r[0] <= noise_layer;
-    noise_layer_r[1] <= noise_layer_r[0];
-    noise_layer_r[2] <= noise_layer_r[1];
-    noise_layer_r[3] <= noise_layer_r[2];
+    for (int stage = 1; stage < 5; stage++) begin
+      noise_layer_r[stage] <= noise_layer_r[stage-1];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -207,10 +242,10 @@ module bnc_backsub_post
   end
 
   always_ff @(posedge i_clk) begin
-    if (pipe_r[7:4] != '0) begin
+    if (pipe_r[8:5] != '0) begin
       logic [NGAIN_PRODUCT_W-1:0] rounded;
       rounded = (ngain_product_r + (NGAIN_PRODUCT_W'(1) << (NGAIN_SHIFT - 1))) >> NGAIN_SHIFT;
-      ngain_r[noise_layer_r[3]] <= rounded > NGAIN_PRODUCT_W'({NGAIN_W{1'b1}}) ? {NGAIN_W{1'b1}}
+      ngain_r[noise_layer_r[4]] <= rounded > NGAIN_PRODUCT_W'({NGAIN_W{1'b1}}) ? {NGAIN_W{1'b1}}
           : rounded[NGAIN_W-1:0];
     end
   end
