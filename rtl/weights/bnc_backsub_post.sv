@@ -207,15 +207,20 @@ module bnc_backsub_post
     for (int ant = 0; ant < NUM_ANT; ant++) begin
       logic signed [SQUARE_W-1:0] square_re;
       logic signed [SQUARE_W-1:0] square_im;
+      logic signed [X_W-X_LOW_W-1:0] high_re;
+      logic signed [X_W-X_LOW_W-1:0] high_im;
+      logic signed [X_LOW_W:0] low_re;
+      logic signed [X_LOW_W:0] low_im;
       noise_row_r[ant] <= w_r[noise_layer][ant];
-      half_square_r[ant][0][1] <= noise_row_r[ant].re * $signed(noise_row_r[ant].re[X_W-1:X_LOW_W]);
-      half_square_r[ant][0][0] <= noise_row_r[ant].re * $signed(
-          {1'b0, noise_row_r[ant].re[X_LOW_W-1:0]}
-      );
-      half_square_r[ant][1][1] <= noise_row_r[ant].im * $signed(noise_row_r[ant].im[X_W-1:X_LOW_W]);
-      half_square_r[ant][1][0] <= noise_row_r[ant].im * $signed(
-          {1'b0, noise_row_r[ant].im[X_LOW_W-1:0]}
-      );
+      high_re = noise_row_r[ant].re[X_W-1:X_LOW_W];
+      high_im = noise_row_r[ant].im[X_W-1:X_LOW_W];
+      low_re  = {1'b0, noise_row_r[ant].re[X_LOW_W-1:0]};
+      low_im  = {1'b0, noise_row_r[ant].im[X_LOW_W-1:0]};
+      half_square_r[ant][0][1] <= noise_row_r[ant].re * high_re;
+      half_square_r[ant][0][0] <= noise_row_r[ant].re * low_re;
+      half_square_r[ant][1][1] <= noise_row_r[ant].im * high_im;
+      half_square_r[ant][1][0] <= noise_row_r[ant].im * low_im;
+
       square_re = (SQUARE_W'(half_square_r[ant][0][1]) <<< X_LOW_W)
           + SQUARE_W'(half_square_r[ant][0][0]);
       square_im = (SQUARE_W'(half_square_r[ant][1][1]) <<< X_LOW_W)
