@@ -164,7 +164,7 @@ The following have no test yet, because the logic they need is not built or the 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test`` and ``make mutants`` in turn beside them. Elab is one single-threaded Yosys process, so starting it first keeps it off the end of the run. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
+``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test``, ``make mutants`` and ``make formal-ci`` in turn beside them. Elab is one single-threaded Yosys process, so starting it first keeps it off the end of the run. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
 
 Every step (a generator, a build, a simulation, a check, the model self-tests, a mutant, lint and elab) appends one line to ``build/steps.log`` with its label, wall time, user and system CPU seconds and peak memory in kilobytes, taken with ``/usr/bin/time``. ``.ci/run`` ends with the CPU seconds of each kind of step and their total, which is the figure to compare with the cores of a CI host.
 
@@ -214,7 +214,27 @@ top_small simulation, ``-O0``       55 s
 Two cores
 ~~~~~~~~~
 
-From the figures above, one ``.ci/run`` needs about 4,900 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,650 s (builds 1,200 s and runs 400 s), the 39 top-level tests about 600 s, the 40 mutants about 1,550 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the seven ``front_ingress`` rows (about 420 s) and the two scheduler rows (about 220 s) are most of its runs. On two cores this is about 41 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim. No complete run on two cores was made, so this is an estimate and not a measurement.
+From the figures above, one ``.ci/run`` needs about 4,900 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,650 s (builds 1,200 s and runs 400 s), the 39 top-level tests about 600 s, the 40 mutants about 1,550 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the seven ``front_ingress`` rows (about 420 s) and the two scheduler rows (about 220 s) are most of its runs. On two cores this is about 41 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim.
+
+A complete ``.ci/run`` was then made on a clean clone restricted to two cores of this machine (``taskset -c 0,1``, with synthesis jobs on the other six cores). It took 41 min 40 s of wall time and 4,700 CPU seconds, with 77 tests passed and the formal subset passed. Its mutant stage failed on one survivor, M48, which was drawn in that tree and is killed by the assertion added after it (see Mutants).
+
+=================== ============
+Step                CPU seconds
+=================== ============
+unit builds         1,029
+mutants             1,023
+top simulations     915
+top build           891
+unit runs           404
+elab                189
+unit generators     89
+top generators      63
+model self-tests    52
+lint                39
+top checks          5
+total               4,700
+=================== ============
+
 
 Compiled at ``-Os`` throughout, the unit tests would cost about 500 s more and the mutants about the same, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` takes the scheduler unit test, the longest job in the pool, from 740 s to 220 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
 
