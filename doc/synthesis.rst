@@ -120,7 +120,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are now, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from the run before its multiplies were split (below). The Gram, weight ring and symbol store rows come from runs of sources that are unchanged since, and the weight ring and symbol store gave the same figures again in a second run.
+The column Sources says ``current`` where the unit's run read its files as they are now, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from the run before its multiplies were split (below). The Gram, weight ring and symbol store gave the same figures as in their runs before.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -132,7 +132,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        current
 ``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
 ``bnc_host``          1      70,592  9,624       12     +1339               +1219                0                 -30           10:58          current
-``bnc_gram``          1      173,414 21,020      2      +490                +85                  0                 +11           23:15          current
+``bnc_gram``          1      173,414 21,020      2      +490                +85                  0                 +11           32:00          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
 ``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           current
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current

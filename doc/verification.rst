@@ -218,6 +218,8 @@ From the figures above, one ``.ci/run`` needs about 4,900 s of CPU time: the top
 
 A complete ``.ci/run`` was then made on a clean clone restricted to two cores of this machine (``taskset -c 0,1``, with synthesis jobs on the other six cores). It took 41 min 40 s of wall time and 4,700 CPU seconds, with 77 tests passed and the formal subset passed. Its mutant stage failed on one survivor, M48, which was drawn in that tree and has been listed as a known survivor since (see Mutants).
 
+The last ``.ci/run`` on a clean clone, with six jobs on this machine beside three synthesis runs, took 17 min 7 s and 4,226 CPU seconds. Every stage passed, with 77 tests, 40 mutants of which 34 were killed and the 6 survivors listed, and the four progress proofs.
+
 =================== ============
 Step                CPU seconds
 =================== ============
