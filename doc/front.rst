@@ -38,7 +38,7 @@ One exception keeps the pilot path simple: a pilot that is queued straight after
 FFT arithmetic
 ~~~~~~~~~~~~~~
 
-The FFT is a radix-2^2 single-path delay feedback pipeline with decimation in frequency. It has eleven butterfly stages s = 0 to 10 with delays d = 2^(10-s), held in single-port RAM for d of 64 and more. A block enters with positions p = 0 to N-1 and leaves in the same position order, and output position p holds bin bitreverse(p) over log2(N) bits. A stage whose delay is N or more never sees a position with its delay bit set and only delays the data, which is how the 1024- and 512-point transforms use the same stages.
+The FFT is a radix-2^2 single-path delay feedback pipeline with decimation in frequency. It has eleven butterfly stages s = 0 to 10 with delays d = 2^(10-s), held in single-port RAM for d of 64 and more. A block enters with positions p = 0 to N-1 and leaves in the same position order, and output position p holds bin bitreverse(p) over log2(N) bits. A block start is taken only together with a valid sample, and a start flag without one is ignored, because the delay lines carry the flag with the sample. A stage whose delay is N or more never sees a position with its delay bit set and only delays the data, which is how the 1024- and 512-point transforms use the same stages.
 
 Every value is a pair of signed integers (re, im), and bit(p, i) is bit i of p. The stages treat the positions of a block as follows.
 

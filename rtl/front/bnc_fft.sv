@@ -54,8 +54,9 @@ module bnc_fft
     logic [LANES-1:0][W_OUT-1:0] out_im;
 
     if (stage == SKIP) begin : g_input
+      // a block start is taken only with a valid sample, because the delay lines carry it as a tag
       assign in_valid = i_valid;
-      assign in_first = i_first;
+      assign in_first = i_valid && i_first;
       assign in_re = i_re;
       assign in_im = i_im;
     end else begin : g_chain

@@ -160,4 +160,8 @@ module bnc_fft_stage #(
   // the first half of a block is stored raw, so the butterfly partner is valid
   assert property (@(posedge i_clk) disable iff (!i_rst_n) butterfly |-> held_valid);
 
+  // block starts ride on valid samples only
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_first |-> i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_first |-> o_valid);
+
 endmodule
