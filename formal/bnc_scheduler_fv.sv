@@ -735,6 +735,24 @@ module bnc_scheduler_fv
       jobs[decode.job].num_cw);
 `endif
 
+`ifndef NO_DECODE
+  // a codeword index belongs to one valid job at a time
+  logic shared_index;
+
+  always_comb begin
+    shared_index = 1'b0;
+    for (int cw = 0; cw < CODEWORDS; cw++) begin
+      if (jobs[0].valid && jobs[1].valid &&
+          NUM_CW_JOB_W'(index_t'(index_t'(cw) - index_t'(jobs[0].cw_base))) < jobs[0].num_cw &&
+          NUM_CW_JOB_W'(index_t'(index_t'(cw) - index_t'(jobs[1].cw_base))) < jobs[1].num_cw) begin
+        shared_index = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) !shared_index);
+`endif
+
 `ifndef NO_PASS
   // a per-codeword pass only for a live job's own codeword
   assert property (@(posedge i_clk) disable iff (!rst_n)

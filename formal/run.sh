@@ -6,23 +6,28 @@ mkdir -p "$out"
 
 # task, proof file
 proofs="drr_prove:bnc_drr dispatch_prove:bnc_dispatch watchdog_prove:bnc_job_table
-completion_prove:bnc_job_account watchdog_long_prove:bnc_job_table drr_cover:bnc_drr dispatch_cover:bnc_dispatch
-completion_cover:bnc_job_account bmc:bnc_scheduler bmc_one:bnc_scheduler cover:bnc_scheduler
+completion_prove:bnc_job_account unique_prove:bnc_completion queue_prove:bnc_pass_queue
+watchdog_long_prove:bnc_job_table drr_cover:bnc_drr dispatch_cover:bnc_dispatch
+completion_cover:bnc_job_account unique_cover:bnc_completion queue_cover:bnc_pass_queue
+bmc:bnc_scheduler bmc_one:bnc_scheduler cover:bnc_scheduler
 cover_pass:bnc_scheduler cover_one:bnc_scheduler progress:bnc_scheduler"
-ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove"
-full_tasks="$ci_tasks watchdog_long_prove drr_cover dispatch_cover completion_cover bmc bmc_one cover cover_pass"
+ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove unique_prove queue_prove"
+full_tasks="bmc bmc_one cover cover_pass $ci_tasks watchdog_long_prove drr_cover dispatch_cover
+completion_cover unique_cover queue_cover"
 
 case "${1:-}" in
   ci)
-    tasks=$ci_tasks limit=${FORMAL_LIMIT:-300} progress_seeds=20 scheduler_seeds=0
+    tasks=$ci_tasks limit=${FORMAL_LIMIT:-300} progress_seeds=20 unique_seeds=20 scheduler_seeds=10
     ;;
   "")
-    tasks=$full_tasks limit=${FORMAL_LIMIT:-600} progress_seeds=50 scheduler_seeds=50
+    tasks=$full_tasks limit=${FORMAL_LIMIT:-600} progress_seeds=50 unique_seeds=50 scheduler_seeds=50
     ;;
   *)
-    tasks=$* limit=${FORMAL_LIMIT:-600} progress_seeds=0 scheduler_seeds=0
+    tasks=$* limit=${FORMAL_LIMIT:-600} progress_seeds=0 unique_seeds=0 scheduler_seeds=0
     ;;
 esac
+# the scheduler-wide tasks read and prepare the whole scheduler, so they get a limit of their own
+scheduler_limit=${SCHEDULER_LIMIT:-1800}
 status=0
 
 run_task() {
@@ -43,7 +48,11 @@ for task in $tasks; do
     echo "FAIL $task (no such task)"
     status=1
   else
-    jobs="$jobs $task $file $limit"
+    task_limit=$limit
+    if [ "$file" = bnc_scheduler ] && [ -z "${FORMAL_LIMIT:-}" ]; then
+      task_limit=$scheduler_limit
+    fi
+    jobs="$jobs $task $file $task_limit"
   fi
 done
 printf '%s\n' $jobs | xargs -r -P 2 -n 3 bash -c 'run_task "$@"' _
@@ -95,6 +104,15 @@ if simulate progress_sim "$progress_seeds" tb_progress_fv \
     formal/bnc_dispatch_fv.sv formal/bnc_job_table_fv.sv formal/bnc_job_account_fv.sv \
     formal/tb_progress_fv.sv && [ "$progress_seeds" -gt 0 ]; then
   echo "PASS progress_sim ($progress_seeds seeds)"
+fi
+
+# random stimulus within the completion and pass-queue harnesses' environments
+if simulate unique_sim "$unique_seeds" tb_unique_fv \
+    rtl/pkg/bnc_pkg.sv rtl/control/bnc_control_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/lib/bnc_fifo.sv \
+    rtl/control/bnc_edf_select.sv rtl/control/bnc_dispatch.sv rtl/control/bnc_job_table.sv \
+    rtl/control/bnc_job_account.sv formal/bnc_completion_fv.sv formal/bnc_pass_queue_fv.sv \
+    formal/tb_unique_fv.sv && [ "$unique_seeds" -gt 0 ]; then
+  echo "PASS unique_sim ($unique_seeds seeds)"
 fi
 
 # random stimulus within the scheduler wrapper's assumptions, more frames than the proof
