@@ -5,7 +5,7 @@ The scheduler (``bnc_scheduler`` with ``bnc_frame_table``, ``bnc_dispatch``, ``b
 
 The RTL is read with ``read_slang --ignore-assertions -G CODEWORDS=4``, because Yosys takes only a clocked assertion of one expression and the units' own assertions use implication. The wrapper is then read on its own, with its assertions, and its instance of the scheduler refers to the module already read. Its CODEWORDS parameter must therefore equal the value in the first read, and the override warning of that second read is switched off. Registers without a reset start at zero in the proofs (``setundef -zero -init``).
 
-Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
+Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. Completion uniqueness is proved the same way on the two units that own jobs and completions together (``formal/bnc_completion_fv.sv``), and so is the pass queue of the dispatcher (``formal/bnc_pass_queue_fv.sv``), as described under Completion uniqueness and the pass queue. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
 
 Scheduler wrapper
 -----------------
@@ -69,6 +69,8 @@ Properties
      - while ``o_decode_valid`` is asserted, the command's job slot is valid and not stopped
    * - own codeword
      - the command's codeword lies in its job's range (``cw - cw_base`` modulo CODEWORDS below ``num_cw``)
+   * - exclusive codeword
+     - while slots 0 and 1 are both valid, no codeword index lies in the ranges of both (``o_jobs``, ``cw - cw_base`` modulo CODEWORDS below ``num_cw``)
    * - own pass
      - while ``o_pass_valid`` is asserted, the pass's job slot is valid and not stopped and its codeword lies in the job's range
    * - exclusive pass
@@ -121,6 +123,47 @@ A job with lower DONE slots waits for them. A lower slot is given back only when
 
 Two more steps between an abort or watchdog decision and a free slot are not proved either. A DRAIN job waits for its passes in flight, decode results, publish reports and write responses, whose timing the neighbouring units set. The release of a frame record, and with it the reuse of its job slots, waits for older records and for the sweep of the frame. A released slot is free in the next cycle, and admission can take it then.
 
+Completion uniqueness and the pass queue
+----------------------------------------
+
+``formal/bnc_completion_fv.sv`` joins ``bnc_job_table`` and ``bnc_job_account`` as the scheduler joins them, with every other input free. Two rules of the scheduler are built in: a job is admitted only into a slot that is not valid, and a frame record is released only when none of its valid jobs is short of STOPPED, which is how ``bnc_scheduler`` forms the record's busy flag. An immediate completion is loaded only while none waits, as ``o_job_ready`` allows. The counters of first passes, results, writes, detections and publish reports are reduced to one free bit per slot that says whether they have settled, so every order and timing of those events is allowed, and the watchdog limit, the cycle count, aborts, frame starts, frame ends and orphans are free. The host's ready is free, and no fairness is assumed.
+
+The harness tracks one slot, a free value taken in reset, through all its admissions. Ghost registers record whether the slot was ever admitted, whether the completion of its latest admission was formed (the slot was loaded into the output register), whether the output register holds one of its completions and with which tag, and whether that completion was taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement in the harness
+   * - at most one
+     - a completion of the slot is formed only after an admission and at most once per admission, and it carries the admitted job's tag
+   * - none lost to reuse
+     - the slot is admitted again only after the completion of its previous admission was formed
+   * - none overwritten
+     - a formed completion stays in the output register, with its tag, until the host takes it, and it is taken once
+
+The invariants that close the induction say that a valid admitted slot is STOPPED exactly when its completion was formed, that an admitted slot that is no longer valid was formed, that the job table's tag is the admitted one, and that a formed completion not yet taken is the one in the output register. Every admission therefore yields at most one completion, and exactly one once the job reaches DONE. That a job reaches DONE is the progress part: ``watchdog_prove`` bounds WAIT and RUN and ``completion_prove`` the load of a DONE slot, while DRAIN to DONE depends on the neighbouring units and is not proved (see Progress bounds).
+
+``formal/bnc_pass_queue_fv.sv`` wraps ``bnc_dispatch`` with CODEWORDS = 4. A per-codeword pass is pushed only while the queue has room, and a decode result comes only for a command taken on that engine. Candidates, deadlines, marks, admissions and the decoder's ready are free. The harness counts the entries pushed and not yet taken as a decode command (``o_queue_taken``), and it tracks one pushed entry at a time, chosen by a free input, with the number of entries ahead of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement in the harness
+   * - nothing duplicated
+     - no decode command is taken from the queue without an entry for it
+   * - nothing lost
+     - the entries pushed and not yet taken equal the queue's count plus the one that the dispatcher holds (state READ, ADDRESS or OFFER with the command from the queue)
+   * - order and content
+     - the tracked entry leaves as the command taken after exactly the entries ahead of it, with its codeword, job and pass number
+
+The invariants give the queue's count against its pointers and ready and valid registers, the place of the tracked entry in the queue's storage or in the dispatcher's command registers, and the agreement of the dispatcher's state with its valid register. The queue's storage is mapped to registers (``memory_map``) before the harness is read, so that the proof can reach it through probes.
+
+Exclusive ownership of a codeword index is not proved by induction. The index ring and its release in record order are spread over ``bnc_scheduler`` and ``bnc_frame_table``, and the scheduler wrapper states the property at the ports instead (exclusive codeword, below), so it is bounded like the wrapper's other properties.
+
 Results
 -------
 
@@ -158,6 +201,21 @@ Results
      - 32 slots, ACCEPT_WAIT 4
      - smtbmc yices, k-induction, depth 8
      - proved, unbounded (11 s)
+   * - ``unique_prove``
+     - at most one, none lost to reuse, none overwritten
+     - 32 slots, 16 records, one tracked slot
+     - smtbmc yices, k-induction, depth 3
+     - proved, unbounded (96 s, 15 s of CPU)
+   * - ``queue_prove``
+     - nothing duplicated, nothing lost, order and content
+     - queue of 4, 32 jobs, CODEWORDS 4, one tracked entry at a time
+     - smtbmc yices, k-induction, depth 3
+     - proved, unbounded (71 s, 11 s of CPU)
+   * - ``unique_cover``, ``queue_cover``
+     - a tracked slot admitted again after its completion was taken, and the tracked entry taken with five entries held
+     - as the proofs
+     - smtbmc yices
+     - reached at steps 6 and 7
    * - ``drr_cover``, ``dispatch_cover``, ``completion_cover``
      - a grant after three lost decisions, and each bound's last cycle
      - as the proofs
@@ -209,6 +267,8 @@ The run passed seeds 1 to 100. Seeds 1 to 50 granted 196 extra passes and 424 re
 
 ``formal/tb_progress_fv.sv`` drives the four progress wrappers together for 20,000 cycles with random inputs that change slowly, so that a user or job stays eligible long enough to approach its bound. Their environments are built into the wrappers from free inputs, so every random input keeps to them. A seed fails unless every wrapper met its condition at least once. Seeds 1 to 50 passed (``make formal``). Each seed granted the tracked user 331 to 554 times, after at most 52 lost decisions, far inside the bound for its weight at the time. The preferred job was reserved after at most 10 cycles, a job stayed open for at most 40 cycles with LIMIT 8, and the tracked completion was loaded after at most 4 cycles, which are the three bounds exactly.
 
+``formal/tb_unique_fv.sv`` drives the completion and pass-queue harnesses together for 20,000 cycles with random inputs. Slots and records are drawn from a few values, so that the tracked slot is admitted, started, finished, completed and released many times, and the queue is held full often. A seed fails unless the tracked slot's completion was taken, the slot was admitted again, a tracked queue entry was taken and the queue and dispatcher held five entries at once. Seed 1 takes 198 completions of the tracked slot and 409 tracked queue entries, with five entries held in 5,519 cycles.
+
 The same properties are also written per job slot as concurrent assertions at the end of ``bnc_scheduler``, so that ``dv/unit/scheduler`` checks them against its own traffic. They are left out of synthesis.
 
 .. list-table::
@@ -243,5 +303,7 @@ The proofs and the random run do not cover the following.
 * Registers without a reset start at zero.
 * The watchdog limit is fixed.
 * A proof bounded to depth N says nothing about traces longer than N cycles. Only the four progress proofs are unbounded.
+* The uniqueness proof reduces the counters that decide when a job finishes or drains to one free bit per slot, and the pass-queue proof takes the dispatcher with its first-pass candidates free. Neither covers a second tracked slot or entry at the same time, which the single tracked one stands for because its choice is free.
+* Exclusive ownership of a codeword index is checked only in the scheduler wrapper, over slots 0 and 1 and four indices, to the wrapper's depth and in its random run.
 * The progress proofs take one unit each, with its neighbours replaced by free inputs and the rules stated above. The bounds that join them (DRAIN to DONE, the wait behind lower DONE slots, frame record release) are argued, not proved, and no bound in cycles is proved for an extra pass or for a whole job.
 * The dispatch proof keeps deadlines within 8 cycles of one another and cuts the parameter RAM's read data and the two offset multipliers into free values, because they only form the command's addresses.
