@@ -72,6 +72,11 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The per-frame budget added the channel estimate and the Gram chain (2.9 T) and claimed it fit 2 T.
      - Each takes under 2 T and they overlap on different frames.
      - ``make load``: ``top_load_d1`` and ``top_load_d13`` (eight back-to-back frames at full load, no overflow, latency within 4 T).
+   * - DR-18
+     - medium
+     - From random initial state a block start without a valid sample reaches the first built stage of the estimator's inverse FFT. The estimator's alignment line of block starts has no reset and is 18 cycles long, two more than the testbench's reset, and the FFT carried a start on its delay-line tags whether or not the sample was valid.
+     - The FFT takes a block start only with a valid sample, at its input, and every stage asserts that a start rides on a valid sample at its input and its output.
+     - ``top_rand_init_small`` runs with the assertions on and passes. Mutant M48 (a stage's start flag set in reset) is killed by ``front_fft``.
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.
