@@ -61,7 +61,7 @@ model:
 formal:
 	formal/run.sh
 
-# the unbounded progress proofs of the scheduler units and their simulation, in CI
+# the unbounded proofs of the scheduler units (progress, completion uniqueness, pass queue) and their simulation, in CI
 formal-ci:
 	formal/run.sh ci
 

@@ -76,7 +76,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - From random initial state a block start without a valid sample reaches the first built stage of the estimator's inverse FFT. The estimator's alignment line of block starts has no reset and is 18 cycles long, two more than the testbench's reset, and the FFT carried a start on its delay-line tags whether or not the sample was valid.
      - The FFT takes a block start only with a valid sample, at its input, and every stage asserts that a start rides on a valid sample at its input and its output.
-     - ``top_rand_init_small`` runs with the assertions on and passes. Mutant M48 (a stage's start flag set in reset) is killed by ``front_fft``.
+     - ``top_rand_init_small`` and ``top_rand_init_multi`` run with the assertions on and pass. Mutant M48 (a stage's start flag set in reset) is killed by ``front_fft``.
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.

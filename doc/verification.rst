@@ -216,7 +216,7 @@ Two cores
 
 From the figures above, one ``.ci/run`` needs about 4,900 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,650 s (builds 1,200 s and runs 400 s), the 39 top-level tests about 600 s, the 40 mutants about 1,550 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the seven ``front_ingress`` rows (about 420 s) and the two scheduler rows (about 220 s) are most of its runs. On two cores this is about 41 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim.
 
-A complete ``.ci/run`` was then made on a clean clone restricted to two cores of this machine (``taskset -c 0,1``, with synthesis jobs on the other six cores). It took 41 min 40 s of wall time and 4,700 CPU seconds, with 77 tests passed and the formal subset passed. Its mutant stage failed on one survivor, M48, which was drawn in that tree and has been listed as a known survivor since (see Mutants).
+A complete ``.ci/run`` was then made on a clean clone restricted to two cores of this machine (``taskset -c 0,1``, with synthesis jobs on the other six cores). It took 41 min 40 s of wall time and 4,700 CPU seconds, with 77 tests passed and the formal subset passed. Its mutant stage failed on one survivor, M48, which was drawn in that tree and is now killed (see Mutants).
 
 The last ``.ci/run`` on a clean clone, with six jobs on this machine beside three synthesis runs, took 17 min 7 s and 4,226 CPU seconds. Every stage passed, with 77 tests, 40 mutants of which 34 were killed and the 6 survivors listed, and the four progress proofs.
 
@@ -527,18 +527,22 @@ total                           134           108
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists deliberate test bugs (40 rows): one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test (``dv/mutants/run.sh M15 M21`` runs only the rows named). A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic. Rows M35 to M44 were drawn for the remapper, the detector's passes and the scheduler's new modules when their tests first passed. M32 left when the whole-band estimator was replaced and M39 when the pass's step condition changed, because their lines are gone, and M45 and M46 were drawn in their place from control logic of the same units (``KIND=control dv/mutants/draw.sh 1 20261221`` and ``20261222``). M44 left when the quota-room fix changed its line, and M47 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261223``). M26 left when the FFT twiddle tables were cut to the angles each stage resolves, because its line is gone, and M48 was drawn in its place from datapath logic of the FFT (``KIND=datapath dv/mutants/draw.sh 1 20261224``). M48 (the reset value of a stage's block-start flag) survives ``front_fft`` and is listed in ``dv/mutants/known_survivors.txt``. An assertion that a block start is marked on valid samples only would catch it, but from random initial state (``top_rand_init_small``) a block start without a valid sample reaches the second stage of the estimator's inverse FFT, so the assertion was taken out again and the cause is not yet known. A row whose line moved with its text unchanged is found again by that text.
+``dv/mutants/mutants.tsv`` lists deliberate test bugs (40 rows): one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test (``dv/mutants/run.sh M15 M21`` runs only the rows named). A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic. Rows M35 to M44 were drawn for the remapper, the detector's passes and the scheduler's new modules when their tests first passed. M32 left when the whole-band estimator was replaced and M39 when the pass's step condition changed, because their lines are gone, and M45 and M46 were drawn in their place from control logic of the same units (``KIND=control dv/mutants/draw.sh 1 20261221`` and ``20261222``). M44 left when the quota-room fix changed its line, and M47 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261223``). M26 left when the FFT twiddle tables were cut to the angles each stage resolves, because its line is gone, and M48 was drawn in its place from datapath logic of the FFT (``KIND=datapath dv/mutants/draw.sh 1 20261224``). M48 (the reset value of a stage's block-start flag) is killed by ``front_fft`` through the stage's assertion that a block start rides on a valid sample, which returned when the FFT began to take a start only with a valid sample (design-review case DR-18). A row whose line moved with its text unchanged is found again by that text.
 
-A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it. The survivors of the first full run ended as follows (``dv/mutants/run.sh M15 M21 M27`` and ``dv/mutants/equiv.sh`` with the row named, the full ``make mutants`` not rerun since).
+A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it.
+
+The whole table was run on the current RTL with two rows at a time (``JOBS=2 VERILATOR_JOBS=1 make mutants``). Every row built and found its line, 35 of the 40 were killed, and the five survivors ended as follows. The run took 80 min 49 s of wall time and about 2,000 CPU seconds on a host with a load average of 20 to 30.
 
 ===== ============================= ======================================================================
 Row   Module                        Result
 ===== ============================= ======================================================================
-M15   ``bnc_detect_frames``         killed by ``detect_sweep``, whose invalid weight report after the mid-run reset names the lost frame as complete
-M21   ``bnc_cordic``                killed by ``weights_qr``, which drives two lone cores to both output saturation limits
-M27   ``bnc_backsub_cell``          killed by ``weights_backsub``, whose mean signed W error over 256 cases is bounded by 0.2 LSB (-0.94 LSB with truncation, +0.10 LSB on the product)
 M16   ``bnc_ingress``               proved equivalent by eqy on 7 partitions
 M18   ``bnc_backsub_post``          proved equivalent by eqy on 129 partitions
-M20   ``bnc_backsub_post``          not equivalent to eqy, because the added iteration reads outside ``w_r`` (X in four-state simulation, zero in Verilator)
-M10   ``bnc_fft_delay``             not proved and not run, the flop and RAM lines differ in ``o_data`` before the line fills
+M20   ``bnc_backsub_post``          waived: the added iteration reads outside ``w_r``, which Verilator reads as zero, so no Verilator test can see it, and eqy fails on ``magnitude_or`` because the value read is free there
+M46   ``bnc_detect_pass``           waived: the reset value of ``data_valid_r`` differs only in the first cycle after reset, when ``o_prior`` carries soft-store data beside an invalid tag in the detector's datapath, so no qualified output changes (read from the RTL, not proved). eqy compares the register's next state, which differs in reset, so it cannot prove the row
+M10   ``bnc_fft_delay``             not proved, a known survivor: the flop and RAM lines differ in ``o_data`` while the line fills, where the tag is zero in both. eqy would compare ``o_data`` in every cycle from any state, so a proof needs a sequential check from reset with the data qualified by its tag, which has not been set up
 ===== ============================= ======================================================================
+
+M48 was killed in this run, and its kill was also checked on its own copy, where the assertion fails in the inverse transform's stage 2 of ``front_fft`` in the first cycle after reset.
+
+Rows M02, M06, M08, M14, M16, M17 and M19 (``bnc_ingress*``), M45 (``bnc_chest_taps``), M03, M04, M07, M12, M15, M31, M35 to M38, M40 to M42 and M46 (``rtl/detect``), M24 and M34 (``bnc_rr_gather``) and M13, M22, M33, M43 and M47 (``rtl/control``) lie in files that change often. Each is found again by its text when its line moves, and it leaves the table only when its text is gone from the file.
