@@ -162,6 +162,8 @@ The invariants that close the induction say that a valid admitted slot is STOPPE
 
 The invariants give the queue's count against its pointers and ready and valid registers, the place of the tracked entry in the queue's storage or in the dispatcher's command registers, and the agreement of the dispatcher's state with its valid register. The queue's storage is mapped to registers (``memory_map``) before the harness is read, so that the proof can reach it through probes.
 
+Both proofs were run on faulty copies to show that they can fail. A job table that keeps a DONE slot when its completion is loaded fails ``unique_prove`` (the induction step fails at depth 3, and a bounded run to depth 8 finds a second completion of the slot), and a queue that skips a read-pointer advance fails a bounded run of ``queue_prove``. The random run fails on both copies as well.
+
 Exclusive ownership of a codeword index is not proved by induction. The index ring and its release in record order are spread over ``bnc_scheduler`` and ``bnc_frame_table``, and the scheduler wrapper states the property at the ports instead (exclusive codeword, below), so it is bounded like the wrapper's other properties.
 
 Results
@@ -222,15 +224,15 @@ Results
      - smtbmc yices
      - reached at steps 17, 13 and 8
    * - ``bmc``
-     - uniqueness, live decode, own codeword, own pass, exclusive pass, pass order, decode once, nothing lost
+     - uniqueness, live decode, own codeword, exclusive codeword, own pass, exclusive pass, pass order, decode once, nothing lost
      - two jobs, LIMIT 8, waits 4
      - smtbmc yices
-     - passed, bounded to depth 13 (382 s, 234 s of CPU)
+     - passed, bounded to depth 13 (382 s, 234 s of CPU, before exclusive codeword joined; 1,113 s in the last full run)
    * - ``bmc_one``
      - as ``bmc``
      - one job, LIMIT 1, waits 4
      - abc bmc3
-     - passed, bounded to depth 18 (326 s, 209 s of CPU)
+     - passed, bounded to depth 18 (326 s, 209 s of CPU, before exclusive codeword joined; 995 s in the last full run)
    * - ``cover``
      - cover points except the watchdog and the extra pass
      - two jobs, LIMIT 8, waits 4
@@ -252,9 +254,9 @@ Results
      - abc bmc3
      - not run on this harness and never proved. Before the codeword table joined the scheduler, step 67 had not finished after 9 minutes
 
-``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, each stopped at 600 seconds, and then both random runs described below. ``formal/run.sh ci`` runs the four unbounded proofs of the progress bounds with a limit of 300 seconds each and 20 seeds of their random run. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets another limit in seconds.
+``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, the four scheduler-wide tasks first, and then the three random runs described below. A scheduler-wide task is stopped at 1,800 seconds (``SCHEDULER_LIMIT``) and every other task at 600, because each scheduler-wide task reads and prepares the whole scheduler before its solver starts. ``formal/run.sh ci`` runs the six unbounded proofs (the four progress bounds, completion uniqueness and the pass queue) with a limit of 300 seconds each, 20 seeds of the progress and uniqueness random runs and 10 seeds of the scheduler wrapper's. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets one limit in seconds for every task.
 
-``formal/run.sh ci`` from an empty build folder, held to two cores with ``taskset -c 0,1``, passed in 144 s of wall time and 169 s of CPU time while the host's load average was about 20 on 8 cores, with the times in the table (``watchdog_long_prove`` was run by name). With a load average of about 45 and no core limit it took 194 s of wall time. The four scheduler tasks take most of the full run, and their front end alone (reading and preparing the scheduler) took 6 to 9 minutes at that load, so none of them is in the CI subset. In the last full run, at a load average of about 40, every progress task passed (``drr_prove`` took 286 s there) and ``bmc``, ``bmc_one``, ``cover`` and ``cover_pass`` each reached the 600-second limit, so ``make formal`` failed with four TIMEOUT results. Their results in the table come from an earlier run that passed on a less loaded host. The whole run took 1,984 s of wall time and 795 s of CPU time. Run again on their own with a limit of 1,700 seconds at the same load, ``bmc`` passed to depth 13 in 1,078 s of wall time (262 s of CPU time) and ``bmc_one`` to depth 18 in 1,014 s (232 s), so the limit rather than the design stopped them. ``cover`` and ``cover_pass`` were not run again.
+The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host.
 
 The wrapper's own progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission, as ``watchdog_prove`` shows. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
 
@@ -263,7 +265,7 @@ Simulation
 
 The wrapper's properties and assumptions are concurrent assertions, so they also run in Verilator. ``formal/tb_scheduler_fv.sv`` drives the wrapper with random inputs that keep to its assumptions, for 4,000 cycles and 200 frames instead of four, with two jobs, LIMIT 48, waits of 4 and BOUND 100, and with the scheduler's own assertions on. A violated assumption fails the run like a violated property. ``formal/run.sh`` runs seeds 1 to 50 and fails unless the seeds together grant at least one extra pass.
 
-The run passed seeds 1 to 100. Seeds 1 to 50 granted 196 extra passes and 424 retries together, and the nothing-lost check was met in 34 of them. Seed 1 completes 285 jobs, among them 49 with STATUS_OK, 12 with STATUS_DECODE_FAIL, 6 with STATUS_QUOTA, 15 by the watchdog, 36 by abort, 35 with an input error, 60 LATE and 56 INVALID, and it grants 9 extra passes and 17 retries.
+The run passed seeds 1 to 100. Seeds 1 to 50 granted 196 extra passes and 424 retries together, and the nothing-lost check was met in 34 of them. Seed 1 completes 285 jobs, among them 49 with STATUS_OK, 12 with STATUS_DECODE_FAIL, 6 with STATUS_QUOTA, 15 by the watchdog, 36 by abort, 35 with an input error, 60 LATE and 56 INVALID, and it grants 9 extra passes and 17 retries. With the exclusive-codeword assertion added, seeds 1 to 50 pass again with the same 196 extra passes, and a copy of the scheduler whose index ring never advances fails that assertion in seeds 1, 2 and 3.
 
 ``formal/tb_progress_fv.sv`` drives the four progress wrappers together for 20,000 cycles with random inputs that change slowly, so that a user or job stays eligible long enough to approach its bound. Their environments are built into the wrappers from free inputs, so every random input keeps to them. A seed fails unless every wrapper met its condition at least once. Seeds 1 to 50 passed (``make formal``). Each seed granted the tracked user 331 to 554 times, after at most 52 lost decisions, far inside the bound for its weight at the time. The preferred job was reserved after at most 10 cycles, a job stayed open for at most 40 cycles with LIMIT 8, and the tracked completion was loaded after at most 4 cycles, which are the three bounds exactly.
 
