@@ -2,26 +2,26 @@ module bnc_completion_fv
   import bnc_pkg::*;
   import bnc_control_pkg::*;
 (
-    input logic                i_clk,
-    input cycle_t              i_cycle,
-    input cycle_t              i_watchdog_limit,
-    input logic                i_admit,
-    input job_t                i_admit_slot,
-    input logic [        15:0] i_tag,
-    input logic [         3:0] i_admit_record,
-    input logic [NUM_JOBS-1:0] i_abort_hit,
-    input logic                i_frame_start,
-    input logic [         3:0] i_frame_start_record,
-    input logic [        15:0] i_orphan,
-    input logic [        15:0] i_frame_end,
-    input logic                i_retire,
-    input logic [         3:0] i_retire_record,
-    input logic [NUM_JOBS-1:0] i_settled,
-    input logic [NUM_JOBS-1:0] i_closed,
-    input logic                i_immediate,
-    input logic                i_late,
-    input logic                i_compl_ready,
-    input job_t                i_tracked
+    input logic                  i_clk,
+    input cycle_t                i_cycle,
+    input cycle_t                i_watchdog_limit,
+    input logic                  i_admit,
+    input job_t                  i_admit_slot,
+    input logic   [        15:0] i_tag,
+    input logic   [         3:0] i_admit_record,
+    input logic   [NUM_JOBS-1:0] i_abort_hit,
+    input logic                  i_frame_start,
+    input logic   [         3:0] i_frame_start_record,
+    input logic   [        15:0] i_orphan,
+    input logic   [        15:0] i_frame_end,
+    input logic                  i_retire,
+    input logic   [         3:0] i_retire_record,
+    input logic   [NUM_JOBS-1:0] i_settled,
+    input logic   [NUM_JOBS-1:0] i_closed,
+    input logic                  i_immediate,
+    input logic                  i_late,
+    input logic                  i_compl_ready,
+    input job_t                  i_tracked
 );
 
   localparam int RECORDS = 16;
@@ -275,8 +275,7 @@ module bnc_completion_fv
   assert property (@(posedge i_clk) disable iff (!rst_n)
       pushed[tracked_r] |-> admitted_r && !formed_r && tracked_tag == tag_r);
 
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      admit_tracked && admitted_r |-> formed_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) admit_tracked && admitted_r |-> formed_r);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       pushed[tracked_r] |=> compl_valid && compl.tag == $past(
@@ -287,7 +286,6 @@ module bnc_completion_fv
       holding_r && !i_compl_ready |=> compl_valid && compl.tag == held_tag_r);
 `endif
 
-  cover property (@(posedge i_clk) disable iff (!rst_n)
-      admit_tracked && admitted_r && taken_r);
+  cover property (@(posedge i_clk) disable iff (!rst_n) admit_tracked && admitted_r && taken_r);
 
 endmodule

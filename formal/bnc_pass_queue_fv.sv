@@ -228,8 +228,7 @@ module bnc_pass_queue_fv
           held_job == tracked_r.job && held_pass == tracked_r.pass));
       assert (!(tracked_next && holds && state == STATE_OFFER) || (decode.cw == tracked_r.cw &&
           decode.job == tracked_r.job && decode.pass == tracked_r.pass));
-      assert (!(tracking_r && !out_r && !(holds && ahead_r == '0)) ||
-          tracked_slot == tracked_r);
+      assert (!(tracking_r && !out_r && !(holds && ahead_r == '0)) || tracked_slot == tracked_r);
     end
   end
 
