@@ -256,7 +256,7 @@ Results
 
 ``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, the four scheduler-wide tasks first, and then the three random runs described below. A scheduler-wide task is stopped at 1,800 seconds (``SCHEDULER_LIMIT``) and every other task at 600, because each scheduler-wide task reads and prepares the whole scheduler before its solver starts. ``formal/run.sh ci`` runs the six unbounded proofs (the four progress bounds, completion uniqueness and the pass queue) with a limit of 300 seconds each, 20 seeds of the progress and uniqueness random runs and 10 seeds of the scheduler wrapper's. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets one limit in seconds for every task.
 
-The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host.
+The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host. The next run of ``formal/run.sh ci``, held to two cores with ``taskset -c 0,1`` at a load average of about 20, passed in 354 s of wall time and 325 s of CPU time, with ``drr_prove`` at 182 s, ``unique_prove`` at 33 s and ``queue_prove`` at 25 s, and its 10 scheduler seeds granted 46 extra passes.
 
 The wrapper's own progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission, as ``watchdog_prove`` shows. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
 
