@@ -162,9 +162,9 @@ The invariants that close the induction say that a valid admitted slot is STOPPE
 
 The invariants give the queue's count against its pointers and ready and valid registers, the place of the tracked entry in the queue's storage or in the dispatcher's command registers, and the agreement of the dispatcher's state with its valid register. The queue's storage is mapped to registers (``memory_map``) before the harness is read, so that the proof can reach it through probes.
 
-Both proofs were run on faulty copies to show that they can fail. A job table that keeps a DONE slot when its completion is loaded fails ``unique_prove`` (the induction step fails at depth 3, and a bounded run to depth 8 finds a second completion of the slot), and a queue that skips a read-pointer advance fails a bounded run of ``queue_prove``. The random run fails on both copies as well.
+Both proofs were run on faulty copies to show that they can fail. A job table that can keep a slot DONE after its completion is loaded fails ``unique_prove`` (the induction step fails at depth 3, and a bounded run to depth 8 finds a second completion of the slot), and a queue that skips a read-pointer advance fails a bounded run of ``queue_prove``. The random run fails on both copies as well.
 
-Exclusive ownership of a codeword index is not proved by induction. The index ring and its release in record order are spread over ``bnc_scheduler`` and ``bnc_frame_table``, and the scheduler wrapper states the property at the ports instead (exclusive codeword, below), so it is bounded like the wrapper's other properties.
+Exclusive ownership of a codeword index is not proved by induction. The index ring and its release in record order are spread over ``bnc_scheduler`` and ``bnc_frame_table``, and the scheduler wrapper states the property at the ports instead (exclusive codeword, above), so it is bounded like the wrapper's other properties.
 
 Results
 -------
