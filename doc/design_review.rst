@@ -162,6 +162,16 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The reason given for TAP_WINDOW <= 7N/32, that every block keeps noise taps (interface specification, the front-end host rules and F7), no longer holds, because the 7P/32 cap inside W_P now leaves a gap of at least P/32 taps on its own.
      - Wording. The limit and its commit check stay, because the capped window could not honour a larger value and the commit refuses it rather than narrowing the window without notice. The estimator no longer relies on the limit.
      - The commit rule in ``host`` (TAP_WINDOW up to 7N/32) and ``test_every_block_has_noise_taps_at_the_window_bound``.
+   * - DR-13
+     - high
+     - The noise variance was pooled over the frame, so one user with a wrong Zadoff-Chu root raised every user's sigma^2 by 37 dB at N = 2048 and 40 dB SNR, and other users' codewords failed. Excluding outlier intervals from the pool does not fix it: honest intervals of 32 subcarriers scatter by about 1 dB, so a +2 dB limit flags an honest user in most frames of 50 intervals, a faulty user that holds most intervals reverses the exclusion, and a frame can end with an empty pool.
+     - Each interval has its own noise variance from its own noise taps, stored with its channel-ring entries in a noise bank and used by the Gram unit and back substitution for the subcarriers of that interval. A pilot fault reaches only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated, which the front-end and interface specifications state. The pooled value stays as internal status.
+     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a changed pilot leaves every other interval's estimates and noise bit-identical, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers.
+   * - DR-14
+     - medium
+     - The supported delay spread is N/64 in the shortest intervals, below the shortest CP (N/32). Removing one mean delay per interval before the bridge cannot raise it when the layers of an interval belong to users with different delays (layer 0 with paths at 0 and 16, layers 1 to 3 at 0, N = 512: mean 2, residue 14 against a bound of 10), because each residue class mixes all four layers.
+     - The bridge stays. The front-end specification states the supported spread for every interval length and N.
+     - ``make chest-compare`` (delay part) measures the table on the model. No RTL test runs at the stated spread.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

@@ -151,7 +151,7 @@ Channel estimator
 
 The estimator follows the frequency-domain least-squares method with time-domain truncation of the "Hardware implementation of MIMO transceiver" dissertation (Paper I, section 4.1, "Channel estimator"), with one Zadoff-Chu sequence for all layers and one cyclic shift per layer. It estimates each interval of the band separately. An interval is a run of allocated subcarriers between two consecutive allocation boundaries, taken over all layers together, and the band edges and DC count as boundaries. Every estimate therefore depends only on the pilot values of its own interval, and a user's estimate never changes when the channel of a user on other subcarriers changes. Users that share subcarriers on different layers share their pilots, so their estimates depend on each other through the residual leakage between layer windows.
 
-Each interval is placed at the start of a power-of-two block. The rest of the block holds a smooth bridge from the interval's end back to its start, so the periodic block has no jump for the inverse transform to spread. The block then passes through an inverse FFT, one tap window per layer and the layer transforms. The noise variance is pooled over the noise taps of every block of the frame.
+Each interval is placed at the start of a power-of-two block. The rest of the block holds a smooth bridge from the interval's end back to its start, so the periodic block has no jump for the inverse transform to spread. The block then passes through an inverse FFT, one tap window per layer and the layer transforms. Each interval also gets its own noise variance, from the taps of its block that lie outside every window, and the value is stored with the interval's channel-ring entries.
 
 Pilot input
 ~~~~~~~~~~~
@@ -255,19 +255,31 @@ TAP_WINDOW is the span of delays, in samples, that each layer's window passes, h
 
 The scaled part ceil(W P / N) follows the delay spread, which takes P/N as many taps in a block as in the N-point symbol. The 16 added taps hold what does not shrink with the block: a delay that falls between taps, and the bridge's residual, spread each response over several taps on both sides whatever P is. Without them a block of 256 points at N = 2048 and W = 64 keeps 8 taps, and at 40 dB SNR the estimates of eight users of 192 and 224 subcarriers on four layers lie only 27 to 36 dB below the channel. The price is noise. An estimate inside the interval carries about W_P / P of the pilot's noise variance per subcarrier, 10.3 dB below it for 24 taps of 256 instead of 15 dB for 8, and the bridge adds to that near the interval ends (Accuracy). The limit of 7P/32 leaves a gap of at least P/32 taps between windows for the noise taps, whatever TAP_WINDOW is.
 
-Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna, and W_P is at most 7P/32, so G >= 2 and M >= 4 in every block. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, the frame accumulates
+Tap n is a noise tap when o = r mod Q lies in the middle third of the gap between windows, W_P + floor(G/3) <= o < W_P + floor(2G/3) with G = Q - W_P, in all four quarters whatever L is. A block has M = 4 (floor(2G/3) - floor(G/3)) noise taps per antenna, and W_P is at most 7P/32, so G >= 2 and M >= 4 in every block. With E the sum of t_re^2 + t_im^2 over the noise taps of the block's four antennas, in units of 2^-8 LSB^2, interval i of L subcarriers in a block of P points has
 
-   energy = sum over blocks of E P^2, weight = sum over blocks of max(16 M L - F(P, W_P), 0)
+   E_i = P^2 E, weight_i = max(16 M L - F(P, W_P), 0)
 
-and reports
+and the noise variance
 
-   noise_var = min(floor(16 energy / (4 weight)), 2^32 - 1)
+   noise_var_i = min(floor(16 E_i / (4 weight_i)), 2^32 - 1)
 
-which is the per-antenna, per-subcarrier noise variance of the pilot spectrum in FFT-output LSB^2 with 8 fraction bits. noise_var is 0 when weight is 0. The energy needs 80 bits and the weight 24 bits.
+which is the per-antenna, per-subcarrier noise variance of the pilot spectrum over that interval, in FFT-output LSB^2 with 8 fraction bits. E_i needs 72 bits and weight_i 22 bits. Every block has M >= 4 noise taps, and weight_i is positive for every interval of a valid frame (the smallest is 1106), so noise_var_i is always defined. Only an interval off the 32-subcarrier grid, which the host refuses, can have weight_i = 0, and its noise_var_i is then 0. The value saturates at 2^32 - 1 (2^24 LSB^2), which only a pilot spectrum near full scale can reach. It has no floor of its own and is 0 when the noise taps carry no energy. The Gram unit applies NOISE_FLOOR to it (channel inversion specification, Normalization).
+
+The frame's noise_var, reported on ``o_chan_frame``, is the value pooled over the frame's intervals, as in the previous revision:
+
+   noise_var = min(floor(16 (sum over i of E_i) / (4 (sum over i of weight_i))), 2^32 - 1)
+
+and 0 when the weights add up to 0. The sums need 80 and 28 bits. The pooled value is a status value only, and no unit uses it.
+
+An interval's four antenna blocks pass through the two lanes at different times, and they leave the inverse FFT in any order. Each block adds its energy to the interval's sums as its taps leave the inverse FFT, and antenna 0's block adds the weight. When the fourth block has been added, a bit-serial long division (no divide operator) forms noise_var_i in 34 cycles. Each antenna's blocks enter the inverse FFT at least P cycles apart, so interval i + 1 is complete at least P_(i+1) cycles after interval i. At the shortest interval (L = 32, P = 64) one division is needed at most every 64 cycles, and one divider keeps up.
+
+The value is then written to the noise bank of the channel ring (Channel ring) at the entries of the interval's L subcarriers, one per cycle, which also takes less than the P cycles before the next interval can be complete. The noise-bank entries of unallocated subcarriers and of intervals past the 50th are written with 0, together with antenna 0's zero writes. Every noise-bank write of a frame is made before the frame is reported on ``o_chan_frame``, and the Gram unit reads a frame only after its report, so it never reads a noise variance before the value is in. Assertions check that a frame is reported only when none of its intervals waits for its value or its writes, and that no noise write belongs to a frame that has been reported.
 
 Without the bridge a noise tap would carry L / P^2 of the white-noise variance. The bridge is built from the interval's own noisy end values, so its noise is correlated with the interval's and removes part of the noise-tap energy, about 14 subcarriers' worth per noise tap whatever L is. Left uncorrected, this reads 2.1 to 2.9 dB low for intervals of 32 and 1.0 to 1.2 dB low for 64. F(P, W_P) is a constant table of that loss for each block size and window width (496 entries of 17 bits, with 4 fraction bits). An entry is 16 (M L_ref - P^2 g) rounded, where g is the sum over the block's noise taps of the squared magnitudes of the linear map from the interval's values to the taps (the bridge with its quantized step fraction, then the inverse transform) and L_ref is the shortest grid length of the block size (32, 64, 128, 256 and 480 for P = 64 to 1024). The weight then matches P^2 g within 0.01 dB for every grid length and every W_P. The table is generated by ``chest_interval.noise_deficit`` in the model.
 
-The noise variance is pooled over every block of the frame, so one user's pilot affects every user's noise_var. A user that sends a wrong pilot sequence, or whose channel has a longer delay spread than the estimator supports, puts its own signal energy into the noise taps of its intervals and raises noise_var for all users of the frame (by 37 dB with a wrong root at N = 2048 and 40 dB SNR, and by 9 to 33 dB in the delay-spread cases under Accuracy). This happens even when the delay lies well inside the window. Its intervals stay in the pool after its job is aborted, because the pool is formed during the pilot. The Gram unit and the demapper of every other user then work with a sigma^2 that is too large, which can make that user's codewords fail. This is a limitation of the pooled estimate and is listed under known issues.
+Because every interval has its own noise variance, a pilot fault reaches only the intervals that the faulty user's subcarriers occupy. A user that sends a wrong pilot sequence, or no pilot, or whose channel has a longer delay spread than the estimator supports (Accuracy), changes the estimates and noise_var_i of those intervals, and every channel-ring entry of the other intervals stays bit-identical. A wrong sequence puts the user's signal energy into the noise taps of its intervals and raises their noise_var_i. With a wrong root at N = 2048 and 40 dB SNR it raised the pooled value of the previous revision by 37 dB, and its own intervals by more. The users on other layers of the same subcarriers share those intervals and their pilot, so their estimates and sigma^2 are not isolated from the fault. This is a limit of isolation: a pilot fault is confined to its intervals, and only users on other subcarriers are protected from it. The frame's pooled noise_var still includes the faulty intervals, but no unit uses it.
+
+Each noise_var_i rests on the noise taps of its own block alone, 4M complex values. An interval of 32 in a block of 64 points has M = 4, 16 values, so its noise_var_i scatters by about 1/4 of its value (about 1 dB) from draw to draw, against about 0.2 dB for a whole-band interval of 800 at W = 256. This follows from the count of noise taps and was not measured on the hardware.
 
 Layer transforms
 ~~~~~~~~~~~~~~~~
@@ -299,7 +311,7 @@ Each layer pipeline has a window store of 1024 taps per lane, used as a circular
 
 Each lane writes the estimates of a block in the order of the layer transform outputs, the last one at lambda_i + P_i + 293. It writes zero to the channel-ring entries of the unallocated subcarriers of its two antennas, and of the intervals past the 50th, once antenna 0 of the frame has fully arrived (the interval table is then complete), in cycles in which it writes no estimate. A lane writes 2K entries per frame, at most 1.75N, and antenna 3 ends 3N after antenna 0, so the zero writes end before antenna 3's last pilot value and never delay an estimate.
 
-The estimator holds two frames: two interval tables, two frame records and two noise sums. A lane starts the blocks of a frame only after the last write of the previous frame, so a frame whose pilot follows the previous pilot closely (a frame cut after its pilot) waits for the lane rather than mixing with it.
+The estimator holds two frames: two interval tables, two frame records, two pooled noise sums and two sets of 50 interval noise sums. A lane starts the blocks of a frame only after the last write of the previous frame, so a frame whose pilot follows the previous pilot closely (a frame cut after its pilot) waits for the lane rather than mixing with it.
 
 Buffers
 ~~~~~~~
@@ -335,6 +347,9 @@ Buffers
    * - noise deficit table
      - constant, 496 entries of 17 bits
      - 8.4 kbit
+   * - interval noise sums
+     - two frames of 64 entries of 80 + 28 bits (energy and weight), one-read-one-write, and a 2-bit count of blocks per entry in registers
+     - 13.8 kbit
 
 Each antenna has its own despread buffer and end-value store, so both are overwritten only by the same antenna of the next frame, at least two symbol periods later.
 
@@ -383,7 +398,7 @@ A frame takes K consecutive entries from where the previous frame ended (entry 0
 Outputs
 ~~~~~~~
 
-``o_chan_wr_*`` has one write port per lane. Each writes the four layers of one antenna and one entry. Port 0 writes antennas 0 and 2 and port 1 antennas 1 and 3, so the two ports can write in the same cycle, and each lane writes its blocks in the order of the layer transform outputs. ``o_chan_frame`` is valid for one cycle, after the last write of both lanes and the noise division, with the frame's cfg, base, noise_var and lost. Frames are reported in order, exactly once for every frame whose antenna 0 reached the estimator, and an assertion checks it.
+``o_chan_wr_*`` has one write port per lane. Each writes the four layers of one antenna and one entry. Port 0 writes antennas 0 and 2 and port 1 antennas 1 and 3, so the two ports can write in the same cycle, and each lane writes its blocks in the order of the layer transform outputs. ``o_noise_wr_*`` writes the noise bank, one entry per cycle (Windows and noise). ``o_chan_frame`` is valid for one cycle, after the last write of both lanes, the last noise-bank write and the division of the pooled value, with the frame's cfg, base, pooled noise_var and lost. Frames are reported in order, exactly once for every frame whose antenna 0 reached the estimator, and an assertion checks it.
 
 Accuracy
 ~~~~~~~~
@@ -404,11 +419,11 @@ The figures come from the bit-exact model (``make chest-compare``, candidate qui
      - estimates on every other subcarrier bit-identical, up to 2.24 LSB change on subcarriers shared on other layers
    * - eight users of 192 and 224 subcarriers on four layers, one channel, N = 2048, K = 1600, W = 64, 40 dB, the two frames of ``top_load_short``
      - -48.1 to -51.3 dB per user, -43.9 to -47.6 dB on the 8 subcarriers at each interval end
-   * - noise_var, N = 2048 and 1024, K = 1600 and 896, whole band and short, W = N/8, 10 to 40 dB SNR
+   * - pooled noise_var, N = 2048 and 1024, K = 1600 and 896, whole band and short, W = N/8, 10 to 40 dB SNR
      - within -0.54 to +0.57 dB
-   * - noise_var, N = 512, K = 448, whole band and short, 10 to 30 dB SNR
+   * - pooled noise_var, N = 512, K = 448, whole band and short, 10 to 30 dB SNR
      - within -0.53 to +0.70 dB
-   * - noise_var, N = 512, K = 448, 40 dB SNR
+   * - pooled noise_var, N = 512, K = 448, 40 dB SNR
      - +0.12 to +0.76 dB whole band, +0.26 to +0.62 dB short
    * - allocations at both band edges, N = 512, K = 448, 40 dB, 16 outermost subcarriers
      - -42.8 dB
@@ -420,14 +435,14 @@ The figures come from the bit-exact model (``make chest-compare``, candidate qui
      - -31.2 dB for the two-path user, -34.2 dB for the others
    * - two paths, N = 512, W = 112, intervals of 32, d = 40, noise-free
      - -13.3 dB for the two-path user, -15.5 dB for the others
-   * - noise_var of every user, two paths, N = 2048, W = 448, intervals of 800, the two-path user on one half, noise 40 dB below each layer, two draws
+   * - pooled noise_var, two paths, N = 2048, W = 448, intervals of 800, the two-path user on one half, noise 40 dB below each layer, two draws
      - +8.9 to +9.0 dB at d = 160, +16.3 to +16.4 dB at d = 200 (+19.2 to +19.3 dB with the two-path user on both halves)
-   * - noise_var of every user, two paths, N = 512, W = 112, intervals of 32, d = 40, 40 dB, two draws
+   * - pooled noise_var, two paths, N = 512, W = 112, intervals of 32, d = 40, 40 dB, two draws
      - +21.7 to +21.8 dB with the two-path user on one interval of 14, +33.1 dB on all 14
-   * - noise_var of every user, two paths at the supported delay spread, 40 dB, two draws
+   * - pooled noise_var, two paths at the supported delay spread, 40 dB, two draws
      - +0.3 to +0.5 dB at N = 2048, W = 256, intervals of 800, d = 64, and +0.2 to +0.6 dB at N = 512, W = 112, intervals of 32, d = 8
 
-The estimate of a channel is accurate only while its delay spread stays within the bound below, which is set by the bridge and not by the window (Windows and noise). The table gives, for each interval length, the largest d on a grid of N/256 up to which every two-path delay keeps the estimates of all four users at or below -40 dB of their channels, at both TAP_WINDOW = N/8 and 7N/32.
+The estimate of a channel is accurate only while its delay spread stays within the bound below, which is set by the bridge and not by the window (Windows and noise). The table (``make chest-compare``) gives, for each interval length, the largest d on a grid of N/256 up to which every two-path delay keeps the estimates of all four users at or below -40 dB of their channels, at both TAP_WINDOW = N/8 and 7N/32.
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +485,7 @@ The estimate of a channel is accurate only while its delay spread stays within t
      - no such interval
      - no such interval
 
-The supported delay spread is therefore N/64 samples for every valid allocation (32, 16 and 8 at N = 2048, 1024 and 512), and up to N/32, the shortest cyclic prefix, only in intervals of 384 subcarriers and more. A user whose delay spread exceeds the bound of its intervals degrades its own estimate, the estimates of the users that share its subcarriers on other layers, and the pooled noise_var of every user of the frame, even when TAP_WINDOW covers the delay. The 12-sample test channel is beyond the bound of intervals of 32 at N = 512 and at the bound of intervals of 64 to 128.
+The supported delay spread is therefore N/64 samples for every valid allocation (32, 16 and 8 at N = 2048, 1024 and 512), and up to N/32, the shortest cyclic prefix, only in intervals of 384 subcarriers and more. A user whose delay spread exceeds the bound of its intervals degrades its own estimate and noise_var_i and those of the users that share its subcarriers on other layers, even when TAP_WINDOW covers the delay. The pooled noise_var rows of the accuracy table above show how far such a user raises the noise taps of its intervals. The 12-sample test channel is beyond the bound of intervals of 32 at N = 512 and at the bound of intervals of 64 to 128.
 
 The noise figures rest on four draws per point, and at N = 512 single draws scatter more than four show. Over ten draws per point N = 512 reads +0.37 dB (whole band) and +0.51 dB (short) high on average at 40 dB SNR, with standard deviations of 0.26 and 0.18 dB, and +0.02 and -0.02 dB with 0.38 dB at 10 dB SNR. The scatter comes from the few noise-only degrees of freedom of short blocks, where the windows take up to 7/8 of the taps. The bias at 40 dB is the signal's own leakage into the noise taps, which lies 51 to 56 dB below the pilot power at N = 512 without noise, against 66 dB at N = 1024 and 2048. At N = 512 the 12-sample delay of the test channel turns each residue class by 0.59 rad per step of 4 subcarriers, which a quintic bridge of 8 steps (an interval of 224 in a block of 256) follows less closely than at the larger sizes.
 
@@ -539,7 +554,7 @@ The estimate's own noise is 10.3 dB below the pilot noise in the blocks of 256 p
 Channel ring
 ------------
 
-``bnc_channel_ring`` holds 3200 entries in sixteen one-read-one-write RAMs, one per antenna and layer. It has two write ports, port a mod 2 writing antenna a, and a write stores the four layers of one antenna. A read returns all sixteen values of one entry CHAN_RD_LATENCY = 2 cycles after ``i_rd_valid``. A write and a read may meet in one cycle, and a read of the entry being written returns the old value.
+``bnc_channel_ring`` holds 3200 entries in sixteen one-read-one-write RAMs, one per antenna and layer, and a seventeenth, the noise bank, of 3200 x 32 bits. An entry holds the sixteen channel values of one subcarrier and the noise variance of its interval (0 for an unallocated subcarrier). The channel banks have two write ports, port a mod 2 writing antenna a, and a write stores the four layers of one antenna. The noise bank has a write port of its own. A read returns the sixteen values and the noise variance of one entry CHAN_RD_LATENCY = 2 cycles after ``i_rd_valid``. A write and a read may meet in one cycle, and a read of the entry being written returns the old value.
 
 Measured results
 ----------------
@@ -571,8 +586,9 @@ Known issues
 ------------
 
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
-- The estimator supports a delay spread of N/64 samples in every valid allocation and up to about N/32 only in intervals of 384 subcarriers and more (Accuracy). A user whose delay spread exceeds that bound degrades its own estimate, the estimates of the users that share its subcarriers on other layers, and the pooled noise_var of every user of the frame, even when the delay lies well inside TAP_WINDOW. At N = 2048, W = 448 and d = 200 its own estimate is at -22.4 dB, the others at -25.2 dB, and noise_var reads 16.4 dB high with the user on half the band.
-- noise_var is pooled over all users of a frame, so a user with a wrong pilot or a delay spread beyond the bound raises every user's noise_var (Windows and noise).
+- The estimator supports a delay spread of N/64 samples in every valid allocation and up to about N/32 only in intervals of 384 subcarriers and more (Accuracy). A user whose delay spread exceeds that bound degrades its own estimate and noise variance and those of the users that share its subcarriers on other layers, even when the delay lies well inside TAP_WINDOW. At N = 2048, W = 448 and d = 200 its own estimate is at -22.4 dB and the others at -25.2 dB.
+- A pilot fault (wrong sequence, no pilot, excess delay spread) is not isolated from the users on other layers of the same subcarriers, because they share the pilot of those intervals (Windows and noise).
+- The noise variance of a short interval rests on few noise taps and scatters by about 1 dB at intervals of 32. The accuracy figures of noise_var under Accuracy are of the frame's pooled value, and the per-interval values have not been measured against the noise present.
 - At N = 512, single draws of noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.
 - Against the true channel the estimate costs 0.7 to 3.7 dB of detector SINR with four layers at 40 dB SNR, about 1.5 dB in blocks of 256 points and about 3 dB in blocks of 64, and one codeword of the shared-channel eight-user case fails with the estimate alone (Accuracy).
 - The window-store room rule counts a block's taps from its entry into the inverse FFT, 1071 cycles before they are written, which is stricter than necessary. It never delayed a block in the cases searched.

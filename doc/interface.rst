@@ -197,7 +197,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - NOISE_FLOOR
      - RW
      - 0x0004
-     - [15:0] floor on sigma^2, passed to the Gram unit
+     - [15:0] floor on the sigma^2 of every subcarrier, in Q3.21 LSBs after the Gram unit's normalization
    * - 0x0058
      - CODE_CTRL
      - WO
@@ -861,6 +861,13 @@ Errors
      - job ended with status ABORT
 
 The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_COUNT and the two AXI error counts of every completion.
+
+Pilot faults
+~~~~~~~~~~~~
+
+A pilot fault is not detected or reported: a user that sends a wrong Zadoff-Chu sequence, sends no pilot, or has a longer delay spread than the channel estimator supports (front-end specification, Accuracy). The estimator works on intervals between allocation boundaries, and each interval has its own channel estimate and its own noise variance sigma^2, which the Gram unit and back substitution use for the subcarriers of that interval alone. A pilot fault therefore changes only the estimates and sigma^2 of the intervals that the faulty user's subcarriers occupy, and the weights of every other subcarrier are bit-identical to those of the same frame without the fault. The users on other layers of those subcarriers share their pilot and are not isolated from the fault. Their codewords can fail, and they report it as a decode failure. This is a limit of the isolation invariant, which holds for users whose subcarriers share no interval with the faulty user.
+
+No register shows a noise variance. The estimator also forms the frame's noise variance pooled over all its intervals, which a pilot fault raises for the whole frame, but that value is internal status and no unit uses it.
 
 Pass scheduling
 ---------------

@@ -15,7 +15,7 @@ where H is the 4 x 4 channel (rows are receive antennas, columns are layers), si
 Input formats
 -------------
 
-A channel value h (``chan_t``) has the LSB of an FFT output sample, and the frame's ``noise_var`` is the per-antenna noise variance in FFT-output LSB squared with ``NOISE_VAR_FRAC`` = 8 fraction bits, both as the channel estimator delivers them. Layer l is used when l < L, where L is the frame's ``num_layers`` (values above 4 use all four layers). The channel values of unused layers are replaced by zero before any arithmetic, so unused layers get exactly zero rows of W, zero rows and columns of G and zero noise gains.
+A channel value h (``chan_t``) has the LSB of an FFT output sample, and ``noise_var`` is the per-antenna noise variance in FFT-output LSB squared with ``NOISE_VAR_FRAC`` = 8 fraction bits, both as the channel estimator delivers them. Each channel-ring entry carries the noise variance of its subcarrier's interval (0 for an unallocated subcarrier), so noise_var below, sigma^2 and the noise gains are those of the subcarrier's own interval and can change from one subcarrier to the next. The frame's pooled noise variance on ``i_chan_frame`` is not used. Layer l is used when l < L, where L is the frame's ``num_layers`` (values above 4 use all four layers). The channel values of unused layers are replaced by zero before any arithmetic, so unused layers get exactly zero rows of W, zero rows and columns of G and zero noise gains.
 
 Normalization
 -------------
@@ -102,7 +102,7 @@ A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exact
 Channel ring reads and frames
 -----------------------------
 
-Gram takes a frame from ``i_chan_frame`` in each cycle in which ``valid`` is high and ``lost`` is low, and queues up to eight frames, which is as many as the channel ring holds. Lost frames and frames with K = 0 are ignored, with no reads and no release. Gram reads each entry of a frame twice, at most one read in four cycles. The first read forms A, and the second, made when back substitution is about to need H, forms the H pass. Both reads of a frame run in increasing k. ``o_chan_release`` is asserted for one cycle, one cycle after the data of the second read of the frame's last entry arrives, and Gram never reads that region again. Release pulses come in frame order.
+Gram takes a frame from ``i_chan_frame`` in each cycle in which ``valid`` is high and ``lost`` is low, and queues up to eight frames, which is as many as the channel ring holds. Lost frames and frames with K = 0 are ignored, with no reads and no release. The estimator writes every channel and noise entry of a frame before it reports the frame, so no read returns a value of an earlier frame. The floored sigma_n^2 of each subcarrier travels with its H pass to back substitution, which forms the noise gains with the same value as A. Gram reads each entry of a frame twice, at most one read in four cycles. The first read forms A with the noise variance that it returns with the channel values, and the second, made when back substitution is about to need H, forms the H pass. Both reads of a frame run in increasing k. ``o_chan_release`` is asserted for one cycle, one cycle after the data of the second read of the frame's last entry arrives, and Gram never reads that region again. Release pulses come in frame order.
 
 Reset
 -----
