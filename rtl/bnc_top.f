@@ -33,6 +33,7 @@ rtl/front/bnc_chest_taps.sv
 rtl/front/bnc_chest_layers.sv
 rtl/front/bnc_chest_lane.sv
 rtl/front/bnc_chest_noise.sv
+rtl/front/bnc_chest_interval_noise.sv
 rtl/front/bnc_ingress.sv
 rtl/front/bnc_symbol_store.sv
 rtl/front/bnc_chest.sv

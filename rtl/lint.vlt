@@ -24,6 +24,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_layers.sv" -match "*'rea
 lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_layers.sv" -match "*'out_tag'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_lane.sv" -match "*'stream_interval_r'*"
 
+// antenna 0's zero writes clear the noise bank, so lane 1's zero flag is not needed
+lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest.sv" -match "*'wr_zero'*"
+
 // the last Horner step of the bridge hands its step fraction on to nothing
 lint_off -rule UNUSEDSIGNAL -file "*rtl/front/bnc_chest_bridge.sv" -match "*'step_t'*"
 

@@ -15,6 +15,9 @@ module bnc_chest
     output ring_addr_t  [CHEST_LANES-1:0]                 o_chan_wr_entry,
     output logic        [CHEST_LANES-1:0][     ANT_W-1:0] o_chan_wr_antenna,
     output chan_t       [CHEST_LANES-1:0][NUM_LAYERS-1:0] o_chan_wr_data,
+    output logic                                          o_noise_wr_valid,
+    output ring_addr_t                                    o_noise_wr_entry,
+    output logic        [NOISE_VAR_W-1:0]                 o_noise_wr_data,
     output chan_frame_t                                   o_chan_frame,
     input  logic                                          i_chan_release
 );
@@ -69,6 +72,8 @@ module bnc_chest
   // lanes
   logic [CHEST_LANES-1:0] noise_valid;
   logic [CHEST_LANES-1:0] noise_frame;
+  logic [CHEST_LANES-1:0][INTERVAL_W-1:0] noise_slot;
+  logic [CHEST_LANES-1:0] wr_zero;
   logic [CHEST_LANES-1:0][ENERGY_W-1:0] noise_energy;
   logic [CHEST_LANES-1:0][NOISE_WEIGHT_W-1:0] noise_weight;
   logic [CHEST_LANES-1:0] lane_done;
@@ -97,6 +102,8 @@ module bnc_chest
   logic [NOISE_VAR_W-1:0] noise_var;
   chan_frame_t frame_r;
   logic [1:0] outstanding_r;
+  logic [1:0] open_r;
+  logic [1:0] interval_busy;
 
   bnc_chest_input u_input (
       .i_clk          (i_clk),
@@ -296,11 +303,13 @@ module bnc_chest
         .o_end_addr        (end_read_addr[lane]),
         .i_end_data        ({end_rdata[lane+2], end_rdata[lane]}),
         .o_wr_valid        (o_chan_wr_valid[lane]),
+        .o_wr_zero         (wr_zero[lane]),
         .o_wr_entry        (o_chan_wr_entry[lane]),
         .o_wr_antenna      (o_chan_wr_antenna[lane]),
         .o_wr_data         (o_chan_wr_data[lane]),
         .o_noise_valid     (noise_valid[lane]),
         .o_noise_frame     (noise_frame[lane]),
+        .o_noise_slot      (noise_slot[lane]),
         .o_noise_energy    (noise_energy[lane]),
         .o_noise_weight    (noise_weight[lane]),
         .o_frame_done      (lane_done[lane]),
@@ -343,8 +352,31 @@ module bnc_chest
     end
   end
 
-  // reports in frame order, after both lanes and the division
-  assign divide_start = !dividing_r && !frame_r.valid && &finished_r[report_frame_r];
+  // noise of each interval into the noise bank, zero for antenna 0's unallocated entries
+  bnc_chest_interval_noise u_interval_noise (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_block_valid (noise_valid),
+      .i_block_frame (noise_frame),
+      .i_block_slot  (noise_slot),
+      .i_block_energy(noise_energy),
+      .i_block_weight(noise_weight),
+      .i_table       (table_r),
+      .i_frames      (frames_r),
+      .i_open        (open_r),
+      .i_zero_valid  (o_chan_wr_valid[0] && wr_zero[0] && o_chan_wr_antenna[0] == '0),
+      .i_zero_entry  (o_chan_wr_entry[0]),
+      .o_wr_valid    (o_noise_wr_valid),
+      .o_wr_entry    (o_noise_wr_entry),
+      .o_wr_data     (o_noise_wr_data),
+      .i_clear       (frame_r.valid),
+      .i_clear_frame (report_frame_r),
+      .o_busy        (interval_busy)
+  );
+
+  // reports in frame order, after both lanes, the noise bank and the pooled division
+  assign divide_start = !dividing_r && !frame_r.valid && &finished_r[report_frame_r] &&
+      !interval_busy[report_frame_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -387,8 +419,15 @@ module bnc_chest
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       outstanding_r <= '0;
+      open_r <= '0;
     end else begin
       outstanding_r <= outstanding_r + 2'(new_frame) - 2'(o_chan_frame.valid);
+      if (o_chan_frame.valid) begin
+        open_r[report_frame_r] <= 1'b0;
+      end
+      if (new_frame) begin
+        open_r[!parity_r] <= 1'b1;
+      end
     end
   end
 
@@ -403,6 +442,10 @@ module bnc_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan_frame.valid |-> outstanding_r != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_frame |-> outstanding_r < 2'd2);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_frame |-> !open_r[!parity_r]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan_frame.valid |-> open_r[report_frame_r]);
 
   // a lane has issued every block of an antenna before the antenna's next pilot arrives
   for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_pace_check

@@ -22,11 +22,13 @@ module bnc_chest_lane
     output logic         [    END_ADDR_W-1:0]                    o_end_addr,
     input  tap_iq_t      [               1:0]                    i_end_data,
     output logic                                                 o_wr_valid,
+    output logic                                                 o_wr_zero,
     output ring_addr_t                                           o_wr_entry,
     output logic         [         ANT_W-1:0]                    o_wr_antenna,
     output chan_t        [    NUM_LAYERS-1:0]                    o_wr_data,
     output logic                                                 o_noise_valid,
     output logic                                                 o_noise_frame,
+    output logic         [    INTERVAL_W-1:0]                    o_noise_slot,
     output logic         [      ENERGY_W-1:0]                    o_noise_energy,
     output logic         [NOISE_WEIGHT_W-1:0]                    o_noise_weight,
     output logic                                                 o_frame_done,
@@ -154,6 +156,7 @@ module bnc_chest_lane
   logic [NOISE_WEIGHT_W-1:0] nominal_r;
   logic [1:0] noise_valid_r;
   logic [1:0] noise_frame_r;
+  logic [1:0][INTERVAL_W-1:0] noise_slot_r;
   logic [ENERGY_W-1:0] energy_r[2];
   logic weighted_r;
   logic [NOISE_WEIGHT_W-1:0] weight_r;
@@ -174,6 +177,7 @@ module bnc_chest_lane
   logic frame_done_r;
   logic frame_done_frame_r;
   logic wr_valid_r;
+  logic wr_zero_r;
   ring_addr_t wr_entry_r;
   logic [ANT_W-1:0] wr_antenna_r;
   chan_t [NUM_LAYERS-1:0] wr_data_r;
@@ -359,6 +363,7 @@ module bnc_chest_lane
   always_comb begin
     start_tag.frame = seq_frame_r;
     start_tag.antenna = ANT_W'(LANE + 2 * int'(prepared_r[!stream_set_r].select));
+    start_tag.slot = prepared_r[!stream_set_r].slot;
     start_tag.first = prepared_r[!stream_set_r].interval.first;
     start_tag.length = prepared_r[!stream_set_r].interval.length;
     start_tag.log2_size = prepared_r[!stream_set_r].interval.log2_size;
@@ -493,11 +498,13 @@ module bnc_chest_lane
     energy_r[0] <= taps_energy;
     energy_r[1] <= energy_r[0];
     noise_frame_r <= {noise_frame_r[0], taps_tag.frame};
+    noise_slot_r <= {noise_slot_r[0], taps_tag.slot};
     weight_r <= (!weighted_r || nominal_r < NOISE_WEIGHT_W'(deficit_r)) ? '0 : nominal_r - NOISE_WEIGHT_W'(deficit_r);
   end
 
   assign o_noise_valid = noise_valid_r[1];
   assign o_noise_frame = noise_frame_r[1];
+  assign o_noise_slot = noise_slot_r[1];
   assign o_noise_energy = energy_r[1];
   assign o_noise_weight = weight_r;
 
@@ -566,6 +573,7 @@ module bnc_chest_lane
   end
 
   always_ff @(posedge i_clk) begin
+    wr_zero_r <= !layer_wr_valid;
     wr_entry_r <= layer_wr_entry;
     wr_antenna_r <= layer_wr_antenna;
     wr_data_r <= layer_wr_data;
@@ -578,6 +586,7 @@ module bnc_chest_lane
   end
 
   assign o_wr_valid = wr_valid_r;
+  assign o_wr_zero = wr_zero_r;
   assign o_wr_entry = wr_entry_r;
   assign o_wr_antenna = wr_antenna_r;
   assign o_wr_data = wr_data_r;

@@ -89,6 +89,8 @@ package bnc_front_pkg;
   localparam int DEFICIT_ENTRIES = 496;
   localparam int DEFICIT_INDEX_W = 9;
   localparam int WEIGHT_FRAC = 4;
+  localparam int NOISE_SLOTS = 2 ** INTERVAL_W;
+  localparam int NOISE_ADDR_W = INTERVAL_W + 1;
 
   typedef logic signed [TAP_W-1:0] tap_t;
   typedef logic signed [COEF_W-1:0] coef_t;
@@ -115,6 +117,7 @@ package bnc_front_pkg;
   typedef struct packed {
     logic                     frame;
     logic [ANT_W-1:0]         antenna;
+    logic [INTERVAL_W-1:0]    slot;
     sc_t                      first;
     sc_t                      length;
     logic [LOG2_W-1:0]        log2_size;

@@ -109,6 +109,10 @@ module bnc_top
   logic                                       chan_rd_valid;
   ring_addr_t                                 chan_rd_entry;
   chan_entry_t                                chan_rd_data;
+  logic [NOISE_VAR_W-1:0]                     chan_rd_noise_var;
+  logic                                       noise_wr_valid;
+  ring_addr_t                                 noise_wr_entry;
+  logic [NOISE_VAR_W-1:0]                     noise_wr_data;
 
   // weight path
   logic                                       qr_in_valid;
@@ -273,6 +277,9 @@ module bnc_top
       .o_chan_wr_entry   (chan_wr_entry),
       .o_chan_wr_antenna (chan_wr_antenna),
       .o_chan_wr_data    (chan_wr_data),
+      .o_noise_wr_valid  (noise_wr_valid),
+      .o_noise_wr_entry  (noise_wr_entry),
+      .o_noise_wr_data   (noise_wr_data),
       .o_chan_frame      (chan_frame),
       .i_chan_release    (chan_release)
   );
@@ -284,9 +291,13 @@ module bnc_top
       .i_wr_entry   (chan_wr_entry),
       .i_wr_antenna (chan_wr_antenna),
       .i_wr_data    (chan_wr_data),
+      .i_noise_wr_valid (noise_wr_valid),
+      .i_noise_wr_entry (noise_wr_entry),
+      .i_noise_wr_data  (noise_wr_data),
       .i_rd_valid   (chan_rd_valid),
       .i_rd_entry   (chan_rd_entry),
-      .o_rd_data    (chan_rd_data)
+      .o_rd_data    (chan_rd_data),
+      .o_rd_noise_var   (chan_rd_noise_var)
   );
 
   // channel inversion
@@ -297,6 +308,7 @@ module bnc_top
       .o_chan_rd_valid (chan_rd_valid),
       .o_chan_rd_entry (chan_rd_entry),
       .i_chan_rd_data  (chan_rd_data),
+      .i_chan_rd_noise_var (chan_rd_noise_var),
       .o_chan_release  (chan_release),
       .i_noise_floor   (noise_floor),
       .o_qr_valid      (qr_in_valid),

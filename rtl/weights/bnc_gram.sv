@@ -8,6 +8,7 @@ module bnc_gram
     output logic o_chan_rd_valid,
     output ring_addr_t o_chan_rd_entry,
     input chan_entry_t i_chan_rd_data,
+    input logic [NOISE_VAR_W-1:0] i_chan_rd_noise_var,
     output logic o_chan_release,
     input logic [15:0] i_noise_floor,
     output logic o_qr_valid,
@@ -46,18 +47,16 @@ module bnc_gram
   typedef logic signed [MANT_W-1:0] mant_t;
 
   typedef struct packed {
-    frame_id_t              frame_id;
-    ring_addr_t             base;
-    sc_t                    num_sc;
-    logic [2:0]             num_layers;
-    logic [NOISE_VAR_W-1:0] noise_var;
+    frame_id_t  frame_id;
+    ring_addr_t base;
+    sc_t        num_sc;
+    logic [2:0] num_layers;
   } frame_t;
 
   typedef struct packed {
-    weight_tag_t            tag;
-    ring_addr_t             entry;
-    logic [2:0]             num_layers;
-    logic [NOISE_VAR_W-1:0] noise_var;
+    weight_tag_t tag;
+    ring_addr_t  entry;
+    logic [2:0]  num_layers;
   } a_meta_t;
 
   typedef struct packed {
@@ -125,8 +124,12 @@ module bnc_gram
   assign frame_in.base = i_chan_frame.base;
   assign frame_in.num_sc = i_chan_frame.cfg.num_sc;
   assign frame_in.num_layers = i_chan_frame.cfg.num_layers;
-  assign frame_in.noise_var = i_chan_frame.noise_var;
   assign frame_push = i_chan_frame.valid && !i_chan_frame.lost && i_chan_frame.cfg.num_sc != '0;
+
+  // the frame's pooled value is status only, sigma^2 comes with each entry
+  logic unused_frame_noise;
+
+  assign unused_frame_noise = ^i_chan_frame.noise_var;
 
   bnc_fifo #(
       .WIDTH  ($bits(frame_t)),
@@ -202,7 +205,6 @@ module bnc_gram
       a_meta_r.tag.last <= a_sc_r == a_frame_r.num_sc - 1'b1;
       a_meta_r.entry <= ring_add(a_frame_r.base, a_sc_r);
       a_meta_r.num_layers <= a_frame_r.num_layers;
-      a_meta_r.noise_var <= a_frame_r.noise_var;
       read_entry_r <= ring_add(a_frame_r.base, a_sc_r);
     end else if (h_issue) begin
       read_entry_r <= pending_head.entry;
@@ -221,6 +223,8 @@ module bnc_gram
   chan_entry_t h_copy_r;
   a_meta_t meta_capture_r;
   a_meta_t meta_n_r;
+  logic [NOISE_VAR_W-1:0] noise_capture_r;
+  logic [NOISE_VAR_W-1:0] noise_n_r;
 
   always_ff @(posedge i_clk) begin
     if (phase_r == A_CAPTURE) begin
@@ -234,6 +238,11 @@ module bnc_gram
       h_copy_r <= h_r;
       meta_capture_r <= a_meta_r;
       meta_n_r <= meta_capture_r;
+    end
+    // sigma^2 of the subcarrier's interval, read with its channel
+    if (phase_r == A_CAPTURE) begin
+      noise_capture_r <= i_chan_rd_noise_var;
+      noise_n_r <= noise_capture_r;
     end
   end
 
@@ -297,7 +306,7 @@ module bnc_gram
     if (phase_r == N1) begin
       gram_re_r <= acc_re_r;
       gram_im_r <= acc_im_r;
-      total_r   <= (TOTAL_W'(diag_max) << NOISE_VAR_FRAC) + TOTAL_W'(meta_n_r.noise_var);
+      total_r   <= (TOTAL_W'(diag_max) << NOISE_VAR_FRAC) + TOTAL_W'(noise_n_r);
     end
   end
 
@@ -341,7 +350,7 @@ module bnc_gram
         offdiag_n_r[k].re <= scale_saturate(wide_t'(gram_re_r[NUM_LAYERS+k]), shift_a);
         offdiag_n_r[k].im <= scale_saturate(wide_t'(gram_im_r[NUM_LAYERS+k]), shift_a);
       end
-      sigma = scale_saturate(wide_t'({1'b0, meta_n_r.noise_var}), shift_a - NOISE_VAR_FRAC);
+      sigma = scale_saturate(wide_t'({1'b0, noise_n_r}), shift_a - NOISE_VAR_FRAC);
       sigma_n_r <= MANT_W'(sigma) < MANT_W'(i_noise_floor) ? MANT_W'(i_noise_floor) : sigma;
     end
   end

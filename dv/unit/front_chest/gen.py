@@ -23,6 +23,7 @@ INTERIOR_LIMIT_DB = -24.0
 EDGE_MARGIN = 16
 EDGE_LIMIT_DB = -25.0
 MAX_RANGES = 4
+INTERVALS_MAX = 50
 
 
 def grid_users(k, sizes):
@@ -106,6 +107,17 @@ def noisy_pilot(rng, frame, channel, snr_db=SNR_DB):
     return pilot, np.transpose(h, (1, 2, 0)) * AMPLITUDE, sigma
 
 
+def interval_noise(pilot, frame, ranges):
+    """Noise variance of every estimated interval as (first, last, value), each from the model run on that interval alone."""
+    k = frame["num_sc"]
+    result = []
+    for first, last in chest_interval.intervals(k, ranges)[:INTERVALS_MAX]:
+        alone = chest_interval.estimate(pilot, frame["points"], k, frame["num_layers"], frame["zc_length"],
+                                        frame["zc_root"], frame["tap_window"], [(first, last)])
+        result.append((first, last, alone.noise_var))
+    return result
+
+
 def tenths(value_db):
     return int(round(10 * value_db))
 
@@ -126,6 +138,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
         frame_lines = []
         job_lines = []
         expected = []
+        noise_lines = []
+        interval_lines = []
         head = 0
         for index, frame in enumerate(frames):
             frame.setdefault("cp_len", frame["points"] // 16)
@@ -158,6 +172,11 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                     fields += [first, last]
                 job_lines.append(" ".join(str(v) for v in fields))
             classes = allocation_classes(k, ranges)
+            noise = np.zeros(k, dtype=np.int64)
+            for first, last, value in interval_noise(pilot, frame, ranges):
+                noise[first:last + 1] = value
+                interval_lines.append(f"{index} {first} {last} {value}")
+            noise_lines += [str(int(value)) for value in noise]
             expected.append((result.channel, h, classes))
             blocks = result.blocks
             print(f"frame {frame['frame_id']}: N {points} K {k} L {frame['num_layers']} W {frame['tap_window']}: "
@@ -179,6 +198,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                             handle.write(f"{int(value.real)} {int(value.imag)} {exact.real:.3f} {exact.imag:.3f} "
                                          f"{classes[k_index]}\n")
         (outdir / f"frames_p{phase}.txt").write_text("\n".join(frame_lines) + "\n")
+        (outdir / f"noise_p{phase}.txt").write_text("".join(line + "\n" for line in noise_lines))
+        (outdir / f"intervals_p{phase}.txt").write_text("".join(line + "\n" for line in interval_lines))
         (outdir / f"jobs_p{phase}.txt").write_text("\n".join(job_lines) + "\n")
         pairs = [pair for frame in frames for pair in frame.get("pairs", [])]
         if pairs:

@@ -18,6 +18,7 @@ module tb_front_chest;
     real noise_tolerance;
     int pilot_offset;
     int expected_offset;
+    int noise_offset;
     int job_offset;
     int gap;
   } frame_t;
@@ -56,6 +57,10 @@ module tb_front_chest;
   logic rd_valid;
   ring_addr_t rd_entry;
   chan_entry_t rd_data;
+  logic noise_wr_valid;
+  ring_addr_t noise_wr_entry;
+  logic [NOISE_VAR_W-1:0] noise_wr_data;
+  logic [NOISE_VAR_W-1:0] rd_noise_var;
 
   bnc_chest u_dut (
       .i_clk            (clk),
@@ -71,6 +76,9 @@ module tb_front_chest;
       .o_chan_wr_entry  (wr_entry),
       .o_chan_wr_antenna(wr_antenna),
       .o_chan_wr_data   (wr_data),
+      .o_noise_wr_valid (noise_wr_valid),
+      .o_noise_wr_entry (noise_wr_entry),
+      .o_noise_wr_data  (noise_wr_data),
       .o_chan_frame     (chan_frame),
       .i_chan_release   (release_pulse)
   );
@@ -82,9 +90,13 @@ module tb_front_chest;
       .i_wr_entry  (wr_entry),
       .i_wr_antenna(wr_antenna),
       .i_wr_data   (wr_data),
+      .i_noise_wr_valid(noise_wr_valid),
+      .i_noise_wr_entry(noise_wr_entry),
+      .i_noise_wr_data(noise_wr_data),
       .i_rd_valid  (rd_valid),
       .i_rd_entry  (rd_entry),
-      .o_rd_data   (rd_data)
+      .o_rd_data   (rd_data),
+      .o_rd_noise_var(rd_noise_var)
   );
 
   // expected values
@@ -98,8 +110,16 @@ module tb_front_chest;
   real truth_im[$];
   int expect_class[$];
   job_ranges_t job_ranges[$];
+  longint expect_noise[$];
+  int interval_frame[$];
+  int interval_first[$];
+  int interval_last[$];
+  longint interval_noise[$];
   int noise_failures;
   real noise_worst_db;
+  real interval_worst_db;
+  real interval_square_db;
+  int interval_count;
 
   function automatic void load_phase(input int phase);
     int file;
@@ -111,8 +131,11 @@ module tb_front_chest;
     real tim;
     int pilot_offset;
     int expected_offset;
+    int noise_offset;
     int job_offset;
     int cls;
+    longint noise;
+    int interval[3];
     int j[10];
     job_ranges_t job;
     frames.delete();
@@ -124,10 +147,16 @@ module tb_front_chest;
     expect_im.delete();
     truth_re.delete();
     truth_im.delete();
+    expect_noise.delete();
+    interval_frame.delete();
+    interval_first.delete();
+    interval_last.delete();
+    interval_noise.delete();
     file = $fopen($sformatf("%s/frames_p%0d.txt", outdir, phase), "r");
     if (file == 0) $fatal(1, "no frames file");
     pilot_offset = 0;
     expected_offset = 0;
+    noise_offset = 0;
     job_offset = 0;
     while ($fscanf(
         file,
@@ -174,7 +203,9 @@ module tb_front_chest;
       frame.gap = f[18];
       frame.pilot_offset = pilot_offset;
       frame.expected_offset = expected_offset;
+      frame.noise_offset = noise_offset;
       frame.job_offset = job_offset;
+      noise_offset += f[4];
       job_offset += f[13];
       pilot_offset += NUM_ANT * f[4];
       expected_offset += NUM_ANT * NUM_LAYERS * f[4];
@@ -198,6 +229,27 @@ module tb_front_chest;
       expect_im.push_back(im);
       truth_re.push_back(tre);
       truth_im.push_back(tim);
+    end
+    $fclose(file);
+    file = $fopen($sformatf("%s/noise_p%0d.txt", outdir, phase), "r");
+    if (file == 0) $fatal(1, "no noise file");
+    while ($fscanf(
+        file, "%d\n", noise
+    ) == 1) begin
+      expect_noise.push_back(noise);
+    end
+    $fclose(file);
+    if (expect_noise.size() != noise_offset)
+      $fatal(1, "noise file holds %0d values, expected %0d", expect_noise.size(), noise_offset);
+    file = $fopen($sformatf("%s/intervals_p%0d.txt", outdir, phase), "r");
+    if (file == 0) $fatal(1, "no intervals file");
+    while ($fscanf(
+        file, "%d %d %d %d\n", interval[0], interval[1], interval[2], noise
+    ) == 4) begin
+      interval_frame.push_back(interval[0]);
+      interval_first.push_back(interval[1]);
+      interval_last.push_back(interval[2]);
+      interval_noise.push_back(noise);
     end
     $fclose(file);
     file = $fopen($sformatf("%s/jobs_p%0d.txt", outdir, phase), "r");
@@ -282,6 +334,8 @@ module tb_front_chest;
   int shadow_re[RING_ENTRIES][NUM_ANT][NUM_LAYERS];
   int shadow_im[RING_ENTRIES][NUM_ANT][NUM_LAYERS];
   int shadow_count[RING_ENTRIES][NUM_ANT];
+  longint shadow_noise[RING_ENTRIES];
+  int shadow_noise_count[RING_ENTRIES];
   int writes;
   int last_write_cycle;
 
@@ -299,6 +353,11 @@ module tb_front_chest;
           writes++;
           last_write_cycle = cycle;
         end
+      end
+      if (noise_wr_valid) begin
+        shadow_noise[noise_wr_entry] = longint'(noise_wr_data);
+        shadow_noise_count[noise_wr_entry]++;
+        last_write_cycle = cycle;
       end
     end
   end
@@ -329,6 +388,10 @@ module tb_front_chest;
     real di;
     bit  interior;
     bit  near_edge;
+    int  noise_errors;
+    int  intervals;
+    real interval_db;
+    real frame_worst_db;
     k_count = int'(frame.cfg.num_sc);
     if (chan_frame.cfg.frame_id != frame.cfg.frame_id || chan_frame.lost != frame.lost) begin
       $fatal(1, "frame report %0d lost %0d, expected frame %0d lost %0d", chan_frame.cfg.frame_id,
@@ -401,6 +464,68 @@ module tb_front_chest;
     end
     if (errors != 0)
       $fatal(1, "frame %0d: %0d estimates differ from the model", frame.cfg.frame_id, errors);
+
+    // noise bank: every entry written once, with its interval's value or zero
+    noise_errors = 0;
+    for (int k = 0; k < k_count; k++) begin
+      entry = (frame.base + k) % RING_ENTRIES;
+      if (shadow_noise_count[entry] != 1)
+        $fatal(
+            1,
+            "frame %0d noise entry %0d written %0d times",
+            frame.cfg.frame_id,
+            entry,
+            shadow_noise_count[entry]
+        );
+      shadow_noise_count[entry] = 0;
+      kept_noise[reported][k] = shadow_noise[entry];
+      if (shadow_noise[entry] != expect_noise[frame.noise_offset+k]) begin
+        noise_errors++;
+        if (noise_errors < 5)
+          $display(
+              "frame %0d k %0d: noise %0d expected %0d",
+              frame.cfg.frame_id,
+              k,
+              shadow_noise[entry],
+              expect_noise[frame.noise_offset+k]
+          );
+      end
+    end
+    if (noise_errors != 0)
+      $fatal(1, "frame %0d: %0d noise entries differ from the model", frame.cfg.frame_id,
+             noise_errors);
+
+    // each interval's noise against the variance that made the stimulus
+    intervals = 0;
+    frame_worst_db = 0.0;
+    foreach (interval_frame[i]) begin
+      if (interval_frame[i] == reported) begin
+        intervals++;
+        if (interval_noise[i] == 0) begin
+          $display("frame %0d interval %0d to %0d: noise 0", frame.cfg.frame_id, interval_first[i],
+                   interval_last[i]);
+          if (frame.noise_tolerance > 0) noise_failures++;
+          continue;
+        end
+        interval_db = 10.0 * $log10(real'(interval_noise[i]) / real'(frame.noise_true));
+        interval_square_db += interval_db * interval_db;
+        interval_count++;
+        if ((interval_db < 0 ? -interval_db : interval_db) > (frame_worst_db < 0 ? -frame_worst_db : frame_worst_db))
+          frame_worst_db = interval_db;
+        if (frame.noise_tolerance > 0 && (interval_db > frame.noise_tolerance ||
+                                          interval_db < -frame.noise_tolerance)) begin
+          $display("frame %0d interval %0d to %0d: noise %0d, %.2f dB off", frame.cfg.frame_id,
+                   interval_first[i], interval_last[i], interval_noise[i], interval_db);
+          noise_failures++;
+        end
+      end
+    end
+    if (intervals > 0) begin
+      $display("frame %0d: %0d intervals, worst interval noise %.2f dB from the stimulus",
+               frame.cfg.frame_id, intervals, frame_worst_db);
+      if ((frame_worst_db < 0 ? -frame_worst_db : frame_worst_db) > interval_worst_db)
+        interval_worst_db = frame_worst_db < 0 ? -frame_worst_db : frame_worst_db;
+    end
     if (power_sum > 0) begin
       $display("frame %0d: error against the true channel %.1f dB away from the interval ends",
                frame.cfg.frame_id, 10.0 * $log10(error_sum / power_sum));
@@ -434,11 +559,13 @@ module tb_front_chest;
     end
   endtask
 
-  // values of the checked frames, [frame][antenna][layer][k] flattened, for the pair checks
+  // values of the checked frames, [frame][antenna][layer][k] flattened, and noise [frame][k], for the pair checks
   int kept_re[int][int];
   int kept_im[int][int];
+  longint kept_noise[int][int];
 
-  // frames that must agree exactly (kind 0) or differ somewhere (kind 1) on subcarriers first to last
+  // frames that must agree exactly in estimates and noise (kind 0), differ somewhere in the estimates
+  // (kind 1), or have every noise value raised by at least 10 dB (kind 2), on subcarriers first to last
   task automatic check_pairs(input int phase);
     int file;
     int kind;
@@ -450,6 +577,8 @@ module tb_front_chest;
     int k_count;
     int index;
     int pairs;
+    int noise_differ;
+    int noise_low;
     file = $fopen($sformatf("%s/pairs_p%0d.txt", outdir, phase), "r");
     if (file == 0) return;
     pairs = 0;
@@ -458,6 +587,12 @@ module tb_front_chest;
     ) == 5) begin
       k_count = int'(frames[frame_a].cfg.num_sc);
       differ  = 0;
+      noise_differ = 0;
+      noise_low = 0;
+      for (int k = first; k <= last; k++) begin
+        if (kept_noise[frame_a][k] != kept_noise[frame_b][k]) noise_differ++;
+        if (real'(kept_noise[frame_b][k]) < 10.0 * real'(kept_noise[frame_a][k])) noise_low++;
+      end
       for (int a = 0; a < NUM_ANT; a++) begin
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           for (int k = first; k <= last; k++) begin
@@ -468,6 +603,26 @@ module tb_front_chest;
           end
         end
       end
+      if (kind == 0 && noise_differ != 0)
+        $fatal(
+            1,
+            "frames %0d and %0d: %0d noise values on k %0d to %0d changed",
+            frame_a,
+            frame_b,
+            noise_differ,
+            first,
+            last
+        );
+      if (kind == 2 && noise_low != 0)
+        $fatal(
+            1,
+            "frames %0d and %0d: %0d noise values on k %0d to %0d raised by less than 10 dB",
+            frame_a,
+            frame_b,
+            noise_low,
+            first,
+            last
+        );
       if (kind == 0 && differ != 0)
         $fatal(
             1,
@@ -487,8 +642,11 @@ module tb_front_chest;
             first,
             last
         );
-      $display("frames %0d and %0d, k %0d to %0d: %0d estimates differ", frame_a, frame_b, first,
-               last, differ);
+      $display("frames %0d and %0d, k %0d to %0d: %0d estimates and %0d noise values differ", frame_a,
+               frame_b, first, last, differ, noise_differ);
+      if (kind == 2)
+        $display("frames %0d and %0d: noise at k %0d raised from %0d to %0d", frame_a, frame_b, first,
+                 kept_noise[frame_a][first], kept_noise[frame_b][first]);
       pairs++;
     end
     $fclose(file);
@@ -500,6 +658,8 @@ module tb_front_chest;
     int unclaimed;
     unclaimed = 0;
     for (int entry = 0; entry < RING_ENTRIES; entry++) begin
+      unclaimed += shadow_noise_count[entry];
+      shadow_noise_count[entry] = 0;
       for (int a = 0; a < NUM_ANT; a++) begin
         unclaimed += shadow_count[entry][a];
         shadow_count[entry][a] = 0;
@@ -557,6 +717,11 @@ module tb_front_chest;
                 rd_data[a][layer].im, expect_re[index], expect_im[index]);
           end
         end
+      end
+      if (longint'(rd_noise_var) != expect_noise[read_check_frames[0].noise_offset+k]) begin
+        $fatal(1, "ring read frame %0d k %0d: noise %0d expected %0d",
+               read_check_frames[0].cfg.frame_id, k, rd_noise_var,
+               expect_noise[read_check_frames[0].noise_offset+k]);
       end
       reads_checked++;
       if (k == int'(read_check_frames[0].cfg.num_sc) - 1) begin
@@ -619,6 +784,9 @@ module tb_front_chest;
     error_worst_db = -1000.0;
     noise_worst_db = 0.0;
     noise_failures = 0;
+    interval_worst_db = 0.0;
+    interval_square_db = 0.0;
+    interval_count = 0;
     load_phase(0);
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -635,6 +803,7 @@ module tb_front_chest;
     check_pairs(0);
     kept_re.delete();
     kept_im.delete();
+    kept_noise.delete();
 
     // reset while a pilot is coming in
     set_jobs(frames[frames.size()-1], frames.size() - 1);
@@ -645,6 +814,7 @@ module tb_front_chest;
 
     // the cut frame's region was taken and may hold zero writes, which the reset leaves behind
     foreach (shadow_count[entry, a]) shadow_count[entry][a] = 0;
+    foreach (shadow_noise_count[entry]) shadow_noise_count[entry] = 0;
 
     // phase 1, the first pilot sample in the first cycle after reset
     load_phase(1);
@@ -664,9 +834,12 @@ module tb_front_chest;
     $display("%0d estimates checked against the model, %0d ring entries read back", checked_values,
              reads_checked);
     $display("worst interior error against the true channel %.1f dB", error_worst_db);
-    $display("worst noise_var deviation from the stimulus %.2f dB", noise_worst_db);
+    $display("worst pooled noise_var deviation from the stimulus %.2f dB", noise_worst_db);
+    if (interval_count > 0)
+      $display("interval noise against the stimulus: %0d intervals, worst %.2f dB, rms %.2f dB",
+               interval_count, interval_worst_db, $sqrt(interval_square_db / interval_count));
     if (noise_failures != 0)
-      $fatal(1, "%0d frames with noise_var outside its tolerance", noise_failures);
+      $fatal(1, "%0d frames or intervals with noise outside the tolerance", noise_failures);
     $display("TEST PASSED");
     $finish;
   end

@@ -18,6 +18,7 @@ rtl/front/bnc_chest_taps.sv
 rtl/front/bnc_chest_layers.sv
 rtl/front/bnc_chest_lane.sv
 rtl/front/bnc_chest_noise.sv
+rtl/front/bnc_chest_interval_noise.sv
 rtl/front/bnc_chest.sv
 rtl/front/bnc_channel_ring.sv
 dv/unit/front_chest_boundary/tb_front_chest_boundary.sv

@@ -27,6 +27,9 @@ module tb_front_chest_boundary;
   logic [CHEST_LANES-1:0][ANT_W-1:0] wr_antenna;
   chan_t [CHEST_LANES-1:0][NUM_LAYERS-1:0] wr_data;
   chan_frame_t chan_frame;
+  logic noise_wr_valid;
+  ring_addr_t noise_wr_entry;
+  logic [NOISE_VAR_W-1:0] noise_wr_data;
 
   bnc_chest u_dut (
       .i_clk            (clk),
@@ -42,6 +45,9 @@ module tb_front_chest_boundary;
       .o_chan_wr_entry  (wr_entry),
       .o_chan_wr_antenna(wr_antenna),
       .o_chan_wr_data   (wr_data),
+      .o_noise_wr_valid (noise_wr_valid),
+      .o_noise_wr_entry (noise_wr_entry),
+      .o_noise_wr_data  (noise_wr_data),
       .o_chan_frame     (chan_frame),
       .i_chan_release   (1'b0)
   );
@@ -60,6 +66,9 @@ module tb_front_chest_boundary;
   int user_last[$];
   int shadow_re[SC_MAX][NUM_ANT][NUM_LAYERS];
   int shadow_im[SC_MAX][NUM_ANT][NUM_LAYERS];
+  longint expect_noise[$];
+  longint shadow_noise[SC_MAX];
+  int shadow_noise_count[SC_MAX];
 
   always @(posedge clk) begin
     for (int lane = 0; lane < CHEST_LANES; lane++) begin
@@ -69,6 +78,10 @@ module tb_front_chest_boundary;
           shadow_im[wr_entry[lane]][wr_antenna[lane]][layer] = wr_data[lane][layer].im;
         end
       end
+    end
+    if (rst_n && noise_wr_valid) begin
+      shadow_noise[noise_wr_entry] = longint'(noise_wr_data);
+      shadow_noise_count[noise_wr_entry]++;
     end
   end
 
@@ -82,6 +95,7 @@ module tb_front_chest_boundary;
     int k_count;
     int index;
     int mismatches;
+    longint noise;
     int failing;
     int worst_k;
     real worst_db;
@@ -137,6 +151,15 @@ module tb_front_chest_boundary;
       truth_im.push_back(tim);
     end
     $fclose(file);
+    file = $fopen($sformatf("%s/noise.txt", outdir), "r");
+    if (file == 0) $fatal(1, "no noise file");
+    while ($fscanf(
+        file, "%d\n", noise
+    ) == 1) begin
+      expect_noise.push_back(noise);
+    end
+    $fclose(file);
+    if (expect_noise.size() != k_count) $fatal(1, "noise file holds %0d values", expect_noise.size());
     file = $fopen($sformatf("%s/users.txt", outdir), "r");
     while ($fscanf(
         file, "%d %d\n", f[0], f[1]
@@ -193,7 +216,16 @@ module tb_front_chest_boundary;
     if (mismatches != 0) $fatal(1, "%0d estimates differ from the model", mismatches);
     if (longint'(chan_frame.noise_var) != noise_var)
       $fatal(1, "noise_var %0d, expected %0d", chan_frame.noise_var, noise_var);
-    $display("estimates and noise_var agree with the model of the same algorithm");
+    for (int k = 0; k < k_count; k++) begin
+      if (shadow_noise_count[k] != 1 || shadow_noise[k] != expect_noise[k])
+        $fatal(1, "k %0d: noise %0d written %0d times, expected %0d once", k, shadow_noise[k],
+               shadow_noise_count[k], expect_noise[k]);
+    end
+    foreach (user_first[user]) begin
+      $display("user %0d: interval noise %0d, frame noise_var %0d", user, shadow_noise[user_first[user]],
+               chan_frame.noise_var);
+    end
+    $display("estimates, interval noise and noise_var agree with the model of the same algorithm");
 
     // every estimate against its own user's true channel, layer 0
     failing = 0;

@@ -163,6 +163,10 @@ module tb_front_ingress;
   logic chan_rd_valid;
   ring_addr_t chan_rd_entry;
   chan_entry_t chan_rd_data;
+  logic noise_wr_valid;
+  ring_addr_t noise_wr_entry;
+  logic [NOISE_VAR_W-1:0] noise_wr_data;
+  logic [NOISE_VAR_W-1:0] chan_rd_noise_var;
 
   assign jobs = '0;
 
@@ -180,6 +184,9 @@ module tb_front_ingress;
       .o_chan_wr_entry  (chan_wr_entry),
       .o_chan_wr_antenna(chan_wr_antenna),
       .o_chan_wr_data   (chan_wr_data),
+      .o_noise_wr_valid (noise_wr_valid),
+      .o_noise_wr_entry (noise_wr_entry),
+      .o_noise_wr_data  (noise_wr_data),
       .o_chan_frame     (chan_frame),
       .i_chan_release   (chan_release)
   );
@@ -191,9 +198,13 @@ module tb_front_ingress;
       .i_wr_entry  (chan_wr_entry),
       .i_wr_antenna(chan_wr_antenna),
       .i_wr_data   (chan_wr_data),
+      .i_noise_wr_valid(noise_wr_valid),
+      .i_noise_wr_entry(noise_wr_entry),
+      .i_noise_wr_data(noise_wr_data),
       .i_rd_valid  (chan_rd_valid),
       .i_rd_entry  (chan_rd_entry),
-      .o_rd_data   (chan_rd_data)
+      .o_rd_data   (chan_rd_data),
+      .o_rd_noise_var(chan_rd_noise_var)
   );
 
   assign chan_rd_valid = 1'b0;
