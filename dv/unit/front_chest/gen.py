@@ -130,7 +130,10 @@ def channel_of(frame, rng):
 
 def write_case(outdir, phases, seed, noise_tolerance_db):
     """Frames may carry their own pilot, truth and sigma, and pairs (kind, frame a, frame b, first, last)."""
-    """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit."""
+    """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit.
+
+    A frame's interval_tolerance_db, by default the same, limits the noise variance of each interval.
+    """
     outdir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     for phase, frames in enumerate(phases):
@@ -165,7 +168,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                 f"{base} {int(lost)} {result.noise_var} {int(frame.get('hold', False))} {len(frame['jobs'])} "
                 f"{noise_true} {tenths(frame.get('interior_limit_db', INTERIOR_LIMIT_DB))} "
                 f"{tenths(frame.get('edge_limit_db', EDGE_LIMIT_DB))} {tenths(noise_tolerance_db)} "
-                f"{frame.get('gap', 3 * points)}")
+                f"{frame.get('gap', 3 * points)} "
+                f"{tenths(frame.get('interval_tolerance_db', noise_tolerance_db))}")
             for job in frame["jobs"]:
                 fields = [index, len(job)]
                 for first, last in list(job) + [(0, 0)] * (MAX_RANGES - len(job)):

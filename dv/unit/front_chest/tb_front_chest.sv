@@ -16,6 +16,7 @@ module tb_front_chest;
     real interior_limit;
     real edge_limit;
     real noise_tolerance;
+    real interval_tolerance;
     int pilot_offset;
     int expected_offset;
     int noise_offset;
@@ -123,7 +124,7 @@ module tb_front_chest;
 
   function automatic void load_phase(input int phase);
     int file;
-    int f[19];
+    int f[20];
     frame_t frame;
     int re;
     int im;
@@ -160,7 +161,7 @@ module tb_front_chest;
     job_offset = 0;
     while ($fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         f[0],
         f[1],
         f[2],
@@ -179,8 +180,9 @@ module tb_front_chest;
         f[15],
         f[16],
         f[17],
-        f[18]
-    ) == 19) begin
+        f[18],
+        f[19]
+    ) == 20) begin
       frame.cfg = '0;
       frame.cfg.frame_id = FRAME_ID_W'(f[0]);
       frame.cfg.fft_size = fft_size_e'(f[1]);
@@ -201,6 +203,7 @@ module tb_front_chest;
       frame.edge_limit = real'(f[16]) / 10.0;
       frame.noise_tolerance = real'(f[17]) / 10.0;
       frame.gap = f[18];
+      frame.interval_tolerance = real'(f[19]) / 10.0;
       frame.pilot_offset = pilot_offset;
       frame.expected_offset = expected_offset;
       frame.noise_offset = noise_offset;
@@ -504,7 +507,7 @@ module tb_front_chest;
         if (interval_noise[i] == 0) begin
           $display("frame %0d interval %0d to %0d: noise 0", frame.cfg.frame_id, interval_first[i],
                    interval_last[i]);
-          if (frame.noise_tolerance > 0) noise_failures++;
+          if (frame.interval_tolerance > 0) noise_failures++;
           continue;
         end
         interval_db = 10.0 * $log10(real'(interval_noise[i]) / real'(frame.noise_true));
@@ -512,8 +515,8 @@ module tb_front_chest;
         interval_count++;
         if ((interval_db < 0 ? -interval_db : interval_db) > (frame_worst_db < 0 ? -frame_worst_db : frame_worst_db))
           frame_worst_db = interval_db;
-        if (frame.noise_tolerance > 0 && (interval_db > frame.noise_tolerance ||
-                                          interval_db < -frame.noise_tolerance)) begin
+        if (frame.interval_tolerance > 0 && (interval_db > frame.interval_tolerance ||
+                                             interval_db < -frame.interval_tolerance)) begin
           $display("frame %0d interval %0d to %0d: noise %0d, %.2f dB off", frame.cfg.frame_id,
                    interval_first[i], interval_last[i], interval_noise[i], interval_db);
           noise_failures++;

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
-"""Frame pairs that differ only in one user's channel, for tb_front_chest_isolation.
+"""Frame pairs that differ only in one user's channel or pilot, for tb_front_chest_isolation.
 
-Estimates on every subcarrier that shares no interval with that user must be bit-identical between
-the two frames of a pair, and some of that user's own estimates must change.
+Estimates and noise variances on every subcarrier that shares no interval with that user must be
+bit-identical between the two frames of a pair, and some of that user's own estimates must change.
+A user that sends a wrong Zadoff-Chu root must also raise the noise variance of its own intervals.
 """
 
 import importlib.util
@@ -26,6 +27,8 @@ USERS = [
 ]
 # the changed user: layer 1, k 320 to 959, and layer 0, k 0 to 383 at the band edge
 CHANGED = [(1, 320, 959), (0, 0, 383)]
+# the user on layer 1, k 320 to 959, sends root 26 instead of 25
+WRONG_ROOT = (1, 320, 959, 26)
 
 
 def frames(rng):
@@ -39,8 +42,8 @@ def frames(rng):
     noise = sigma * (rng.standard_normal(spectra[0].shape) + 1j * rng.standard_normal(spectra[0].shape)) / np.sqrt(2)
     pilot_values = stim.pilot_values(base)
 
-    def frame(frame_id, h_frame):
-        clean = np.einsum("kal,lk->ak", h_frame, pilot_values) * chest.AMPLITUDE + noise
+    def frame(frame_id, h_frame, sent=pilot_values):
+        clean = np.einsum("kal,lk->ak", h_frame, sent) * chest.AMPLITUDE + noise
         pilot = np.clip(np.round(clean.real), -32768, 32767) + 1j * np.clip(np.round(clean.imag), -32768, 32767)
         return dict(base, frame_id=frame_id, pilot=pilot, truth=np.transpose(h_frame, (1, 2, 0)) * chest.AMPLITUDE,
                     sigma=sigma)
@@ -60,6 +63,18 @@ def frames(rng):
             pairs.append((0, 0, index + 1, last + 1, shape["num_sc"] - 1))
         other["pairs"] = pairs
         result.append(other)
+
+    layer, first, last, root = WRONG_ROOT
+    sent = pilot_values.copy()
+    sent[layer, first:last + 1] = stim.pilot_values(dict(base, zc_root=root))[layer, first:last + 1]
+    wrong = frame(91 + len(CHANGED), h, sent)
+    # the faulty intervals are estimated wrongly by design, so only the pairs limit this frame
+    wrong["interior_limit_db"] = 100.0
+    wrong["edge_limit_db"] = 100.0
+    index = len(CHANGED) + 1
+    wrong["pairs"] = [(1, 0, index, first, last), (2, 0, index, first, last), (0, 0, index, 0, first - 1),
+                      (0, 0, index, last + 1, shape["num_sc"] - 1)]
+    result.append(wrong)
     return [result, []]
 
 

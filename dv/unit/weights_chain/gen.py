@@ -8,6 +8,9 @@ sys.path.insert(0, os.path.dirname(__file__))
 import weights_ref as ref  # noqa: E402
 
 SEED = 20262
+# a separate stream for the per-subcarrier noise, so the channel draws stay as they were
+NOISE_SEED = 20263
+NOISE_VAR_MAX = (1 << 32) - 1
 FLOOR = 16
 SYMBOLS = 4
 W_SCALE = 1 << 24
@@ -36,8 +39,19 @@ class Frame:
         self.floor = floor
         self.entries = []
 
-    def add(self, h_re, h_im, kind):
-        self.entries.append((h_re, h_im, kind))
+    def add(self, h_re, h_im, kind, noise_var=None):
+        self.entries.append((h_re, h_im, kind, self.noise_var if noise_var is None else noise_var))
+
+    def vary_noise(self, rng, spread_db=12.0, runs=(1, 8, 32)):
+        """Noise variance per run of subcarriers, as the channel ring holds one per interval."""
+        k = 0
+        while k < len(self.entries):
+            length = int(rng.choice(runs))
+            value = min(int(round(self.noise_var * 10 ** (rng.uniform(-spread_db, spread_db) / 10))), NOISE_VAR_MAX)
+            for index in range(k, min(k + length, len(self.entries))):
+                h_re, h_im, kind, _ = self.entries[index]
+                self.entries[index] = (h_re, h_im, kind, value)
+            k += length
 
 
 def kronecker(rng, rms):
@@ -99,8 +113,8 @@ def corner_frame(rng, frame_id, base):
 
 def expectations(rng, frame):
     lines = []
-    for k, (h_re, h_im, kind) in enumerate(frame.entries):
-        norm = ref.normalize(h_re, h_im, frame.noise_var, frame.layers, frame.floor)
+    for k, (h_re, h_im, kind, noise_var) in enumerate(frame.entries):
+        norm = ref.normalize(h_re, h_im, noise_var, frame.layers, frame.floor)
         h = norm["h"]
         try:
             w, g, ngain, sigma2 = ref.reference_filter(norm)
@@ -128,8 +142,8 @@ def expectations(rng, frame):
             for l in range(4):
                 fields += [int(round(g[n, l].real * G_SCALE)), int(round(g[n, l].imag * G_SCALE))]
         fields += [int(round(v * NGAIN_SCALE)) for v in ngain]
-        # received vectors for the detector output measure, noise from the frame's own variance
-        noise = frame.noise_var / (1 << ref.NOISE_VAR_FRAC)
+        # received vectors for the detector output measure, noise from the subcarrier's own variance
+        noise = noise_var / (1 << ref.NOISE_VAR_FRAC)
         for _ in range(SYMBOLS):
             s = ref.qam16(rng, 4)
             s[frame.layers:] = 0
@@ -149,8 +163,9 @@ def write_frames(outdir, name, frames, rng):
         for frame in frames:
             f.write(f"{frame.frame_id} {frame.base} {len(frame.entries)} {frame.layers} {frame.noise_var} "
                     f"{frame.floor}\n")
-            for h_re, h_im, _ in frame.entries:
-                f.write(" ".join(f"{int(h_re[a, l])} {int(h_im[a, l])}" for a in range(4) for l in range(4)) + "\n")
+            for h_re, h_im, _, noise_var in frame.entries:
+                f.write(" ".join(f"{int(h_re[a, l])} {int(h_im[a, l])}" for a in range(4) for l in range(4)) +
+                        f" {noise_var}\n")
     with open(os.path.join(outdir, name + "_expect.txt"), "w") as f:
         for frame in frames:
             f.write("\n".join(expectations(rng, frame)) + "\n")
@@ -190,6 +205,16 @@ def main():
         singular.add(*ref.to_channel_ints(h, 2048.0), KIND_SINGULAR)
     singular.add(*ref.to_channel_ints(np.ones((4, 4)), 2048.0), KIND_SINGULAR)
     frames.append(singular)
+    # sigma^2 that changes from one subcarrier to the next, by runs of 1, 8 and 32 as intervals do
+    noise_rng = np.random.default_rng(NOISE_SEED)
+    for frame in frames:
+        if frame.noise_var > 0:
+            frame.vary_noise(noise_rng)
+    # neighbours at zero and at the largest noise variance
+    extremes = frames[11]
+    for index in range(0, len(extremes.entries), 2):
+        h_re, h_im, kind, _ = extremes.entries[index]
+        extremes.entries[index] = (h_re, h_im, kind, 0 if index % 4 == 0 else NOISE_VAR_MAX)
     write_frames(outdir, "chain", frames, rng)
     print(f"{len(frames)} frames, {sum(len(f.entries) for f in frames)} subcarriers")
 

@@ -44,6 +44,7 @@ module tb_weights_chain;
   logic chan_rd_valid;
   ring_addr_t chan_rd_entry;
   chan_entry_t chan_rd_data;
+  logic [NOISE_VAR_W-1:0] chan_rd_noise_var;
   logic chan_release;
   logic [15:0] noise_floor;
   logic qr_in_valid;
@@ -92,6 +93,7 @@ module tb_weights_chain;
       .o_chan_rd_valid(chan_rd_valid),
       .o_chan_rd_entry(chan_rd_entry),
       .i_chan_rd_data (chan_rd_data),
+      .i_chan_rd_noise_var(chan_rd_noise_var),
       .o_chan_release (chan_release),
       .i_noise_floor  (noise_floor),
       .o_qr_valid     (qr_in_valid),
@@ -152,6 +154,7 @@ module tb_weights_chain;
   int frame_floor[MAX_FRAMES];
   int frame_first[MAX_FRAMES];
   chan_entry_t channel[];
+  longint channel_noise[];
   longint rec[];
   int total_sc;
 
@@ -182,6 +185,7 @@ module tb_weights_chain;
       frame_first[j] = total_sc;
       total_sc += frame_size[j];
       channel = new[total_sc] (channel);
+      channel_noise = new[total_sc] (channel_noise);
       for (int k = 0; k < frame_size[j]; k++) begin
         for (int ant = 0; ant < NUM_ANT; ant++) begin
           for (int layer = 0; layer < NUM_LAYERS; layer++) begin
@@ -190,6 +194,8 @@ module tb_weights_chain;
             channel[frame_first[j]+k][ant][layer].im = CHAN_W'(value_im);
           end
         end
+        code = $fscanf(fd, "%d", channel_noise[frame_first[j]+k]);
+        if (code != 1) $fatal(1, "short frame file");
       end
     end
     $fclose(fd);
@@ -203,9 +209,11 @@ module tb_weights_chain;
     $fclose(fd);
   endtask
 
-  // channel ring model with a read latency of two cycles
+  // channel ring model with a read latency of two cycles, noise variance per entry
   chan_entry_t ring[RING_ENTRIES];
+  longint ring_noise[RING_ENTRIES];
   chan_entry_t read_pipe[CHAN_RD_LATENCY];
+  longint read_noise_pipe[CHAN_RD_LATENCY];
   int read_entry_pipe[CHAN_RD_LATENCY];
   bit read_valid_pipe[CHAN_RD_LATENCY];
 
@@ -213,14 +221,17 @@ module tb_weights_chain;
     read_valid_pipe[0] <= chan_rd_valid;
     read_entry_pipe[0] <= int'(chan_rd_entry);
     read_pipe[0] <= ring[chan_rd_entry];
+    read_noise_pipe[0] <= ring_noise[chan_rd_entry];
     for (int stage = 1; stage < CHAN_RD_LATENCY; stage++) begin
       read_valid_pipe[stage] <= read_valid_pipe[stage-1];
       read_entry_pipe[stage] <= read_entry_pipe[stage-1];
       read_pipe[stage] <= read_pipe[stage-1];
+      read_noise_pipe[stage] <= read_noise_pipe[stage-1];
     end
   end
 
   assign chan_rd_data = read_pipe[CHAN_RD_LATENCY-1];
+  assign chan_rd_noise_var = NOISE_VAR_W'(read_noise_pipe[CHAN_RD_LATENCY-1]);
 
   // frames announced to gram and not yet released by it
   int gram_queue[$];
@@ -268,6 +279,7 @@ module tb_weights_chain;
       end
       for (int k = 0; k < frame_size[j]; k++) begin
         ring[(frame_base[j]+k)%RING_ENTRIES] = channel[frame_first[j]+k];
+        ring_noise[(frame_base[j]+k)%RING_ENTRIES] = channel_noise[frame_first[j]+k];
       end
       gram_queue.push_back(j);
       announce_cycle[j] = cycle;
@@ -295,6 +307,9 @@ module tb_weights_chain;
     end while (busy);
     announce(j, 1'b0);
   endtask
+
+  // subcarriers whose floored sigma^2 differs from the previous subcarrier's
+  int sigma_changes;
 
   // expected order of subcarriers through every link
   int order[$];
@@ -395,6 +410,7 @@ module tb_weights_chain;
           end
         end
       end
+      if (g != frame_first[frame_of(g)] && field(g, F_SIGMA) != field(g - 1, F_SIGMA)) sigma_changes++;
       h_index++;
     end
   end
@@ -947,6 +963,8 @@ module tb_weights_chain;
     if (gram_queue.size() != 0) $fatal(1, "gram did not release every frame");
 
     $display("worst R^H R error against A^H A: %0.2f LSB", worst_recon);
+    $display("%0d subcarriers with a sigma^2 different from their neighbour's", sigma_changes);
+    if (sigma_changes == 0) $fatal(1, "sigma^2 never changed between neighbouring subcarriers");
     $display("worst relative W error %g, worst G error %g, worst noise gain error %g", worst_w,
              worst_g, worst_ngain);
     $display("detector output error: %0.2f dB over %0d subcarriers with condition up to 1000",
