@@ -243,15 +243,36 @@ class Block:
     size: int
     width: int
     noise_taps: int
+    energy: int = 0
+    weight: int = 0
+
+    @property
+    def noise_var(self):
+        return noise_ratio(self.energy, self.weight)
 
 
 @dataclass
 class IntervalEstimate:
+    """Channel values, the pooled noise_var of the frame and the noise_var of each interval.
+
+    subcarrier_noise_var holds, for every subcarrier, the noise_var of its interval, which the
+    Gram unit uses, and zero where no interval lies.
+    """
     channel: np.ndarray
     noise_var: int
     blocks: list
     energy: int
     weight: int
+    subcarrier_noise_var: np.ndarray = None
+
+    @property
+    def interval_noise_var(self):
+        return [block.noise_var for block in self.blocks]
+
+
+def noise_ratio(energy, weight):
+    """min(floor(16 energy / (4 weight)), 2^32 - 1), and 0 when weight is 0."""
+    return int(min((energy << WEIGHT_FRAC) // (4 * weight), NOISE_VAR_MAX)) if weight else 0
 
 
 def _inverse(u_re, u_im, size):
@@ -299,7 +320,7 @@ def estimate(pilot, n, k, layers, nzc, root, tap_window, ranges):
     """Bit-exact estimate from integer pilot spectra (antennas, K) for the frame's ranges.
 
     Returns channel values (K, antennas, 4 layers), zero on unallocated subcarriers and
-    unused layers, and noise_var with 8 fraction bits.
+    unused layers, and noise_var with 8 fraction bits, pooled over the frame and per interval.
     """
     pilot = np.asarray(pilot)
     antennas = pilot.shape[0]
@@ -308,6 +329,7 @@ def estimate(pilot, n, k, layers, nzc, root, tap_window, ranges):
     blocks = []
     energy = 0
     weight = 0
+    subcarrier_noise_var = np.zeros(k, dtype=np.int64)
     for first, last in intervals(k, ranges):
         length = last - first + 1
         size = block_size(length)
@@ -320,16 +342,20 @@ def estimate(pilot, n, k, layers, nzc, root, tap_window, ranges):
                                                        length, size)
         t_re, t_im = _inverse(u_re, u_im, size)
 
+        # the same sums feed the interval's own noise_var and the frame's pool
         noise = noise_mask(size, width)
         count = int(noise.sum())
+        block = Block(first, length, size, width, count)
         if count:
             block_energy = int(np.sum(t_re[:, noise] ** 2 + t_im[:, noise] ** 2))
-            energy += block_energy << (2 * (size.bit_length() - 1))
-            weight += block_weight(length, size, width)
-        blocks.append(Block(first, length, size, width, count))
+            block.energy = block_energy << (2 * (size.bit_length() - 1))
+            block.weight = block_weight(length, size, width)
+            energy += block.energy
+            weight += block.weight
+        blocks.append(block)
+        subcarrier_noise_var[first:last + 1] = block.noise_var
 
         for layer in range(layers):
             h_re, h_im = _layer(t_re, t_im, size, width, layer, first_bin)
             channel[first:last + 1, :, layer] = (h_re + 1j * h_im)[:, :length].T
-    noise_var = min((energy << WEIGHT_FRAC) // (4 * weight), NOISE_VAR_MAX) if weight else 0
-    return IntervalEstimate(channel, int(noise_var), blocks, energy, weight)
+    return IntervalEstimate(channel, noise_ratio(energy, weight), blocks, energy, weight, subcarrier_noise_var)

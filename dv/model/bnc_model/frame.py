@@ -67,9 +67,10 @@ def zadoff_chu(nzc, root):
     return np.exp(-1j * np.pi * phase / nzc)
 
 
-def pilot(config):
+def pilot(config, root=None):
     bins = used_bins(config.k, config.n)
-    sequence = zadoff_chu(config.nzc, config.root)[np.arange(config.k) % config.nzc]
+    root = config.root if root is None else root
+    sequence = zadoff_chu(config.nzc, root)[np.arange(config.k) % config.nzc]
     values = np.zeros((config.k, NUM_LAYERS), dtype=complex)
     for layer in config.layers:
         values[:, layer] = sequence * (-1j) ** ((layer * bins) % 4)
@@ -147,11 +148,15 @@ def ofdm_symbol(config, values):
     return np.concatenate([body[-config.ncp:], body], axis=0)
 
 
-def transmit_samples(config, grid):
-    """Layer samples of the whole frame, shape (layers, length)."""
-    symbols = [ofdm_symbol(config, pilot(config))]
+def transmit_samples(config, grid, subcarriers=None, root=None):
+    """Layer samples of the whole frame, shape (layers, length), from the given subcarriers only."""
+    mask = np.ones((config.k, 1))
+    if subcarriers is not None:
+        mask = np.zeros((config.k, 1))
+        mask[subcarriers] = 1
+    symbols = [ofdm_symbol(config, pilot(config, root) * mask)]
     for index in range(config.symbols):
-        symbols.append(ofdm_symbol(config, grid[index]))
+        symbols.append(ofdm_symbol(config, grid[index] * mask))
     return np.concatenate(symbols, axis=0).T
 
 
@@ -165,12 +170,37 @@ def apply_channel(samples, taps):
 
 
 @dataclass
+class SignalGroup:
+    """Subcarriers that reach the antennas through their own channel, with their own pilot root."""
+    subcarriers: np.ndarray
+    taps: object
+    root: int = None
+
+
+@dataclass
 class FrameSignal:
     config: FrameConfig
     taps: object
     grid: np.ndarray
     transmissions: list
     start: int = 0
+    # subcarriers outside every group use taps and the frame's root
+    groups: list = field(default_factory=list)
+
+    def antenna_samples(self):
+        config = self.config
+        if not self.groups:
+            return apply_channel(transmit_samples(config, self.grid), self.taps)
+        rest = np.ones(config.k, dtype=bool)
+        for group in self.groups:
+            rest[group.subcarriers] = False
+        parts = [SignalGroup(np.flatnonzero(rest), self.taps)] + list(self.groups)
+        length = config.length + max(part.taps.length for part in parts) - 1
+        output = np.zeros((NUM_ANT, length), dtype=complex)
+        for part in parts:
+            samples = apply_channel(transmit_samples(config, self.grid, part.subcarriers, part.root), part.taps)
+            output[:, :samples.shape[1]] += samples
+        return output
 
 
 @dataclass
@@ -201,8 +231,7 @@ def build_stream(frames, noise, rng, lead=0, tail=64, backoff_db=BACKOFF_DB, gai
     total = position + tail
     received = np.zeros((NUM_ANT, total + 64), dtype=complex)
     for frame in frames:
-        layers = transmit_samples(frame.config, frame.grid)
-        output = apply_channel(layers, frame.taps)
+        output = frame.antenna_samples()
         received[:, frame.start:frame.start + output.shape[1]] += output
     received = received[:, :total]
     received += np.sqrt(noise) * complex_gaussian(rng, received.shape)

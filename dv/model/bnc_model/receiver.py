@@ -126,12 +126,14 @@ NORM_FRAC = 21
 def floored_noise(channel, noise_var, floor):
     """Per-subcarrier sigma^2 after the Gram floor, for integer channel values in FFT LSBs.
 
-    noise_var carries NOISE_VAR_FRAC fraction bits and floor counts Q3.21 LSBs of the
+    noise_var carries NOISE_VAR_FRAC fraction bits, one value for the frame or one per
+    subcarrier (the noise_var of its interval), and floor counts Q3.21 LSBs of the
     subcarrier's normalized scale.
     """
     channel = np.asarray(channel)
+    noise_var = np.asarray(noise_var, dtype=np.int64)
     power = np.sum(np.abs(channel) ** 2, axis=-2).max(axis=-1)
-    level = np.round(power).astype(np.int64) * (1 << NOISE_VAR_FRAC) + int(noise_var)
+    level = np.round(power).astype(np.int64) * (1 << NOISE_VAR_FRAC) + noise_var
     position = np.array([max(int(value).bit_length() - 1, 0) for value in level.reshape(-1)])
     exponent = np.floor((position.reshape(level.shape) - 7) / 2)
     return np.maximum(noise_var * 2.0 ** -NOISE_VAR_FRAC, floor * 2.0 ** (2 * exponent - NORM_FRAC))

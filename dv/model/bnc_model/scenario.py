@@ -116,7 +116,8 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
 
 
 def truth_decode(scenario, stream, spectra, noise_var):
-    """CRC outcome of every codeword of every job when the detector works with the true channel."""
+    """CRC outcome of every codeword of every job when the detector works with the true channel and the
+    estimate's noise_var (per subcarrier or pooled)."""
     config = scenario.config
     truth = receiver.true_channel(config, scenario.taps, receiver.fft_scale(config, stream.gain))
     truth = np.round(truth.real) + 1j * np.round(truth.imag)
@@ -152,7 +153,7 @@ def run_model(scenario, margin_db=3.0, check_truth=False):
     spectra = fixed_spectra(config, stream.samples, scenario.lead)
     estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers,
                                        config.nzc, config.root, scenario.tap_window, ranges)
-    sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, scenario.noise_floor)
+    sigma2 = receiver.floored_noise(estimate.channel, estimate.subcarrier_noise_var, scenario.noise_floor)
     weights = receiver.mmse_weights(estimate.channel, sigma2)
     entry_format = detect.weight_entry(weights)
     outputs = [detect.detect(entry_format, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
@@ -161,7 +162,7 @@ def run_model(scenario, margin_db=3.0, check_truth=False):
     noise = outputs[0].noise
 
     run = ModelRun(scenario, stream, estimate, sigma2, weights, symbols / 2 ** detect.SYM_FRAC)
-    truth = truth_decode(scenario, stream, spectra, estimate.noise_var) if check_truth else None
+    truth = truth_decode(scenario, stream, spectra, estimate.subcarrier_noise_var) if check_truth else None
     for index, (entry, transmission, reason) in enumerate(zip(scenario.jobs, transmissions, reasons)):
         codewords = []
         if reason == host.REASON_NONE:

@@ -132,7 +132,7 @@ class Case:
             spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
             estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc,
                                                config.root, TAP_WINDOW, self.estimated_ranges(plan_entry))
-            sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, host.NOISE_FLOOR_RESET)
+            sigma2 = receiver.floored_noise(estimate.channel, estimate.subcarrier_noise_var, host.NOISE_FLOOR_RESET)
             entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
             outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
             plan_entry.detected = (np.stack([output.s for output in outputs]), outputs[0].bias, outputs[0].noise)

@@ -142,7 +142,7 @@ def first_pass(plan):
         ranges = [r for descriptor in admitted for r in descriptor.ranges]
         estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc,
                                            config.root, plan.tap_window, ranges)
-        sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, plan.noise_floor)
+        sigma2 = receiver.floored_noise(estimate.channel, estimate.subcarrier_noise_var, plan.noise_floor)
         plan_frame.entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
         outputs = [detect.detect(plan_frame.entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
         symbols = np.stack([output.s for output in outputs])
