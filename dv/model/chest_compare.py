@@ -17,8 +17,16 @@ LIMIT_DB = -25.0
 # quintic: the fixed-point model, per-residue quintic bridge
 # fit: per-residue line subtracted, residual zero-padded, lines added back per layer, floating point
 CANDIDATES = ("cubic", "quintic", "fit")
-# schedule search, delay-spread limit, estimate cost against the true channel, edge-correction candidates
-PARTS = ("schedule", "delay", "cost", "candidates")
+# schedule search, delay-spread limit, estimate cost against the true channel, edge-correction candidates,
+# noise_var of each interval against the noise present
+PARTS = ("schedule", "delay", "cost", "candidates", "intervals")
+
+# interval lengths of each half of the band, on the allocation grid
+MIXED_LENGTHS = {
+    512: ((32, 64, 128), (32, 32, 160)),
+    1024: ((32, 64, 96, 256), (32, 32, 128, 256)),
+    2048: ((32, 64, 96, 128, 160, 320), (32, 32, 64, 192, 480)),
+}
 
 
 def pilot_values(config):
@@ -221,6 +229,47 @@ def noise_errors(candidate, n, k, snr_db, draws, short=False):
         _, noise = run(candidate, config, pilot, ranges, n // 8)
         errors.append(10 * np.log10(noise / present))
     return errors
+
+
+def mixed_ranges(n):
+    ranges, first = [], 0
+    for half in MIXED_LENGTHS[n]:
+        for length in half:
+            ranges.append((first, first + length - 1))
+            first += length
+    return ranges, first
+
+
+def interval_noise_errors(n, snr_db, draws):
+    """Each interval's noise_var against the noise present on its own subcarriers, in dB, by interval length,
+    and the mean over each frame's intervals."""
+    ranges, k = mixed_ranges(n)
+    rng = np.random.default_rng(7000 * n + snr_db)
+    by_length = {}
+    frame_means = []
+    for _ in range(draws):
+        config, truth, pilot = pilot_frame(rng, n, k, snr_db)
+        present = np.abs(pilot - np.einsum("kal,lk->ak", truth, pilot_values(config))) ** 2
+        result = chest_interval.estimate(pilot, n, k, 4, config.nzc, config.root, n // 8, ranges)
+        errors = []
+        for block in result.blocks:
+            own = present[:, block.first:block.first + block.length].mean()
+            errors.append(10 * np.log10(block.noise_var / 256 / own))
+            by_length.setdefault(block.length, []).append(errors[-1])
+        frame_means.append(np.mean(errors))
+    return by_length, frame_means
+
+
+def interval_report(draws):
+    print(f"noise_var of each interval against the noise present on its subcarriers, W = N/8, {draws} draws, "
+          "mean and standard deviation (dB):")
+    for n in (512, 1024, 2048):
+        for snr_db in (10, 20, 30, 40):
+            by_length, frame_means = interval_noise_errors(n, snr_db, draws)
+            row = [f"{length}: {np.mean(values):+.2f} {np.std(values):.2f}" for length, values in sorted(by_length.items())]
+            beyond = sum(abs(value) >= 1.0 for value in frame_means)
+            print(f"  N={n} {snr_db} dB, frame mean {np.mean(frame_means):+.2f} (worst {max(frame_means, key=abs):+.2f}, "
+                  f"{beyond} frames at 1 dB or more); " + ", ".join(row))
 
 
 def leakage_db(candidate, n, k, draws):
@@ -465,6 +514,7 @@ def main():
     parser.add_argument("--seeds", type=int, nargs="+", default=[1, 2, 3, 4])
     parser.add_argument("--schedule-draws", type=int, default=6000)
     parser.add_argument("--scatter-draws", type=int, default=10)
+    parser.add_argument("--interval-draws", type=int, default=20)
     parser.add_argument("--parts", nargs="+", default=list(PARTS), choices=PARTS)
     args = parser.parse_args()
 
@@ -475,6 +525,8 @@ def main():
         delay_report()
     if "cost" in args.parts:
         cost_report(args.draws)
+    if "intervals" in args.parts:
+        interval_report(args.interval_draws)
     if "candidates" not in args.parts:
         return 0
     for candidate in args.candidates:

@@ -1,3 +1,5 @@
+from functools import lru_cache
+
 import numpy as np
 import pytest
 
@@ -70,8 +72,12 @@ def decoded(config, jobs, sent, spectra, values, noise_var):
     return np.array(passed)
 
 
-def compare_with_truth(config, jobs, shared, seed):
-    """Codewords that pass with the estimate and with the true channel, both with the estimate's noise_var."""
+@lru_cache(maxsize=None)
+def outcomes(symbols, widths, codewords, shared, seed):
+    """CRC outcomes with the estimate and with the true channel, both with the estimate's noise_var of each
+    subcarrier's interval, and with the estimate and the frame's pooled noise_var."""
+    config = full_config(symbols)
+    jobs = user_jobs(config, widths, codewords)
     rng = np.random.default_rng(seed)
     grid, sent = frame.data_grid(config, jobs, rng)
     first_taps = channel.kronecker_taps(rng)
@@ -87,16 +93,19 @@ def compare_with_truth(config, jobs, shared, seed):
     for job, user_taps in zip(jobs, taps):
         truth[job.subcarriers] = receiver.true_channel(config, user_taps, scale)[job.subcarriers]
     truth = np.round(truth.real) + 1j * np.round(truth.imag)
-    with_estimate = decoded(config, jobs, sent, spectra, estimate.channel, estimate.noise_var)
-    with_truth = decoded(config, jobs, sent, spectra, truth, estimate.noise_var)
-    return with_estimate, with_truth
+    with_estimate = decoded(config, jobs, sent, spectra, estimate.channel, estimate.subcarrier_noise_var)
+    with_truth = decoded(config, jobs, sent, spectra, truth, estimate.subcarrier_noise_var)
+    with_pooled = decoded(config, jobs, sent, spectra, estimate.channel, estimate.noise_var)
+    return with_estimate, with_truth, with_pooled
+
+
+SINGLE = (2, (1600,), 32)
+MULTI = (1, LOAD_WIDTHS, 2)
 
 
 @pytest.mark.parametrize("seed", [1, 2, 3])
 def test_full_size_single_user_decodes_as_with_truth(seed):
-    config = full_config(symbols=2)
-    jobs = user_jobs(config, (1600,), 32)
-    with_estimate, with_truth = compare_with_truth(config, jobs, True, seed)
+    with_estimate, with_truth, _ = outcomes(*SINGLE, True, seed)
     assert with_truth.sum() >= 16, with_truth.sum()
     assert not np.any(with_truth & ~with_estimate), (with_estimate.sum(), with_truth.sum())
 
@@ -109,8 +118,15 @@ ESTIMATE_NOISE = pytest.mark.xfail(strict=True, reason="one codeword within the 
 @pytest.mark.parametrize("shared, seed", [(False, 1), (False, 2), (False, 3),
                                           pytest.param(True, 1, marks=ESTIMATE_NOISE), (True, 2), (True, 3)])
 def test_multi_user_decodes_as_with_truth(shared, seed):
-    config = full_config(symbols=1)
-    jobs = user_jobs(config, LOAD_WIDTHS, 2)
-    with_estimate, with_truth = compare_with_truth(config, jobs, shared, seed)
+    with_estimate, with_truth, _ = outcomes(*MULTI, shared, seed)
     assert with_truth.sum() >= len(with_truth) // 2, with_truth.sum()
     assert not np.any(with_truth & ~with_estimate), (with_estimate.sum(), with_truth.sum())
+
+
+@pytest.mark.parametrize("case, shared, seed", [(SINGLE, True, 1), (SINGLE, True, 2), (SINGLE, True, 3),
+                                                (MULTI, False, 1), (MULTI, False, 2), (MULTI, False, 3),
+                                                (MULTI, True, 1), (MULTI, True, 2), (MULTI, True, 3)])
+def test_interval_noise_loses_no_codeword_against_pooled(case, shared, seed):
+    with_interval, _, with_pooled = outcomes(*case, shared, seed)
+    assert with_pooled.sum() >= len(with_pooled) // 2, with_pooled.sum()
+    assert not np.any(with_pooled & ~with_interval), (with_interval.sum(), with_pooled.sum())

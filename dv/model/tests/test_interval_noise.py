@@ -10,6 +10,8 @@ MIXED_LENGTHS = {
     2048: ((32, 64, 96, 128, 160, 320), (32, 32, 64, 192, 480)),
 }
 USED = {512: 448, 1024: 896, 2048: 1600}
+# frames per point in CI; make chest-compare runs 20 (its intervals part)
+DRAWS = 1
 
 
 def mixed_ranges(n):
@@ -159,7 +161,9 @@ def test_pilot_fault_stays_in_its_interval(rng, fault):
 @pytest.mark.parametrize("n", [512, 1024, 2048])
 @pytest.mark.parametrize("snr_db", [10, 20, 30, 40])
 def test_interval_noise_var_mean_within_one_db(n, snr_db):
-    errors = interval_errors_db(np.random.default_rng(20261221 + n + snr_db), n, snr_db)
-    flat = np.concatenate([values for values in errors.values()])
-    assert len(flat) == sum(len(half) for half in MIXED_LENGTHS[n])
-    assert abs(flat.mean()) < 1.0, {length: np.round(values, 2) for length, values in errors.items()}
+    rng = np.random.default_rng(20261221 + n + snr_db)
+    for _ in range(DRAWS):
+        errors = interval_errors_db(rng, n, snr_db)
+        flat = np.concatenate([values for values in errors.values()])
+        assert len(flat) == sum(len(half) for half in MIXED_LENGTHS[n])
+        assert abs(flat.mean()) < 1.0, {length: np.round(values, 2) for length, values in errors.items()}
