@@ -1,3 +1,5 @@
+import os
+
 import numpy as np
 import pytest
 
@@ -167,3 +169,23 @@ def test_interval_noise_var_mean_within_one_db(n, snr_db):
         flat = np.concatenate([values for values in errors.values()])
         assert len(flat) == sum(len(half) for half in MIXED_LENGTHS[n])
         assert abs(flat.mean()) < 1.0, {length: np.round(values, 2) for length, values in errors.items()}
+
+
+LONG = pytest.mark.skipif(not os.environ.get("BNC_LONG_MODEL_TESTS"),
+                          reason="20 frames per point, run outside CI with BNC_LONG_MODEL_TESTS=1")
+
+# Intervals of 32 at N = 512 read 1.3 dB high on average at 40 dB SNR, because the 12-sample test channel is
+# beyond the 10 samples they support and leaks into their noise taps (chest_compare.py --parts intervals).
+LEAKAGE = pytest.mark.xfail(strict=True, reason="short-interval leakage at N = 512, 40 dB SNR")
+
+
+@pytest.mark.parametrize("n, snr_db", [pytest.param(n, snr_db, marks=[LONG, LEAKAGE] if (n, snr_db) == (512, 40)
+                                                    else LONG)
+                                       for n in (512, 1024, 2048) for snr_db in (10, 20, 30, 40)])
+def test_interval_noise_var_mean_within_one_db_every_frame(n, snr_db):
+    rng = np.random.default_rng(7000 * n + snr_db)
+    means = []
+    for _ in range(20):
+        errors = interval_errors_db(rng, n, snr_db)
+        means.append(np.concatenate([values for values in errors.values()]).mean())
+    assert np.all(np.abs(means) < 1.0), np.round(means, 2)
