@@ -107,15 +107,23 @@ def noisy_pilot(rng, frame, channel, snr_db=SNR_DB):
     return pilot, np.transpose(h, (1, 2, 0)) * AMPLITUDE, sigma
 
 
-def interval_noise(pilot, frame, ranges):
-    """Noise variance of every estimated interval as (first, last, value), each from the model run on that interval alone."""
+def interval_noise(pilot, frame, ranges, result):
+    """Noise variance of every estimated interval as (first, last, value), from the model's per-interval values.
+
+    Each value must also equal the pooled value of the model run on that interval alone, which is
+    the rule of the specification.
+    """
     k = frame["num_sc"]
-    result = []
-    for first, last in chest_interval.intervals(k, ranges)[:INTERVALS_MAX]:
+    found = []
+    for block in result.blocks[:INTERVALS_MAX]:
+        first, last = block.first, block.first + block.length - 1
         alone = chest_interval.estimate(pilot, frame["points"], k, frame["num_layers"], frame["zc_length"],
                                         frame["zc_root"], frame["tap_window"], [(first, last)])
-        result.append((first, last, alone.noise_var))
-    return result
+        if alone.noise_var != block.noise_var:
+            raise SystemExit(f"frame {frame['frame_id']} interval {first} to {last}: model noise_var "
+                             f"{block.noise_var}, alone {alone.noise_var}")
+        found.append((first, last, block.noise_var))
+    return found
 
 
 def tenths(value_db):
@@ -176,11 +184,9 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                     fields += [first, last]
                 job_lines.append(" ".join(str(v) for v in fields))
             classes = allocation_classes(k, ranges)
-            noise = np.zeros(k, dtype=np.int64)
-            for first, last, value in interval_noise(pilot, frame, ranges):
-                noise[first:last + 1] = value
+            for first, last, value in interval_noise(pilot, frame, ranges, result):
                 interval_lines.append(f"{index} {first} {last} {value}")
-            noise_lines += [str(int(value)) for value in noise]
+            noise_lines += [str(int(value)) for value in result.subcarrier_noise_var]
             expected.append((result.channel, h, classes))
             blocks = result.blocks
             print(f"frame {frame['frame_id']}: N {points} K {k} L {frame['num_layers']} W {frame['tap_window']}: "

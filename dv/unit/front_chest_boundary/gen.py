@@ -51,13 +51,7 @@ def main():
                     exact = truth[a, layer, index]
                     handle.write(f"{int(value.real)} {int(value.imag)} {exact.real:.3f} {exact.imag:.3f}\n")
     noise_var = result.noise_var
-    # each interval's noise variance, from the model run on that interval alone
-    noise = np.zeros(k, dtype=np.int64)
-    for first, last in chest_interval.intervals(k, [(first, last) for first, last, _ in USERS]):
-        alone = chest_interval.estimate(spectra, frame["points"], k, frame["num_layers"], frame["zc_length"],
-                                        frame["zc_root"], frame["tap_window"], [(first, last)])
-        noise[first:last + 1] = alone.noise_var
-    (outdir / "noise.txt").write_text("".join(f"{int(value)}\n" for value in noise))
+    (outdir / "noise.txt").write_text("".join(f"{int(value)}\n" for value in result.subcarrier_noise_var))
     (outdir / "frame.txt").write_text(
         f"{frame['frame_id']} 2 {frame['cp_len']} 1 {k} 1 {frame['zc_length']} {frame['zc_root']} "
         f"{frame['tap_window']} {noise_var} {LIMIT_DB}\n")
