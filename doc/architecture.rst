@@ -36,10 +36,11 @@ Ingress             Frame alignment and CP removal per antenna, a circular time 
 Channel estimator   Least-squares despreading by the conjugate Zadoff-Chu sequence, then per  two lanes, each one block point and
                     interval between allocation boundaries (DC and band edges included) a     four estimate points per cycle
                     power-of-two block with a smooth bridge, IFFT, one tap window per layer
-                    and four FFTs, the noise variance pooled from the taps between the
-                    windows of every block, writes the channel ring
-Gram                A = H^H H + sigma^2 I with a floored sigma^2, a per-subcarrier power of   8 cycles per subcarrier
-                    two normalization, H passed on for G
+                    and four FFTs, each interval's noise variance from the taps between
+                    its windows, writes the channel ring and its noise bank
+Gram                A = H^H H + sigma^2 I with the floored sigma^2 of the subcarrier's        8 cycles per subcarrier
+                    interval, a per-subcarrier power of two normalization, H passed on
+                    for G
 CORDIC QR           The four-CORDIC Givens scheme with seven complex row multipliers that     8 cycles per matrix
                     rotate the rows of A and H^H, about 64 matrices in flight
 Back substitution   2-D systolic array, W = R^-1 Z, G = W H, noise gains                      8 cycles per subcarrier
@@ -61,7 +62,7 @@ Host unit           Registers, shadowed frame configuration, descriptor validati
 DMA                 AXI4 128-bit master for decoded data and HARQ buffers, window checks
 =================== ========================================================================= ===========================================
 
-The channel estimator works on intervals, the runs of allocated subcarriers between consecutive allocation boundaries of the frame's jobs, taken over all layers, with DC and the band edges as boundaries too. Each interval is estimated from its own pilot values only, in a block of 64 to 1024 points whose padding bridges the interval's end back to its start, so one user's estimate never depends on the pilots of users on other subcarriers. The host admits only ranges whose ends lie on a grid of 32 subcarriers and frames whose K is a multiple of 64, so every interval is a multiple of 32 long, a frame has at most 50 intervals and its blocks add up to less than 2N points, without any check across the jobs of a frame. The noise variance is pooled over every block of the frame, so it is the one estimate that one user's pilot can disturb for all. The estimator section of the front-end specification gives the arithmetic, the sequencing and the budget.
+The channel estimator works on intervals, the runs of allocated subcarriers between consecutive allocation boundaries of the frame's jobs, taken over all layers, with DC and the band edges as boundaries too. Each interval is estimated from its own pilot values only, in a block of 64 to 1024 points whose padding bridges the interval's end back to its start, so one user's estimate never depends on the pilots of users on other subcarriers. The host admits only ranges whose ends lie on a grid of 32 subcarriers and frames whose K is a multiple of 64, so every interval is a multiple of 32 long, a frame has at most 50 intervals and its blocks add up to less than 2N points, without any check across the jobs of a frame. Each interval also has its own noise variance, from its own block's taps outside every window, stored with its channel-ring entries, so a faulty pilot disturbs only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated from it. The estimator section of the front-end specification gives the arithmetic, the sequencing and the budget.
 
 Shared definitions (formats, descriptor and completion layouts, enumerations and the structures passed between units) are in the package ``bnc_pkg``, with one package per unit group for the structures that stay inside it. RAMs sit behind two wrappers, a one-port RAM and a one-read-one-write RAM, so that the layout flow can map them to the ASAP7 macros. The platform macros are one-port with no write mask, so any storage that must read and write in the same cycle is banked or time-shared.
 
@@ -74,7 +75,8 @@ Buffer              Organization                                                
 Data-symbol ring    16 slots of K x 4 antennas x 32 bits, one bank per antenna and slot   3.3 Mbit
 Owner map           codeword index per ring slot, subcarrier and layer                   0.9 Mbit
 Soft store          two versions of (soft symbol, variance) per slot, subcarrier, layer  4.1 Mbit
-Channel ring        3200 subcarrier entries of 16 channel values                         1.6 Mbit
+Channel ring        3200 subcarrier entries of 16 channel values and the noise           1.7 Mbit
+                    variance of the entry's interval
 Weight ring         3200 subcarrier entries of W, G, four noise gains and an exponent    2.9 Mbit
 LLR memory          512 pages of 512 six-bit LLRs, written in whole words                1.5 Mbit
 Decoder memories    per engine, four APP banks and check-node state for two codewords    0.9 Mbit

@@ -279,7 +279,7 @@ Without the bridge a noise tap would carry L / P^2 of the white-noise variance. 
 
 Because every interval has its own noise variance, a pilot fault reaches only the intervals that the faulty user's subcarriers occupy. A user that sends a wrong pilot sequence, or no pilot, or whose channel has a longer delay spread than the estimator supports (Accuracy), changes the estimates and noise_var_i of those intervals, and every channel-ring entry of the other intervals stays bit-identical. A wrong sequence puts the user's signal energy into the noise taps of its intervals and raises their noise_var_i. With a wrong root at N = 2048 and 40 dB SNR it raised the pooled value of the previous revision by 37 dB, and its own intervals by more. The users on other layers of the same subcarriers share those intervals and their pilot, so their estimates and sigma^2 are not isolated from the fault. This is a limit of isolation: a pilot fault is confined to its intervals, and only users on other subcarriers are protected from it. The frame's pooled noise_var still includes the faulty intervals, but no unit uses it.
 
-Each noise_var_i rests on the noise taps of its own block alone, 4M complex values. An interval of 32 in a block of 64 points has M = 4, 16 values, so its noise_var_i scatters by about 1/4 of its value (about 1 dB) from draw to draw, against about 0.2 dB for a whole-band interval of 800 at W = 256. This follows from the count of noise taps and was not measured on the hardware.
+Each noise_var_i rests on the noise taps of its own block alone, 4M complex values. An interval of 32 in a block of 64 points has M = 4, 16 values, so its noise_var_i scatters by about 1/4 of its value (about 1 dB) from draw to draw, against about 0.2 dB for a whole-band interval of 800 at W = 256. This follows from the count of noise taps, and ``front_chest_noise`` measures the scatter (Measured results).
 
 Layer transforms
 ~~~~~~~~~~~~~~~~
@@ -575,10 +575,16 @@ Measured results
      - 1053 and 278 cycles, bit-exact to the full structure
    * - last pilot sample in to ``o_pilot_last`` of antenna 3, N = 2048, K = 1600, Ncp = 64
      - 11,884 cycles (1.41 T)
-   * - estimator, last pilot value to last channel entry, N = 2048, K = 1600, longest schedule shape, ``make unit-front_chest_sizes``
-     - 4687 cycles (0.55 T)
+   * - estimator, last pilot value to last channel or noise entry, N = 2048, K = 1600, longest schedule shape, ``make unit-front_chest_sizes``
+     - 4687 cycles (0.55 T), the same as before the noise bank
    * - estimator against the interval model, 9 frames of N = 512 to 2048 with 1 to 50 intervals, ``make unit-front_chest``
-     - 123,904 estimates and every noise_var bit-exact
+     - 123,904 estimates, every noise-bank entry and every pooled noise_var bit-exact
+   * - noise_var_i against the noise present, whole band, N = 512 to 2048, 10 to 40 dB SNR, 24 intervals, ``make unit-front_chest_noise``
+     - within 0.74 dB (pooled value within 0.40 dB)
+   * - noise_var_i against the noise present, 158 intervals of 32 to 96 at N = 512 to 2048, 10 and 40 dB SNR, delays within N/64, ``make unit-front_chest_noise``
+     - worst 3.21 dB off, rms 1.05 dB over all 182 intervals of the test (pooled value within 0.29 dB)
+   * - a wrong Zadoff-Chu root on one user of four layers, N = 2048, 40 dB SNR, ``make unit-front_chest_isolation``
+     - every estimate and noise_var outside its intervals bit-identical, its intervals' noise_var 11.3 to 41.7 dB higher
    * - full-size single-user case at 40 dB on the RTL, ``dv/run_top.sh top_full`` in ``make test``
      - 32 of 32 codewords pass CRC, as with the true channel
 
@@ -588,8 +594,8 @@ Known issues
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
 - The estimator supports a delay spread of N/64 samples in every valid allocation and up to about N/32 only in intervals of 384 subcarriers and more (Accuracy). A user whose delay spread exceeds that bound degrades its own estimate and noise variance and those of the users that share its subcarriers on other layers, even when the delay lies well inside TAP_WINDOW. At N = 2048, W = 448 and d = 200 its own estimate is at -22.4 dB and the others at -25.2 dB.
 - A pilot fault (wrong sequence, no pilot, excess delay spread) is not isolated from the users on other layers of the same subcarriers, because they share the pilot of those intervals (Windows and noise).
-- The noise variance of a short interval rests on few noise taps and scatters by about 1 dB at intervals of 32. The accuracy figures of noise_var under Accuracy are of the frame's pooled value, and the per-interval values have not been measured against the noise present.
-- At N = 512, single draws of noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.
+- The noise variance of a short interval rests on few noise taps and misses the 1 dB target in single draws, by up to 3.21 dB in ``front_chest_noise`` (Measured results). The accuracy figures of noise_var under Accuracy are of the frame's pooled value.
+- At N = 512, single draws of the pooled noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.
 - Against the true channel the estimate costs 0.7 to 3.7 dB of detector SINR with four layers at 40 dB SNR, about 1.5 dB in blocks of 256 points and about 3 dB in blocks of 64, and one codeword of the shared-channel eight-user case fails with the estimate alone (Accuracy).
 - The window-store room rule counts a block's taps from its entry into the inverse FFT, 1071 cycles before they are written, which is stricter than necessary. It never delayed a block in the cases searched.
 - The bridge multipliers (48 x 21 bits, split into three partial products per Horner step) and the coefficient preparation have not been through synthesis at the slow corner.

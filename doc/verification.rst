@@ -19,15 +19,19 @@ bfm                    the bus-functional models against each other, with plante
 front_fft              the shared FFT bit-exact and within its bound against numpy.fft at every size
 front_ingress          frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
                        overflow at one sample every 3 cycles, reset in mid-frame
-front_chest            the per-interval estimate and noise variance bit-exact over nine frames, a lost frame, reset in a pilot
-front_chest_noise      the noise variance within 1 dB of the noise present from 10 to 40 dB SNR
-front_chest_boundary   two users with different channels on one layer, each against its own channel
+front_chest            the per-interval estimate, every noise-bank entry and the pooled noise variance bit-exact over nine
+                       frames, a lost frame, reset in a pilot
+front_chest_noise      each interval's and the pooled noise variance within 1 dB of the noise present from 10 to 40 dB SNR
+                       (whole band), and the scatter of intervals of 32 to 96 reported without a limit
+front_chest_boundary   two users with different channels on one layer, each against its own channel, noise bank bit-exact
 front_chest_layers     a different user on every layer with independent channels, each against its own channel
-front_chest_isolation  two users' channels changed, every estimate outside their intervals bit-identical
+front_chest_isolation  two users' channels changed and one user's wrong Zadoff-Chu root, every estimate and noise variance
+                       outside their intervals bit-identical, the wrong root's intervals at least 10 dB noisier
 front_chest_sizes      back-to-back 2048, 512 and 1024-point frames, and the time to the last channel entry
 weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
 weights_backsub        back substitution against the model
-weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
+weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor,
+                       sigma^2 that changes between neighbouring subcarriers (runs of 1, 8 and 32, zero and 2^32 - 1)
 detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
 detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass
 remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing

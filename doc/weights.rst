@@ -159,15 +159,15 @@ Gains
 Consistency
    Every G element matches the stored W times H_n, saturated to the G range, within 10^-4 plus 2^-14 times the largest stored W value times the magnitude of the H_n column, on every subcarrier including the singular ones.
 
-Measured results:
+The frames of ``weights_chain`` give each subcarrier its own noise variance, constant over runs of 1, 8 or 32 subcarriers and spread over +-12 dB around the frame's value, with neighbours at 0 and 2^32 - 1 in one frame, so sigma^2 differs from the previous subcarrier's on 4767 subcarriers. Measured results (``make unit-weights_chain``):
 
 ================================================================ ===============
 Measure                                                          Result
 ================================================================ ===============
-Detector output error, 5726                                      subcarriers with condition <= 1000 -71.2 dB
-Largest relative W error                                         6.5 x 10^-4
-Largest G error                                                  2.7 x 10^-3
-Largest noise gain error                                         1.7 x 10^-4
+Detector output error, 5685 subcarriers with condition <= 1000   -72.0 dB
+Largest relative W error                                         8.1 x 10^-4
+Largest G error                                                  2.4 x 10^-3
+Largest noise gain error                                         2.6 x 10^-4
 Largest R^H R error (including singular A)                       48.4 LSB
 ================================================================ ===============
 

@@ -647,9 +647,20 @@ module tb_front_chest;
         );
       $display("frames %0d and %0d, k %0d to %0d: %0d estimates and %0d noise values differ", frame_a,
                frame_b, first, last, differ, noise_differ);
-      if (kind == 2)
-        $display("frames %0d and %0d: noise at k %0d raised from %0d to %0d", frame_a, frame_b, first,
-                 kept_noise[frame_a][first], kept_noise[frame_b][first]);
+      if (kind == 2) begin
+        real rise_db;
+        real low_db;
+        real high_db;
+        low_db  = 1000.0;
+        high_db = -1000.0;
+        for (int k = first; k <= last; k++) begin
+          rise_db = 10.0 * $log10(real'(kept_noise[frame_b][k]) / real'(kept_noise[frame_a][k]));
+          if (rise_db < low_db) low_db = rise_db;
+          if (rise_db > high_db) high_db = rise_db;
+        end
+        $display("frames %0d and %0d: noise on k %0d to %0d raised by %.1f to %.1f dB", frame_a, frame_b,
+                 first, last, low_db, high_db);
+      end
       pairs++;
     end
     $fclose(file);
