@@ -171,7 +171,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - The supported delay spread is N/64 in the shortest intervals, below the shortest CP (N/32). Removing one mean delay per interval before the bridge cannot raise it when the layers of an interval belong to users with different delays (layer 0 with paths at 0 and 16, layers 1 to 3 at 0, N = 512: mean 2, residue 14 against a bound of 10), because each residue class mixes all four layers.
      - The bridge stays. The front-end specification states the supported spread for every interval length and N.
-     - ``make chest-compare`` (delay part) measures the table on the model. No RTL test runs at the stated spread.
+     - ``make chest-compare`` (delay part) measures the table on the model. On the RTL, ``front_chest_spread_n64`` passes at N/64 in 68 intervals of every length and N, and ``front_chest_spread`` at the table's d fails in 3 of them by up to 0.9 dB (a listed known failure).
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

@@ -485,7 +485,7 @@ The estimate of a channel is accurate only while its delay spread stays within t
      - no such interval
      - no such interval
 
-The supported delay spread is therefore N/64 samples for every valid allocation (32, 16 and 8 at N = 2048, 1024 and 512), and up to N/32, the shortest cyclic prefix, only in intervals of 384 subcarriers and more. A user whose delay spread exceeds the bound of its intervals degrades its own estimate and noise_var_i and those of the users that share its subcarriers on other layers, even when TAP_WINDOW covers the delay. The pooled noise_var rows of the accuracy table above show how far such a user raises the noise taps of its intervals. The 12-sample test channel is beyond the bound of intervals of 32 at N = 512 and at the bound of intervals of 64 to 128.
+The supported delay spread is therefore N/64 samples for every valid allocation (32, 16 and 8 at N = 2048, 1024 and 512), and up to N/32, the shortest cyclic prefix, only in intervals of 384 subcarriers and more. On the RTL, ``make unit-front_chest_spread_n64`` runs two paths N/64 apart in 68 intervals of 32 to 800 subcarriers at every N and both window widths, and every layer stays at or below -48.0 dB. ``make unit-front_chest_spread`` runs the same intervals at the d of the table, and 3 of them, at N = 1024 (64 subcarriers at d = 24 and 160 at d = 28), read up to -39.1 dB, because the table was measured on one interval position and one set of channel phases. It is a listed known failure. A user whose delay spread exceeds the bound of its intervals degrades its own estimate and noise_var_i and those of the users that share its subcarriers on other layers, even when TAP_WINDOW covers the delay. The pooled noise_var rows of the accuracy table above show how far such a user raises the noise taps of its intervals. The 12-sample test channel is beyond the bound of intervals of 32 at N = 512 and at the bound of intervals of 64 to 128.
 
 The noise figures rest on four draws per point, and at N = 512 single draws scatter more than four show. Over ten draws per point N = 512 reads +0.37 dB (whole band) and +0.51 dB (short) high on average at 40 dB SNR, with standard deviations of 0.26 and 0.18 dB, and +0.02 and -0.02 dB with 0.38 dB at 10 dB SNR. The scatter comes from the few noise-only degrees of freedom of short blocks, where the windows take up to 7/8 of the taps. The bias at 40 dB is the signal's own leakage into the noise taps, which lies 51 to 56 dB below the pilot power at N = 512 without noise, against 66 dB at N = 1024 and 2048. At N = 512 the 12-sample delay of the test channel turns each residue class by 0.59 rad per step of 4 subcarriers, which a quintic bridge of 8 steps (an interval of 224 in a block of 256) follows less closely than at the larger sizes.
 
@@ -593,6 +593,7 @@ Known issues
 
 - Frames of 512 and 1024 points take the latency of the 2048-point ingress FFT.
 - The estimator supports a delay spread of N/64 samples in every valid allocation and up to about N/32 only in intervals of 384 subcarriers and more (Accuracy). A user whose delay spread exceeds that bound degrades its own estimate and noise variance and those of the users that share its subcarriers on other layers, even when the delay lies well inside TAP_WINDOW. At N = 2048, W = 448 and d = 200 its own estimate is at -22.4 dB and the others at -25.2 dB.
+- The delay-spread table is up to 0.9 dB optimistic at some interval positions and phases (``front_chest_spread``, a known failure). The N/64 bound holds in every interval tested.
 - A pilot fault (wrong sequence, no pilot, excess delay spread) is not isolated from the users on other layers of the same subcarriers, because they share the pilot of those intervals (Windows and noise).
 - The noise variance of a short interval rests on few noise taps and misses the 1 dB target in single draws, by up to 3.21 dB in ``front_chest_noise`` (Measured results). The accuracy figures of noise_var under Accuracy are of the frame's pooled value.
 - At N = 512, single draws of the pooled noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.

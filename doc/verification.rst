@@ -28,6 +28,9 @@ front_chest_layers     a different user on every layer with independent channels
 front_chest_isolation  two users' channels changed and one user's wrong Zadoff-Chu root, every estimate and noise variance
                        outside their intervals bit-identical, the wrong root's intervals at least 10 dB noisier
 front_chest_sizes      back-to-back 2048, 512 and 1024-point frames, and the time to the last channel entry
+front_chest_spread     two paths at the table's supported spread in 68 intervals of 32 to 800, every layer at -40 dB
+                       (a known failure in 3 intervals at N = 1024)
+front_chest_spread_n64 the same intervals with two paths N/64 apart, every layer at -40 dB
 weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
 weights_backsub        back substitution against the model
 weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor,

@@ -140,7 +140,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
     """Frames may carry their own pilot, truth and sigma, and pairs (kind, frame a, frame b, first, last)."""
     """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit.
 
-    A frame's interval_tolerance_db, by default the same, limits the noise variance of each interval.
+    A frame's interval_tolerance_db, by default the same, limits the noise variance of each interval,
+    and its layer_limit_db, when given, the error of every layer over every interval.
     """
     outdir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
@@ -177,7 +178,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                 f"{noise_true} {tenths(frame.get('interior_limit_db', INTERIOR_LIMIT_DB))} "
                 f"{tenths(frame.get('edge_limit_db', EDGE_LIMIT_DB))} {tenths(noise_tolerance_db)} "
                 f"{frame.get('gap', 3 * points)} "
-                f"{tenths(frame.get('interval_tolerance_db', noise_tolerance_db))}")
+                f"{tenths(frame.get('interval_tolerance_db', noise_tolerance_db))} "
+                f"{tenths(frame.get('layer_limit_db', 0.0))}")
             for job in frame["jobs"]:
                 fields = [index, len(job)]
                 for first, last in list(job) + [(0, 0)] * (MAX_RANGES - len(job)):

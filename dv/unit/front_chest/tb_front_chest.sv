@@ -17,6 +17,7 @@ module tb_front_chest;
     real edge_limit;
     real noise_tolerance;
     real interval_tolerance;
+    real layer_limit;
     int pilot_offset;
     int expected_offset;
     int noise_offset;
@@ -117,6 +118,7 @@ module tb_front_chest;
   int interval_last[$];
   longint interval_noise[$];
   int noise_failures;
+  int layer_failures;
   real noise_worst_db;
   real interval_worst_db;
   real interval_square_db;
@@ -124,7 +126,7 @@ module tb_front_chest;
 
   function automatic void load_phase(input int phase);
     int file;
-    int f[20];
+    int f[21];
     frame_t frame;
     int re;
     int im;
@@ -161,7 +163,7 @@ module tb_front_chest;
     job_offset = 0;
     while ($fscanf(
         file,
-        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+        "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
         f[0],
         f[1],
         f[2],
@@ -181,8 +183,9 @@ module tb_front_chest;
         f[16],
         f[17],
         f[18],
-        f[19]
-    ) == 20) begin
+        f[19],
+        f[20]
+    ) == 21) begin
       frame.cfg = '0;
       frame.cfg.frame_id = FRAME_ID_W'(f[0]);
       frame.cfg.fft_size = fft_size_e'(f[1]);
@@ -204,6 +207,7 @@ module tb_front_chest;
       frame.noise_tolerance = real'(f[17]) / 10.0;
       frame.gap = f[18];
       frame.interval_tolerance = real'(f[19]) / 10.0;
+      frame.layer_limit = real'(f[20]) / 10.0;
       frame.pilot_offset = pilot_offset;
       frame.expected_offset = expected_offset;
       frame.noise_offset = noise_offset;
@@ -498,11 +502,42 @@ module tb_front_chest;
       $fatal(1, "frame %0d: %0d noise entries differ from the model", frame.cfg.frame_id,
              noise_errors);
 
-    // each interval's noise against the variance that made the stimulus
+    // each interval's noise against the variance that made the stimulus, and each layer's error
     intervals = 0;
     frame_worst_db = 0.0;
     foreach (interval_frame[i]) begin
-      if (interval_frame[i] == reported) begin
+      if (interval_frame[i] == reported && frame.layer_limit != 0) begin
+        real layer_db;
+        real worst_layer_db;
+        worst_layer_db = -1000.0;
+        for (int layer = 0; layer < int'(frame.cfg.num_layers); layer++) begin
+          real layer_error;
+          real layer_power;
+          layer_error = 0;
+          layer_power = 0;
+          for (int a = 0; a < NUM_ANT; a++) begin
+            for (int k = interval_first[i]; k <= interval_last[i]; k++) begin
+              index = frame.expected_offset + (a * NUM_LAYERS + layer) * k_count + k;
+              entry = (frame.base + k) % RING_ENTRIES;
+              dr = real'(shadow_re[entry][a][layer]) - truth_re[index];
+              di = real'(shadow_im[entry][a][layer]) - truth_im[index];
+              layer_error += dr * dr + di * di;
+              layer_power += truth_re[index] * truth_re[index] + truth_im[index] * truth_im[index];
+            end
+          end
+          layer_db = 10.0 * $log10(layer_error / layer_power);
+          if (layer_db > worst_layer_db) worst_layer_db = layer_db;
+        end
+        $display("frame %0d interval %0d to %0d (%0d): worst layer error %.1f dB", frame.cfg.frame_id,
+                 interval_first[i], interval_last[i], interval_last[i] - interval_first[i] + 1,
+                 worst_layer_db);
+        if (worst_layer_db > frame.layer_limit) begin
+          $display("frame %0d interval %0d to %0d: a layer's error is above %.1f dB",
+                   frame.cfg.frame_id, interval_first[i], interval_last[i], frame.layer_limit);
+          layer_failures++;
+        end
+      end
+      if (interval_frame[i] == reported && frame.noise_true != 0) begin
         intervals++;
         if (interval_noise[i] == 0) begin
           $display("frame %0d interval %0d to %0d: noise 0", frame.cfg.frame_id, interval_first[i],
@@ -523,7 +558,7 @@ module tb_front_chest;
         end
       end
     end
-    if (intervals > 0) begin
+    if (intervals > 0 && frame.noise_true != 0) begin
       $display("frame %0d: %0d intervals, worst interval noise %.2f dB from the stimulus",
                frame.cfg.frame_id, intervals, frame_worst_db);
       if ((frame_worst_db < 0 ? -frame_worst_db : frame_worst_db) > interval_worst_db)
@@ -547,7 +582,7 @@ module tb_front_chest;
       end
     end
     // noise_var against the variance that made the stimulus; no noise taps give 0
-    if (chan_frame.noise_var != 0) begin
+    if (chan_frame.noise_var != 0 && frame.noise_true != 0) begin
       noise_db = 10.0 * $log10(real'(chan_frame.noise_var) / real'(frame.noise_true));
       $display("frame %0d: noise_var %0d against %0d from the stimulus, %.2f dB",
                frame.cfg.frame_id, chan_frame.noise_var, frame.noise_true, noise_db);
@@ -854,6 +889,7 @@ module tb_front_chest;
                interval_count, interval_worst_db, $sqrt(interval_square_db / interval_count));
     if (noise_failures != 0)
       $fatal(1, "%0d frames or intervals with noise outside the tolerance", noise_failures);
+    if (layer_failures != 0) $fatal(1, "%0d intervals with a layer's error above its limit", layer_failures);
     $display("TEST PASSED");
     $finish;
   end
