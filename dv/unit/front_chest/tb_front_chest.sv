@@ -86,19 +86,19 @@ module tb_front_chest;
   );
 
   bnc_channel_ring u_ring (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_wr_valid  (wr_valid),
-      .i_wr_entry  (wr_entry),
-      .i_wr_antenna(wr_antenna),
-      .i_wr_data   (wr_data),
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_wr_valid      (wr_valid),
+      .i_wr_entry      (wr_entry),
+      .i_wr_antenna    (wr_antenna),
+      .i_wr_data       (wr_data),
       .i_noise_wr_valid(noise_wr_valid),
       .i_noise_wr_entry(noise_wr_entry),
-      .i_noise_wr_data(noise_wr_data),
-      .i_rd_valid  (rd_valid),
-      .i_rd_entry  (rd_entry),
-      .o_rd_data   (rd_data),
-      .o_rd_noise_var(rd_noise_var)
+      .i_noise_wr_data (noise_wr_data),
+      .i_rd_valid      (rd_valid),
+      .i_rd_entry      (rd_entry),
+      .o_rd_data       (rd_data),
+      .o_rd_noise_var  (rd_noise_var)
   );
 
   // expected values
@@ -485,7 +485,7 @@ module tb_front_chest;
             shadow_noise_count[entry]
         );
       shadow_noise_count[entry] = 0;
-      kept_noise[reported][k] = shadow_noise[entry];
+      kept_noise[reported][k]   = shadow_noise[entry];
       if (shadow_noise[entry] != expect_noise[frame.noise_offset+k]) begin
         noise_errors++;
         if (noise_errors < 5)
@@ -499,8 +499,9 @@ module tb_front_chest;
       end
     end
     if (noise_errors != 0)
-      $fatal(1, "frame %0d: %0d noise entries differ from the model", frame.cfg.frame_id,
-             noise_errors);
+      $fatal(
+          1, "frame %0d: %0d noise entries differ from the model", frame.cfg.frame_id, noise_errors
+      );
 
     // each interval's noise against the variance that made the stimulus, and each layer's error
     intervals = 0;
@@ -528,9 +529,9 @@ module tb_front_chest;
           layer_db = 10.0 * $log10(layer_error / layer_power);
           if (layer_db > worst_layer_db) worst_layer_db = layer_db;
         end
-        $display("frame %0d interval %0d to %0d (%0d): worst layer error %.1f dB", frame.cfg.frame_id,
-                 interval_first[i], interval_last[i], interval_last[i] - interval_first[i] + 1,
-                 worst_layer_db);
+        $display("frame %0d interval %0d to %0d (%0d): worst layer error %.1f dB",
+                 frame.cfg.frame_id, interval_first[i], interval_last[i],
+                 interval_last[i] - interval_first[i] + 1, worst_layer_db);
         if (worst_layer_db > frame.layer_limit) begin
           $display("frame %0d interval %0d to %0d: a layer's error is above %.1f dB",
                    frame.cfg.frame_id, interval_first[i], interval_last[i], frame.layer_limit);
@@ -624,7 +625,7 @@ module tb_front_chest;
         file, "%d %d %d %d %d\n", kind, frame_a, frame_b, first, last
     ) == 5) begin
       k_count = int'(frames[frame_a].cfg.num_sc);
-      differ  = 0;
+      differ = 0;
       noise_differ = 0;
       noise_low = 0;
       for (int k = first; k <= last; k++) begin
@@ -680,8 +681,8 @@ module tb_front_chest;
             first,
             last
         );
-      $display("frames %0d and %0d, k %0d to %0d: %0d estimates and %0d noise values differ", frame_a,
-               frame_b, first, last, differ, noise_differ);
+      $display("frames %0d and %0d, k %0d to %0d: %0d estimates and %0d noise values differ",
+               frame_a, frame_b, first, last, differ, noise_differ);
       if (kind == 2) begin
         real rise_db;
         real low_db;
@@ -693,8 +694,8 @@ module tb_front_chest;
           if (rise_db < low_db) low_db = rise_db;
           if (rise_db > high_db) high_db = rise_db;
         end
-        $display("frames %0d and %0d: noise on k %0d to %0d raised by %.1f to %.1f dB", frame_a, frame_b,
-                 first, last, low_db, high_db);
+        $display("frames %0d and %0d: noise on k %0d to %0d raised by %.1f to %.1f dB", frame_a,
+                 frame_b, first, last, low_db, high_db);
       end
       pairs++;
     end
@@ -885,11 +886,18 @@ module tb_front_chest;
     $display("worst interior error against the true channel %.1f dB", error_worst_db);
     $display("worst pooled noise_var deviation from the stimulus %.2f dB", noise_worst_db);
     if (interval_count > 0)
-      $display("interval noise against the stimulus: %0d intervals, worst %.2f dB, rms %.2f dB",
-               interval_count, interval_worst_db, $sqrt(interval_square_db / interval_count));
+      $display(
+          "interval noise against the stimulus: %0d intervals, worst %.2f dB, rms %.2f dB",
+          interval_count,
+          interval_worst_db,
+          $sqrt(
+              interval_square_db / interval_count
+          )
+      );
     if (noise_failures != 0)
       $fatal(1, "%0d frames or intervals with noise outside the tolerance", noise_failures);
-    if (layer_failures != 0) $fatal(1, "%0d intervals with a layer's error above its limit", layer_failures);
+    if (layer_failures != 0)
+      $fatal(1, "%0d intervals with a layer's error above its limit", layer_failures);
     $display("TEST PASSED");
     $finish;
   end

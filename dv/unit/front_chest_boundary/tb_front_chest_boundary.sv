@@ -159,7 +159,8 @@ module tb_front_chest_boundary;
       expect_noise.push_back(noise);
     end
     $fclose(file);
-    if (expect_noise.size() != k_count) $fatal(1, "noise file holds %0d values", expect_noise.size());
+    if (expect_noise.size() != k_count)
+      $fatal(1, "noise file holds %0d values", expect_noise.size());
     file = $fopen($sformatf("%s/users.txt", outdir), "r");
     while ($fscanf(
         file, "%d %d\n", f[0], f[1]
@@ -218,12 +219,18 @@ module tb_front_chest_boundary;
       $fatal(1, "noise_var %0d, expected %0d", chan_frame.noise_var, noise_var);
     for (int k = 0; k < k_count; k++) begin
       if (shadow_noise_count[k] != 1 || shadow_noise[k] != expect_noise[k])
-        $fatal(1, "k %0d: noise %0d written %0d times, expected %0d once", k, shadow_noise[k],
-               shadow_noise_count[k], expect_noise[k]);
+        $fatal(
+            1,
+            "k %0d: noise %0d written %0d times, expected %0d once",
+            k,
+            shadow_noise[k],
+            shadow_noise_count[k],
+            expect_noise[k]
+        );
     end
     foreach (user_first[user]) begin
-      $display("user %0d: interval noise %0d, frame noise_var %0d", user, shadow_noise[user_first[user]],
-               chan_frame.noise_var);
+      $display("user %0d: interval noise %0d, frame noise_var %0d", user,
+               shadow_noise[user_first[user]], chan_frame.noise_var);
     end
     $display("estimates, interval noise and noise_var agree with the model of the same algorithm");
 

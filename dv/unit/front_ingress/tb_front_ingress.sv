@@ -192,19 +192,19 @@ module tb_front_ingress;
   );
 
   bnc_channel_ring u_ring (
-      .i_clk       (clk),
-      .i_rst_n     (rst_n),
-      .i_wr_valid  (chan_wr_valid),
-      .i_wr_entry  (chan_wr_entry),
-      .i_wr_antenna(chan_wr_antenna),
-      .i_wr_data   (chan_wr_data),
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_wr_valid      (chan_wr_valid),
+      .i_wr_entry      (chan_wr_entry),
+      .i_wr_antenna    (chan_wr_antenna),
+      .i_wr_data       (chan_wr_data),
       .i_noise_wr_valid(noise_wr_valid),
       .i_noise_wr_entry(noise_wr_entry),
-      .i_noise_wr_data(noise_wr_data),
-      .i_rd_valid  (chan_rd_valid),
-      .i_rd_entry  (chan_rd_entry),
-      .o_rd_data   (chan_rd_data),
-      .o_rd_noise_var(chan_rd_noise_var)
+      .i_noise_wr_data (noise_wr_data),
+      .i_rd_valid      (chan_rd_valid),
+      .i_rd_entry      (chan_rd_entry),
+      .o_rd_data       (chan_rd_data),
+      .o_rd_noise_var  (chan_rd_noise_var)
   );
 
   assign chan_rd_valid = 1'b0;

@@ -87,21 +87,21 @@ module tb_weights_chain;
   assign wr_ready = bs_ring_ready & allow[3];
 
   bnc_gram u_gram (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_chan_frame   (chan_frame),
-      .o_chan_rd_valid(chan_rd_valid),
-      .o_chan_rd_entry(chan_rd_entry),
-      .i_chan_rd_data (chan_rd_data),
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_chan_frame       (chan_frame),
+      .o_chan_rd_valid    (chan_rd_valid),
+      .o_chan_rd_entry    (chan_rd_entry),
+      .i_chan_rd_data     (chan_rd_data),
       .i_chan_rd_noise_var(chan_rd_noise_var),
-      .o_chan_release (chan_release),
-      .i_noise_floor  (noise_floor),
-      .o_qr_valid     (qr_in_valid),
-      .i_qr_ready     (qr_in_ready),
-      .o_qr_data      (qr_in_data),
-      .o_h_valid      (h_valid),
-      .i_h_ready      (h_ready),
-      .o_h_data       (h_data)
+      .o_chan_release     (chan_release),
+      .i_noise_floor      (noise_floor),
+      .o_qr_valid         (qr_in_valid),
+      .i_qr_ready         (qr_in_ready),
+      .o_qr_data          (qr_in_data),
+      .o_h_valid          (h_valid),
+      .i_h_ready          (h_ready),
+      .o_h_data           (h_data)
   );
 
   bnc_qr u_qr (
@@ -410,7 +410,8 @@ module tb_weights_chain;
           end
         end
       end
-      if (g != frame_first[frame_of(g)] && field(g, F_SIGMA) != field(g - 1, F_SIGMA)) sigma_changes++;
+      if (g != frame_first[frame_of(g)] && field(g, F_SIGMA) != field(g - 1, F_SIGMA))
+        sigma_changes++;
       h_index++;
     end
   end
