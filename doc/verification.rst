@@ -114,7 +114,16 @@ top_iso_abort_publish    the same user aborted at its own first decoded-data wri
 top_iso_abort_flip       the same user aborted so that its stop notice comes one cycle before its publish report (the
                          post-run check requires the report within 3 cycles): the flip is refused
 top_iso_no_abort         the stimulus of the two runs above without the abort, every user against the model
+top_iso_pilot_root       a user whose pilot uses a wrong Zadoff-Chu root, on subcarriers that no other user's layers share
+                         (N = 512, four layers, the others at 256-QAM): the post-run check runs the same frame without
+                         the fault and compares every completion field of the other users except the two times, and
+                         both runs check each byte of the other users' buffers and the pooled noise variance against
+                         the model
+top_iso_pilot_delay      the same with the faulty user on two equal paths 28 samples apart, beyond the 14 that its
+                         interval of 192 supports, against 8 apart in the frame without the fault
 ======================== =================================================================================================
+
+In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
 
