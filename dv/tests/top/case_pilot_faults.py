@@ -235,8 +235,9 @@ def pooled_from_log(outdir):
     if log.exists():
         for line in log.read_text().splitlines():
             fields = line.split()
-            if len(fields) >= 7 and fields[1:3] == ["channel", "frame"]:
-                values.append(int(fields[6]))
+            # [cycle] channel frame ID base BASE noise VALUE lost LOST
+            if len(fields) >= 8 and fields[1:3] == ["channel", "frame"] and fields[6] == "noise":
+                values.append(int(fields[7]))
     return values
 
 
