@@ -255,9 +255,11 @@ def run_clean(outdir):
     """The frame without the fault, on the same testbench build as the run under check."""
     obj = "build/top/obj_cov" if os.environ.get("COVERAGE") else "build/top/obj"
     binary = Path(obj) / "tb_top"
+    clean = Path(outdir) / "clean"
+    for name in ("run.log", "pass_log.txt", "write_log.txt"):
+        (clean / name).unlink(missing_ok=True)
     if not binary.exists():
         return [f"testbench {binary} missing, so the frame without the fault did not run"]
-    clean = Path(outdir) / "clean"
     command = ["timeout", os.environ.get("TOP_TIMEOUT", "3000"), str(binary), f"+outdir={clean}", "+monitor"]
     with open(clean / "run.log", "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT, check=False)
@@ -281,8 +283,12 @@ def check(outdir):
         if seen != [wanted]:
             failures.append(f"pooled noise_var {name} reported as {seen}, the model gives {wanted}")
 
-    with_fault = completions(outdir)
-    without = completions(clean)
+    try:
+        with_fault = completions(outdir)
+        without = completions(clean)
+    except FileNotFoundError as error:
+        with_fault = without = {}
+        failures.append(f"monitor log missing: {error}")
     for tag in expect["other_tags"]:
         if tag not in with_fault or tag not in without:
             failures.append(f"tag {tag:04x} lacks a completion in one of the runs")
