@@ -166,7 +166,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The noise variance was pooled over the frame, so one user with a wrong Zadoff-Chu root raised every user's sigma^2 by 37 dB at N = 2048 and 40 dB SNR, and other users' codewords failed. Excluding outlier intervals from the pool does not fix it: honest intervals of 32 subcarriers scatter by about 1 dB, so a +2 dB limit flags an honest user in most frames of 50 intervals, a faulty user that holds most intervals reverses the exclusion, and a frame can end with an empty pool.
      - Each interval has its own noise variance from its own noise taps, stored with its channel-ring entries in a noise bank and used by the Gram unit and back substitution for the subcarriers of that interval. A pilot fault reaches only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated, which the front-end and interface specifications state. The pooled value stays as internal status.
-     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. No top-level test with a faulty pilot has been run in this branch.
+     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. At the top level ``top_iso_pilot_root`` (wrong root) and ``top_iso_pilot_delay`` (excess delay spread) pass: the other four jobs' data and completion fields match the frame without the fault, while the pooled value rises from 364,407 to 2^32 - 1 and from 488,070 to 8,022,561.
    * - DR-14
      - medium
      - The supported delay spread is N/64 in the shortest intervals, below the shortest CP (N/32). Removing one mean delay per interval before the bridge cannot raise it when the layers of an interval belong to users with different delays (layer 0 with paths at 0 and 16, layers 1 to 3 at 0, N = 512: mean 2, residue 14 against a bound of 10), because each residue class mixes all four layers.
