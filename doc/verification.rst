@@ -19,15 +19,22 @@ bfm                    the bus-functional models against each other, with plante
 front_fft              the shared FFT bit-exact and within its bound against numpy.fft at every size
 front_ingress          frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
                        overflow at one sample every 3 cycles, reset in mid-frame
-front_chest            the per-interval estimate and noise variance bit-exact over nine frames, a lost frame, reset in a pilot
-front_chest_noise      the noise variance within 1 dB of the noise present from 10 to 40 dB SNR
-front_chest_boundary   two users with different channels on one layer, each against its own channel
+front_chest            the per-interval estimate, every noise-bank entry and the pooled noise variance bit-exact over nine
+                       frames, a lost frame, reset in a pilot
+front_chest_noise      each interval's and the pooled noise variance within 1 dB of the noise present from 10 to 40 dB SNR
+                       (whole band), and the scatter of intervals of 32 to 96 reported without a limit
+front_chest_boundary   two users with different channels on one layer, each against its own channel, noise bank bit-exact
 front_chest_layers     a different user on every layer with independent channels, each against its own channel
-front_chest_isolation  two users' channels changed, every estimate outside their intervals bit-identical
+front_chest_isolation  two users' channels changed and one user's wrong Zadoff-Chu root, every estimate and noise variance
+                       outside their intervals bit-identical, the wrong root's intervals at least 10 dB noisier
 front_chest_sizes      back-to-back 2048, 512 and 1024-point frames, and the time to the last channel entry
+front_chest_spread     two paths at the table's supported spread in 68 intervals of 32 to 800, every layer at -40 dB
+                       (a known failure in 3 intervals at N = 1024)
+front_chest_spread_n64 the same intervals with two paths N/64 apart, every layer at -40 dB
 weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
 weights_backsub        back substitution against the model
-weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
+weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor,
+                       sigma^2 that changes between neighbouring subcarriers (runs of 1, 8 and 32, zero and 2^32 - 1)
 detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
 detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass
 remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing
@@ -114,7 +121,16 @@ top_iso_abort_publish    the same user aborted at its own first decoded-data wri
 top_iso_abort_flip       the same user aborted so that its stop notice comes one cycle before its publish report (the
                          post-run check requires the report within 3 cycles): the flip is refused
 top_iso_no_abort         the stimulus of the two runs above without the abort, every user against the model
+top_iso_pilot_root       a user whose pilot uses a wrong Zadoff-Chu root, on subcarriers that no other user's layers share
+                         (N = 512, four layers, the others at 256-QAM): the post-run check runs the same frame without
+                         the fault and compares every completion field of the other users except the two times, and
+                         both runs check each byte of the other users' buffers and the pooled noise variance against
+                         the model
+top_iso_pilot_delay      the same with the faulty user on two equal paths 28 samples apart, beyond the 14 that its
+                         interval of 192 supports, against 8 apart in the frame without the fault
 ======================== =================================================================================================
+
+In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
 

@@ -23,6 +23,7 @@ INTERIOR_LIMIT_DB = -24.0
 EDGE_MARGIN = 16
 EDGE_LIMIT_DB = -25.0
 MAX_RANGES = 4
+INTERVALS_MAX = 50
 
 
 def grid_users(k, sizes):
@@ -106,6 +107,25 @@ def noisy_pilot(rng, frame, channel, snr_db=SNR_DB):
     return pilot, np.transpose(h, (1, 2, 0)) * AMPLITUDE, sigma
 
 
+def interval_noise(pilot, frame, ranges, result):
+    """Noise variance of every estimated interval as (first, last, value), from the model's per-interval values.
+
+    Each value must also equal the pooled value of the model run on that interval alone, which is
+    the rule of the specification.
+    """
+    k = frame["num_sc"]
+    found = []
+    for block in result.blocks[:INTERVALS_MAX]:
+        first, last = block.first, block.first + block.length - 1
+        alone = chest_interval.estimate(pilot, frame["points"], k, frame["num_layers"], frame["zc_length"],
+                                        frame["zc_root"], frame["tap_window"], [(first, last)])
+        if alone.noise_var != block.noise_var:
+            raise SystemExit(f"frame {frame['frame_id']} interval {first} to {last}: model noise_var "
+                             f"{block.noise_var}, alone {alone.noise_var}")
+        found.append((first, last, block.noise_var))
+    return found
+
+
 def tenths(value_db):
     return int(round(10 * value_db))
 
@@ -118,7 +138,11 @@ def channel_of(frame, rng):
 
 def write_case(outdir, phases, seed, noise_tolerance_db):
     """Frames may carry their own pilot, truth and sigma, and pairs (kind, frame a, frame b, first, last)."""
-    """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit."""
+    """Write the phases; noise_tolerance_db = 0 reports noise_var against the stimulus without a limit.
+
+    A frame's interval_tolerance_db, by default the same, limits the noise variance of each interval,
+    and its layer_limit_db, when given, the error of every layer over every interval.
+    """
     outdir.mkdir(parents=True, exist_ok=True)
     rng = np.random.default_rng(seed)
     for phase, frames in enumerate(phases):
@@ -126,6 +150,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
         frame_lines = []
         job_lines = []
         expected = []
+        noise_lines = []
+        interval_lines = []
         head = 0
         for index, frame in enumerate(frames):
             frame.setdefault("cp_len", frame["points"] // 16)
@@ -151,13 +177,18 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                 f"{base} {int(lost)} {result.noise_var} {int(frame.get('hold', False))} {len(frame['jobs'])} "
                 f"{noise_true} {tenths(frame.get('interior_limit_db', INTERIOR_LIMIT_DB))} "
                 f"{tenths(frame.get('edge_limit_db', EDGE_LIMIT_DB))} {tenths(noise_tolerance_db)} "
-                f"{frame.get('gap', 3 * points)}")
+                f"{frame.get('gap', 3 * points)} "
+                f"{tenths(frame.get('interval_tolerance_db', noise_tolerance_db))} "
+                f"{tenths(frame.get('layer_limit_db', 0.0))}")
             for job in frame["jobs"]:
                 fields = [index, len(job)]
                 for first, last in list(job) + [(0, 0)] * (MAX_RANGES - len(job)):
                     fields += [first, last]
                 job_lines.append(" ".join(str(v) for v in fields))
             classes = allocation_classes(k, ranges)
+            for first, last, value in interval_noise(pilot, frame, ranges, result):
+                interval_lines.append(f"{index} {first} {last} {value}")
+            noise_lines += [str(int(value)) for value in result.subcarrier_noise_var]
             expected.append((result.channel, h, classes))
             blocks = result.blocks
             print(f"frame {frame['frame_id']}: N {points} K {k} L {frame['num_layers']} W {frame['tap_window']}: "
@@ -179,6 +210,8 @@ def write_case(outdir, phases, seed, noise_tolerance_db):
                             handle.write(f"{int(value.real)} {int(value.imag)} {exact.real:.3f} {exact.imag:.3f} "
                                          f"{classes[k_index]}\n")
         (outdir / f"frames_p{phase}.txt").write_text("\n".join(frame_lines) + "\n")
+        (outdir / f"noise_p{phase}.txt").write_text("".join(line + "\n" for line in noise_lines))
+        (outdir / f"intervals_p{phase}.txt").write_text("".join(line + "\n" for line in interval_lines))
         (outdir / f"jobs_p{phase}.txt").write_text("\n".join(job_lines) + "\n")
         pairs = [pair for frame in frames for pair in frame.get("pairs", [])]
         if pairs:

@@ -51,6 +51,7 @@ def main():
                     exact = truth[a, layer, index]
                     handle.write(f"{int(value.real)} {int(value.imag)} {exact.real:.3f} {exact.imag:.3f}\n")
     noise_var = result.noise_var
+    (outdir / "noise.txt").write_text("".join(f"{int(value)}\n" for value in result.subcarrier_noise_var))
     (outdir / "frame.txt").write_text(
         f"{frame['frame_id']} 2 {frame['cp_len']} 1 {k} 1 {frame['zc_length']} {frame['zc_root']} "
         f"{frame['tap_window']} {noise_var} {LIMIT_DB}\n")
