@@ -72,7 +72,7 @@ Outputs
 
 Output position p of a block holds bin b = bitreverse(p). The bins that carry a logical subcarrier k (doc/datapath.rst, "Frame and symbol timing") are kept, and DC and the guard bins are dropped.
 
-For a data symbol, each kept bin is written to the data-symbol ring on ``o_store_valid``, ``o_store_slot``, ``o_store_antenna``, ``o_store_sc`` = k and ``o_store_data``. The writes of one antenna come in FFT output order, not in k order. Every data symbol takes the next ring slot, 0 to 15 and then 0 again (0 after reset), whatever its frame.
+For a data symbol, each kept bin is written to the data-symbol ring on ``o_store_valid``, ``o_store_slot``, ``o_store_antenna``, ``o_store_sc`` = k and ``o_store_data``. The writes of one antenna come in FFT output order, not in k order. Every data symbol takes the next ring slot, 0 to 15 and then 0 again (0 after reset), whatever its frame. Its sequence number counts the data symbols from 0 after reset (16 bits, wrapping), so the slot is the number modulo 16. The ingress keeps one mark per slot (``o_slot_marks``): the sequence number of the symbol that the slot holds and a ``writing`` bit. Both are set when the FFT's first output of the symbol's antenna-0 block is taken, at least two cycles before the first write of the symbol, and ``writing`` is cleared with its EVENT_SYMBOL_DONE. Reset clears the marks and the counter. The detector uses the marks for its data-slot guard.
 
 For the pilot, each antenna's spectrum passes through one of two reorder buffers and leaves in k order. ``o_pilot_valid`` is high on K consecutive cycles with ``o_pilot_sc`` = 0 to K-1 and ``o_pilot_last`` on k = K-1. ``o_pilot_antenna`` and ``o_pilot_cfg`` (the frame configuration) are held for the whole antenna. The antennas follow in order 0 to 3, and each starts at least N cycles, the N of the previous antenna, after the previous one started.
 

@@ -617,6 +617,9 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
    * - 7
      - [15:0]
      - EXTRA_PASSES, passes with a pass number of 1 or more that produced a result not marked dropped
+   * - 7
+     - [23:16]
+     - SLOT_DROP_COUNT, passes and first-pass codewords dropped because a data slot that they read was rewritten (see Data-slot guard)
 
 The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count is reported whatever the status. For INVALID and LATE jobs every field other than TAG, USER, STATUS, FRAME_ID, NUM_CW, INVALID_REASON and DONE_TIME is zero. A job that ends early reports the counts of the work done before its completion was formed.
 
@@ -665,7 +668,7 @@ Job lifetime, abort and watchdog
 
 An admitted job ends normally when every codeword is final and every write of the job has its response. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response, every pass granted to it has finished detection and every extrinsic stream of it has been reported by the remapper.
 
-A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, when its job is closed for further passes (weight 0, the frame's release due, the job ended) and no pass of it is in flight, or when an extra pass of it was dropped. A job that ends normally completes when all its codewords are final. The release of a frame becomes due when a later frame needs one of its data-symbol ring slots or its weight-ring region (see Pass scheduling). From then on no pass of the frame is granted, and a pass still in flight writes its data and HARQ output but publishes no soft symbols. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
+A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, when its job is closed for further passes (weight 0, the frame's release due, the job ended) and no pass of it is in flight, when an extra pass of it was dropped, or when its first pass or a pass of it met the data-slot guard. A job that ends normally completes when all its codewords are final. The release of a frame becomes due when a later frame needs one of its data-symbol ring slots or its weight-ring region (see Pass scheduling). From then on no pass of the frame is granted, and a pass still in flight writes its data and HARQ output but publishes no soft symbols. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
 
 Code table
 ----------
@@ -800,6 +803,8 @@ Requests that meet
      - an admitted job counts for OVERLAP and DUPLICATE until its frame is released, so the order does not matter
    * - jobs and the job or codeword table
      - the head job waits until the release of an older frame frees room
+   * - ingress write to a data slot and a detection read of the symbol it replaces
+     - the read is not issued and its pass or first-pass codewords are dropped (see Data-slot guard)
 
 Errors
 ------
@@ -850,6 +855,9 @@ Errors
    * - AXI read response error
      - DMA
      - READ_ERROR_COUNT, prior discarded, HARQ_VALID 0
+   * - data slot rewritten under a detection read
+     - detector
+     - pass or first-pass codeword dropped before decoding, SLOT_DROP_COUNT (see Data-slot guard)
    * - decode failure
      - decoder, when the codeword is final
      - DECODE_FAIL, HARQ output written
@@ -860,7 +868,7 @@ Errors
      - scheduler
      - job ended with status ABORT
 
-The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_COUNT and the two AXI error counts of every completion.
+The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_COUNT and the two AXI error counts of every completion. SLOT_DROP_COUNT is reported in the completion only.
 
 Pass scheduling
 ---------------
@@ -876,3 +884,26 @@ A codeword is eligible when its previous pass has been published (the remapper f
 Quota room is judged from pages the block can account for. A codeword of a job takes n = ceil(Qm ceil(C / 16) / 32) pages. A user's pages count n for every first-pass codeword that has been reported and has no decode result yet, and for every per-codeword pass that has been granted and has neither a decode result nor a dropped report. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's jobs from their admission until their frame is released. A user whose QUOTA equals n is therefore granted a pass only while its count is zero and none of its frames is being swept.
 
 The release of a frame becomes due when a later frame needs its weight region or one of its data slots. The weight ring is needed when the frames whose channel estimate was stored take more than its 3200 entries together, and the oldest frame is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
+
+Data-slot guard
+~~~~~~~~~~~~~~~
+
+The admission bound above keeps every detection read of a frame ahead of the ingress writes that reuse its data slots, so the guard never acts in legal operation. The guard contains a case that the bound misses. The ring cannot wait, and a read and a write of one slot cannot share a cycle, so a late read is not issued and its pass is dropped instead.
+
+Every data symbol that enters the ring has a 16-bit sequence number, counted from 0 after reset and incremented per data symbol. At least two cycles before the first write of a symbol to its slot, the ingress marks the slot as under write with the symbol's sequence number. The mark stays until the last antenna of the symbol has been written. Before it issues any read of a slot, the detector compares the slot's mark with the sequence number of the symbol that the read expects. The read is issued only when the slot is not under write and holds that symbol. Otherwise the read is not issued, and it and every later read of the same pass or symbol are counted as rewritten. Because the number has 16 bits, a read would have to be late by 65,520 symbol periods to meet an aliased number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Reader
+     - Outcome of a rewritten read
+   * - extra pass (pass number 1 or more)
+     - The pass walks to its end with no further ring read and is reported done as usual. It is not decoded, writes no HARQ output, no decoded data and no soft symbols, and the codeword is final with the outcome, HARQ output and published soft symbols of its previous pass. SLOT_DROP_COUNT counts the pass, and EXTRA_PASSES and PASSES do not.
+   * - retry of a first pass (pass number 0)
+     - As for an extra pass, and the codeword is final without a decode and is not retried again. DATA_VALID and HARQ_VALID of the job are 0.
+   * - first-pass sweep
+     - Every codeword that has a resource element in a rewritten read is dropped without a decode or a retry, and is final. SLOT_DROP_COUNT counts each such codeword once. DATA_VALID and HARQ_VALID of the job are 0.
+
+The sweep can meet the guard only when it has fallen fifteen symbols behind the ingress, one short of an overflow of the detector's sixteen-entry symbol queue, so for the sweep the rule contains a fault and is never part of legal operation. A dropped codeword never reaches a decoder, and the job still produces exactly one completion. Its STATUS follows the other rules of the completion.
+

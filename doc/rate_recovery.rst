@@ -65,6 +65,17 @@ The open codewords are kept in write-combining contexts, one per job slot for th
 
 The queue drains one entry per cycle when a free page is at hand and the words of the entry go to different banks, so it stays nearly empty in normal operation. The LLR memory never holds up the queue for a decoder load, because writes win every bank conflict, and an assertion checks that a bank is never read and written in one cycle.
 
+Rewritten lanes
+---------------
+
+A lane with ``rewritten`` set carries no valid LLRs, because the detector issued no ring read for it (see the detector's data-slot guard). It is taken under the same conditions as any lane, and it marks its codeword rewritten.
+
+* A codeword opened by a rewritten lane is dropped at once and takes no page, as for a quota drop.
+* A rewritten lane in an accepted codeword is stored as received, so that the codeword's pages and links are complete at its last column.
+* At its last column a rewritten codeword is reported with ``dropped`` = 1 and ``rewritten`` = 1. An accepted one also writes its codeword entry, and a discard command for it enters a queue of four inside the loader. The flush waits while that queue is full.
+
+The loader serves discard commands ahead of decode commands. A discard walks the codeword's pages exactly as a load without a prior does and frees each one after its last word, but it clears nothing, sends no chunk to the combine buffer and no beat to an engine. A discard of a job that has been aborted is skipped, because the abort frees that job's pages. Rewritten reports and quota reports are told apart only by ``rewritten``, and a codeword dropped for quota that later receives a rewritten lane is reported with both.
+
 Codeword reports
 ----------------
 
@@ -125,6 +136,7 @@ Case                                               Outcome
 quota or free pages short at column 0              codeword dropped, reported with ``dropped`` = 1
 lane out of column order in an open codeword       stored, reported with ``partial`` = 1, assertion
 lane of an aborted, stopped or invalid job         discarded
+rewritten lane                                     codeword reported with ``dropped`` and ``rewritten``, pages freed
 command for a codeword not reported or dropped     zero load with ``drop`` set, assertion
 command of an aborted job, taken at the abort      zero load with ``drop`` set, no page or prior read
 load of an aborted job, first beat after abort     ``drop`` set on every beat
