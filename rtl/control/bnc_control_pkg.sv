@@ -145,6 +145,7 @@ package bnc_control_pkg;
     words[5] = compl.first_pass_time;
     words[6] = compl.done_time;
     words[7][15:0] = compl.extra_passes;
+    words[7][23:16] = compl.slot_drop_count;
     return words;
   endfunction
 

@@ -145,7 +145,7 @@ module bnc_cw_table
             end else begin
               in_flight_r[cw] <= 1'b0;
               if (pass_r[cw] == '0) begin
-                retry_r[cw] <= !i_retry_closed[job_r[cw]];
+                retry_r[cw] <= !i_retry_closed[job_r[cw]] && !i_ready.rewritten;
               end
             end
           end

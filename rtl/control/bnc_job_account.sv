@@ -39,6 +39,7 @@ module bnc_job_account
     input logic i_result_extra,
     input logic [NUM_JOBS-1:0][1:0] i_final_add,
     input logic [NUM_JOBS-1:0] i_drop_add,
+    input logic [NUM_JOBS-1:0] i_slot_drop_add,
     input logic [NUM_JOBS-1:0] i_drop_undecoded,
     input logic [NUM_JOBS-1:0][COUNT_W-1:0] i_closed_final,
     input logic [NUM_JOBS-1:0][COUNT_W-1:0] i_closed_drops,
@@ -85,6 +86,7 @@ module bnc_job_account
   logic [NUM_JOBS-1:0][15:0] extra_r;
   count_t [NUM_JOBS-1:0] decoded_r;
   logic [NUM_JOBS-1:0][15:0] drops_r;
+  logic [NUM_JOBS-1:0][7:0] slot_drops_r;
   logic [NUM_JOBS-1:0][COUNT_W:0] data_done_r;
   logic signed [NUM_JOBS-1:0][OUTSTANDING_W-1:0] outstanding_r;
   logic [NUM_JOBS-1:0][7:0] window_r;
@@ -140,6 +142,7 @@ module bnc_job_account
         extra_r[job] <= '0;
         decoded_r[job] <= '0;
         drops_r[job] <= '0;
+        slot_drops_r[job] <= '0;
         data_done_r[job] <= '0;
         outstanding_r[job] <= '0;
         window_r[job] <= '0;
@@ -155,6 +158,7 @@ module bnc_job_account
         end
         // a codeword closed while waiting for its retry was counted when it was dropped
         drops_r[job] <= saturate_add16(drops_r[job], 16'(i_drop_add[job]));
+        slot_drops_r[job] <= saturate8(slot_drops_r[job], i_slot_drop_add[job]);
 
         // dispatch
         if (i_reserve_hit[job] || i_skip_hit[job]) begin
@@ -267,6 +271,7 @@ module bnc_job_account
     job_compl.first_pass_time = first_time_r[done_job];
     job_compl.done_time = i_time[done_job];
     job_compl.extra_passes = extra_r[done_job];
+    job_compl.slot_drop_count = slot_drops_r[done_job];
     if (i_end_kind[done_job] == END_ABORT) begin
       job_compl.status = STATUS_ABORT;
     end else if (i_end_kind[done_job] == END_WATCHDOG) begin
@@ -313,7 +318,7 @@ module bnc_job_account
 
   assign unused_inputs = ^{i_job.out_beats, i_job.harq_beats, i_result.cw, i_result.engine,
                            i_result.iterations, i_result.extrinsic_sent, i_cw_ready.extra,
-                           i_cw_ready.dropped, i_dma_done.job, i_dma_done.user};
+                           i_cw_ready.dropped, i_cw_ready.rewritten, i_dma_done.job, i_dma_done.user};
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -46,6 +46,7 @@ module bnc_pass_control
     output logic           [             3:0]                   o_queue_pass,
     output logic           [    NUM_JOBS-1:0][             1:0] o_final_add,
     output logic           [    NUM_JOBS-1:0]                   o_drop_add,
+    output logic           [    NUM_JOBS-1:0]                   o_slot_drop_add,
     output logic           [    NUM_JOBS-1:0]                   o_drop_undecoded,
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_final,
     output logic           [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] o_closed_drops,
@@ -194,6 +195,7 @@ module bnc_pass_control
   always_comb begin
     o_final_add = '0;
     o_drop_add = '0;
+    o_slot_drop_add = '0;
     o_drop_undecoded = '0;
     o_closed_final = '0;
     o_closed_drops = '0;
@@ -205,12 +207,16 @@ module bnc_pass_control
       end
       // every quota drop of a first pass or an extra pass counts, also when a retry decodes
       // the codeword later, so that no quota violation goes unreported
+      // a codeword that met the data-slot guard is final and counted apart from quota drops
       if (i_cw_ready.job == job_t'(job)) begin
-        if (extra_dropped || first_dropped) begin
+        if ((extra_dropped || first_dropped) && !i_cw_ready.rewritten) begin
           o_drop_add[job] = 1'b1;
         end
-        if (extra_dropped ||
-            ((first_dropped || retry_dropped) && (retry_close[job] || retry_closed_r[job]))) begin
+        if ((extra_dropped || first_dropped || retry_dropped) && i_cw_ready.rewritten) begin
+          o_slot_drop_add[job] = 1'b1;
+        end
+        if (extra_dropped || ((first_dropped || retry_dropped) &&
+                              (retry_close[job] || retry_closed_r[job] || i_cw_ready.rewritten))) begin
           o_final_add[job] = o_final_add[job] + 1'b1;
           o_drop_undecoded[job] = !extra_dropped;
         end
@@ -286,7 +292,7 @@ module bnc_pass_control
                 count_t'(end_valid[1] && !end_final[1] && end_job[1] == job_t'(job));
             retry_r[job] <= retry_r[job] - count_t'(commit_here && commit_retry) +
                 count_t'((first_dropped || retry_dropped) && i_cw_ready.job == job_t'(job) &&
-                !retry_close[job] && !retry_closed_r[job]);
+                !retry_close[job] && !retry_closed_r[job] && !i_cw_ready.rewritten);
           end
 
           // Extrinsic streams whose publish report is still due, negative while

@@ -134,6 +134,7 @@ module bnc_scheduler
   job_t queue_taken_job;
   logic [NUM_JOBS-1:0][1:0] final_add;
   logic [NUM_JOBS-1:0] drop_add;
+  logic [NUM_JOBS-1:0] slot_drop_add;
   logic [NUM_JOBS-1:0] drop_undecoded;
   logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_final;
   logic [NUM_JOBS-1:0][COUNT_W-1:0] closed_drops;
@@ -392,6 +393,7 @@ module bnc_scheduler
       .i_result_extra      (result_extra),
       .i_final_add         (final_add),
       .i_drop_add          (drop_add),
+      .i_slot_drop_add     (slot_drop_add),
       .i_drop_undecoded    (drop_undecoded),
       .i_closed_final      (closed_final),
       .i_closed_drops      (closed_drops),
@@ -523,6 +525,7 @@ module bnc_scheduler
       .o_queue_pass     (queue_pass),
       .o_final_add      (final_add),
       .o_drop_add       (drop_add),
+      .o_slot_drop_add  (slot_drop_add),
       .o_drop_undecoded (drop_undecoded),
       .o_closed_final   (closed_final),
       .o_closed_drops   (closed_drops),

@@ -133,7 +133,8 @@ module bnc_user_table
                           i_compl_data.overflow_count, i_compl_data.invalid_reason,
                           i_compl_data.harq_valid, i_compl_data.data_valid,
                           i_compl_data.input_error, i_compl_data.first_pass_time,
-                          i_compl_data.done_time, i_compl_data.extra_passes};
+                          i_compl_data.done_time, i_compl_data.extra_passes,
+                          i_compl_data.slot_drop_count};
   assign o_users = users_r;
 
   // assertions

@@ -97,6 +97,9 @@ module bnc_rate_recovery
   logic entry_valid;
   cw_t entry_cw;
   cw_entry_t entry;
+  logic discard_valid;
+  logic discard_ready;
+  discard_cmd_t discard;
 
   // loader to combine
   logic clear;
@@ -191,6 +194,9 @@ module bnc_rate_recovery
       .o_entry         (entry),
       .o_cw_ready_valid(o_cw_ready_valid),
       .o_cw_ready      (o_cw_ready),
+      .o_discard_valid (discard_valid),
+      .i_discard_ready (discard_ready),
+      .o_discard       (discard),
       .i_owner_valid   (owner_valid),
       .i_owner_job     (owner_job)
   );
@@ -244,6 +250,9 @@ module bnc_rate_recovery
       .i_decode_valid      (i_decode_valid),
       .o_decode_ready      (o_decode_ready),
       .i_decode            (i_decode),
+      .i_discard_valid     (discard_valid),
+      .o_discard_ready     (discard_ready),
+      .i_discard           (discard),
       .i_entry_valid       (entry_valid),
       .i_entry_cw          (entry_cw),
       .i_entry             (entry),

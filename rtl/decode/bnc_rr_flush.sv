@@ -28,6 +28,9 @@ module bnc_rr_flush
     output cw_entry_t o_entry,
     output logic o_cw_ready_valid,
     output cw_ready_t o_cw_ready,
+    output logic o_discard_valid,
+    input logic i_discard_ready,
+    output discard_cmd_t o_discard,
     input logic [LLR_PAGES-1:0] i_owner_valid,
     input job_t [LLR_PAGES-1:0] i_owner_job
 );
@@ -272,8 +275,12 @@ module bnc_rr_flush
     end
   end
 
+  // the last group of a rewritten codeword also waits for room in the discard queue
+  logic discard;
+
+  assign discard = work_r.kind == RECORD_GROUP && work_r.final_group && work_r.rewritten;
   assign work_done = work_valid_r && (write_pending_r & ~write_now) == '0 &&
-      (link_pending_r & ~link_now) == '0;
+      (link_pending_r & ~link_now) == '0 && (!discard || i_discard_ready);
 
   always_comb begin
     o_write = '0;
@@ -339,6 +346,9 @@ module bnc_rr_flush
   assign o_scan_job = work_r.job;
   assign o_scan_user = work_r.user;
 
+  assign o_discard_valid = work_done && discard;
+  assign o_discard = '{cw: work_r.cw, job: work_r.job, user: work_r.user, bits: work_r.bits};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       report_valid_r <= 1'b0;
@@ -353,7 +363,8 @@ module bnc_rr_flush
       report_r.cw <= work_r.cw;
       report_r.job <= work_r.job;
       report_r.extra <= work_r.extra;
-      report_r.dropped <= work_r.kind == RECORD_DROPPED;
+      report_r.dropped <= work_r.kind == RECORD_DROPPED || discard;
+      report_r.rewritten <= work_r.rewritten;
       report_r.partial <= work_r.kind == RECORD_GROUP && work_r.partial;
     end
   end
@@ -361,7 +372,7 @@ module bnc_rr_flush
   assign o_cw_ready_valid = report_valid_r;
 
   logic unused_work;
-  assign unused_work = ^{work_r.valid, work_r.bits, work_r.words, work_r.group, work_r.open,
+  assign unused_work = ^{work_r.valid, work_r.words, work_r.group, work_r.open,
       work_r.pages};
   assign o_cw_ready = report_r;
 

@@ -32,6 +32,7 @@ module bnc_rr_gather
     logic                    open;
     logic                    dropped;
     logic                    partial;
+    logic                    rewritten;
     cw_t                     cw;
     job_t                    job;
     user_t                   user;
@@ -126,6 +127,7 @@ module bnc_rr_gather
   // one lane against the state its job is in, with the pages lane 0 already took
   typedef struct packed {
     logic                valid;
+    logic                rewritten;
     cw_t                 cw;
     job_t                job;
     logic [3:0]          bits;
@@ -141,13 +143,15 @@ module bnc_rr_gather
     lane_step_t step;
     step.take = present && lane.valid && live;
     step.opening = step.take && !state.open;
-    step.accepted = !step.opening ? !state.dropped :
+    // a codeword opened by a rewritten lane is dropped at once and takes no page
+    step.accepted = !step.opening ? !state.dropped : !lane.rewritten &&
         user_need <= (PAGE_TOTAL_W + 1)'(quota) && (PAGE_TOTAL_W + 1)'(pages) <= pool_left;
     step.state = state;
     if (step.opening) begin
       step.state.open = 1'b1;
       step.state.dropped = !step.accepted;
       step.state.partial = lane.column != '0;
+      step.state.rewritten = lane.rewritten;
       step.state.cw = lane.cw;
       step.state.job = lane.job;
       step.state.user = user;
@@ -155,8 +159,13 @@ module bnc_rr_gather
       step.state.columns = lane.columns;
       step.state.words = words;
       step.state.pages = pages;
-    end else if (step.take && (lane.column != state.next || lane.cw != state.cw)) begin
-      step.state.partial = 1'b1;
+    end else if (step.take) begin
+      if (lane.column != state.next || lane.cw != state.cw) begin
+        step.state.partial = 1'b1;
+      end
+      if (lane.rewritten) begin
+        step.state.rewritten = 1'b1;
+      end
     end
     step.state.next = lane.column + 1'b1;
     if (step.take && lane.last) begin
@@ -171,6 +180,7 @@ module bnc_rr_gather
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       heads[lane] = '{
           valid: beat_r[lane].valid,
+          rewritten: beat_r[lane].rewritten,
           cw: beat_r[lane].cw,
           job: beat_r[lane].job,
           bits: beat_r[lane].bits,
@@ -354,6 +364,7 @@ module bnc_rr_gather
       beat_record[lane].group = beat_r[lane].column[COLUMN_W-1:POSITION_W];
       beat_record[lane].final_group = beat_r[lane].last;
       beat_record[lane].partial = state_out[lane].partial;
+      beat_record[lane].rewritten = state_out[lane].rewritten;
       beat_record[lane].open = 1'b0;
       for (int row = 0; row < ROWS_MAX; row++) begin
         beat_record[lane].rows[row] = gathered[lane][row];

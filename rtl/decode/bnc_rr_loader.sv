@@ -3,6 +3,7 @@ module bnc_rr_loader
   import bnc_rr_pkg::*;
 #(
     parameter int COMMAND_DEPTH = 4,
+    parameter int DISCARD_DEPTH = 4,
     parameter int CHUNK_DEPTH   = 4
 ) (
     input logic i_clk,
@@ -12,6 +13,9 @@ module bnc_rr_loader
     input logic i_decode_valid,
     output logic o_decode_ready,
     input decode_cmd_t i_decode,
+    input logic i_discard_valid,
+    output logic o_discard_ready,
+    input discard_cmd_t i_discard,
     input logic i_entry_valid,
     input cw_t i_entry_cw,
     input cw_entry_t i_entry,
@@ -86,6 +90,14 @@ module bnc_rr_loader
   decode_cmd_t command_head;
   decode_cmd_t cmd_r;
   logic [$clog2(COMMAND_DEPTH+1)-1:0] unused_command_count;
+  logic discard_valid;
+  logic discard_pop;
+  discard_cmd_t discard_head;
+  decode_cmd_t discard_cmd;
+  logic [$clog2(DISCARD_DEPTH+1)-1:0] unused_discard_count;
+  logic take;
+  decode_cmd_t take_cmd;
+  logic discard_r;
 
   logic [NUM_CW-1:0] reported_r;
   cw_entry_t entry_rdata;
@@ -152,7 +164,35 @@ module bnc_rr_loader
       .o_count     (unused_command_count)
   );
 
-  assign command_pop = state_r == LOAD_IDLE && command_valid && !i_emit_busy;
+  // Rewritten codewords whose pages are walked and freed without a load. They go first,
+  // because they only give pages back.
+  bnc_fifo #(
+      .WIDTH($bits(discard_cmd_t)),
+      .DEPTH(DISCARD_DEPTH)
+  ) u_discard (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(i_discard_valid),
+      .o_push_ready(o_discard_ready),
+      .i_push_data (i_discard),
+      .o_pop_valid (discard_valid),
+      .i_pop_ready (discard_pop),
+      .o_pop_data  (discard_head),
+      .o_count     (unused_discard_count)
+  );
+
+  always_comb begin
+    discard_cmd = '0;
+    discard_cmd.cw = discard_head.cw;
+    discard_cmd.job = discard_head.job;
+    discard_cmd.user = discard_head.user;
+    discard_cmd.bits = discard_head.bits;
+  end
+
+  assign discard_pop = state_r == LOAD_IDLE && discard_valid && !i_emit_busy;
+  assign command_pop = state_r == LOAD_IDLE && command_valid && !discard_valid && !i_emit_busy;
+  assign take = discard_pop || command_pop;
+  assign take_cmd = discard_pop ? discard_cmd : command_head;
 
   // codeword table, written at each report
   bnc_ram_1r1w #(
@@ -164,8 +204,8 @@ module bnc_rr_loader
       .i_we   (i_entry_valid),
       .i_waddr(i_entry_cw),
       .i_wdata(i_entry),
-      .i_re   (command_pop),
-      .i_raddr(command_head.cw),
+      .i_re   (take),
+      .i_raddr(take_cmd.cw),
       .o_rdata(entry_rdata)
   );
 
@@ -188,8 +228,8 @@ module bnc_rr_loader
     if (!i_rst_n) begin
       reported_r <= '0;
     end else begin
-      if (command_pop) begin
-        reported_r[command_head.cw] <= 1'b0;
+      if (take) begin
+        reported_r[take_cmd.cw] <= 1'b0;
       end
       if (i_entry_valid) begin
         reported_r[i_entry_cw] <= 1'b1;
@@ -202,16 +242,24 @@ module bnc_rr_loader
     if (!i_rst_n) begin
       state_r <= LOAD_IDLE;
       zero_r  <= 1'b0;
+      discard_r <= 1'b0;
     end else begin
       case (state_r)
         LOAD_IDLE: begin
-          if (command_pop) begin
+          if (take) begin
             state_r <= LOAD_LOOKUP;
-            zero_r  <= i_dead[command_head.job] || !reported_r[command_head.cw];
+            zero_r <= i_dead[take_cmd.job] || !reported_r[take_cmd.cw];
+            discard_r <= discard_pop;
           end
         end
         LOAD_LOOKUP: begin
-          if (zero_r || entry_rdata.job != cmd_r.job || i_dead[cmd_r.job]) begin
+          if (discard_r && (zero_r || entry_rdata.job != cmd_r.job || i_dead[cmd_r.job])) begin
+            // the abort of the job frees its pages
+            zero_r  <= 1'b1;
+            state_r <= LOAD_IDLE;
+          end else if (discard_r) begin
+            state_r <= LOAD_FILL;
+          end else if (zero_r || entry_rdata.job != cmd_r.job || i_dead[cmd_r.job]) begin
             zero_r  <= 1'b1;
             state_r <= LOAD_EMIT;
           end else if (cmd_r.harq_combine) begin
@@ -237,7 +285,7 @@ module bnc_rr_loader
         end
         LOAD_DRAIN: begin
           if (inflight_r == '0 && !chunk_pop_valid && i_fill_idle) begin
-            state_r <= LOAD_EMIT;
+            state_r <= discard_r ? LOAD_IDLE : LOAD_EMIT;
           end
         end
         default: begin
@@ -248,9 +296,9 @@ module bnc_rr_loader
   end
 
   always_ff @(posedge i_clk) begin
-    if (command_pop) begin
-      cmd_r <= command_head;
-      header_r <= i_headers[command_head.code];
+    if (take) begin
+      cmd_r <= take_cmd;
+      header_r <= i_headers[take_cmd.code];
     end
     if (state_r == LOAD_LOOKUP) begin
       words_r <= lookup_words;
@@ -263,7 +311,7 @@ module bnc_rr_loader
 
   assign lookup_words = WORDS_W'((entry_rdata.columns + COLUMN_W'(WORD_LLRS - 1)) >> POSITION_W);
 
-  assign o_clear = state_r == LOAD_LOOKUP ||
+  assign o_clear = (state_r == LOAD_LOOKUP && !discard_r) ||
       (prior_take && prior_last && (prior_error_r || i_harq_rd_data.error));
   assign o_emit_start = state_r == LOAD_EMIT;
   assign o_emit_cmd = cmd_r;
@@ -422,7 +470,7 @@ module bnc_rr_loader
   ) u_chunk (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_read_data_valid),
+      .i_push_valid(i_read_data_valid && !discard_r),
       .o_push_ready(chunk_push_ready),
       .i_push_data (chunk_in),
       .o_pop_valid (chunk_pop_valid),
@@ -446,6 +494,10 @@ module bnc_rr_loader
       state_r == LOAD_LOOKUP && !zero_r |-> entry_rdata.job == cmd_r.job);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       command_pop && !i_dead[command_head.job] |-> reported_r[command_head.cw]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_pop && !i_dead[discard_head.job] |-> reported_r[discard_head.cw]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      discard_r |-> !o_emit_start && !o_harq_rd_req_valid && !o_chunk_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       prior_take && prior_last |-> i_harq_rd_data.last);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

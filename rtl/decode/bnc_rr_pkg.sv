@@ -64,6 +64,7 @@ package bnc_rr_pkg;
     logic [GROUP_W-1:0]       group;
     logic                     final_group;
     logic                     partial;
+    logic                     rewritten;
     logic                     open;
     llr_word_t [ROWS_MAX-1:0] rows;
   } group_record_t;
@@ -76,6 +77,14 @@ package bnc_rr_pkg;
     logic [NCB_W-1:0]      ncb;
     logic [3:0][NCB_W-1:0] k0;
   } code_header_t;
+
+  // pages of a rewritten codeword to be walked and freed
+  typedef struct packed {
+    cw_t        cw;
+    job_t       job;
+    user_t      user;
+    logic [3:0] bits;
+  } discard_cmd_t;
 
   // what the loader needs of a reported codeword
   typedef struct packed {

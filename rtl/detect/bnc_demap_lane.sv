@@ -120,6 +120,7 @@ module bnc_demap_lane
 
   always_ff @(posedge i_clk) begin
     meta_r[0] <= '{
+        rewritten: lane_r.rewritten,
         valid: lane_r.valid,
         cw: lane_r.cw,
         job: lane_r.job,

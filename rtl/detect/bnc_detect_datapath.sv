@@ -369,6 +369,7 @@ module bnc_detect_datapath
     endfunction
 
     always_ff @(posedge i_clk) begin
+      o_lanes[lane].rewritten <= tag_r[STAGES-2].routes[lane].rewritten;
       o_lanes[lane].valid <= tag_r[STAGES-2].routes[lane].valid;
       o_lanes[lane].cw <= tag_r[STAGES-2].routes[lane].cw;
       o_lanes[lane].job <= tag_r[STAGES-2].routes[lane].job;
@@ -394,7 +395,7 @@ module bnc_detect_datapath
 
   for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_noise_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_valid && o_lanes[lane].valid |-> o_lanes[lane].noise != '0);
+        o_valid && o_lanes[lane].valid && !o_lanes[lane].rewritten |-> o_lanes[lane].noise != '0);
   end
 
 endmodule

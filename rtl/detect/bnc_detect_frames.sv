@@ -1,5 +1,6 @@
 module bnc_detect_frames
   import bnc_pkg::*;
+  import bnc_detect_pkg::*;
 (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -19,7 +20,9 @@ module bnc_detect_frames
     input  frame_id_t                             i_pass_frame,
     output logic                                  o_pass_known,
     output ring_addr_t                            o_pass_base,
-    output logic             [NUM_SLOTS-1:0][2:0] o_slot_layers
+    output logic             [NUM_SLOTS-1:0][2:0] o_slot_layers,
+    input  slot_mark_t       [NUM_SLOTS-1:0]      i_slot_marks,
+    output slot_record_t     [NUM_SLOTS-1:0]      o_slot_records
 );
 
   localparam int RECORDS = 16;
@@ -212,8 +215,23 @@ module bnc_detect_frames
     end
   end
 
+  // symbol and number number that each ring slot holds, as the sweep will expect them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_slot_records <= '0;
+    end else if (symbol_done) begin
+      o_slot_records[i_event.slot] <= '{
+          frame_id: i_event.cfg.frame_id,
+          symbol: i_event.symbol,
+          number: i_slot_marks[i_event.slot].number
+      };
+    end
+  end
+
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !symbol_done || push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      symbol_done |-> i_slot_marks[i_event.slot].number[SLOT_W-1:0] == i_event.slot);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pass_hit));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(head_hit));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(progress_hit));

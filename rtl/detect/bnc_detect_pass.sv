@@ -16,6 +16,8 @@ module bnc_detect_pass
     input  logic                              i_frame_known,
     input  ring_addr_t                        i_frame_base,
     input  logic        [ NUM_SLOTS-1:0][2:0] i_slot_layers,
+    input  slot_mark_t  [ NUM_SLOTS-1:0]      i_slot_marks,
+    input  slot_record_t [NUM_SLOTS-1:0]      i_slot_records,
     input  logic                              i_sweep_busy,
     input  logic                              i_room,
     input  logic                              i_owner_wr_valid,
@@ -60,6 +62,8 @@ module bnc_detect_pass
   // one walked subcarrier on its way through the read pipeline
   typedef struct packed {
     slot_t                       slot;
+    sequence_t                   number;
+    logic                        rewritten;
     sc_t                         sc;
     ring_addr_t                  entry;
     logic [2:0]                  layers;
@@ -85,6 +89,11 @@ module bnc_detect_pass
   logic [2:0] layers_r;
   logic [NUM_LAYERS-1:0] mask_r;
   ring_addr_t base_r;
+  sequence_t sequence_r;
+  logic rewritten_r;
+  slot_record_t start_record;
+  logic step_stale;
+  logic read_stale;
 
   logic accept;
   logic step;
@@ -220,6 +229,7 @@ module bnc_detect_pass
       start_layer_r <= i_start_rd_data.layer;
       column_r <= '0;
       layers_r <= i_slot_layers[i_start_rd_data.slot];
+      sequence_r <= start_record.number;
     end
     if (state_r == STATE_BASE) begin
       base_r <= i_frame_base;
@@ -233,6 +243,7 @@ module bnc_detect_pass
       sc_r <= range_end ? ranges_r[range_next].first : sc_r + 1'b1;
       range_r <= range_end ? range_next : range_r;
       slot_r <= symbol_end ? slot_r + 1'b1 : slot_r;
+      sequence_r <= symbol_end ? sequence_r + 1'b1 : sequence_r;
     end
   end
 
@@ -266,6 +277,8 @@ module bnc_detect_pass
   always_ff @(posedge i_clk) begin
     stage_r[1] <= '{
         slot: slot_r,
+        number: sequence_r,
+        rewritten: step_stale,
         sc: sc_r,
         entry: entry,
         layers: layers_r,
@@ -275,6 +288,7 @@ module bnc_detect_pass
     };
     stage_r[2] <= stage_r[1];
     stage_r[3] <= stage_r[2];
+    stage_r[3].rewritten <= read_stale;
     if (step && final_step) begin
       done_cmd_r <= cmd_r;
     end
@@ -292,13 +306,31 @@ module bnc_detect_pass
     use_4_r <= use_3_r;
   end
 
+  // Data-slot guard. A step is checked as it is taken and again in the cycle of its ring read,
+  // and a pass that has failed once reads the ring no more.
+  assign start_record = i_slot_records[i_start_rd_data.slot];
+  assign step_stale = rewritten_r || !mark_holds(i_slot_marks[slot_r], sequence_r);
+  assign read_stale = stage_r[2].rewritten || rewritten_r ||
+      !mark_holds(i_slot_marks[stage_r[2].slot], stage_r[2].number);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rewritten_r <= 1'b0;
+    end else if (state_r == STATE_LOAD) begin
+      rewritten_r <= start_record.frame_id != frame_r ||
+          start_record.symbol != i_start_rd_data.symbol;
+    end else if (stage_valid_r[2] && read_stale) begin
+      rewritten_r <= 1'b1;
+    end
+  end
+
   // soft-store and ring reads in the same cycle, so that their data arrive together
   assign o_soft_rd_valid = stage_valid_r[2] && stage_r[2].priors;
   assign o_soft_rd_slot = stage_r[2].slot;
   assign o_soft_rd_sc = stage_r[2].sc;
   assign o_soft_rd_version = version_r & use_r;
 
-  assign o_ring_rd_valid = stage_valid_r[2];
+  assign o_ring_rd_valid = stage_valid_r[2] && !read_stale;
   assign o_ring_rd_slot = stage_r[2].slot;
   assign o_ring_rd_sc = stage_r[2].sc;
   assign o_ring_rd_entry = stage_r[2].entry;
@@ -307,8 +339,18 @@ module bnc_detect_pass
   assign o_half_valid = stage_valid_r[2] || stage_valid_r[3];
   assign o_half = stage_valid_r[3];
   assign o_half_layers = stage_valid_r[3] ? stage_r[3].layers : stage_r[2].layers;
-  assign o_half_routes = stage_valid_r[3] ? stage_r[3].routes[NUM_LAYERS-1:LLR_LANES] :
-      stage_r[2].routes[LLR_LANES-1:0];
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      if (stage_valid_r[3]) begin
+        o_half_routes[lane] = stage_r[3].routes[LLR_LANES+lane];
+        o_half_routes[lane].rewritten = stage_r[3].routes[LLR_LANES+lane].valid &&
+            stage_r[3].rewritten;
+      end else begin
+        o_half_routes[lane] = stage_r[2].routes[lane];
+        o_half_routes[lane].rewritten = stage_r[2].routes[lane].valid && read_stale;
+      end
+    end
+  end
 
   // priors arrive with the ring data, zero prior for every layer without a published owner
   logic data_valid_r;
@@ -343,10 +385,32 @@ module bnc_detect_pass
       i_pass
   ));
 
+  // data-slot guard: no ring read of a slot under write or rewritten, none after a failure
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_ring_rd_valid |-> !i_slot_marks[o_ring_rd_slot].writing &&
+      i_slot_marks[o_ring_rd_slot].number == stage_r[2].number);
+
+`ifndef SYNTHESIS
+  // once a read has been held back, the pass reads the ring no more before its done report
+  logic held_back_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_back_r <= 1'b0;
+    end else if (o_pass_done_valid) begin
+      held_back_r <= 1'b0;
+    end else if (stage_valid_r[2] && !o_ring_rd_valid) begin
+      held_back_r <= 1'b1;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_back_r |-> !o_ring_rd_valid);
+`endif
+
   // every layer of the pass must be owned by its codeword in the sweep's owner map
   for (genvar layer = 0; layer < NUM_LAYERS; layer++) begin : g_owner_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        stage_valid_r[1] && stage_r[1].routes[layer].valid |->
+        stage_valid_r[1] && stage_r[1].routes[layer].valid && !stage_r[1].rewritten |->
         i_owner_rd_data[layer].owned && i_owner_rd_data[layer].cw == stage_r[1].routes[layer].cw);
   end
 

@@ -16,6 +16,7 @@ package bnc_detect_pkg;
   localparam int START_W = SLOT_W + SYMBOL_W + SC_W + LAYER_W;
 
   typedef struct packed {
+    logic                    rewritten;
     logic                    valid;
     cw_t                     cw;
     job_t                    job;
@@ -34,6 +35,7 @@ package bnc_detect_pkg;
 
   // routing of one resource element, produced by the sweep sequencer
   typedef struct packed {
+    logic                rewritten;
     logic                valid;
     cw_t                 cw;
     job_t                job;
@@ -63,5 +65,17 @@ package bnc_detect_pkg;
     cw_t       cw;
     cw_start_t start;
   } cw_start_wr_t;
+
+  // symbol that the sweep recorded for a ring slot
+  typedef struct packed {
+    frame_id_t           frame_id;
+    logic [SYMBOL_W-1:0] symbol;
+    sequence_t           number;
+  } slot_record_t;
+
+  // a ring read may go ahead only while its slot holds the expected symbol
+  function automatic logic mark_holds(slot_mark_t mark, sequence_t number);
+    return !mark.writing && mark.number == number;
+  endfunction
 
 endpackage

@@ -16,6 +16,8 @@ module bnc_detect_sequencer
     input  logic                        i_weight_complete,
     input  ring_addr_t                  i_weight_base,
     input  sc_t                         i_weight_written,
+    input  slot_mark_t  [NUM_SLOTS-1:0] i_slot_marks,
+    input  slot_record_t [NUM_SLOTS-1:0] i_slot_records,
     input  logic                        i_room,
     input  logic                        i_hold,
     output logic                        o_busy,
@@ -267,16 +269,25 @@ module bnc_detect_sequencer
     end
   end
 
-  // ring reads
+  // Ring reads. The guard is checked in the read's own cycle, so a mark that appears between
+  // the issue decision and the read still stops it.
+  logic read_r;
+  logic stale;
+  logic stale_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_sym_rd_valid <= 1'b0;
-      o_weight_rd_valid <= 1'b0;
+      read_r  <= 1'b0;
+      stale_r <= 1'b0;
     end else begin
-      o_sym_rd_valid <= o_issue;
-      o_weight_rd_valid <= o_issue;
+      read_r  <= o_issue;
+      stale_r <= read_r && stale;
     end
   end
+
+  assign stale = !mark_holds(i_slot_marks[o_sym_rd_slot], i_slot_records[o_sym_rd_slot].number);
+  assign o_sym_rd_valid = read_r && !stale;
+  assign o_weight_rd_valid = read_r && !stale;
 
   always_ff @(posedge i_clk) begin
     if (o_issue) begin
@@ -286,7 +297,9 @@ module bnc_detect_sequencer
     end
   end
 
-  // route stream to the datapath
+  // route stream to the datapath, both halves of a stale subcarrier marked rewritten
+  det_route_t [LLR_LANES-1:0] half_routes_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_half_valid <= 1'b0;
@@ -298,7 +311,14 @@ module bnc_detect_sequencer
   always_ff @(posedge i_clk) begin
     o_half <= state_r == STATE_SECOND;
     o_half_layers <= i_head_layers;
-    o_half_routes <= routes;
+    half_routes_r <= routes;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      o_half_routes[lane] = half_routes_r[lane];
+      o_half_routes[lane].rewritten = half_routes_r[lane].valid && (o_half ? stale_r : stale);
+    end
   end
 
   // owner map word, written once both halves are routed
@@ -385,5 +405,13 @@ module bnc_detect_sequencer
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != STATE_IDLE |-> i_head_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_issue |=> !o_issue);
+
+  // no read of a slot under write or holding another symbol than the one swept
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sym_rd_valid |-> !i_slot_marks[o_sym_rd_slot].writing &&
+      i_slot_marks[o_sym_rd_slot].number == i_slot_records[o_sym_rd_slot].number);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_half_valid && !o_half |-> read_r);
 
 endmodule

@@ -5,6 +5,7 @@ module bnc_detector
     input logic i_clk,
     input logic i_rst_n,
     input frame_event_t i_event,
+    input slot_mark_t [NUM_SLOTS-1:0] i_slot_marks,
     input weight_progress_t i_weight_progress,
     input job_alloc_t [NUM_JOBS-1:0] i_jobs,
     input cw_soft_t [NUM_CW-1:0] i_cw_soft,
@@ -55,6 +56,17 @@ module bnc_detector
   logic pass_frame_known;
   ring_addr_t pass_frame_base;
   logic [NUM_SLOTS-1:0][2:0] slot_layers;
+  slot_mark_t [NUM_SLOTS-1:0] slot_marks_r;
+  slot_record_t [NUM_SLOTS-1:0] slot_records;
+
+  // the ingress marks cross the chip, so they are registered here
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_marks_r <= '0;
+    end else begin
+      slot_marks_r <= i_slot_marks;
+    end
+  end
 
   bnc_detect_frames u_frames (
       .i_clk            (i_clk),
@@ -75,7 +87,9 @@ module bnc_detector
       .i_pass_frame     (pass_frame),
       .o_pass_known     (pass_frame_known),
       .o_pass_base      (pass_frame_base),
-      .o_slot_layers    (slot_layers)
+      .o_slot_layers    (slot_layers),
+      .i_slot_marks     (slot_marks_r),
+      .o_slot_records   (slot_records)
   );
 
   // sweep
@@ -116,6 +130,8 @@ module bnc_detector
       .i_weight_complete (weight_complete),
       .i_weight_base     (weight_base),
       .i_weight_written  (weight_written),
+      .i_slot_marks      (slot_marks_r),
+      .i_slot_records    (slot_records),
       .i_room            (room),
       .i_hold            (pass_hold),
       .o_busy            (sweep_busy),
@@ -177,6 +193,8 @@ module bnc_detector
       .i_frame_known    (pass_frame_known),
       .i_frame_base     (pass_frame_base),
       .i_slot_layers    (slot_layers),
+      .i_slot_marks     (slot_marks_r),
+      .i_slot_records   (slot_records),
       .i_sweep_busy     (sweep_busy),
       .i_room           (room),
       .i_owner_wr_valid (owner_wr_valid),

@@ -23,7 +23,8 @@ module bnc_ingress
     output slot_t o_store_slot,
     output logic [ANT_W-1:0] o_store_antenna,
     output sc_t o_store_sc,
-    output iq_t o_store_data
+    output iq_t o_store_data,
+    output slot_mark_t [NUM_SLOTS-1:0] o_slot_marks
 );
 
   localparam int DESC_W = $bits(symbol_desc_t);
@@ -221,7 +222,8 @@ module bnc_ingress
       .o_symbol_done  (symbol_done),
       .o_frame_end    (frame_end),
       .o_pilot_done   (pilot_done),
-      .o_done_tag     (done_tag)
+      .o_done_tag     (done_tag),
+      .o_slot_marks   (o_slot_marks)
   );
 
   // events wait in one register per source and leave one a cycle

@@ -25,7 +25,8 @@ module bnc_ingress_output
     output logic                            o_symbol_done,
     output logic                            o_frame_end,
     output logic                            o_pilot_done,
-    output block_tag_t                      o_done_tag
+    output block_tag_t                      o_done_tag,
+    output slot_mark_t  [    NUM_SLOTS-1:0] o_slot_marks
 );
 
   localparam int ROUND_W = INGRESS_OUT_W - INGRESS_FRAC + 1;
@@ -220,8 +221,55 @@ module bnc_ingress_output
   assign o_pilot_done = read_valid_r[1] && read_last_r[1] && read_tag_r.antenna == ANT_W'(NUM_ANT - 1);
   assign o_done_tag = o_pilot_done ? read_tag_r : s2_tag_r;
 
+  // Data-slot marks. A slot is marked when its symbol's antenna-0 block leaves the FFT, which
+  // is at least three cycles before the first store write, because the detector acts on its
+  // own registered copy and must see the mark before that write.
+  slot_mark_t [NUM_SLOTS-1:0] marks_r;
+  sequence_t sequence_r;
+  logic mark_start;
+
+  assign mark_start = o_tag_pop && i_tag.symbol != '0 && i_tag.antenna == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marks_r <= '0;
+      sequence_r <= '0;
+    end else begin
+      if (o_symbol_done) begin
+        marks_r[s2_tag_r.slot].writing <= 1'b0;
+      end
+      if (mark_start) begin
+        marks_r[i_tag.slot] <= '{writing: 1'b1, number: sequence_r};
+        sequence_r <= sequence_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_slot_marks = marks_r;
+
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tag_pop |-> i_tag_valid);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mark_start |-> i_tag.slot == sequence_r[SLOT_W-1:0]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tag_pop && i_tag.symbol != '0 && i_tag.antenna != '0 |->
+      marks_r[i_tag.slot].writing && marks_r[i_tag.slot].number[SLOT_W-1:0] == i_tag.slot);
+
+`ifndef SYNTHESIS
+  // a write finds its slot marked in the cycle before it, as the detector's copy shows it
+  logic [NUM_SLOTS-1:0] writing_before_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      writing_before_r[slot] <= marks_r[slot].writing;
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_store_valid |-> marks_r[o_store_slot].writing && writing_before_r[o_store_slot]);
+`endif
 
   // a new pilot block never ends while the previous one is still read out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ package bnc_pkg;
   localparam int SYMBOL_W = 4;
   localparam int NUM_SLOTS = 16;
   localparam int SLOT_W = 4;
+  localparam int SEQUENCE_W = 16;
   localparam int RING_ENTRIES = 3200;
   localparam int RING_W = 12;
   localparam int NUM_USERS = 16;
@@ -87,6 +88,7 @@ package bnc_pkg;
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic [SC_W-1:0] sc_t;
   typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [SEQUENCE_W-1:0] sequence_t;
   typedef logic [RING_W-1:0] ring_addr_t;
   typedef logic [FRAME_ID_W-1:0] frame_id_t;
   typedef logic [USER_W-1:0] user_t;
@@ -161,6 +163,12 @@ package bnc_pkg;
     logic [15:0]         overflow_count;
   } frame_event_t;
 
+  // data-slot mark, ingress to detector
+  typedef struct packed {
+    logic      writing;
+    sequence_t number;
+  } slot_mark_t;
+
   // channel ring, estimator to gram
   typedef struct packed {
     logic       valid;
@@ -234,6 +242,7 @@ package bnc_pkg;
 
   // detector to rate recovery, one resource element per lane
   typedef struct packed {
+    logic                              rewritten;
     logic                              valid;
     cw_t                               cw;
     job_t                              job;
@@ -251,6 +260,7 @@ package bnc_pkg;
 
   // rate recovery to scheduler
   typedef struct packed {
+    logic rewritten;
     cw_t  cw;
     job_t job;
     logic extra;
@@ -419,6 +429,7 @@ package bnc_pkg;
     cycle_t            first_pass_time;
     cycle_t            done_time;
     logic [15:0]       extra_passes;
+    logic [7:0]        slot_drop_count;
   } completion_t;
 
 

@@ -98,6 +98,7 @@ module bnc_top
   logic [ANT_W-1:0]                           store_antenna;
   sc_t                                        store_sc;
   iq_t                                        store_data;
+  slot_mark_t [NUM_SLOTS-1:0]                 slot_marks;
 
   // channel ring
   logic [CHEST_LANES-1:0]                     chan_wr_valid;
@@ -242,7 +243,8 @@ module bnc_top
       .o_store_slot    (store_slot),
       .o_store_antenna (store_antenna),
       .o_store_sc      (store_sc),
-      .o_store_data    (store_data)
+      .o_store_data    (store_data),
+      .o_slot_marks    (slot_marks)
   );
 
   bnc_symbol_store u_symbol_store (
@@ -352,6 +354,7 @@ module bnc_top
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_event            (frame_event),
+      .i_slot_marks       (slot_marks),
       .i_weight_progress  (weight_progress),
       .i_jobs             (jobs),
       .i_cw_soft          (cw_soft),
