@@ -59,13 +59,10 @@ module bnc_detector
   slot_mark_t [NUM_SLOTS-1:0] slot_marks_r;
   slot_record_t [NUM_SLOTS-1:0] slot_records;
 
-  // the ingress marks cross the chip, so they are registered here
+  // The ingress marks cross the chip, so they are registered here. The copy follows its input
+  // in reset too, so an event in the first cycle after reset finds the marks it was sent with.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      slot_marks_r <= '0;
-    end else begin
-      slot_marks_r <= i_slot_marks;
-    end
+    slot_marks_r <= i_slot_marks;
   end
 
   bnc_detect_frames u_frames (

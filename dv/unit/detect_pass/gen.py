@@ -64,6 +64,9 @@ GROUPS = [
      "unpublished": [10], "flip": (10, SOFT_PUBLISHED, 1, 1), "confident": [70, 71, 72],
      "stop_after": (3, 1), "new_pass": True},
     {"passes": [(20, 2, 2)], "flip": (10, SOFT_PUBLISHED, 0, 1)},
+    # data-slot guard: once the pass's first soft-store read is issued, the ingress starts the
+    # next symbol in the pass's second slot, so its steps from there on issue no ring read
+    {"passes": [(60, 5, 1)], "rewrite": (0, 0)},
 ]
 
 
@@ -118,10 +121,10 @@ def pass_exact(entry, samples, layer, layers, priors):
     return finish(clamp(acc_re), cancel_re), finish(clamp(acc_im), cancel_im), bias, noise
 
 
-def lane_word(lane, extra):
+def lane_word(lane, extra, rewritten=0):
     if lane is None:
         return 0
-    return pack([(1, 1), (lane["cw"], 9), (lane["job"], 5), (extra, 1), (lane["bits"], 4),
+    return pack([(rewritten, 1), (1, 1), (lane["cw"], 9), (lane["job"], 5), (extra, 1), (lane["bits"], 4),
                  (lane["column"], 14), (lane["columns"], 14), (lane["last"], 1),
                  (lane["s_re"], 16), (lane["s_im"], 16), (lane["bias"], 17), (lane["noise"], 24)])
 
@@ -309,6 +312,7 @@ def main():
     steps_file = open(os.path.join(outdir, "pass_steps.txt"), "w")
     beats_file = open(os.path.join(outdir, "pass_beats.hex"), "w")
     reference_file = open(os.path.join(outdir, "pass_reference.txt"), "w")
+    rewrites_file = open(os.path.join(outdir, "rewrites.txt"), "w")
     pass_index = 0
     pass_beats = 0
     difference_negative = 0
@@ -342,6 +346,8 @@ def main():
             late_step = late[1] if late is not None and late[0] == order else -1
             stop = group.get("stop_after")
             stop_step = stop[1] if stop is not None and stop[0] == order else -1
+            rewrite = group.get("rewrite")
+            rewrite_step = rewrite[1] if rewrite is not None and rewrite[0] == order else -1
             tables = [dict(table)]
             if flip is not None:
                 after = dict(table)
@@ -361,6 +367,15 @@ def main():
                 pass_index, group_index, cw, job_index, pass_number,
                 flip[0] if flip else -1, flip[1] if flip else 0, flip[2] if flip else 0,
                 flip[3] if flip else -1, late_step, stop_step))
+            # the first step in the slot after the start slot, and every step after it
+            rewritten_from = len(steps)
+            if rewrite_step >= 0:
+                rewrite_slot = (steps[0][0][0] + 1) % NUM_SLOTS
+                rewritten_from = next(index for index, ((slot, _), _) in enumerate(steps)
+                                      if slot == rewrite_slot)
+                assert rewritten_from > rewrite_step + 1
+                rewrites_file.write("%d %d %d %d\n" % (pass_index, rewrite_step, rewrite_slot,
+                                                       rewritten_from))
             column = 0
             for step_index, ((slot, k), own_layers) in enumerate(steps):
                 steps_file.write("%d %d %d %d\n" % (pass_index, step_index, slot, k))
@@ -405,7 +420,9 @@ def main():
                     words = []
                     for lanes in alternatives:
                         pair = lanes[first:first + 2] + [None]
-                        words += [lane_word(pair[0], 1), lane_word(pair[1], 1)]
+                        rewritten = int(step_index >= rewritten_from)
+                        words += [lane_word(pair[0], 1, rewritten),
+                                  lane_word(pair[1], 1, rewritten)]
                     beats_file.write("%d %d %031x %031x %031x %031x\n" % (
                         pass_index, step_index, words[0], words[1], words[2], words[3]))
                     for lanes in alternatives:
@@ -424,7 +441,7 @@ def main():
         if group.get("flip"):
             flip = group["flip"]
             table[flip[0]] = (flip[1], flip[2])
-    for handle in (passes_file, table_file, steps_file, beats_file, reference_file):
+    for handle in (passes_file, table_file, steps_file, beats_file, reference_file, rewrites_file):
         handle.close()
     with open(os.path.join(outdir, "soft.txt"), "w") as handle:
         for (slot, k, layer, version), value in sorted(soft.items()):

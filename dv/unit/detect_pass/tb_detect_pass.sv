@@ -50,6 +50,7 @@ module tb_detect_pass;
   pass_cmd_t pass_done;
   logic [LLR_LANES-1:0] cw_start_valid;
   cw_start_wr_t [LLR_LANES-1:0] cw_start;
+  slot_mark_t [NUM_SLOTS-1:0] slot_marks;
 
   always #1 clk = ~clk;
 
@@ -57,6 +58,7 @@ module tb_detect_pass;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_event           (event_in),
+      .i_slot_marks      (slot_marks),
       .i_weight_progress (progress),
       .i_jobs            (jobs),
       .i_cw_soft         (cw_soft),
@@ -120,6 +122,9 @@ module tb_detect_pass;
   int step_sc[MAX_PASSES][MAX_STEPS];
   cw_soft_t group_table[MAX_GROUPS][NUM_CW];
   int group_wait[MAX_GROUPS];
+  int rewrite_after[MAX_PASSES];
+  int rewrite_slot[MAX_PASSES];
+  int rewrite_from[MAX_PASSES];
 
   int job_column[NUM_JOBS];
 
@@ -259,6 +264,17 @@ module tb_detect_pass;
     end
     $fclose(handle);
 
+    for (int pass = 0; pass < MAX_PASSES; pass++) rewrite_after[pass] = -1;
+    handle = $fopen({outdir, "/rewrites.txt"}, "r");
+    while ($fscanf(
+        handle, "%d %d %d %d", values[0], values[1], values[2], values[3]
+    ) == 4) begin
+      rewrite_after[values[0]] = values[1];
+      rewrite_slot[values[0]]  = values[2];
+      rewrite_from[values[0]]  = values[3];
+    end
+    $fclose(handle);
+
     for (int group = 0; group < MAX_GROUPS; group++) group_wait[group] = 0;
     handle = $fopen({outdir, "/group_waits.txt"}, "r");
     while ($fscanf(
@@ -354,6 +370,11 @@ module tb_detect_pass;
   int late_last_read = -1;
   int late_reads = 0;
   int pass_read_cycles[$];
+  int guard_pass = -1;
+  int guard_slot = -1;
+  int guard_reads = 0;
+  int guard_lanes = 0;
+  int guard_done = 0;
   int stops_seen = 0;
   int late_frame = -1;
   int late_written = 0;
@@ -426,6 +447,11 @@ module tb_detect_pass;
     flip_pass = -1;
     flip_visible = -1;
     late_started = 0;
+    guard_pass = -1;
+    guard_slot = -1;
+    guard_reads = 0;
+    guard_lanes = 0;
+    guard_done = 0;
     late_event_cycle = -1;
     late_first_read = -1;
     late_reads = 0;
@@ -465,7 +491,8 @@ module tb_detect_pass;
 
   function automatic string lane_text(det_lane_t lane);
     return $sformatf(
-        "valid %0d cw %0d job %0d extra %0d bits %0d column %0d/%0d last %0d s %0d %0d bias %0d noise %0d",
+        "rewritten %0d valid %0d cw %0d job %0d extra %0d bits %0d column %0d/%0d last %0d s %0d %0d bias %0d noise %0d",
+        lane.rewritten,
         lane.valid,
         lane.cw,
         lane.job,
@@ -491,6 +518,14 @@ module tb_detect_pass;
       for (int lane = 0; lane < LLR_LANES; lane++) begin
         got  = det_data[lane];
         want = pass_lane[pass_seen][choice][lane];
+        // a rewritten lane's arithmetic comes from no read and is not checked
+        if (want.rewritten) begin
+          want.s_re  = got.s_re;
+          want.s_im  = got.s_im;
+          want.bias  = got.bias;
+          want.noise = got.noise;
+          if (lane == 0 || want.valid) guard_lanes++;
+        end
         if (got !== want) begin
           $display("run %0d pass %0d step %0d beat %0d lane %0d alternative %0d", run,
                    beat_pass[pass_seen], beat_step[pass_seen], pass_seen, lane, choice);
@@ -498,7 +533,7 @@ module tb_detect_pass;
           $display("  want %s", lane_text(want));
           $fatal(1, "pass lane mismatch");
         end
-        if (run == 2)
+        if (run == 2 && !want.rewritten)
           measure(got, pass_ref[pass_seen][choice][lane],
                   int'(pass_list[beat_pass[pass_seen]].pass));
       end
@@ -556,6 +591,17 @@ module tb_detect_pass;
       late_pass = read_pass;
     end
     if (late_started == 1) pass_read_cycles.push_back(cycle);
+    if (read_pass == guard_pass && sym_rd_valid) guard_reads++;
+    // the ingress starts a new symbol in the pass's next slot while the pass walks
+    if (rewrite_after[read_pass] == read_step) begin
+      guard_pass = read_pass;
+      guard_slot = rewrite_slot[read_pass];
+      guard_reads = sym_rd_valid ? 1 : 0;
+      slot_marks[guard_slot] <= '{
+          writing: 1'b1,
+          number: slot_marks[guard_slot].number + sequence_t'(NUM_SLOTS)
+      };
+    end
     read_step++;
     if (read_step == step_count[read_pass]) begin
       read_step = 0;
@@ -593,6 +639,10 @@ module tb_detect_pass;
         late_last_read = cycle;
         late_reads++;
       end
+      // data-slot guard: no ring read of the slot under write, and only the steps before it read
+      if (sym_rd_valid && guard_slot >= 0 && int'(sym_rd_slot) == guard_slot) begin
+        $fatal(1, "ring read of slot %0d under write at cycle %0d", guard_slot, cycle);
+      end
       if (soft_rd_valid) check_soft_read();
       if (det_valid && det_ready) check_beat();
       if (sweep_done_valid) dones_seen++;
@@ -611,7 +661,25 @@ module tb_detect_pass;
           $fatal(1, "pass %0d done before its reads returned", passes_done);
         end
         done_cycle[passes_done] = cycle;
+        if (passes_done == guard_pass) begin
+          if (guard_reads != rewrite_from[guard_pass]) begin
+            $fatal(1, "guard pass issued %0d ring reads, want %0d", guard_reads,
+                   rewrite_from[guard_pass]);
+          end
+          guard_done = 1;
+        end
         passes_done++;
+      end
+    end
+
+    // The frames' symbols are numbered in ring order from the first frame's slot, as the
+    // ingress numbers them, until the guard case starts a new symbol in one slot.
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_marks[slot] <= '{
+            writing: 1'b0,
+            number: sequence_t'((slot - frame_slot[0] + NUM_SLOTS) % NUM_SLOTS + frame_slot[0])
+        };
       end
     end
 
@@ -722,6 +790,10 @@ module tb_detect_pass;
 
     if (run == 2 && sweep_seen == sweep_beat_count && pass_seen == pass_beat_count &&
         passes_done == pass_count) begin
+      if (guard_done == 0 || guard_lanes == 0) $fatal(1, "data-slot guard case not run");
+      $display(
+          "detector: data-slot guard: pass %0d read %0d of %0d steps before slot %0d was rewritten, %0d lanes rewritten, done reported",
+          guard_pass, rewrite_from[guard_pass], step_count[guard_pass], guard_slot, guard_lanes);
       report();
       $display("TEST PASSED");
       $finish;

@@ -49,10 +49,18 @@ module tb_detect_sweep;
   assign pass_cmd = '0;
   assign soft_rd_data = '0;
 
+  // every slot holds the symbol of its own number, no slot is rewritten here
+  slot_mark_t [NUM_SLOTS-1:0] slot_marks;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_mark
+    assign slot_marks[slot] = '{writing: 1'b0, number: sequence_t'(slot)};
+  end
+
   bnc_detector u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_event           (event_in),
+      .i_slot_marks      (slot_marks),
       .i_weight_progress (progress),
       .i_jobs            (jobs),
       .i_cw_soft         (cw_soft),
