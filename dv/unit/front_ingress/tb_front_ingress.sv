@@ -105,6 +105,7 @@ module tb_front_ingress;
   frame_cfg_t pilot_cfg;
   logic store_valid;
   slot_t store_slot;
+  slot_mark_t [NUM_SLOTS-1:0] slot_marks;
   logic [ANT_W-1:0] store_antenna;
   sc_t store_sc;
   iq_t store_data;
@@ -135,7 +136,8 @@ module tb_front_ingress;
       .o_store_slot   (store_slot),
       .o_store_antenna(store_antenna),
       .o_store_sc     (store_sc),
-      .o_store_data   (store_data)
+      .o_store_data   (store_data),
+      .o_slot_marks   (slot_marks)
   );
 
   bnc_symbol_store u_store (
@@ -477,6 +479,42 @@ module tb_front_ingress;
     end
   end
 
+  // Data-slot marks. The testbench numbers the data symbols by their store writes: a write
+  // to another slot than the last one starts the next symbol. Every write must find its slot
+  // marked under write with that number, in its own cycle and the one before.
+  int mark_number;
+  int mark_last_slot;
+  int mark_writes;
+  int mark_symbols;
+  int slot_number[NUM_SLOTS];
+  int reset_edges;
+  logic [NUM_SLOTS-1:0] writing_before;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mark_number = -1;
+      mark_last_slot = -1;
+      // a synchronous reset clears the marks at its first edge
+      if (slot_marks != '0 && reset_edges > 0) $fatal(1, "slot marks not cleared in reset");
+      reset_edges++;
+    end else if (store_valid) begin
+      if (int'(store_slot) != mark_last_slot) begin
+        mark_number++;
+        mark_last_slot = int'(store_slot);
+        mark_symbols++;
+      end
+      if (!slot_marks[store_slot].writing || !writing_before[store_slot] ||
+          int'(slot_marks[store_slot].number) != (mark_number & 16'hFFFF)) begin
+        $fatal(1, "store write to slot %0d finds mark %p (before: %0d), want symbol %0d",
+               store_slot, slot_marks[store_slot], writing_before[store_slot], mark_number);
+      end
+      slot_number[store_slot] = mark_number;
+      mark_writes++;
+    end
+    if (rst_n) reset_edges = 0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) writing_before[slot] = slot_marks[slot].writing;
+  end
+
   // symbol checks, run at SYMBOL_DONE
   int symbols_done;
   int pilots_done;
@@ -634,6 +672,12 @@ module tb_front_ingress;
           end
         end
         if (frame_event.kind == EVENT_SYMBOL_DONE) begin
+          if (slot_marks[frame_event.slot].writing ||
+              int'(slot_marks[frame_event.slot].number) !=
+              (slot_number[frame_event.slot] & 16'hFFFF)) begin
+            $fatal(1, "SYMBOL_DONE of slot %0d finds mark %p, want symbol %0d written",
+                   frame_event.slot, slot_marks[frame_event.slot], slot_number[frame_event.slot]);
+          end
           // symbol rate of the shared transform, between data symbols of one frame
           if (frame_event.symbol > 1 && int'(frame_event.cfg.frame_id) == last_done_frame) begin
             interval = cycle - last_done_cycle;
@@ -752,6 +796,9 @@ module tb_front_ingress;
     $display("phase 1: %0d data symbols and %0d pilots checked", symbols_done, pilots_done);
     $display("%0d values checked, %0d ring read-backs, %0d channel values checked", checked_values,
              readback_checked, chan_checked);
+    $display("ingress: %0d ring writes of %0d data symbols found their slot marked", mark_writes,
+             mark_symbols);
+    if (mark_writes == 0) $fatal(1, "no ring write seen");
     $display("TEST PASSED");
     $finish;
   end

@@ -61,6 +61,8 @@ class Codeword:
         self.llr[strong] = np.sign(self.llr[strong] + 0.5).astype(int) * LLR_MAX
         self.dropped = False
         self.reported = False
+        self.rewritten_from = None
+        self.rewritten = False
 
     def context(self):
         return "extra" if self.extra else self.job
@@ -68,6 +70,9 @@ class Codeword:
     def pages(self):
         words = ceil_div(self.columns, 16)
         return ceil_div(self.bits * words, PAGE_WORDS)
+
+    def lane_rewritten(self, column):
+        return self.rewritten_from is not None and column >= self.rewritten_from
 
     def lane(self, column):
         values = [0] * 8
@@ -203,31 +208,39 @@ class Builder:
                     ghost = Codeword(self.rng, 511, job, user, 2, 4, self.codes[1])
                     fields.append(self.lane_fields(ghost, 0))
                 else:
-                    fields.append("0 0 0 0 0 0 0 0 000000000000")
+                    fields.append("0 0 0 0 0 0 0 0 000000000000 0")
             self.script.append("beat " + " ".join(fields))
             beats += 1
 
     def lane_fields(self, cw, t):
         last = int(t == cw.columns - 1)
         return (f"1 {cw.index} {cw.job} {int(cw.extra)} {cw.bits} {t} {cw.columns} {last} "
-                f"{llr_hex(cw.lane(t))}")
+                f"{llr_hex(cw.lane(t))} {int(cw.lane_rewritten(t))}")
 
     def model_lane(self, cw, t, open_cw):
         if not self.live.get(cw.job, False):
             return
+        if cw.lane_rewritten(t):
+            cw.rewritten = True
         if t == 0:
             open_cw[cw.context()] = cw
             need = cw.pages()
             pool = PAGES - sum(self.charged)
-            if self.charged[cw.user] + need <= self.quota[cw.user] and need <= pool:
+            # a codeword opened by a rewritten lane takes no page
+            if (not cw.rewritten and self.charged[cw.user] + need <= self.quota[cw.user]
+                    and need <= pool):
                 self.charged[cw.user] += need
             else:
                 cw.dropped = True
         if t == cw.columns - 1:
             open_cw.pop(cw.context(), None)
             cw.reported = True
-            self.reports.append(f"{self.epoch} {cw.index} {cw.job} {int(cw.dropped)} 0 "
-                                f"{int(cw.extra)}")
+            if cw.rewritten and not cw.dropped:
+                # the discard walk gives the pages back after the report
+                self.charged[cw.user] -= cw.pages()
+            self.reports.append(f"{self.epoch} {cw.index} {cw.job} "
+                                f"{int(cw.dropped or cw.rewritten)} 0 {int(cw.extra)} "
+                                f"{int(cw.rewritten)}")
             self.report_count += 1
             self.report_order[cw.index] = self.report_count
 
@@ -518,6 +531,29 @@ def main():
         b.decode(cw, engine=0, rv=0)
     b.wait_idle()
     b.script.append("expect_overlap_wait")
+
+    # Rewritten lanes: a sweep codeword rewritten from its first lane takes no page, one
+    # rewritten in mid-codeword and a per-codeword pass rewritten in mid-pass are stored, reported
+    # dropped and rewritten and their pages freed, while the codewords beside them load as usual.
+    b.script.append("phase rewritten")
+    first = b.new_codewords(24, 8, 4, 200, 1, 1)[0]
+    first.rewritten_from = 0
+    middle = b.new_codewords(25, 9, 6, 300, 2, 1)[0]
+    middle.rewritten_from = 150
+    beside = b.new_codewords(26, 10, 8, 384, 0, 2)
+    earlier = b.new_codewords(27, 11, 2, 500, 1, 1)[0]
+    b.sweep({27: [earlier]})
+    b.decode(earlier, engine=0, rv=0)
+    b.script.append(f"wait_loads {b.load_count}")
+    late = b.pass_of(earlier)
+    late.rewritten_from = 37
+    b.sweep({24: [first], 25: [middle], 26: beside, ("extra", 27): [late]}, single=0.0)
+    for cw in (first, middle, late):
+        assert cw.reported and cw.rewritten
+    b.script.append(f"wait_reports {b.report_count}")
+    for number, cw in enumerate(beside):
+        b.decode(cw, engine=number % 2, rv=number + 1)
+    b.wait_idle()
 
     # write-back streams from both engines with backpressure
     b.script.append("phase writeback")

@@ -106,6 +106,7 @@ module tb_rate_recovery;
   int extra_seen = 0;
   int shared_beats = 0;
   int extra_dropped_seen = 0;
+  int rewritten_seen = 0;
   int zero_loads = 0;
   int drop_loads = 0;
   int reports_total = 0;
@@ -213,28 +214,40 @@ module tb_rate_recovery;
       int dropped;
       int partial;
       int extra;
+      int rewritten;
       do begin
         if ($fscanf(
-                reports_fd, "%d %d %d %d %d %d", line_epoch, cw, job, dropped, partial, extra
-            ) != 6) begin
+                reports_fd,
+                "%d %d %d %d %d %d %d",
+                line_epoch,
+                cw,
+                job,
+                dropped,
+                partial,
+                extra,
+                rewritten
+            ) != 7) begin
           fail("unexpected codeword report");
         end
       end while (line_epoch < epoch);
       if (line_epoch != epoch || cw_ready.cw != cw_t'(cw) || cw_ready.job != job_t'(job) ||
           cw_ready.dropped != dropped[0] || cw_ready.partial != partial[0] ||
-          cw_ready.extra != extra[0]) begin
+          cw_ready.extra != extra[0] || cw_ready.rewritten != rewritten[0]) begin
         fail($sformatf(
-             "report cw %0d job %0d dropped %0d extra %0d, expected cw %0d job %0d dropped %0d extra %0d",
+             "report cw %0d job %0d dropped %0d extra %0d rewritten %0d, expected cw %0d job %0d dropped %0d extra %0d rewritten %0d",
              cw_ready.cw,
              cw_ready.job,
              cw_ready.dropped,
              cw_ready.extra,
+             cw_ready.rewritten,
              cw,
              job,
              dropped,
-             extra
+             extra,
+             rewritten
              ));
       end
+      rewritten_seen += int'(cw_ready.rewritten);
       if (cw_ready.dropped) begin
         dropped_seen++;
       end
@@ -651,10 +664,11 @@ module tb_rate_recovery;
     int column;
     int columns;
     int last;
+    int rewritten;
     logic [47:0] values;
     void'($fscanf(
         script_fd,
-        "%d %d %d %d %d %d %d %d %h",
+        "%d %d %d %d %d %d %d %d %h %d",
         valid,
         cw,
         job,
@@ -663,8 +677,10 @@ module tb_rate_recovery;
         column,
         columns,
         last,
-        values
+        values,
+        rewritten
     ));
+    lane.rewritten = rewritten[0];
     lane.valid = valid[0];
     lane.cw = cw_t'(cw);
     lane.job = job_t'(job);
@@ -1035,6 +1051,10 @@ module tb_rate_recovery;
     if (extra_seen == 0 || extra_dropped_seen == 0 || shared_beats == 0) begin
       fail(
           "no per-codeword pass was reported, none was dropped or none shared a beat with its job");
+    end
+    $display("rewritten codewords reported %0d, their pages freed by the idle checks", rewritten_seen);
+    if (rewritten_seen != 3) begin
+      fail($sformatf("%0d rewritten codewords reported, want 3", rewritten_seen));
     end
     $display("HARQ reads %0d, HARQ writes %0d, reads held by overlap %0d cycles", reads_seen,
              writes_done, overlap_wait_cycles);
