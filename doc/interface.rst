@@ -905,5 +905,5 @@ Every data symbol that enters the ring has a 16-bit sequence number, counted fro
    * - first-pass sweep
      - Every codeword that has a resource element in a rewritten read is dropped without a decode or a retry, and is final. SLOT_DROP_COUNT counts each such codeword once. DATA_VALID and HARQ_VALID of the job are 0.
 
-The sweep can meet the guard only when it has fallen fifteen symbols behind the ingress, one short of an overflow of the detector's sixteen-entry symbol queue, so for the sweep the rule contains a fault and is never part of legal operation. A dropped codeword never reaches a decoder, and the job still produces exactly one completion. Its STATUS follows the other rules of the completion.
+The sweep can meet the guard only when it has fallen fifteen symbols behind the ingress, one short of an overflow of the detector's sixteen-entry symbol queue, so for the sweep the rule contains a fault and is never part of legal operation. A dropped codeword never reaches a decoder, and the job still produces exactly one completion. Its STATUS follows the other rules of the completion. A codeword whose LLRs were dropped for quota and that also met the guard is counted in SLOT_DROP_COUNT and not in DROP_COUNT.
 

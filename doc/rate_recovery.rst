@@ -199,5 +199,7 @@ abort_race    abort from 2 cycles before to 4 cycles after a command's take, and
 harq          three combined loads, one read error, one read held back by a write-back, a per-codeword
               pass combined with the original prior while sweep codewords of its own job share its beats
 writeback     six streams from both engines with backpressure and the arbitration order
+rewritten     a sweep codeword rewritten from its first lane, one rewritten in mid-codeword and a per-codeword
+              pass rewritten in mid-pass, beside two codewords that load as usual, then the idle check
 reset         reset in the middle of a sweep with a load running, a beat in the first cycle after it
 ============= ===========================================================================================

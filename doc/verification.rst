@@ -18,7 +18,7 @@ lib_arbiter            round-robin fairness
 bfm                    the bus-functional models against each other, with planted protocol errors
 front_fft              the shared FFT bit-exact and within its bound against numpy.fft at every size
 front_ingress          frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
-                       overflow at one sample every 3 cycles, reset in mid-frame
+                       overflow at one sample every 3 cycles, reset in mid-frame, the data-slot mark of every ring write
 front_chest            the per-interval estimate and noise variance bit-exact over nine frames, a lost frame, reset in a pilot
 front_chest_noise      the noise variance within 1 dB of the noise present from 10 to 40 dB SNR
 front_chest_boundary   two users with different channels on one layer, each against its own channel
@@ -29,11 +29,13 @@ weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegat
 weights_backsub        back substitution against the model
 weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
 detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
-detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass
+detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass,
+                       a slot rewritten under a pass in flight (data-slot guard)
 remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing
 soft_protocol          soft store, and the read-pipeline counterexamples of the protocol models
 detect_demap           demapper bit-exact for every modulation and edge value
-rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort
+rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort,
+                       rewritten lanes
 ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
 host                   registers, commit, every validation reason, completion ring, interrupts, reset mid-traffic
 scheduler              deadline order, one completion per job after its write responses, watchdog, abort, frame release

@@ -106,13 +106,14 @@ module bnc_pass_monitor
         $fdisplay(log_file, "X %0d %0d", i_cycle, o_abort_job);
       end
       if (o_compl_valid && i_compl_ready) begin
-        $fdisplay(log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+        $fdisplay(log_file, "C %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                   i_cycle, o_compl.tag, o_compl.user, o_compl.status, o_compl.frame_id,
                   o_compl.num_cw, o_compl.crc_pass, o_compl.decode_fail, o_compl.passes,
                   o_compl.overflow_count, o_compl.drop_count, o_compl.window_count,
                   o_compl.read_error_count, o_compl.write_error_count, o_compl.invalid_reason,
                   o_compl.harq_valid, o_compl.data_valid, o_compl.input_error,
-                  o_compl.first_pass_time, o_compl.done_time, o_compl.extra_passes);
+                  o_compl.first_pass_time, o_compl.done_time, o_compl.extra_passes,
+                  o_compl.slot_drop_count);
       end
       if (i_event.valid) begin
         $fdisplay(log_file, "F %0d %0d %0d %0d", i_cycle, i_event.kind, i_event.cfg.frame_id,

@@ -372,9 +372,8 @@ module bnc_rr_flush
   assign o_cw_ready_valid = report_valid_r;
 
   logic unused_work;
-  assign unused_work = ^{work_r.valid, work_r.words, work_r.group, work_r.open,
-      work_r.pages};
-  assign o_cw_ready = report_r;
+  assign unused_work = ^{work_r.valid, work_r.words, work_r.group, work_r.open, work_r.pages};
+  assign o_cw_ready  = report_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -241,7 +241,7 @@ module bnc_rr_loader
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= LOAD_IDLE;
-      zero_r  <= 1'b0;
+      zero_r <= 1'b0;
       discard_r <= 1'b0;
     end else begin
       case (state_r)

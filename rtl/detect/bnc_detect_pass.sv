@@ -2,48 +2,48 @@ module bnc_detect_pass
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  job_alloc_t  [  NUM_JOBS-1:0]      i_jobs,
-    input  cw_soft_t    [    NUM_CW-1:0]      i_cw_soft,
-    input  logic                              i_pass_valid,
-    output logic                              o_pass_ready,
-    input  pass_cmd_t                         i_pass,
-    output logic                              o_start_rd_valid,
-    output cw_t                               o_start_rd_cw,
-    input  cw_start_t                         i_start_rd_data,
-    output frame_id_t                         o_frame,
-    input  logic                              i_frame_known,
-    input  ring_addr_t                        i_frame_base,
-    input  logic        [ NUM_SLOTS-1:0][2:0] i_slot_layers,
-    input  slot_mark_t  [ NUM_SLOTS-1:0]      i_slot_marks,
-    input  slot_record_t [NUM_SLOTS-1:0]      i_slot_records,
-    input  logic                              i_sweep_busy,
-    input  logic                              i_room,
-    input  logic                              i_owner_wr_valid,
-    input  slot_t                             i_owner_wr_slot,
-    output logic                              o_step,
-    output logic                              o_hold,
-    output logic                              o_owner_rd_valid,
-    output slot_t                             o_owner_rd_slot,
-    output sc_t                               o_owner_rd_sc,
-    input  owner_word_t                       i_owner_rd_data,
-    output logic                              o_soft_rd_valid,
-    output slot_t                             o_soft_rd_slot,
-    output sc_t                               o_soft_rd_sc,
-    output logic        [NUM_LAYERS-1:0]      o_soft_rd_version,
-    input  soft_value_t [NUM_LAYERS-1:0]      i_soft_rd_data,
-    output soft_value_t [NUM_LAYERS-1:0]      o_prior,
-    output logic                              o_ring_rd_valid,
-    output slot_t                             o_ring_rd_slot,
-    output sc_t                               o_ring_rd_sc,
-    output ring_addr_t                        o_ring_rd_entry,
-    output logic                              o_half_valid,
-    output logic                              o_half,
-    output logic        [           2:0]      o_half_layers,
-    output det_route_t  [ LLR_LANES-1:0]      o_half_routes,
-    output logic                              o_pass_done_valid,
-    output pass_cmd_t                         o_pass_done
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  job_alloc_t   [  NUM_JOBS-1:0]      i_jobs,
+    input  cw_soft_t     [    NUM_CW-1:0]      i_cw_soft,
+    input  logic                               i_pass_valid,
+    output logic                               o_pass_ready,
+    input  pass_cmd_t                          i_pass,
+    output logic                               o_start_rd_valid,
+    output cw_t                                o_start_rd_cw,
+    input  cw_start_t                          i_start_rd_data,
+    output frame_id_t                          o_frame,
+    input  logic                               i_frame_known,
+    input  ring_addr_t                         i_frame_base,
+    input  logic         [ NUM_SLOTS-1:0][2:0] i_slot_layers,
+    input  slot_mark_t   [ NUM_SLOTS-1:0]      i_slot_marks,
+    input  slot_record_t [ NUM_SLOTS-1:0]      i_slot_records,
+    input  logic                               i_sweep_busy,
+    input  logic                               i_room,
+    input  logic                               i_owner_wr_valid,
+    input  slot_t                              i_owner_wr_slot,
+    output logic                               o_step,
+    output logic                               o_hold,
+    output logic                               o_owner_rd_valid,
+    output slot_t                              o_owner_rd_slot,
+    output sc_t                                o_owner_rd_sc,
+    input  owner_word_t                        i_owner_rd_data,
+    output logic                               o_soft_rd_valid,
+    output slot_t                              o_soft_rd_slot,
+    output sc_t                                o_soft_rd_sc,
+    output logic         [NUM_LAYERS-1:0]      o_soft_rd_version,
+    input  soft_value_t  [NUM_LAYERS-1:0]      i_soft_rd_data,
+    output soft_value_t  [NUM_LAYERS-1:0]      o_prior,
+    output logic                               o_ring_rd_valid,
+    output slot_t                              o_ring_rd_slot,
+    output sc_t                                o_ring_rd_sc,
+    output ring_addr_t                         o_ring_rd_entry,
+    output logic                               o_half_valid,
+    output logic                               o_half,
+    output logic         [           2:0]      o_half_layers,
+    output det_route_t   [ LLR_LANES-1:0]      o_half_routes,
+    output logic                               o_pass_done_valid,
+    output pass_cmd_t                          o_pass_done
 );
 
   localparam logic [RING_W:0] RING_SIZE = (RING_W + 1)'(RING_ENTRIES);
@@ -310,8 +310,9 @@ module bnc_detect_pass
   // and a pass that has failed once reads the ring no more.
   assign start_record = i_slot_records[i_start_rd_data.slot];
   assign step_stale = rewritten_r || !mark_holds(i_slot_marks[slot_r], sequence_r);
-  assign read_stale = stage_r[2].rewritten || rewritten_r ||
-      !mark_holds(i_slot_marks[stage_r[2].slot], stage_r[2].number);
+  assign read_stale = stage_r[2].rewritten || rewritten_r || !mark_holds(
+      i_slot_marks[stage_r[2].slot], stage_r[2].number
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

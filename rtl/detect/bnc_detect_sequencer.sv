@@ -2,44 +2,44 @@ module bnc_detect_sequencer
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  job_alloc_t  [ NUM_JOBS-1:0] i_jobs,
-    input  logic                        i_head_valid,
-    input  slot_t                       i_head_slot,
-    input  logic        [ SYMBOL_W-1:0] i_head_symbol,
-    input  frame_id_t                   i_head_frame,
-    input  sc_t                         i_head_num_sc,
-    input  logic        [          2:0] i_head_layers,
-    output logic                        o_head_pop,
-    input  logic                        i_weight_known,
-    input  logic                        i_weight_complete,
-    input  ring_addr_t                  i_weight_base,
-    input  sc_t                         i_weight_written,
-    input  slot_mark_t  [NUM_SLOTS-1:0] i_slot_marks,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  job_alloc_t   [ NUM_JOBS-1:0] i_jobs,
+    input  logic                         i_head_valid,
+    input  slot_t                        i_head_slot,
+    input  logic         [ SYMBOL_W-1:0] i_head_symbol,
+    input  frame_id_t                    i_head_frame,
+    input  sc_t                          i_head_num_sc,
+    input  logic         [          2:0] i_head_layers,
+    output logic                         o_head_pop,
+    input  logic                         i_weight_known,
+    input  logic                         i_weight_complete,
+    input  ring_addr_t                   i_weight_base,
+    input  sc_t                          i_weight_written,
+    input  slot_mark_t   [NUM_SLOTS-1:0] i_slot_marks,
     input  slot_record_t [NUM_SLOTS-1:0] i_slot_records,
-    input  logic                        i_room,
-    input  logic                        i_hold,
-    output logic                        o_busy,
-    output logic                        o_issue,
-    output logic                        o_sym_rd_valid,
-    output slot_t                       o_sym_rd_slot,
-    output sc_t                         o_sym_rd_sc,
-    output logic                        o_weight_rd_valid,
-    output ring_addr_t                  o_weight_rd_entry,
-    output logic                        o_half_valid,
-    output logic                        o_half,
-    output logic        [          2:0] o_half_layers,
-    output det_route_t  [LLR_LANES-1:0] o_half_routes,
-    output logic                        o_owner_wr_valid,
-    output slot_t                       o_owner_wr_slot,
-    output sc_t                         o_owner_wr_sc,
-    output owner_word_t                 o_owner_wr_data,
-    output logic        [LLR_LANES-1:0] o_start_wr_valid,
-    output cw_t         [LLR_LANES-1:0] o_start_wr_cw,
-    output cw_start_t   [LLR_LANES-1:0] o_start_wr_data,
-    output logic                        o_sweep_done_valid,
-    output sweep_done_t                 o_sweep_done
+    input  logic                         i_room,
+    input  logic                         i_hold,
+    output logic                         o_busy,
+    output logic                         o_issue,
+    output logic                         o_sym_rd_valid,
+    output slot_t                        o_sym_rd_slot,
+    output sc_t                          o_sym_rd_sc,
+    output logic                         o_weight_rd_valid,
+    output ring_addr_t                   o_weight_rd_entry,
+    output logic                         o_half_valid,
+    output logic                         o_half,
+    output logic         [          2:0] o_half_layers,
+    output det_route_t   [LLR_LANES-1:0] o_half_routes,
+    output logic                         o_owner_wr_valid,
+    output slot_t                        o_owner_wr_slot,
+    output sc_t                          o_owner_wr_sc,
+    output owner_word_t                  o_owner_wr_data,
+    output logic         [LLR_LANES-1:0] o_start_wr_valid,
+    output cw_t          [LLR_LANES-1:0] o_start_wr_cw,
+    output cw_start_t    [LLR_LANES-1:0] o_start_wr_data,
+    output logic                         o_sweep_done_valid,
+    output sweep_done_t                  o_sweep_done
 );
 
   localparam int COUNT_W = NUM_CW_JOB_W + 1;
@@ -411,7 +411,6 @@ module bnc_detect_sequencer
       o_sym_rd_valid |-> !i_slot_marks[o_sym_rd_slot].writing &&
       i_slot_marks[o_sym_rd_slot].number == i_slot_records[o_sym_rd_slot].number);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_half_valid && !o_half |-> read_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_half_valid && !o_half |-> read_r);
 
 endmodule

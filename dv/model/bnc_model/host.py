@@ -170,6 +170,7 @@ COMPLETION_FIELDS = {
     "invalid_reason": (4, 24, 4), "harq_valid": (4, 28, 1), "data_valid": (4, 29, 1),
     "input_error": (4, 30, 1),
     "first_pass_time": (5, 0, 32), "done_time": (6, 0, 32), "extra_passes": (7, 0, 16),
+    "slot_drop_count": (7, 16, 8),
 }
 
 
@@ -195,6 +196,7 @@ class Completion:
     first_pass_time: int = 0
     done_time: int = 0
     extra_passes: int = 0
+    slot_drop_count: int = 0
 
     def pack(self):
         words = [0] * 8

@@ -299,7 +299,7 @@ def setup_script(run, enable_users=True):
 
 CHECKED_ALWAYS = ["tag", "user", "frame_id", "num_cw", "invalid_reason", "overflow_count", "drop_count",
                   "window_count", "read_error_count", "write_error_count", "input_error", "harq_valid",
-                  "data_valid", "extra_passes"]
+                  "data_valid", "extra_passes", "slot_drop_count"]
 
 
 def run_script(run, timeout):

@@ -417,7 +417,7 @@ def pages_per_codeword(descriptor):
 COMPLETION_ORDER = ["tag", "user", "status", "frame_id", "num_cw", "crc_pass", "decode_fail", "passes",
                     "overflow_count", "drop_count", "window_count", "read_error_count", "write_error_count",
                     "invalid_reason", "harq_valid", "data_valid", "input_error", "first_pass_time",
-                    "done_time", "extra_passes"]
+                    "done_time", "extra_passes", "slot_drop_count"]
 
 
 def read_logs(outdir):
@@ -488,6 +488,11 @@ def check(outdir, report=print):
             if not low <= value <= high:
                 failures.append(f"tag {tag:04x} user {job['user']}: {name} is {value}, expected "
                                 + (f"{low}" if low == high else f"{low} to {high}"))
+        # the admission bound keeps every detection read ahead of the ingress, so the data-slot
+        # guard never acts in these runs
+        if record.get("slot_drop_count", 0) != 0:
+            failures.append(f"tag {tag:04x}: SLOT_DROP_COUNT is {record['slot_drop_count']}, the "
+                            "data-slot guard dropped a pass")
         # a codeword dropped for quota may still get its first pass as a retry
         first_passes = record["passes"] - record["extra_passes"]
         if not record["num_cw"] - record["drop_count"] <= first_passes <= record["num_cw"] \

@@ -594,8 +594,8 @@ module tb_detect_pass;
     if (read_pass == guard_pass && sym_rd_valid) guard_reads++;
     // the ingress starts a new symbol in the pass's next slot while the pass walks
     if (rewrite_after[read_pass] == read_step) begin
-      guard_pass = read_pass;
-      guard_slot = rewrite_slot[read_pass];
+      guard_pass  = read_pass;
+      guard_slot  = rewrite_slot[read_pass];
       guard_reads = sym_rd_valid ? 1 : 0;
       slot_marks[guard_slot] <= '{
           writing: 1'b1,

@@ -1052,7 +1052,8 @@ module tb_rate_recovery;
       fail(
           "no per-codeword pass was reported, none was dropped or none shared a beat with its job");
     end
-    $display("rewritten codewords reported %0d, their pages freed by the idle checks", rewritten_seen);
+    $display("rewritten codewords reported %0d, their pages freed by the idle checks",
+             rewritten_seen);
     if (rewritten_seen != 3) begin
       fail($sformatf("%0d rewritten codewords reported, want 3", rewritten_seen));
     end
