@@ -31,6 +31,10 @@ FRAMES = [
     (20, 32, 2, 1, 142, 0),
 ]
 
+# data-slot guard: frame, symbol, and the owned subcarrier after whose ring read the ingress
+# starts a new symbol in the slot, so that the rest of the symbol is swept without reads
+REWRITE = (18, 2, 6)
+
 # job slot: frame, modulation bits, layer mask, ranges (first, last), cw_base, columns, stopped
 # (2: stopped by the testbench while the sweep waits for weights that never come)
 JOBS = {
@@ -119,10 +123,10 @@ def detect_exact(entry, samples, layer, layers):
     return scale(acc_re), scale(acc_im), bias, noise
 
 
-def lane_word(lane):
+def lane_word(lane, rewritten=0):
     if lane is None:
         return 0
-    return pack([(1, 1), (lane["cw"], 9), (lane["job"], 5), (0, 1), (lane["bits"], 4),
+    return pack([(rewritten, 1), (1, 1), (lane["cw"], 9), (lane["job"], 5), (0, 1), (lane["bits"], 4),
                  (lane["column"], 14), (lane["columns"], 14), (lane["last"], 1),
                  (lane["s_re"], 16), (lane["s_im"], 16), (lane["bias"], 17), (lane["noise"], 24)])
 
@@ -166,6 +170,8 @@ def main():
     elements = 0
     conditions = []
     slot = 5
+    rewrite_slot = None
+    rewritten_lanes = 0
     for frame_id, k_count, layers, d_count, base, interval in FRAMES:
         scenario_file.write("%d %d %d %d %d %d %d\n" % (frame_id, k_count, layers, d_count, base,
                                                         interval, slot))
@@ -201,6 +207,10 @@ def main():
         counters = {index: 0 for index in jobs}
         for symbol in range(1, d_count + 1):
             done_file.write("%d %d %d\n" % (frame_id, symbol, slot))
+            target = (frame_id, symbol) == REWRITE[:2]
+            owned_index = 0
+            if target:
+                rewrite_slot = slot
             for k in range(k_count):
                 sent = np.zeros(4, dtype=complex)
                 for layer in range(layers):
@@ -253,9 +263,14 @@ def main():
                     symbol_power += abs(sent[layer]) ** 2
                     elements += 1
                 owner_file.write("%d %d %010x\n" % (slot, k, owner_word))
+                rewritten = int(target and owned_index >= REWRITE[2])
+                if lanes:
+                    owned_index += 1
+                    rewritten_lanes += rewritten * len(lanes)
                 for first in range(0, len(lanes), 2):
                     pair = lanes[first:first + 2] + [None]
-                    beats_file.write("%031x %031x\n" % (lane_word(pair[0]), lane_word(pair[1])))
+                    beats_file.write("%031x %031x\n" % (lane_word(pair[0], rewritten),
+                                                         lane_word(pair[1], rewritten)))
                     for lane in pair[:2]:
                         if lane is None:
                             reference_file.write("0 0 0\n")
@@ -274,6 +289,8 @@ def main():
         handle.close()
     with open(os.path.join(outdir, "counts.txt"), "w") as handle:
         handle.write("%d\n" % beats)
+    with open(os.path.join(outdir, "rewrite.txt"), "w") as handle:
+        handle.write("%d %d %d\n" % (rewrite_slot, REWRITE[2], rewritten_lanes))
     print("beats %d, resource elements %d, condition number of A: median %.0f, max %.0f"
           % (beats, elements, np.median(conditions), np.max(conditions)))
     print("model detector error %.1f dB (integer rules of the specification against double)"

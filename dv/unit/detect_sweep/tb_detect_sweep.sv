@@ -49,12 +49,13 @@ module tb_detect_sweep;
   assign pass_cmd = '0;
   assign soft_rd_data = '0;
 
-  // every slot holds the symbol of its own number, no slot is rewritten here
+  // every slot holds the symbol of its own number until the guard case starts a new one
   slot_mark_t [NUM_SLOTS-1:0] slot_marks;
-
-  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_mark
-    assign slot_marks[slot] = '{writing: 1'b0, number: sequence_t'(slot)};
-  end
+  int guard_slot;
+  int guard_after;
+  int guard_lanes_expected;
+  int guard_lanes = 0;
+  int guard_set = 0;
 
   bnc_detector u_dut (
       .i_clk             (clk),
@@ -172,6 +173,12 @@ module tb_detect_sweep;
         handle, "%d %h", values[0], entry
     ) == 2) begin
       weight_source[values[0]] = entry;
+    end
+    $fclose(handle);
+
+    handle = $fopen({outdir, "/rewrite.txt"}, "r");
+    if ($fscanf(handle, "%d %d %d", guard_slot, guard_after, guard_lanes_expected) != 3) begin
+      $fatal(1, "short rewrite file");
     end
     $fclose(handle);
 
@@ -351,6 +358,14 @@ module tb_detect_sweep;
       det_lane_t want;
       got  = det_data[lane];
       want = expected_lane[2*beats_seen+lane];
+      // a rewritten lane's arithmetic comes from no read and is not checked
+      if (want.rewritten) begin
+        want.s_re  = got.s_re;
+        want.s_im  = got.s_im;
+        want.bias  = got.bias;
+        want.noise = got.noise;
+        guard_lanes++;
+      end
       if (got !== want) begin
         $display("run %0d beat %0d lane %0d", run, beats_seen, lane);
         $display(
@@ -363,7 +378,7 @@ module tb_detect_sweep;
             want.s_re, want.s_im, want.bias, want.noise);
         $fatal(1, "detector lane mismatch");
       end
-      if (run == 2 && reference_valid[2*beats_seen+lane]) begin
+      if (run == 2 && reference_valid[2*beats_seen+lane] && !want.rewritten) begin
         error_power += (real'(got.s_re) / 4096.0 - reference_re[2*beats_seen+lane]) ** 2 +
             (real'(got.s_im) / 4096.0 - reference_im[2*beats_seen+lane]) ** 2;
         elements++;
@@ -430,6 +445,13 @@ module tb_detect_sweep;
       $fatal(1, "soft-store read without a pass");
     end
 
+    if (!rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+        slot_marks[slot] <= '{writing: 1'b0, number: sequence_t'(slot)};
+      end
+      guard_set = 0;
+    end
+
     if (rst_n) begin
       // ring reads
       if (sym_rd_valid != weight_rd_valid) $fatal(1, "ring reads not paired");
@@ -447,6 +469,15 @@ module tb_detect_sweep;
         if (read_count[sym_rd_slot] == 0) first_read_cycle[sym_rd_slot] = cycle;
         last_read_cycle[sym_rd_slot] = cycle;
         read_count[sym_rd_slot]++;
+        // data-slot guard: after the given read the ingress starts a new symbol in the slot
+        if (guard_set != 0 && int'(sym_rd_slot) == guard_slot) begin
+          $fatal(1, "ring read of slot %0d under write at cycle %0d", guard_slot, cycle);
+        end
+        if (run == 2 && int'(sym_rd_slot) == guard_slot && read_count[sym_rd_slot] == guard_after)
+        begin
+          slot_marks[guard_slot] <= '{writing: 1'b1, number: sequence_t'(guard_slot + NUM_SLOTS)};
+          guard_set = cycle;
+        end
       end
 
       if (det_valid && det_ready) begin
@@ -560,6 +591,13 @@ module tb_detect_sweep;
     if (finished != 0 && cycle == finished + 50) begin
       real error_db;
       final_checks();
+      if (guard_set == 0 || guard_lanes != guard_lanes_expected) begin
+        $fatal(1, "data-slot guard: mark set at cycle %0d, %0d rewritten lanes, want %0d",
+               guard_set, guard_lanes, guard_lanes_expected);
+      end
+      $display(
+          "detector: data-slot guard: slot %0d rewritten after %0d sweep reads, %0d lanes rewritten and no later read",
+          guard_slot, guard_after, guard_lanes);
       error_db = 10.0 * $log10(error_power / real'(elements));
       $display("detector: %0d beats and %0d sweep reports matched bit for bit", beat_count,
                done_count);
