@@ -28,7 +28,8 @@ front_chest_sizes      back-to-back 2048, 512 and 1024-point frames, and the tim
 weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
 weights_backsub        back substitution against the model
 weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor
-detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep
+detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep,
+                       a slot rewritten in mid-symbol (data-slot guard)
 detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass,
                        a slot rewritten under a pass in flight (data-slot guard)
 remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing
