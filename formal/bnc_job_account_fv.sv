@@ -61,6 +61,7 @@ module bnc_job_account_fv
       .i_result_extra      (1'b0),
       .i_final_add         ('0),
       .i_drop_add          ('0),
+      .i_slot_drop_add     ('0),
       .i_drop_undecoded    ('0),
       .i_closed_final      ('0),
       .i_closed_drops      ('0),
