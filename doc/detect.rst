@@ -94,7 +94,7 @@ The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot
 
 A read of slot s that expects sequence number q is issued only when the registered mark of s shows ``writing`` clear and sequence number q. Otherwise no symbol-ring or weight-ring read is issued for that subcarrier or step, and its lanes leave with ``rewritten`` set. The datapath still produces them, from whatever its input registers hold.
 
-* The sweep expects the sequence number recorded for the head symbol's slot. The check is made in the cycle of the issue decision, and the second half of a subcarrier repeats the first half's ``rewritten``. Every later subcarrier of the symbol is checked again, so the rest of a rewritten symbol is swept without reads.
+* The sweep expects the sequence number recorded for the head symbol's slot. The check is made in the cycle of the read, one cycle after the issue decision, and the second half of a subcarrier repeats the first half's ``rewritten``. Every later subcarrier of the symbol is checked again, so the rest of a rewritten symbol is swept without reads.
 * A pass expects, in the slot of its start record, the sequence number recorded for that slot, provided the slot's record still shows the job's frame and the start record's symbol index. Otherwise the pass is rewritten from its first step. The expected number advances by one each time the walk moves to the next slot. Each step is checked at its step cycle and again in the cycle of its ring read (c + 2), and the read is issued only when both pass. Once a step fails, the pass is rewritten, and it issues no further ring reads and marks every later lane. It still walks to its end and reports done in the usual way, so the scheduler's accounting of detection does not change. Its owner-map and soft-store reads go ahead, and the owner check on them is not made for a rewritten step, because the new symbol's sweep can have rewritten the owner map.
 
 What rate recovery and the scheduler do with ``rewritten`` lanes is given in the rate-recovery document and in the interface specification (Data-slot guard). Assertions check that no symbol-ring read is issued to a slot whose registered mark shows ``writing``, that every read matches the expected sequence number, and that a rewritten pass issues no further ring read.
@@ -201,18 +201,6 @@ A stream of codeword n of job J is set up from n's start record {slot, j, k, l},
    b_i \leftarrow L\bigl((k_0 + i\,E/Q_m + t) \bmod N_{cb}\bigr)
 
 where L(v) is the extrinsic value of circular-buffer position v, Ncb = nb Z and k0 belongs to the job's redundancy version. This inverts the rate matching and bit interleaving of the datapath specification, and with E greater than Ncb the buffer repeats. k0 must be below Ncb, and an assertion checks it. The setup of a stream takes about 40 cycles (two 14-step restoring divisions for (E/Qm) mod Ncb and for the column and offset of k0) and overlaps the walk of the stream before it.
-
-Data-slot guard
-~~~~~~~~~~~~~~~
-
-The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot) with the 16-bit sequence number of the data symbol that it holds and a ``writing`` bit, which is set at least two cycles before the symbol's first write and cleared after its last (see the ingress in the front-end document). The detector registers the marks, so it acts on them one cycle late, and the margin of two cycles covers that. Every EVENT_SYMBOL_DONE also records, for its slot, the frame identifier, the symbol index j and the sequence number of the slot's registered mark.
-
-A read of slot s that expects sequence number q is issued only when the registered mark of s shows ``writing`` clear and sequence number q. Otherwise no symbol-ring or weight-ring read is issued for that subcarrier or step, and its lanes leave with ``rewritten`` set. The datapath still produces them, from whatever its input registers hold.
-
-* The sweep expects the sequence number recorded for the head symbol's slot. The check is made in the cycle of the issue decision, and the second half of a subcarrier repeats the first half's ``rewritten``. Every later subcarrier of the symbol is checked again, so the rest of a rewritten symbol is swept without reads.
-* A pass expects, in the slot of its start record, the sequence number recorded for that slot, provided the slot's record still shows the job's frame and the start record's symbol index. Otherwise the pass is rewritten from its first step. The expected number advances by one each time the walk moves to the next slot. Each step is checked at its step cycle and again in the cycle of its ring read (c + 2), and the read is issued only when both pass. Once a step fails, the pass is rewritten, and it issues no further ring reads and marks every later lane. It still walks to its end and reports done in the usual way, so the scheduler's accounting of detection does not change. Its owner-map and soft-store reads go ahead, and the owner check on them is not made for a rewritten step, because the new symbol's sweep can have rewritten the owner map.
-
-What rate recovery and the scheduler do with ``rewritten`` lanes is given in the rate-recovery document and in the interface specification (Data-slot guard). Assertions check that no symbol-ring read is issued to a slot whose registered mark shows ``writing``, that every read matches the expected sequence number, and that a rewritten pass issues no further ring read.
 
 Arithmetic
 ~~~~~~~~~~
