@@ -149,7 +149,7 @@ Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcar
 Reset
 ~~~~~
 
-Reset empties the symbol queue, the weight records, the layer counts of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
+Reset empties the symbol queue, the weight records, the layer counts and symbol records of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. The registered copy of the slot marks follows ``i_slot_marks`` in reset as well. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
 
 Demapper
 --------
