@@ -284,6 +284,7 @@ Detector:
 Port                     Dir    Use
 ======================== ====== ===============================================================
 ``i_event``              in     SYMBOL_DONE queues a symbol, FRAME_START clears a weight record
+``i_slot_marks``         in     data-slot marks of the ingress (``slot_mark_t`` x 16)
 ``i_weight_progress``    in     weight path progress, as specified for the weight ring
 ``i_jobs``               in     admitted jobs
 ``o_sym_rd_*``           out    data-symbol ring read, data ``SYMBOL_RD_LATENCY`` = 2 cycles later
