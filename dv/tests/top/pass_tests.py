@@ -490,7 +490,9 @@ def check(outdir, report=print):
                                 + (f"{low}" if low == high else f"{low} to {high}"))
         # the admission bound keeps every detection read ahead of the ingress, so the data-slot
         # guard never acts in these runs
-        if record.get("slot_drop_count", 0) != 0:
+        if "slot_drop_count" not in record:
+            failures.append(f"tag {tag:04x}: the completion log lacks SLOT_DROP_COUNT")
+        elif record["slot_drop_count"] != 0:
             failures.append(f"tag {tag:04x}: SLOT_DROP_COUNT is {record['slot_drop_count']}, the "
                             "data-slot guard dropped a pass")
         # a codeword dropped for quota may still get its first pass as a retry
