@@ -41,7 +41,7 @@ This is the resource mapping of the datapath specification, with C = ``num_cw`` 
 Owner map and codeword starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A subcarrier's word is written in the cycle after its second half is routed, so the sweep writes a slot at most every other cycle. A pass reads it with a latency of one cycle. Each slot is a single-port RAM, and an assertion checks that no slot is written and read in the same cycle. A pass can walk the slot that the sweep is writing for the same frame, because a codeword near the start of a symbol can be decoded and granted a pass before the sweep reaches the symbol's last subcarrier. The pass then holds its step for one cycle (see `Sharing the datapath`_). A pass never meets a write for a later frame, because a slot passes to the next frame only after every pass of the old frame has reported done.
+The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A subcarrier's word is written in the cycle after its second half is routed, so the sweep writes a slot at most every other cycle. A pass reads it with a latency of one cycle. Each slot is a single-port RAM, and an assertion checks that no slot is written and read in the same cycle. A pass can walk the slot that the sweep is writing for the same frame, because a codeword near the start of a symbol can be decoded and granted a pass before the sweep reaches the symbol's last subcarrier. The pass then holds its step for one cycle (see `Sharing the datapath`_). In legal operation a pass never meets a write for a later frame, because a slot passes to the next frame only after every pass of the old frame has reported done. A pass that has met the data-slot guard can, and it holds its step in the same way.
 
 When a resource element lands at column 0, the codeword's start position is recorded: the slot, the symbol index j, the subcarrier k and the layer l (21 bits, ``{slot, j, k, l}``). Two codewords can start in one cycle, so each of the two lanes writes its own RAM and a bit per codeword names the RAM with the newer record. The record goes out on ``o_cw_start`` in the same cycle for the remapper's copy. A pass reads it with a latency of one cycle.
 
