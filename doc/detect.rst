@@ -41,7 +41,7 @@ This is the resource mapping of the datapath specification, with C = ``num_cw`` 
 Owner map and codeword starts
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A subcarrier's word is written in the cycle after its second half is routed, so the sweep writes a slot at most every other cycle. A pass reads it with a latency of one cycle. Each slot is a single-port RAM, and an assertion checks that no slot is written and read in the same cycle. A pass can walk the slot that the sweep is writing for the same frame, because a codeword near the start of a symbol can be decoded and granted a pass before the sweep reaches the symbol's last subcarrier. The pass then holds its step for one cycle (see `Sharing the datapath`_). A pass never meets a write for a later frame, because a slot passes to the next frame only after every pass of the old frame has reported done.
+The owner map holds one 40-bit word per ring slot and subcarrier (16 x 1600 words, one RAM per slot). Bits [10l+9:10l] describe layer l: bit 9 is set when the layer has an owner and bits [8:0] are the codeword. The sweep writes the word of every subcarrier k < K of the slot, owned or not, so a word never holds a previous frame's owner. A subcarrier's word is written in the cycle after its second half is routed, so the sweep writes a slot at most every other cycle. A pass reads it with a latency of one cycle. Each slot is a single-port RAM, and an assertion checks that no slot is written and read in the same cycle. A pass can walk the slot that the sweep is writing for the same frame, because a codeword near the start of a symbol can be decoded and granted a pass before the sweep reaches the symbol's last subcarrier. The pass then holds its step for one cycle (see `Sharing the datapath`_). In legal operation a pass never meets a write for a later frame, because a slot passes to the next frame only after every pass of the old frame has reported done. A pass that has met the data-slot guard can, and it holds its step in the same way.
 
 When a resource element lands at column 0, the codeword's start position is recorded: the slot, the symbol index j, the subcarrier k and the layer l (21 bits, ``{slot, j, k, l}``). Two codewords can start in one cycle, so each of the two lanes writes its own RAM and a bit per codeword names the RAM with the newer record. The record goes out on ``o_cw_start`` in the same cycle for the remapper's copy. A pass reads it with a latency of one cycle.
 
@@ -87,6 +87,18 @@ Pass done, stop and release
 
 The detector does not look at ``stopped`` or ``release_due`` during a pass. An accepted pass always walks to its end and reports done, whether its job has stopped, been aborted or had its frame's release become due in the meantime. The scheduler must therefore count a granted pass against its frame's slots and weight region until its done report, and grant only passes that can finish before the slot is reused.
 
+Data-slot guard
+~~~~~~~~~~~~~~~
+
+The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot) with the 16-bit sequence number of the data symbol that it holds and a ``writing`` bit, which is set at least two cycles before the symbol's first write and cleared after its last (see the ingress in the front-end document). The detector registers the marks, so it acts on them one cycle late, and the margin of two cycles covers that. Every EVENT_SYMBOL_DONE also records, for its slot, the frame identifier, the symbol index j and the sequence number of the slot's registered mark.
+
+A read of slot s that expects sequence number q is issued only when the registered mark of s shows ``writing`` clear and sequence number q. Otherwise no symbol-ring or weight-ring read is issued for that subcarrier or step, and its lanes leave with ``rewritten`` set. The datapath still produces them, from whatever its input registers hold.
+
+* The sweep expects the sequence number recorded for the head symbol's slot. The check is made in the cycle of the read, one cycle after the issue decision, and the second half of a subcarrier repeats the first half's ``rewritten``. Every later subcarrier of the symbol is checked again, so the rest of a rewritten symbol is swept without reads.
+* A pass expects, in the slot of its start record, the sequence number recorded for that slot, provided the slot's record still shows the job's frame and the start record's symbol index. Otherwise the pass is rewritten from its first step. The expected number advances by one each time the walk moves to the next slot. Each step is checked at its step cycle and again in the cycle of its ring read (c + 2), and the read is issued only when both pass. Once a step fails, the pass is rewritten, and it issues no further ring reads and marks every later lane. It still walks to its end and reports done in the usual way, so the scheduler's accounting of detection does not change. Its owner-map and soft-store reads go ahead, and the owner check on them is not made for a rewritten step, because the new symbol's sweep can have rewritten the owner map.
+
+What rate recovery and the scheduler do with ``rewritten`` lanes is given in the rate-recovery document and in the interface specification (Data-slot guard). Assertions check that no symbol-ring read is issued to a slot whose registered mark shows ``writing``, that every read matches the expected sequence number, and that a rewritten pass issues no further ring read.
+
 Arithmetic
 ~~~~~~~~~~
 
@@ -123,6 +135,7 @@ Field         Width  Meaning
 ``column``    14     column t within the codeword, 0 to ``columns`` - 1
 ``columns``   14     E/Qm of the job
 ``last``      1      t = ``columns`` - 1
+``rewritten`` 1      the lane's ring read was not issued because its data slot was rewritten
 ``s_re``      16     real part of s, signed, 12 fraction bits
 ``s_im``      16     imaginary part of s
 ``bias``      17     b, unsigned, 16 fraction bits
@@ -136,7 +149,7 @@ Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcar
 Reset
 ~~~~~
 
-Reset empties the symbol queue, the weight records, the layer counts of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
+Reset empties the symbol queue, the weight records, the layer counts and symbol records of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. The registered copy of the slot marks follows ``i_slot_marks`` in reset as well. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
 
 Demapper
 --------
@@ -271,6 +284,7 @@ Detector:
 Port                     Dir    Use
 ======================== ====== ===============================================================
 ``i_event``              in     SYMBOL_DONE queues a symbol, FRAME_START clears a weight record
+``i_slot_marks``         in     data-slot marks of the ingress (``slot_mark_t`` x 16)
 ``i_weight_progress``    in     weight path progress, as specified for the weight ring
 ``i_jobs``               in     admitted jobs
 ``o_sym_rd_*``           out    data-symbol ring read, data ``SYMBOL_RD_LATENCY`` = 2 cycles later
@@ -359,8 +373,8 @@ Verification
 ==================== =======================================================================================================
 Testbench            Checks and results
 ==================== =======================================================================================================
-``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
-``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 23 passes run in five groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of |g_nm|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.1 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset.
+``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset. For the data-slot guard the testbench marks the slot of the second frame's second symbol under write with a new number once the sweep has issued the symbol's sixth read. No later read of the slot is issued, the 174 lanes of the rest of the symbol carry ``rewritten`` with every other field as the model gives it, and the symbol's sweep report follows.
+``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 24 passes run in six groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of |g_nm|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.2 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset. A sixth group tests the data-slot guard. The testbench numbers the ring's symbols as the ingress does, and once a second pass of codeword 60 (45 steps over slots 15, 0 and 1) has issued its first soft-store read, it marks slot 0 under write with a new number. The pass issues exactly its 15 ring reads of slot 15 and none of slot 0 or 1, its lanes of the first 15 steps match the model bit for bit, the 30 lanes of the later steps carry ``rewritten`` with every other field as the model gives it, and its done report follows. A pass whose start slot's record has been replaced by a newer symbol is not tested.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
 ``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream and between the last write and the flip (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
 ``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and a write offered in a read cycle that waits one cycle and is not lost. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (two reads hold back the third and fourth write, both find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).
