@@ -387,13 +387,14 @@ module bnc_chest_lane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       align_valid_r <= '0;
+      align_first_r <= '0;
     end else begin
       align_valid_r <= {align_valid_r[BRIDGE_LATENCY-2:0], stream_valid};
+      align_first_r <= {align_first_r[BRIDGE_LATENCY-2:0], stream_start};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    align_first_r <= {align_first_r[BRIDGE_LATENCY-2:0], stream_start};
     align_bridge_r <= {align_bridge_r[BRIDGE_LATENCY-2:0], stream_bridge};
     read_select_r <= {read_select_r[READ_LATENCY-2:0], o_despread_select};
     value_r <= {
