@@ -154,15 +154,15 @@ Every codeword index has its own registers in ``bnc_cw_table``.
    * - retry
      - the codeword's first-pass LLRs were dropped and it waits for a retry
 
-Allocation sets the state to SOFT_NONE and keeps the version bit. A publish report with ``flipped`` = 1 sets SOFT_PUBLISHED and its version in one update, unless the codeword is aborted or its job's stop notice is sent in the same cycle. The stop notice of a job (abort, watchdog or input error, one job per cycle on ``o_abort_job``) sets every codeword of the job to SOFT_ABORTED in that cycle.
+Allocation sets the state to SOFT_NONE and keeps the version bit. A publish report with ``flipped`` = 1 sets SOFT_PUBLISHED and its version in one update, unless the codeword's job is stopping. A job is stopping from the cycle in which its outcome is decided by abort, watchdog or input error (the job table's ``o_stopping``, combinational in that cycle and registered as the end kind after it), and from the next cycle every codeword of the job is SOFT_ABORTED. A report in the decision cycle or later therefore counts as not flipped, for the codeword's state and for the end of its pass. The stop notice of the job (one job per cycle on ``o_abort_job``) comes at least two cycles after the decision and is meant for rate recovery and the decoders.
 
 A pass is in flight from its grant, or from the first-pass report, until its result arrives with ``extrinsic_sent`` = 0, or until both its result and its publish report have arrived, in either order or together. At its end the codeword becomes waiting when its CRC has not passed, the pass was flipped, pass + 1 is below MAX_PASSES and its job is open for extra passes. Otherwise the codeword is final. A first-pass report with ``dropped`` set makes the codeword wait for a retry, and a retry whose LLRs are dropped again waits again. An extra pass whose LLRs are dropped ends the codeword with its previous outcome and counts in DROP_COUNT.
 
 A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
 
-``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. A choice whose codeword was closed meanwhile is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
+``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The commit step waits while the user's room or the catch-up charge is settling (at most four cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
 
-Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. A job's n enters n_max two cycles after its admission, when ``pages_r`` has followed the job table, because the slot can still show a former job's n before then. Room is registered, so it follows n_max one cycle later. A decision in those three cycles is judged with the user's former n_max. The estimate never falls below the pages rate recovery holds, because pages are freed before the result. An assertion checks that every live job's n is within its user's n_max once admission has settled.
+Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. A job's n enters n_max two cycles after its admission, when ``pages_r`` has followed the job table, because the slot can still show a former job's n before then. Room is registered, so it follows n_max one cycle later. For those three cycles the user's room is held low, and ``o_settling`` of the user tells ``bnc_pass_select`` to hold a choice in its commit step rather than judge it. The estimate never falls below the pages rate recovery holds, because pages are freed before the result. Assertions check that every live job's n is within its user's n_max once admission has settled, and that every commit meets the room rule recomputed from the job table's own columns and modulation.
 
 Deficit round robin
 ~~~~~~~~~~~~~~~~~~~
@@ -174,7 +174,11 @@ A user's weight is the PASS_WEIGHT of its most recently admitted job.
 Release and slot reuse
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and the 64-slot yield (128 cycles). A pass of the job is granted only while ceil(B / 2048) + 1 <= d, and a job with a larger bound is closed for further passes. A codeword of 256-QAM with E = 3072 (C = 384, B = 4864) therefore needs d >= 4. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot. The bound assumes that the sweep is never more than one symbol behind the ingress. A longer sweep backlog is not covered.
+The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and the 64-slot yield (128 cycles). A pass of the job is granted only while ceil(B / 2048) + 1 <= d, and a job with a larger bound is closed for further passes. A codeword of 256-QAM with E = 3072 (C = 384, B = 4864) therefore needs d >= 4. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot.
+
+The fixed bound covers one symbol of sweep work ahead of the pass. At a frame start the sweep trails the weights (8 cycles per subcarrier against its 2) and then sweeps the symbols that arrived meanwhile back to back with priority, so the backlog can reach several symbols. The frame table counts, per record, the data symbols received (EVENT_SYMBOL_DONE, up to the expected count) and swept, and the sweep backlog P = sum of K (received - swept) over started records whose estimate is not lost. A grant needs ceil((4 C + 3328) / 2048) + 1 + X <= d with the catch-up charge X = ceil((P - 1600) / 512) for P > 1600 and 0 otherwise. The detection then ends within 4 C + 3328 + 2 E cycles of the grant, where E = 2 (P - 1600) is the backlog's sweep time beyond one full-band symbol: the symbol in progress and the yield hold the pass for at most 3328 cycles, a backlog of E cycles is cleared within 2 E because new symbols bring less than half the detector's time, and the pass's own 2 C cycles of steps take at most 4 C cycles after that. X is ceil(2 E / 2048), so the slots that remain cover the whole time.
+
+Only the fixed part closes a job. X is charged while the backlog lasts, so a job that fits without it stays open, its waiting codewords drop out of the eligible set (the per-job fit is applied to every codeword through its job) and they return when the backlog shrinks. X is formed in four register stages: the record counts, K times each record's backlog, four partial sums and the charge. A data symbol reaches X four cycles after its event, and the commit step waits for those cycles, so no grant uses a charge without the newest symbol. Sweep reports only lower X, so a charge that lags them is conservative. An assertion checks at every commit that the job fits with a charge recomputed from the frame records of the previous cycle and that no data symbol arrived in the four cycles before.
 
 A record's slot or weight region is reused only after its jobs have completed, and a job completes only after every granted pass of it, started or not, has its ``i_pass_done``. Codeword indices are freed when the record leaves, so only after every job of the frame has completed.
 

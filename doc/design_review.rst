@@ -72,6 +72,21 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The per-frame budget added the channel estimate and the Gram chain (2.9 T) and claimed it fit 2 T.
      - Each takes under 2 T and they overlap on different frames.
      - ``make load``: ``top_load_d1`` and ``top_load_d13`` (eight back-to-back frames at full load, no overflow, latency within 4 T).
+   * - DR-15
+     - high
+     - Quota room was judged with a user's former largest page count for three cycles after each admission, so an extra pass granted then could take the pages that the new job's first pass needs (the flooding of DR-9).
+     - The user's room is held low for the three cycles in which the new job's count enters n_max, and the grant's commit step waits for them and judges room again, so no grant is judged on unsettled room (interface specification, Pass scheduling).
+     - ``scheduler``, section on quota room around an admission: a grant offered in every cycle from two before to five after the admission of a job with a larger codeword, each judged against the rule, and the commit assertion in ``bnc_pass_control``. No top-level test yet.
+   * - DR-16
+     - high
+     - The slot-reuse bound assumed the sweep never more than one symbol behind. At a frame start it trails the weights and then catches up with priority, so a pass granted on the fixed bound can still be reading when its slot is written again.
+     - Scheduler part: a catch-up charge X = ceil((P - 1600) / 512) slots, from the sweep backlog P of received and unswept symbols, is added to the bound only while P exceeds one full-band symbol, and it defers grants without closing jobs (interface specification, Pass scheduling). The detector's write-mark guard is the second line and is specified with the detector.
+     - ``scheduler``, section on the sweep's catch-up: backlogs of zero to four symbols against passes at every slot distance, each grant against the rule, deferral without closing, and the commit assertion in ``bnc_pass_control``. No top-level test of D = 13 during catch-up yet.
+   * - DR-17
+     - medium
+     - A publish report that arrived in the cycle of the job's abort, or before the stop notice that follows it, still flipped the codeword's version, although an aborted job is never published.
+     - The outcome is defined for each order of the report and the stop cycle (interface specification, Job lifetime, abort and watchdog). The codeword table refuses every flip of a job from its stop cycle on and sets its codewords aborted from the next cycle, without waiting for the stop notice.
+     - ``scheduler``, section sweeping the abort from two cycles before to two after the publish report, with the state and version checked in every cycle, and an assertion in ``bnc_cw_table``. The top-level soft-store checker does not yet follow codeword state.
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.

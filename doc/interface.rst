@@ -665,6 +665,23 @@ Job lifetime, abort and watchdog
 
 An admitted job ends normally when every codeword is final and every write of the job has its response. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response, every pass granted to it has finished detection and every extrinsic stream of it has been reported by the remapper.
 
+The outcome of a job is decided in one cycle, its stop cycle S: the second cycle after the handshake of the JOB_ABORT write (the cycle in which the abort reaches the scheduler), the cycle in which the watchdog comparison finds the limit passed, or the cycle in which the frame's cut or lost channel estimate is reported. From cycle S + 1 every codeword of the job reads as aborted (SOFT_ABORTED), so other users' passes take its layers as zero prior. The remapper reports the end of each extrinsic stream to the scheduler (the publish report), and a report that asks for a flip sets the codeword's published version in the next cycle. The order of that report and the stop cycle decides whether a pass of the job is published.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Publish report in cycle P
+     - Outcome
+   * - P < S
+     - the version flips, the codeword reads as published with the new version from P + 1 to S and as aborted from S + 1
+   * - P = S
+     - no flip, the version bit keeps its value and the codeword reads as aborted from S + 1
+   * - P > S
+     - no flip, as for P = S
+
+In every order the report still ends the pass, and the codeword is final. An aborted job is therefore never published in or after its stop cycle, and no soft-store read that looks up the codeword's state after cycle S returns anything but zero prior for its layers.
+
 A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, when its job is closed for further passes (weight 0, the frame's release due, the job ended) and no pass of it is in flight, or when an extra pass of it was dropped. A job that ends normally completes when all its codewords are final. The release of a frame becomes due when a later frame needs one of its data-symbol ring slots or its weight-ring region (see Pass scheduling). From then on no pass of the frame is granted, and a pass still in flight writes its data and HARQ output but publishes no soft symbols. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
 
 Code table
@@ -774,6 +791,12 @@ Requests that meet
      - a job handed to the job table no later than the cycle in which the frame start takes the armed configuration belongs to that frame, and a later one completes as LATE
    * - abort after the outcome was decided
      - no effect on the job, ERR_STATUS.ABORT_MISS set
+   * - abort, watchdog or lost frame and the publish report of the job's pass
+     - a report before the stop cycle publishes, a report in the stop cycle or later does not (Job lifetime, abort and watchdog)
+   * - job admission and a grant of a pass of the same user
+     - the grant is judged with the new job's pages only from the fourth cycle after the admission, and the user has no quota room in the three cycles before that (Pass scheduling)
+   * - data symbol received and a grant of a pass
+     - no pass is granted in the four cycles after a data symbol is received, while the sweep's catch-up charge takes it in (Pass scheduling)
    * - HARQ read against an outstanding HARQ write-back to an overlapping range
      - the read waits until every response of the write has arrived
    * - two jobs naming one output or HARQ buffer
@@ -871,8 +894,14 @@ A codeword whose first-pass LLRs were dropped for lack of quota is retried as a 
 
 Further passes (interference-cancellation passes) are shared among users by deficit round robin. Each decision visits users in ascending cyclic order, starting after the user granted last, until one is granted. A visit of a user with an eligible codeword adds the user's weight to its deficit and grants one pass when the deficit reaches 16, deducting 16. A visit of a user without an eligible codeword sets its deficit to zero. A user's weight is the PASS_WEIGHT of its most recently admitted job, and a user with weight 0 is never granted. No decision is made while no eligible user has a nonzero weight, and none is made while a pass cannot be issued, so deficits do not grow then. Deficits and the position start at zero after reset.
 
-A codeword is eligible when its previous pass has been published (the remapper flipped its version), no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES, its job is running and its frame's release is not due. A user takes part in a decision only when it has an eligible codeword and quota room. Among a user's eligible codewords the oldest (first allocated) is taken. A per-codeword pass is granted only while fewer than two per-codeword passes (one per decoder) are granted and without a decode command.
+A codeword is eligible when its previous pass has been published (the remapper flipped its version), no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES, its job is running, its frame's release is not due and its job fits the slot rule below with the current catch-up charge. A user takes part in a decision only when it has an eligible codeword and quota room. Among a user's eligible codewords the oldest (first allocated) is taken. A per-codeword pass is granted only while fewer than two per-codeword passes (one per decoder) are granted and without a decode command.
 
 Quota room is judged from pages the block can account for. A codeword of a job takes n = ceil(Qm ceil(C / 16) / 32) pages. A user's pages count n for every first-pass codeword that has been reported and has no decode result yet, and for every per-codeword pass that has been granted and has neither a decode result nor a dropped report. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's jobs from their admission until their frame is released. A user whose QUOTA equals n is therefore granted a pass only while its count is zero and none of its frames is being swept.
 
+Room is judged on settled state. A grant made in cycle c (the pass is first offered to the detector in cycle c + 1) uses the page count after the events of cycle c - 2 and an n_max that includes every job of the user admitted before cycle c. A job admitted in cycle a enters n_max in cycle a + 3, and the user has no quota room in cycles a + 1 to a + 3, so no pass of the user is granted in those cycles, and a choice of the round robin for the user that reaches its grant in one of them waits until cycle a + 4 and is judged there. A grant in the admission cycle itself is ordered before the admission.
+
 The release of a frame becomes due when a later frame needs its weight region or one of its data slots. The weight ring is needed when the frames whose channel estimate was stored take more than its 3200 entries together, and the oldest frame is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
+
+The fixed bound allows for one full-band symbol of sweep work waiting ahead of the pass. At each frame start the sweep first trails the weights and then sweeps the data symbols that arrived meanwhile back to back, with priority over passes, so for a while more sweep work waits than one symbol. That work is charged to every grant while it waits, and only then. The sweep backlog P is the sum, over started frames whose channel estimate has not been lost, of K times the number of the frame's data symbols that have been received (written to the data-symbol ring, up to the frame's number of data symbols or the count of a cut) and not yet swept. The catch-up charge is X = ceil((P - 1600) / 512) slots when P exceeds 1600, and 0 otherwise, which is twice the backlog's sweep time beyond one full-band symbol (2 x 2 (P - 1600) cycles) in 2048-cycle slots. A pass is granted only when ceil((4 C + 3328) / 2048) + 1 + X slots remain. A codeword whose passes do not fit only because of X is not made final. It takes no part in the round robin (and a retry is not chosen) until the backlog has shrunk enough. The charge takes a received data symbol into account four cycles after its arrival, and no pass is granted in those four cycles. A choice whose grant falls in them waits and is judged in the fifth cycle.
+
+In steady state the sweep of a data symbol (2K cycles) ends before the next one arrives, so P stays at most 1600 and X is 0, and passes are granted with the fixed bound alone. While a frame's sweep catches up with, for example, three full-band symbols waiting (P = 4800), X is 7, and a codeword of 256-QAM with E = 3072 (C = 384) is granted only while 11 slots remain. A pass granted under this rule ends its detection before the first write to its frame's first slot (the bound is derived in the control section), so the detector's check of the slot's write mark never drops a pass in legal operation.
