@@ -29,8 +29,7 @@ module bnc_cw_table
     input  job_t                                   i_close_job,
     input  logic                                   i_close_extra,
     input  logic                                   i_close_retry,
-    input  logic                                   i_abort_valid,
-    input  job_t                                   i_abort_job,
+    input  logic           [    NUM_JOBS-1:0]      i_stopping,
     output logic           [             1:0]      o_end_valid,
     output job_t           [             1:0]      o_end_job,
     output logic           [             1:0]      o_end_final,
@@ -67,12 +66,16 @@ module bnc_cw_table
   logic result_crc;
   logic result_published;
   logic result_park;
+  logic publish_flip;
   logic publish_park;
   job_t result_job;
   job_t publish_job;
 
   assign result_job = job_r[index_t'(i_result.cw)];
   assign publish_job = job_r[index_t'(i_publish.cw)];
+
+  // A report in the cycle its job stops, or later, is taken as not flipped.
+  assign publish_flip = i_publish.flipped && !i_stopping[publish_job];
 
   // A pass with extrinsic output ends when both its result and its publish
   // report have arrived, in either order or together.
@@ -84,11 +87,11 @@ module bnc_cw_table
 
   assign result_crc = crc_r[index_t'(i_result.cw)] || (i_result.crc_ok && !i_result.dropped);
   assign result_published = i_result.extrinsic_sent &&
-      ((i_publish_valid && i_publish.cw == i_result.cw) ? i_publish.flipped :
+      ((i_publish_valid && i_publish.cw == i_result.cw) ? publish_flip :
       flipped_r[index_t'(i_result.cw)]);
   assign result_park = !result_crc && result_published && !i_extra_closed[result_job] &&
       pass_r[index_t'(i_result.cw)] + 1'b1 < i_max_passes[result_job] && pass_r[index_t'(i_result.cw)] != '1;
-  assign publish_park = !crc_r[index_t'(i_publish.cw)] && i_publish.flipped &&
+  assign publish_park = !crc_r[index_t'(i_publish.cw)] && publish_flip &&
       !i_extra_closed[publish_job] &&
       pass_r[index_t'(i_publish.cw)] + 1'b1 < i_max_passes[publish_job] && pass_r[index_t'(i_publish.cw)] != '1;
 
@@ -101,10 +104,10 @@ module bnc_cw_table
   end
 
   // one process per entry keeps elaboration of the 512-entry table fast
-  logic [CODEWORDS-1:0] abort_now;
+  logic [CODEWORDS-1:0] stop_now;
 
   for (genvar cw = 0; cw < CODEWORDS; cw++) begin : g_entry
-    assign abort_now[cw] = i_abort_valid && job_r[cw] == i_abort_job;
+    assign stop_now[cw] = i_stopping[job_r[cw]];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -175,8 +178,8 @@ module bnc_cw_table
           end
           if (i_publish_valid && index_t'(i_publish.cw) == index_t'(cw)) begin
             publish_seen_r[cw] <= 1'b1;
-            flipped_r[cw] <= i_publish.flipped;
-            if (i_publish.flipped && state_r[cw] != SOFT_ABORTED && !abort_now[cw]) begin
+            flipped_r[cw] <= i_publish.flipped && !stop_now[cw];
+            if (i_publish.flipped && state_r[cw] != SOFT_ABORTED && !stop_now[cw]) begin
               state_r[cw]   <= SOFT_PUBLISHED;
               version_r[cw] <= i_publish.version;
             end
@@ -196,7 +199,7 @@ module bnc_cw_table
             end
           end
 
-          if (abort_now[cw]) begin
+          if (stop_now[cw]) begin
             state_r[cw] <= SOFT_ABORTED;
           end
         end
@@ -246,5 +249,26 @@ module bnc_cw_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry_r & in_flight_r) == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (retry_r & wait_extra_r) == '0);
+
+  // a stopping job's report never publishes, and its codeword is aborted from the next cycle
+  logic stopped_report_r;
+  index_t stopped_index_r;
+  logic stopped_version_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stopped_report_r <= 1'b0;
+      stopped_index_r <= '0;
+      stopped_version_r <= 1'b0;
+    end else begin
+      stopped_report_r <= i_publish_valid && i_stopping[publish_job];
+      stopped_index_r <= index_t'(i_publish.cw);
+      stopped_version_r <= version_r[index_t'(i_publish.cw)];
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stopped_report_r |-> state_r[stopped_index_r] == SOFT_ABORTED &&
+      version_r[stopped_index_r] == stopped_version_r);
 
 endmodule

@@ -36,11 +36,18 @@ module bnc_frame_table
     output logic         [     RECORDS-1:0]              o_release_due,
     output logic         [     RECORDS-1:0]              o_swept,
     output logic         [     RECORDS-1:0]              o_slot_reused,
+    output logic         [     SLOTS_W-1:0]              o_catchup,
+    output logic                                         o_catchup_settling,
     output logic                                         o_full
 );
 
   localparam int COUNT_W = $clog2(RECORDS + 1);
   localparam int SPAN_W = 18;
+  localparam int WORK_W = SC_W + SYMBOL_W;
+  localparam int BACKLOG_W = WORK_W + $clog2(RECORDS);
+  localparam int CATCHUP_FREE = 1600;
+  localparam int CATCHUP_STEP_W = 9;
+  localparam int HALF = RECORDS / 2;
 
   typedef logic [RECORD_W-1:0] record_t;
 
@@ -53,6 +60,7 @@ module bnc_frame_table
     logic                input_error;
     logic [SYMBOL_W-1:0] expected;
     logic [SYMBOL_W-1:0] swept;
+    logic [SYMBOL_W-1:0] received;
     logic [CW_W:0]       cw_total;
     logic [15:0]         overflow;
     sc_t                 num_sc;
@@ -92,6 +100,13 @@ module bnc_frame_table
   sc_t chan_sc;
   logic [RING_W+1:0] weight_total_r;
   logic weight_short_r;
+
+  // sweep backlog and catch-up charge
+  logic [RECORDS-1:0][WORK_W-1:0] work_r;
+  logic [1:0][BACKLOG_W-1:0] half_r;
+  logic [BACKLOG_W-1:0] backlog;
+  logic [SLOTS_W-1:0] catchup_r;
+  logic [2:0] symbol_d_r;
 
   // deadline pipeline
   logic span_valid_r;
@@ -258,6 +273,9 @@ module bnc_frame_table
           records_r[index].overflow <= overflow_sum[16] ? '1 : overflow_sum[15:0];
           records_r[index].input_error <= 1'b1;
         end
+        if (event_hit[index] && data_event && records_r[index].received != '1) begin
+          records_r[index].received <= records_r[index].received + 1'b1;
+        end
         if (event_hit[index] && data_event && !records_r[index].has_slot) begin
           records_r[index].has_slot   <= 1'b1;
           records_r[index].first_slot <= i_event.slot - slot_t'(i_event.symbol) + 1'b1;
@@ -301,6 +319,61 @@ module bnc_frame_table
       count_r <= count_r + COUNT_W'(admit_new || start_new) - COUNT_W'(retire);
     end
   end
+
+  // Sweep work waiting, in subcarrier symbols: K for every received data
+  // symbol not yet swept, then two halves and the charge in slots.
+  function automatic logic [WORK_W-1:0] symbol_work(
+      logic [SYMBOL_W-1:0] received, logic [SYMBOL_W-1:0] expected, logic [SYMBOL_W-1:0] swept,
+      sc_t num_sc);
+    logic [SYMBOL_W-1:0] arrived;
+    logic [SYMBOL_W-1:0] waiting;
+    logic [WORK_W-1:0] work;
+    arrived = received > expected ? expected : received;
+    waiting = arrived > swept ? arrived - swept : '0;
+    work = '0;
+    for (int bit_index = 0; bit_index < SYMBOL_W; bit_index++) begin
+      if (waiting[bit_index]) begin
+        work = work + (WORK_W'(num_sc) << bit_index);
+      end
+    end
+    return work;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      work_r <= '0;
+      half_r <= '0;
+      catchup_r <= '0;
+      symbol_d_r <= '0;
+    end else begin
+      for (int index = 0; index < RECORDS; index++) begin
+        work_r[index] <= (valid_r[index] && records_r[index].started && !records_r[index].lost) ?
+            symbol_work(records_r[index].received, records_r[index].expected,
+            records_r[index].swept, records_r[index].num_sc) : '0;
+      end
+      for (int half = 0; half < 2; half++) begin
+        logic [BACKLOG_W-1:0] sum;
+        sum = '0;
+        for (int index = 0; index < HALF; index++) begin
+          sum = sum + BACKLOG_W'(work_r[half*HALF+index]);
+        end
+        half_r[half] <= sum;
+      end
+      if (backlog > BACKLOG_W'(CATCHUP_FREE)) begin
+        logic [BACKLOG_W-1:0] slots;
+        slots = (backlog - BACKLOG_W'(CATCHUP_FREE) + BACKLOG_W'(2 ** CATCHUP_STEP_W - 1)) >>
+            CATCHUP_STEP_W;
+        catchup_r <= slots > BACKLOG_W'(2 ** SLOTS_W - 1) ? '1 : SLOTS_W'(slots);
+      end else begin
+        catchup_r <= '0;
+      end
+      symbol_d_r <= {symbol_d_r[1:0], data_event};
+    end
+  end
+
+  assign backlog = half_r[0] + half_r[1];
+  assign o_catchup = catchup_r;
+  assign o_catchup_settling = symbol_d_r != '0;
 
   // deadline, end of the last data symbol plus the latency budget
   always_comb begin
@@ -369,6 +442,28 @@ module bnc_frame_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chan_frame.valid |-> chan_hit != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(event_hit));
+
+  // the charge never falls below the backlog of the records as they stand, once settled
+  logic [BACKLOG_W-1:0] backlog_now;
+  logic [SLOTS_W-1:0] catchup_now;
+
+  always_comb begin
+    logic [BACKLOG_W-1:0] slots;
+    backlog_now = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (valid_r[index] && records_r[index].started && !records_r[index].lost) begin
+        backlog_now = backlog_now + BACKLOG_W'(symbol_work(
+            records_r[index].received, records_r[index].expected,
+            records_r[index].swept, records_r[index].num_sc));
+      end
+    end
+    slots = backlog_now > BACKLOG_W'(CATCHUP_FREE) ? (backlog_now - BACKLOG_W'(CATCHUP_FREE) +
+        BACKLOG_W'(2 ** CATCHUP_STEP_W - 1)) >> CATCHUP_STEP_W : '0;
+    catchup_now = slots > BACKLOG_W'(2 ** SLOTS_W - 1) ? '1 : SLOTS_W'(slots);
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_catchup_settling |-> catchup_r >= catchup_now);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (symbol_event || cut_event) |-> event_hit != '0);

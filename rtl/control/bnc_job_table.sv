@@ -38,6 +38,7 @@ module bnc_job_table
     output logic [NUM_JOBS-1:0] o_valid,
     output phase_e [NUM_JOBS-1:0] o_phase,
     output end_kind_e [NUM_JOBS-1:0] o_end_kind,
+    output logic [NUM_JOBS-1:0] o_stopping,
     output logic [NUM_JOBS-1:0][RECORD_W-1:0] o_record,
     output logic [NUM_JOBS-1:0][15:0] o_tag,
     output user_t [NUM_JOBS-1:0] o_user,
@@ -326,6 +327,13 @@ module bnc_job_table
   assign o_time = time_r;
   assign o_deadline = deadline_r;
   assign o_deadline_valid = deadline_valid_r;
+  // outcome decided by abort, watchdog or input error, from the deciding cycle on
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      o_stopping[job] = notify_set[job] || end_kind_r[job] != END_NONE;
+    end
+  end
+
   assign o_abort_job_valid = abort_job_valid_r;
   assign o_abort_job = abort_job_r;
 

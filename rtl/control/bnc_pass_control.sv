@@ -24,6 +24,9 @@ module bnc_pass_control
     input  logic           [    NUM_JOBS-1:0]                   i_release_due,
     input  logic           [    NUM_JOBS-1:0][     SLOTS_W-1:0] i_slots_left,
     input  logic           [    NUM_JOBS-1:0]                   i_sweeping,
+    input  logic           [    NUM_JOBS-1:0]                   i_stopping,
+    input  logic           [     SLOTS_W-1:0]                   i_catchup,
+    input  logic                                                i_catchup_settling,
     input  cw_t                                                 i_oldest,
     input  user_cfg_t      [   NUM_USERS-1:0]                   i_users,
     input  logic                                                i_notice_valid,
@@ -104,6 +107,7 @@ module bnc_pass_control
   logic [NUM_JOBS-1:0] extra_open;
   logic [NUM_JOBS-1:0] retry_open;
   logic [NUM_JOBS-1:0] retry_candidate;
+  logic [NUM_JOBS-1:0] fits;
 
   // per-user state
   logic [NUM_USERS-1:0][3:0] weight_r;
@@ -118,6 +122,9 @@ module bnc_pass_control
   held_t [NUM_USERS-1:0] user_held_next;
   logic [1:0] admit_d_r;
   job_t [1:0] admit_slot_d_r;
+  user_t [1:0] admit_user_d_r;
+  logic [NUM_USERS-1:0] settling;
+  logic [NUM_USERS-1:0] settling_r;
   logic [NUM_JOBS-1:0] counting;
   logic [NUM_JOBS-1:0] pending_add;
   logic [NUM_JOBS-1:0] pending_sub;
@@ -156,7 +163,8 @@ module bnc_pass_control
   assign extra_dropped = i_extra_ready && i_cw_ready.dropped && ready_pass != '0;
   assign pass_reported = i_extra_ready && !i_cw_ready.dropped;
 
-  // closing a job for further passes is sticky
+  // Closing a job for further passes is sticky and uses the fixed bound alone.
+  // The catch-up charge only holds grants back while the sweep is behind.
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       logic started;
@@ -164,13 +172,15 @@ module bnc_pass_control
       logic quota_short;
       started = i_valid[job] && !i_wait[job];
       slot_short = needed_r[job] > i_slots_left[job];
+      fits[job] = (SLOTS_W + 1)'(needed_r[job]) + (SLOTS_W + 1)'(i_catchup) <=
+          (SLOTS_W + 1)'(i_slots_left[job]);
       quota_short = !i_users[i_user[job]].enable ||
           held_t'(pages_r[job]) > held_t'(i_users[i_user[job]].quota);
       retry_close[job] = started && (!i_run[job] || i_release_due[job] || slot_short || quota_short);
       extra_close[job] = retry_close[job] ||
           (started && (weight_r[i_user[job]] == '0 || max_r[job] <= 4'd1));
-      extra_open[job] = !extra_closed_r[job] && !extra_close[job];
-      retry_open[job] = !retry_closed_r[job] && !retry_close[job];
+      extra_open[job] = !extra_closed_r[job] && !extra_close[job] && fits[job];
+      retry_open[job] = !retry_closed_r[job] && !retry_close[job] && fits[job];
       retry_candidate[job] = retry_r[job] != '0 && retry_open[job] && i_deadline_valid[job] &&
           room_r[i_user[job]];
     end
@@ -387,9 +397,13 @@ module bnc_pass_control
       room_r <= '0;
       admit_d_r <= '0;
       admit_slot_d_r <= '0;
+      admit_user_d_r <= '0;
+      settling_r <= '0;
     end else begin
       admit_d_r <= {admit_d_r[0], i_admit};
       admit_slot_d_r <= {admit_slot_d_r[0], i_admit_slot};
+      admit_user_d_r <= {admit_user_d_r[0], i_admit_user};
+      settling_r <= settling;
       user_held_r <= user_held_next;
       for (int user = 0; user < NUM_USERS; user++) begin
         held_t reserve;
@@ -410,8 +424,18 @@ module bnc_pass_control
 
         reserve = user_sweeping[user] ? held_t'({user_pages_r[user], 1'b0}) : '0;
         need = user_held_r[user] + reserve + held_t'(user_pages_r[user]);
-        room_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota);
+        room_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota) &&
+            !settling[user];
       end
+    end
+  end
+
+  // A user's room is held low until an admitted job's pages are in n_max.
+  always_comb begin
+    for (int user = 0; user < NUM_USERS; user++) begin
+      settling[user] = (i_admit && i_admit_user == user_t'(user)) ||
+          (admit_d_r[0] && admit_user_d_r[0] == user_t'(user)) ||
+          (admit_d_r[1] && admit_user_d_r[1] == user_t'(user));
     end
   end
 
@@ -471,8 +495,7 @@ module bnc_pass_control
       .i_close_job    (close_job),
       .i_close_extra  (close_extra),
       .i_close_retry  (close_retry),
-      .i_abort_valid  (i_notice_valid),
-      .i_abort_job    (i_notice_job),
+      .i_stopping     (i_stopping),
       .o_end_valid    (end_valid),
       .o_end_job      (end_job),
       .o_end_final    (end_final),
@@ -495,6 +518,8 @@ module bnc_pass_control
       .i_cw_job         (cw_job),
       .i_oldest         (i_oldest),
       .i_user_room      (room_r),
+      .i_user_settling  (settling_r),
+      .i_settling       (i_catchup_settling),
       .i_user_weight    (weight_r),
       .i_retry_candidate(retry_candidate),
       .i_deadline       (i_deadline),
@@ -545,6 +570,36 @@ module bnc_pass_control
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pending_total_r <= (OPEN_W + 1)'(NUM_ENGINES));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit |-> fits[commit_job] && !i_catchup_settling);
+
+  // quota room of every commit, recomputed from the job table of the cycle before
+  logic [NUM_USERS-1:0] room_check_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      room_check_r <= '0;
+    end else begin
+      for (int user = 0; user < NUM_USERS; user++) begin
+        logic [PAGES_W-1:0] largest;
+        held_t need;
+        largest = '0;
+        for (int job = 0; job < NUM_JOBS; job++) begin
+          if (i_valid[job] && i_user[job] == user_t'(user) &&
+              codeword_pages(i_columns[job], i_modulation[job]) > largest) begin
+            largest = codeword_pages(i_columns[job], i_modulation[job]);
+          end
+        end
+        need = user_held_r[user] + held_t'(largest) +
+            (user_sweeping[user] ? held_t'({largest, 1'b0}) : '0);
+        room_check_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota);
+      end
+    end
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit |-> room_check_r[i_user[commit_job]] && !settling_r[i_user[commit_job]]);
 
   // every live job's codeword counts in its user's n_max once admission has settled
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_pages_checks

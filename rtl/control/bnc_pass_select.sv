@@ -11,6 +11,8 @@ module bnc_pass_select
     input  job_t      [CODEWORDS-1:0]      i_cw_job,
     input  cw_t                            i_oldest,
     input  logic      [NUM_USERS-1:0]      i_user_room,
+    input  logic      [NUM_USERS-1:0]      i_user_settling,
+    input  logic                           i_settling,
     input  logic      [NUM_USERS-1:0][3:0] i_user_weight,
     input  logic      [ NUM_JOBS-1:0]      i_retry_candidate,
     input  cycle_t    [ NUM_JOBS-1:0]      i_deadline,
@@ -77,16 +79,26 @@ module bnc_pass_select
   logic found_r;
   cw_t found_cw_r;
   index_t found_index;
+  logic commit_hold;
   logic commit_ok;
   logic pass_valid_r;
   pass_cmd_t pass_r;
+
+  // waiting codewords of jobs that are open and fit the slot rule now
+  logic [CODEWORDS-1:0] open_wait;
+
+  always_comb begin
+    for (int cw = 0; cw < CODEWORDS; cw++) begin
+      open_wait[cw] = i_wait_extra[cw] && i_extra_open[i_cw_job[cw]];
+    end
+  end
 
   for (genvar user = 0; user < NUM_USERS; user++) begin : g_user_eligible
     logic [CODEWORDS-1:0] waiting;
 
     always_comb begin
       for (int cw = 0; cw < CODEWORDS; cw++) begin
-        waiting[cw] = i_wait_extra[cw] && i_cw_user[cw] == user_t'(user);
+        waiting[cw] = open_wait[cw] && i_cw_user[cw] == user_t'(user);
       end
     end
 
@@ -133,7 +145,7 @@ module bnc_pass_select
   always_comb begin
     for (int cw = 0; cw < CODEWORDS; cw++) begin
       match[cw] = retry_mode_r ? i_retry[cw] && i_cw_job[cw] == target_job_r :
-          i_wait_extra[cw] && i_cw_user[cw] == target_user_r;
+          open_wait[cw] && i_cw_user[cw] == target_user_r;
       match_high[cw] = match[cw] && cw_t'(cw) >= i_oldest;
     end
   end
@@ -183,8 +195,13 @@ module bnc_pass_select
   assign found_index = index_t'(found_cw_r);
 
   // The codeword is checked again, because its job can have closed or the
-  // codeword been granted while the choice was made.
-  assign commit_ok = state_r == SELECT_COMMIT && found_r && i_engine_room &&
+  // codeword been granted while the choice was made. The check waits while
+  // the user's room or the catch-up charge has not yet taken in an admission
+  // or a data symbol.
+  assign commit_hold = state_r == SELECT_COMMIT && found_r &&
+      (i_settling || i_user_settling[i_cw_user[found_index]]);
+  assign commit_ok = state_r == SELECT_COMMIT && found_r && !commit_hold && i_engine_room &&
+      i_user_room[i_cw_user[found_index]] &&
       (retry_mode_r ? i_retry[found_index] && i_retry_open[i_cw_job[found_index]] :
       i_wait_extra[found_index] && i_extra_open[i_cw_job[found_index]]);
 
@@ -217,7 +234,9 @@ module bnc_pass_select
         SELECT_FIND: state_r <= SELECT_PICK;
         SELECT_PICK: state_r <= SELECT_COMMIT;
         SELECT_COMMIT: begin
-          state_r <= SELECT_IDLE;
+          if (!commit_hold) begin
+            state_r <= SELECT_IDLE;
+          end
           if (commit_ok) begin
             pass_valid_r <= 1'b1;
             pass_r.cw <= found_cw_r;
@@ -252,5 +271,9 @@ module bnc_pass_select
       state_r == SELECT_DECIDE |-> drr_busy || drr_done);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_ok |-> !pass_valid_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_ok |-> !i_settling && !i_user_settling[i_cw_user[found_index]] &&
+      i_user_room[i_cw_user[found_index]]);
 
 endmodule

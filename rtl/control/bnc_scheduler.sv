@@ -115,6 +115,9 @@ module bnc_scheduler
   logic [RECORDS-1:0] record_release_due;
   logic [RECORDS-1:0] record_swept;
   logic [RECORDS-1:0] record_slot_reused;
+  logic [SLOTS_W-1:0] catchup;
+  logic catchup_settling;
+  logic [NUM_JOBS-1:0] job_stopping;
 
   // passes per codeword
   logic [NUM_JOBS-1:0] job_wait;
@@ -263,6 +266,8 @@ module bnc_scheduler
       .o_release_due     (record_release_due),
       .o_swept           (record_swept),
       .o_slot_reused     (record_slot_reused),
+      .o_catchup         (catchup),
+      .o_catchup_settling(catchup_settling),
       .o_full            (records_full)
   );
 
@@ -337,6 +342,7 @@ module bnc_scheduler
       .o_valid             (valid_r),
       .o_phase             (phase_r),
       .o_end_kind          (end_kind_r),
+      .o_stopping          (job_stopping),
       .o_record            (record_r),
       .o_tag               (tag_r),
       .o_user              (user_r),
@@ -501,6 +507,9 @@ module bnc_scheduler
       .i_release_due    (job_release_due),
       .i_slots_left     (job_slots_left),
       .i_sweeping       (job_sweeping),
+      .i_stopping       (job_stopping),
+      .i_catchup        (catchup),
+      .i_catchup_settling(catchup_settling),
       .i_oldest         (oldest_cw),
       .i_users          (i_users),
       .i_notice_valid   (abort_job_valid_r),
