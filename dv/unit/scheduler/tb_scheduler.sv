@@ -53,6 +53,7 @@ module tb_scheduler;
     cycle_t          release_cycle;
     cycle_t          notice_cycle;
     int              pass_open;
+    bit              flushed;
   } job_model_t;
 
   // codeword state as seen at the ports
@@ -98,6 +99,10 @@ module tb_scheduler;
     bit        swept;
     bit        released;
     int        overflow;
+    int        num_sc;
+    int        first_slot;
+    bit        has_slot;
+    bit        flushed;
   } frame_model_t;
 
   typedef struct {
@@ -172,6 +177,8 @@ module tb_scheduler;
   job_model_t model[MAX_JOBS];
   int job_count;
   frame_model_t frames[MAX_FRAMES];
+  cycle_t symbol_cycles[MAX_FRAMES][$];
+  cycle_t sweep_cycles[MAX_FRAMES][$];
   int frame_count;
   int slot_job[NUM_JOBS];
   int offer_queue[$];
@@ -210,6 +217,7 @@ module tb_scheduler;
   bit drr_pending;
   int drr_expected;
   int ring_slot;
+  cycle_t last_symbol_cycle;
   int publishes;
   logic pass_done_valid;
   pass_cmd_t pass_done;
@@ -343,7 +351,10 @@ module tb_scheduler;
     return word;
   endfunction
 
-  // host side, one offer at a time with random gaps
+  // host side, one offer at a time with random gaps, or held for an offer in a set cycle
+  bit offer_hold;
+  cycle_t offer_at;
+
   always @(posedge clk) begin
     if (!rst_n || !env_on) begin
       job_valid <= 1'b0;
@@ -355,10 +366,12 @@ module tb_scheduler;
         if (!model[index].immediate) begin
           model[index].admitted = 1;
           model[index].admit_cycle = cycle;
+          if (offer_at != 0) room_race_admit = cycle;
           user_weight[model[index].user] = model[index].weight;
         end
         job_valid <= 1'b0;
-      end else if (!job_valid && offer_queue.size() != 0 && chance(40)) begin
+      end else if (!job_valid && offer_queue.size() != 0 &&
+                   (offer_at != 0 ? cycle + 1'b1 == offer_at : !offer_hold && chance(40))) begin
         job_valid <= 1'b1;
         job <= job_word(offer_queue[0]);
       end
@@ -438,6 +451,7 @@ module tb_scheduler;
     frame_event.cfg.fft_size <= frames[frame].fft_size;
     frame_event.cfg.cp_len <= 10'(frames[frame].cp_len);
     frame_event.cfg.num_symbols <= SYMBOL_W'(frames[frame].symbols);
+    frame_event.cfg.num_sc <= sc_t'(frames[frame].num_sc);
     frame_event.symbol <= SYMBOL_W'(symbol);
     frame_event.overflow_count <= 16'(overflow);
     @(posedge clk);
@@ -479,6 +493,7 @@ module tb_scheduler;
     frame_event.cfg.fft_size <= frames[frame].fft_size;
     frame_event.cfg.cp_len <= 10'(frames[frame].cp_len);
     frame_event.cfg.num_symbols <= SYMBOL_W'(frames[frame].symbols);
+    frame_event.cfg.num_sc <= sc_t'(frames[frame].num_sc);
     frame_event.symbol <= SYMBOL_W'(symbol);
     frame_event.slot <= slot_t'(ring_slot);
     frame_event.overflow_count <= 16'(overflow);
@@ -504,16 +519,55 @@ module tb_scheduler;
   endtask
 
   task automatic sweep_frame(input int frame);
-    for (int symbol = 0; symbol < frames[frame].symbols; symbol++) begin
-      sweep_done_valid <= 1'b1;
-      sweep_done.frame_id <= frames[frame].id;
-      sweep_done.symbol <= SYMBOL_W'(symbol);
-      @(posedge clk);
-      sweep_done_valid <= 1'b0;
-      @(posedge clk);
+    for (int symbol = sweep_cycles[frame].size(); symbol < frames[frame].symbols; symbol++) begin
+      sweep_symbol(frame);
     end
     frames[frame].swept = 1;
   endtask
+
+  task automatic sweep_symbol(input int frame);
+    sweep_done_valid <= 1'b1;
+    sweep_done.frame_id <= frames[frame].id;
+    sweep_done.symbol <= SYMBOL_W'(sweep_cycles[frame].size());
+    @(posedge clk);
+    sweep_done_valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // data symbols and sweep reports as seen at the ports, for the slot rule
+  typedef struct {
+    cycle_t when;
+    int     slot;
+  } symbol_event_t;
+
+  symbol_event_t symbol_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && frame_event.valid && frame_event.kind == EVENT_SYMBOL_DONE) begin
+      for (int frame = frame_count - 1; frame >= 0; frame--) begin
+        if (frames[frame].id == frame_event.cfg.frame_id && frames[frame].started &&
+            !frames[frame].flushed) begin
+          symbol_cycles[frame].push_back(cycle);
+          if (!frames[frame].has_slot) begin
+            frames[frame].first_slot = (int'(frame_event.slot) - int'(frame_event.symbol) + 1 +
+                                        NUM_SLOTS) % NUM_SLOTS;
+            frames[frame].has_slot = 1;
+          end
+          break;
+        end
+      end
+      symbol_log.push_back('{when: cycle, slot: int'(frame_event.slot)});
+      last_symbol_cycle = cycle;
+    end
+    if (rst_n && sweep_done_valid) begin
+      for (int frame = frame_count - 1; frame >= 0; frame--) begin
+        if (frames[frame].id == sweep_done.frame_id && frames[frame].started) begin
+          sweep_cycles[frame].push_back(cycle);
+          break;
+        end
+      end
+    end
+  end
 
   // fake rate recovery, each job's codewords in index order
   task automatic report_codewords(input int frame);
@@ -749,6 +803,9 @@ module tb_scheduler;
     done_events.push_back(event_entry);
   endtask
 
+  // a job whose publish reports are held until a directed section releases them
+  int hold_publish_job;
+
   // fake decoders, in order per engine, writes may land before or after the result
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine
     always @(posedge clk) begin
@@ -795,7 +852,8 @@ module tb_scheduler;
           result[engine].extrinsic_sent <= engine_queue[engine][0].writes_started &&
               head.cmd.publish;
           if (engine_queue[engine][0].writes_started && head.cmd.publish) begin
-            publish_events.push_back('{due: cycle + cycle_t'(draw(0, 40)) - 20, job: head.job,
+            publish_events.push_back('{due: head.job == hold_publish_job ? '1 :
+                                       cycle + cycle_t'(draw(0, 40)) - 20, job: head.job,
                                        cw: head.cmd.cw});
           end
         end
@@ -827,8 +885,13 @@ module tb_scheduler;
     if (!rst_n || in_reset) flip_check = 0;
     if (flip_check == 1) begin
       if (flip_expected && cw_soft[flip_cw] !== {SOFT_PUBLISHED, flip_version} &&
-          !(cw_soft[flip_cw].state === SOFT_ABORTED && model[cws[flip_cw].job].notified)) begin
+          cw_soft[flip_cw].state !== SOFT_ABORTED) begin
         $fatal(1, "codeword %0d not published after its flip", flip_cw);
+      end
+      // a job that stops before its report is not published, and its notice follows
+      if (flip_expected && cw_soft[flip_cw].state === SOFT_ABORTED &&
+          !model[cws[flip_cw].job].notified) begin
+        notice_waits.push_back('{job: cws[flip_cw].job, due: cycle + 40});
       end
       if (!flip_expected && cw_soft[flip_cw] !== flip_before &&
           cw_soft[flip_cw].state !== SOFT_ABORTED) begin
@@ -868,6 +931,28 @@ module tb_scheduler;
     end
   end
 
+  // codewords found aborted before their job's stop notice
+  typedef struct {
+    int     job;
+    cycle_t due;
+  } notice_wait_t;
+
+  notice_wait_t notice_waits[$];
+
+  always @(posedge clk) begin
+    if (!rst_n || in_reset) begin
+      notice_waits.delete();
+    end else begin
+      for (int entry = notice_waits.size() - 1; entry >= 0; entry--) begin
+        if (model[notice_waits[entry].job].notified) begin
+          notice_waits.delete(entry);
+        end else if (cycle > notice_waits[entry].due) begin
+          $fatal(1, "codeword of job %0d aborted without a stop notice", notice_waits[entry].job);
+        end
+      end
+    end
+  end
+
   // release due as seen by each job, and the states of a stopped job's codewords
   always @(posedge clk) begin
     if (rst_n) begin
@@ -897,14 +982,23 @@ module tb_scheduler;
   cycle_t race_report_cycle;
   cycle_t race_retry_cycle;
 
+  logic [NUM_JOBS-1:0] release_due_last;
+  logic [NUM_JOBS-1:0] release_due_before;
+
   always @(posedge clk) begin
+    for (int slot = 0; slot < NUM_JOBS; slot++) begin
+      release_due_before[slot] = release_due_last[slot];
+      release_due_last[slot] = jobs[slot].release_due;
+    end
     if (!rst_n || !env_on) begin
       pass_ready <= 1'b0;
       pass_offered = 0;
     end else begin
+      // The grant is made in the cycle before the pass is first offered, and is
+      // judged by the release flag of that cycle.
       if (pass_valid && !pass_offered) begin
         pass_offered = 1;
-        pass_offer_release = jobs[pass.job].release_due;
+        pass_offer_release = release_due_before[pass.job];
         check_offer();
       end
       if (pass_valid && pass_ready) begin
@@ -928,6 +1022,83 @@ module tb_scheduler;
     end
     if (index >= 0 && index == race_job && pass.pass == '0 && race_retry_cycle == 0) begin
       race_retry_cycle = cycle;
+    end
+    if (index >= 0) check_slot_rule(index, cycle - 1'b1);
+    if (index >= 0 && room_race_admit != 0 && int'(model[index].user) == room_race_user &&
+        cycle - 1'b1 > room_race_admit) begin
+      rule_failed($sformatf("pass of user %0d granted in cycle %0d after its job admitted in cycle %0d left no room",
+                            room_race_user, cycle - 1'b1, room_race_admit));
+    end
+    if (index >= 0 && int'(model[index].user) == room_race_user) room_race_grants++;
+  endtask
+
+  // The slot rule for a grant made in cycle grant: the fixed bound plus the
+  // sweep's catch-up charge from the symbols received and swept before it,
+  // within the slots that remain, and no data symbol in the three cycles before.
+  int catchup_grants;
+  int room_race_user;
+  cycle_t room_race_admit;
+  int room_race_grants;
+
+  function automatic int catchup_at(input cycle_t grant);
+    int backlog;
+    backlog = 0;
+    for (int frame = 0; frame < frame_count; frame++) begin
+      if (frames[frame].started && !frames[frame].lost && !frames[frame].released &&
+          !frames[frame].flushed &&
+          frames[frame].start_cycle < grant) begin
+        int received;
+        int swept;
+        received = 0;
+        swept = 0;
+        for (int entry = 0; entry < symbol_cycles[frame].size(); entry++) begin
+          if (symbol_cycles[frame][entry] < grant) received++;
+        end
+        for (int entry = 0; entry < sweep_cycles[frame].size(); entry++) begin
+          if (sweep_cycles[frame][entry] < grant) swept++;
+        end
+        if (received > frames[frame].symbols) received = frames[frame].symbols;
+        if (received > swept) backlog += frames[frame].num_sc * (received - swept);
+      end
+    end
+    return backlog > 1600 ? (backlog - 1600 + 511) / 512 : 0;
+  endfunction
+
+  task automatic check_slot_rule(input int index, input cycle_t grant);
+    int frame;
+    int columns;
+    int needed;
+    int left;
+    int charge;
+    int next_slot;
+    cycle_t latest;
+    bit settling;
+    frame = model[index].frame;
+    columns = model[index].e_len / qm(model[index].modulation);
+    needed = (4 * columns + 3328 + 2047) / 2048 + 1;
+    next_slot = -1;
+    latest = 0;
+    settling = 0;
+    foreach (symbol_log[entry]) begin
+      if (symbol_log[entry].when < grant) begin
+        latest = symbol_log[entry].when;
+        next_slot = (symbol_log[entry].slot + 1) % NUM_SLOTS;
+        if (grant - latest <= 3) settling = 1;
+      end
+    end
+    left = 31;
+    if (symbol_cycles[frame].size() != 0 && symbol_cycles[frame][0] < grant) begin
+      left = (frames[frame].first_slot - next_slot + NUM_SLOTS) % NUM_SLOTS;
+    end
+    charge = catchup_at(grant);
+    if (charge != 0) catchup_grants++;
+    if (needed + charge > left) begin
+      rule_failed($sformatf("pass of job %0d granted in cycle %0d with %0d slots left, %0d needed and a catch-up charge of %0d",
+                            index, grant, left, needed, charge));
+    end
+    if (settling) begin
+      rule_failed($sformatf("pass of job %0d granted in cycle %0d, within three cycles of a data symbol at %0d",
+                            index, grant, latest));
     end
   endtask
 
@@ -991,6 +1162,17 @@ module tb_scheduler;
     detect_list.push_back(detection);
   endtask
 
+  // A broken admission or publish rule stops the run, or with +keep_going is
+  // listed and counted, and the run fails at its end.
+  bit keep_going;
+  int rule_errors;
+
+  function automatic void rule_failed(input string text);
+    if (!keep_going) $fatal(1, "%s", text);
+    $display("RULE FAILED at %0d: %s", cycle, text);
+    rule_errors++;
+  endfunction
+
   // pages counted against each user's quota, kept for the last ROOM_LAG cycles
   localparam int ROOM_LAG = 12;
 
@@ -1007,15 +1189,15 @@ module tb_scheduler;
     return ((columns + 15) / 16 * qm(model[index].modulation) + 31) / 32;
   endfunction
 
-  function automatic int largest_pages(input int user);
+  // n_max for a grant made in cycle grant: jobs admitted before it whose slot is still held
+  function automatic int largest_pages(input int user, input cycle_t grant);
     int largest;
     largest = 0;
-    for (int slot = 0; slot < NUM_JOBS; slot++) begin
-      if (jobs[slot].valid && slot_job[slot] >= 0 && int'(model[slot_job[slot]].user) == user &&
-          job_pages(
-              slot_job[slot]
-          ) > largest) begin
-        largest = job_pages(slot_job[slot]);
+    for (int index = 0; index < job_count; index++) begin
+      if (model[index].admitted && !model[index].flushed && model[index].admit_cycle < grant &&
+          model[index].slot != -2 && int'(model[index].user) == user &&
+          job_pages(index) > largest) begin
+        largest = job_pages(index);
       end
     end
     return largest;
@@ -1040,9 +1222,9 @@ module tb_scheduler;
     foreach (held_history[user][entry]) begin
       if (held_history[user][entry] < fewest) fewest = held_history[user][entry];
     end
-    if (!users[user].enable || fewest + largest_pages(user) > int'(users[user].quota)) begin
-      $fatal(1, "pass of codeword %0d granted to user %0d without quota room: %0d held, %0d each, QUOTA %0d",
-             pass.cw, user, fewest, largest_pages(user), users[user].quota);
+    if (!users[user].enable || fewest + largest_pages(user, cycle - 1'b1) > int'(users[user].quota)) begin
+      rule_failed($sformatf("pass of codeword %0d granted to user %0d without quota room: %0d held, %0d each, QUOTA %0d",
+                            pass.cw, user, fewest, largest_pages(user, cycle - 1'b1), users[user].quota));
     end
     room_checks++;
   endtask
@@ -1483,7 +1665,13 @@ module tb_scheduler;
     for (int cw = 0; cw < NUM_CW; cw++) cws[cw] = '{job: -1, default: 0};
     for (int slot = 0; slot < NUM_JOBS; slot++) slot_job[slot] = -1;
     for (int index = 0; index < job_count; index++) model[index].completed = 1;
+    for (int index = 0; index < job_count; index++) model[index].flushed = 1;
     for (int index = 0; index < frame_count; index++) frames[index].released = 1;
+    for (int index = 0; index < frame_count; index++) frames[index].flushed = 1;
+    symbol_log.delete();
+    offer_at = 0;
+    offer_hold = 0;
+    room_race_admit = 0;
     frame_event = '0;
     chan_frame = '0;
     sweep_done_valid = 1'b0;
@@ -1552,15 +1740,269 @@ module tb_scheduler;
     end
   endtask
 
+  // A choice of the round robin timed against an admission: the offer is set
+  // a number of cycles after the choice starts, and the cycle in which the
+  // choice reaches its commit step is recorded.
+  bit room_race_armed;
+  int room_race_delay;
+  cycle_t room_race_choice;
+  cycle_t room_race_commit;
+
+  always @(posedge clk) begin
+    if (rst_n && room_race_armed && u_dut.u_pass_control.u_pass_select.drr_start) begin
+      room_race_armed = 0;
+      room_race_choice = cycle;
+      room_race_commit = 0;
+      offer_at = cycle + cycle_t'(room_race_delay) + 1'b1;
+    end
+    if (rst_n && room_race_choice != 0 && room_race_commit == 0 &&
+        int'(u_dut.u_pass_control.u_pass_select.state_r) == 4) begin
+      room_race_commit = cycle;
+    end
+  end
+
+  // codeword state in every cycle of a window, for the abort against the publish report
+  cycle_t soft_watch_first;
+  cycle_t soft_watch_last;
+  cw_t soft_watch_cw;
+  cw_soft_t soft_watch[int];
+  cycle_t watched_publish;
+
+  always @(posedge clk) begin
+    if (rst_n && soft_watch_first != 0 && cycle >= soft_watch_first && cycle <= soft_watch_last) begin
+      soft_watch[int'(cycle - soft_watch_first)] = cw_soft[soft_watch_cw];
+    end
+    if (rst_n && publish_valid && publish.cw == soft_watch_cw && soft_watch_first != 0) begin
+      watched_publish = cycle;
+    end
+  end
+
+  task automatic abort_at(input int index, input cycle_t when);
+    while (abort_valid || cycle + 1'b1 < when) @(posedge clk);
+    abort_valid <= 1'b1;
+    abort_tag   <= 16'(model[index].tag);
+    abort_index = index;
+    model[index].abort_sent = 1;
+    @(posedge clk);
+    abort_valid <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  function automatic int held_publish(input int index);
+    foreach (publish_events[entry]) begin
+      if (publish_events[entry].job == index && publish_events[entry].due == '1) return entry;
+    end
+    return -1;
+  endfunction
+
   int frame_a;
   int frame_b;
   int jobs_of[$];
   int counts[NUM_USERS];
   int index;
   int seed;
+  string only_section;
+
+  task automatic room_race_section();
+    // quota room around an admission: a choice of the round robin reaches its
+    // commit step from two cycles before to five after the admission of a job
+    // whose codewords leave its user no room
+    section("quota room around an admission, a grant offered in every cycle around it");
+    begin
+      int offsets_seen[int];
+      for (int delay = 0; delay <= 10; delay++) begin
+        int first;
+        int second;
+        int guard;
+        int offset;
+        frame_a = new_frame(8'(140 + 3 * delay), FFT_512, 1);
+        first = extra_job(frame_a, 4'd5, 2, 15, 15);
+        users[5].quota = 10'd1;
+        offer_queue.push_back(first);
+        wait_admitted(frame_a);
+        run_frame(frame_a, 0);
+        sweep_frame(frame_a);
+        guard = 0;
+        while (model[first].grants < 1) begin
+          @(posedge clk);
+          if (++guard > 20000) $fatal(1, "job %0d had no extra pass", first);
+        end
+        // a job of the same user with two pages per codeword against a QUOTA of one
+        frame_b = new_frame(8'(141 + 3 * delay), FFT_512, 1);
+        second = extra_job(frame_b, 4'd5, 1, 15, 15);
+        model[second].e_len = 2 * 300;
+        offer_hold = 1;
+        offer_queue.push_back(second);
+        room_race_grants = 0;
+        room_race_user = 5;
+        room_race_delay = delay;
+        room_race_choice = 0;
+        room_race_armed = 1;
+        guard = 0;
+        while (!model[second].admitted) begin
+          @(posedge clk);
+          if (++guard > 20000) $fatal(1, "job %0d never admitted", second);
+        end
+        if (room_race_admit != model[second].admit_cycle) $fatal(1, "admission not seen in time");
+        offer_at = 0;
+        wait_cycles(60);
+        offset = int'(room_race_commit) - int'(room_race_admit);
+        $display("choice started %0d cycles before the admission reached its commit step %0d cycles after it: %0d grants to the user",
+                 int'(room_race_admit) - int'(room_race_choice), offset, room_race_grants);
+        offsets_seen[offset] = 1;
+        room_race_admit = 0;
+        room_race_user = -1;
+        offer_hold = 0;
+        abort(first);
+        guard = 0;
+        while (!model[first].completed) begin
+          @(posedge clk);
+          if (++guard > 40000) $fatal(1, "aborted job %0d not completed", first);
+        end
+        // the second job's frame never starts, and the next frame start orphans it
+        frame_a = new_frame(8'(142 + 3 * delay), FFT_512, 1);
+        start_frame(frame_a);
+        report_channel(frame_a, 1'b0);
+        end_frame(frame_a, 0);
+        wait_completions(40000);
+        sweep_frame(frame_a);
+        wait_cycles(20);
+        check_released();
+      end
+      users[5].quota = 10'd1023;
+      for (int offset = -2; offset <= 5; offset++) begin
+        if (!offsets_seen.exists(offset)) begin
+          $fatal(1, "no choice reached its commit step %0d cycles after the admission", offset);
+        end
+      end
+    end
+  endtask
+
+  task automatic abort_publish_section();
+    // an abort from two cycles before to two cycles after the publish report
+    section("an abort from two cycles before to two cycles after the publish report");
+    for (int offset = -2; offset <= 2; offset++) begin
+      int guard;
+      int entry;
+      int measured;
+      cycle_t stop;
+      logic version_before;
+      frame_a = new_frame(8'(202 + offset), FFT_512, 1);
+      index = extra_job(frame_a, 4'd6, 1, 15, 15);
+      hold_publish_job = index;
+      offer_queue.push_back(index);
+      wait_admitted(frame_a);
+      run_frame(frame_a, 0);
+      sweep_frame(frame_a);
+      guard = 0;
+      entry = -1;
+      while (entry < 0) begin
+        @(posedge clk);
+        entry = held_publish(index);
+        if (++guard > 20000) $fatal(1, "no publish report of job %0d", index);
+      end
+      soft_watch_cw = publish_events[entry].cw;
+      version_before = cw_soft[soft_watch_cw].version;
+      if (cw_soft[soft_watch_cw].state !== SOFT_NONE) begin
+        $fatal(1, "codeword %0d published before its report", soft_watch_cw);
+      end
+      stop = cycle + 30;
+      soft_watch.delete();
+      watched_publish = 0;
+      soft_watch_first = stop - 4;
+      soft_watch_last = stop + 12;
+      publish_events[entry].due = stop + cycle_t'(offset) - 1'b1;
+      abort_at(index, stop);
+      wait_cycles(20);
+      if (!model[index].abort_hit || model[index].abort_cycle != stop) begin
+        $fatal(1, "abort of job %0d taken in cycle %0d, planned %0d", index, model[index].abort_cycle,
+               stop);
+      end
+      measured = int'(watched_publish) - int'(stop);
+      if (measured != offset) $fatal(1, "publish report %0d cycles after the abort, planned %0d",
+                                     measured, offset);
+      // the interface's table of abort and publish report
+      for (int when = -3; when <= 12; when++) begin
+        cw_soft_t seen;
+        seen = soft_watch[when + 4];
+        if (when >= 1 && seen.state !== SOFT_ABORTED) begin
+          rule_failed($sformatf("report at %0d: codeword not aborted %0d cycles after the abort", offset, when));
+        end
+        if (offset < 0 && when > offset && when <= 0 && seen !== {SOFT_PUBLISHED, !version_before}) begin
+          rule_failed($sformatf("report at %0d: codeword not published %0d cycles after the abort", offset, when));
+        end
+        if (offset >= 0 && when > offset && seen.version !== version_before) begin
+          rule_failed($sformatf("report at %0d: version flipped %0d cycles after the abort", offset, when));
+        end
+        if (when <= offset && when <= 0 && seen.state !== SOFT_NONE) begin
+          rule_failed($sformatf("report at %0d: codeword state %0d before the report", offset, seen.state));
+        end
+      end
+      if (offset < 0) $display("publish report %0d cycles after the abort: published, then aborted", offset);
+      else $display("publish report %0d cycles after the abort: not published, aborted", offset);
+      soft_watch_first = 0;
+      hold_publish_job = -1;
+      wait_completions(40000);
+      wait_cycles(20);
+      check_released();
+    end
+  endtask
+
+  task automatic catchup_section();
+    // the sweep's catch-up: a later frame's data symbols wait unswept while
+    // an earlier frame's job takes extra passes
+    section("the sweep's catch-up charge against passes of an earlier frame");
+    begin
+      int grants_before;
+      int step_grants[12];
+      frame_a = new_frame(8'd210, FFT_2048, 3);
+      frames[frame_a].num_sc = 400;
+      index = extra_job(frame_a, 4'd7, 8, 15, 15);
+      offer_queue.push_back(index);
+      wait_admitted(frame_a);
+      start_frame(frame_a);
+      report_channel(frame_a, 1'b0);
+      report_codewords(frame_a);
+      end_frame(frame_a, 0);
+      sweep_frame(frame_a);
+      while (model[index].grants < 3) @(posedge clk);
+      frame_b = new_frame(8'd211, FFT_2048, 6);
+      frames[frame_b].num_sc = 1600;
+      start_frame(frame_b);
+      report_channel(frame_b, 1'b0);
+      send_event(EVENT_PILOT_DONE, frame_b, 0, 0);
+      // five symbols received and none swept, then swept one at a time
+      for (int step = 0; step < 11; step++) begin
+        if (step < 5) send_symbol(frame_b, step + 1, 0);
+        else if (step < 10) sweep_symbol(frame_b);
+        else send_symbol(frame_b, 6, 0);
+        grants_before = model[index].grants;
+        wait_cycles(500);
+        step_grants[step] = model[index].grants - grants_before;
+        $display("catch-up step %0d: charge %0d slots, %0d slots left, %0d extra passes (%0d received, %0d swept, K %0d, started %0d released %0d)", step,
+                 catchup_at(cycle), (frames[frame_a].first_slot - ring_slot + NUM_SLOTS) % NUM_SLOTS,
+                 step_grants[step], symbol_cycles[frame_b].size(), sweep_cycles[frame_b].size(),
+                 frames[frame_b].num_sc, frames[frame_b].started, frames[frame_b].released);
+      end
+      // passes go on below the charge, stop above it and come back as the backlog shrinks
+      if (step_grants[1] == 0 || step_grants[2] == 0) $fatal(1, "no extra pass with a charge that fits");
+      if (step_grants[3] != 0 || step_grants[4] != 0 || step_grants[5] != 0 || step_grants[6] != 0) begin
+        rule_failed("extra passes granted while the catch-up charge did not fit");
+      end
+      if (step_grants[7] == 0 && step_grants[8] == 0) $fatal(1, "extra passes did not come back");
+      model[index].crc_percent = 100;
+      sweep_frame(frame_b);
+      wait_completions(100000);
+      wait_cycles(20);
+      check_released();
+    end
+  endtask
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 3;
+    keep_going = $test$plusargs("keep_going");
+    rule_errors = 0;
     random_state = 32'(seed) ^ 32'h2545_F491;
     job_count = 0;
     frame_count = 0;
@@ -1585,12 +2027,36 @@ module tb_scheduler;
     race_job = -1;
     race_report_cycle = 0;
     race_retry_cycle = 0;
+    hold_publish_job = -1;
+    room_race_user = -1;
+    room_race_admit = 0;
+    room_race_armed = 0;
+    room_race_choice = 0;
+    soft_watch_first = 0;
+    catchup_grants = 0;
+    offer_at = 0;
+    offer_hold = 0;
+    last_symbol_cycle = 0;
     for (int user = 0; user < NUM_USERS; user++) user_weight[user] = 0;
     sweep_done = '0;
     cw_ready = '0;
     dma_done = '0;
     result = '0;
     reset_all(4);
+
+    // one directed section alone, for a run against another copy of the design
+    if ($value$plusargs("section=%s", only_section)) begin
+      open_users(1023);
+      case (only_section)
+        "room": room_race_section();
+        "abort": abort_publish_section();
+        "catchup": catchup_section();
+        default: $fatal(1, "unknown section %s", only_section);
+      endcase
+      if (rule_errors != 0) $fatal(1, "%0d admission or publish rules broken", rule_errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     // a late job offered in the first cycle after reset
     section("a late job offered in the first cycle after reset");
@@ -1987,6 +2453,10 @@ module tb_scheduler;
       end
     end
 
+    room_race_section();
+    abort_publish_section();
+    catchup_section();
+
     // reset in mid-traffic, then a frame from the first cycle after it
     section("reset in mid-traffic, then a frame from the first cycle after it");
     frame_a = new_frame(8'd80, FFT_2048, 3);
@@ -2009,6 +2479,8 @@ module tb_scheduler;
     $display("scheduler: %0d round robin decisions, %0d grants checked, %0d publish reports",
              drr_decisions, grants_checked, publishes);
     $display("scheduler: %0d grants checked for quota room", room_checks);
+    $display("scheduler: %0d grants checked against a catch-up charge", catchup_grants);
+    if (rule_errors != 0) $fatal(1, "%0d admission or publish rules broken", rule_errors);
     $display("TEST PASSED");
     $finish;
   end
