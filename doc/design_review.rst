@@ -76,17 +76,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Quota room was judged with a user's former largest page count for three cycles after each admission, so an extra pass granted then could take the pages that the new job's first pass needs (the flooding of DR-9).
      - The user's room is held low for the three cycles in which the new job's count enters n_max, and the grant's commit step waits for them and judges room again, so no grant is judged on unsettled room (interface specification, Pass scheduling).
-     - ``scheduler``, section on quota room around an admission: a grant offered in every cycle from two before to five after the admission of a job with a larger codeword, each judged against the rule, and the commit assertion in ``bnc_pass_control``. No top-level test yet.
+     - ``scheduler``, section on quota room around an admission: a round robin choice reaching its commit step in every cycle from five before to five after the admission of the user's job of two pages per codeword against a QUOTA of one page. The unchanged design granted the choices that reached their commit step one to five cycles after the admission. Commit assertions in ``bnc_pass_select`` and ``bnc_pass_control`` (room recomputed from the job table). No top-level test yet.
    * - DR-16
      - high
      - The slot-reuse bound assumed the sweep never more than one symbol behind. At a frame start it trails the weights and then catches up with priority, so a pass granted on the fixed bound can still be reading when its slot is written again.
      - Scheduler part: a catch-up charge X = ceil((P - 1600) / 512) slots, from the sweep backlog P of received and unswept symbols, is added to the bound only while P exceeds one full-band symbol, and it defers grants without closing jobs (interface specification, Pass scheduling). The detector's write-mark guard is the second line and is specified with the detector.
-     - ``scheduler``, section on the sweep's catch-up: backlogs of zero to four symbols against passes at every slot distance, each grant against the rule, deferral without closing, and the commit assertion in ``bnc_pass_control``. No top-level test of D = 13 during catch-up yet.
+     - ``scheduler``, section on the sweep's catch-up: a later frame's backlog grown to five full-band symbols and swept again one at a time while an earlier frame's job takes extra passes at 12 down to 7 slots, every grant checked against the charge recomputed from the ports. Passes go on while the charge fits, stop while it does not and come back without the job being closed. The unchanged design granted passes with a charge of 10 and 13 slots against 9 and 8 slots left, and within three cycles of a data symbol. Assertions in ``bnc_frame_table`` and ``bnc_pass_control``. No top-level test of D = 13 during catch-up yet.
    * - DR-17
      - medium
      - A publish report that arrived in the cycle of the job's abort, or before the stop notice that follows it, still flipped the codeword's version, although an aborted job is never published.
      - The outcome is defined for each order of the report and the stop cycle (interface specification, Job lifetime, abort and watchdog). The codeword table refuses every flip of a job from its stop cycle on and sets its codewords aborted from the next cycle, without waiting for the stop notice.
-     - ``scheduler``, section sweeping the abort from two cycles before to two after the publish report, with the state and version checked in every cycle, and an assertion in ``bnc_cw_table``. The top-level soft-store checker does not yet follow codeword state.
+     - ``scheduler``, section sweeping the abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table. The unchanged design flipped the version for reports in the abort cycle and the cycle after, and aborted the codeword only at the stop notice. Assertion in ``bnc_cw_table``. The top-level soft-store checker does not yet follow codeword state.
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.

@@ -1939,8 +1939,9 @@ module tb_scheduler;
           rule_failed($sformatf("report at %0d: codeword state %0d before the report", offset, seen.state));
         end
       end
-      if (offset < 0) $display("publish report %0d cycles after the abort: published, then aborted", offset);
-      else $display("publish report %0d cycles after the abort: not published, aborted", offset);
+      $display("publish report %0d cycles after the abort: version %s, %s from the cycle after the abort",
+               offset, soft_watch[16].version === version_before ? "kept" : "flipped",
+               soft_watch[5].state === SOFT_ABORTED ? "aborted" : "not aborted");
       soft_watch_first = 0;
       hold_publish_job = -1;
       wait_completions(40000);
