@@ -72,6 +72,21 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The per-frame budget added the channel estimate and the Gram chain (2.9 T) and claimed it fit 2 T.
      - Each takes under 2 T and they overlap on different frames.
      - ``make load``: ``top_load_d1`` and ``top_load_d13`` (eight back-to-back frames at full load, no overflow, latency within 4 T).
+   * - DR-15
+     - high
+     - Quota room was judged with a user's former largest page count for three cycles after each admission, so an extra pass granted then could take the pages that the new job's first pass needs (the flooding of DR-9).
+     - The user's room is held low for the three cycles in which the new job's count enters n_max, and the grant's commit step waits for them and judges room again, so no grant is judged on unsettled room (interface specification, Pass scheduling).
+     - ``scheduler``, section on quota room around an admission: a round robin choice reaching its commit step in every cycle from five before to five after the admission of the user's job of two pages per codeword against a QUOTA of one page. The unchanged design granted the choices that reached their commit step one to five cycles after the admission. Commit assertions in ``bnc_pass_select`` and ``bnc_pass_control`` (room recomputed from the job table). No top-level test yet.
+   * - DR-16
+     - high
+     - The slot-reuse bound assumed the sweep never more than one symbol behind. At a frame start it trails the weights and then catches up with priority, so a pass granted on the fixed bound can still be reading when its slot is written again.
+     - Scheduler part: a catch-up charge X = ceil((P - 1600) / 512) slots, from the sweep backlog P of received and unswept symbols, is added to the bound only while P exceeds one full-band symbol, and it defers grants without closing jobs (interface specification, Pass scheduling). The detector's write-mark guard is the second line and is specified with the detector.
+     - ``scheduler``, section on the sweep's catch-up: a later frame's backlog grown to five full-band symbols and swept again one at a time while an earlier frame's job takes extra passes at 12 down to 7 slots, every grant checked against the charge recomputed from the ports. Passes go on while the charge fits, stop while it does not and come back without the job being closed. The unchanged design granted passes with a charge of 10 and 13 slots against 9 and 8 slots left, and within three cycles of a data symbol. Assertions in ``bnc_frame_table`` and ``bnc_pass_control``. No top-level test of D = 13 during catch-up yet.
+   * - DR-17
+     - medium
+     - A publish report that arrived in the cycle of the job's abort, or before the stop notice that follows it, still flipped the codeword's version, although an aborted job is never published.
+     - The outcome is defined for each order of the report and the stop cycle (interface specification, Job lifetime, abort and watchdog). The codeword table refuses every flip of a job from its stop cycle on and sets its codewords aborted from the next cycle, without waiting for the stop notice.
+     - ``scheduler``, section sweeping the abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table. The unchanged design flipped the version for reports in the abort cycle and the cycle after, and aborted the codeword only at the stop notice. Assertion in ``bnc_cw_table``. The top-level soft-store checker does not yet follow codeword state.
    * - DR-18
      - medium
      - From random initial state a block start without a valid sample reaches the first built stage of the estimator's inverse FFT. The estimator's alignment line of block starts has no reset and is 18 cycles long, two more than the testbench's reset, and the FFT carried a start on its delay-line tags whether or not the sample was valid.
