@@ -5,6 +5,10 @@ module bnc_pass_monitor
     input logic                                 i_rst_n,
     input cycle_t                               i_cycle,
     input frame_event_t                         i_event,
+    input logic                                 i_abort_valid,
+    input logic            [              15:0] i_abort_tag,
+    input logic                                 i_sweep_done_valid,
+    input sweep_done_t                          i_sweep_done,
     input job_alloc_t      [       NUM_JOBS-1:0] o_jobs,
     input logic                                 i_cw_ready_valid,
     input cw_ready_t                            i_cw_ready,
@@ -101,6 +105,13 @@ module bnc_pass_monitor
       end
       if (o_pass_valid && i_pass_ready) begin
         $fdisplay(log_file, "G %0d %0d %0d %0d", i_cycle, o_pass.cw, o_pass.job, o_pass.pass);
+      end
+      if (i_abort_valid) begin
+        $fdisplay(log_file, "A %0d %0d", i_cycle, i_abort_tag);
+      end
+      if (i_sweep_done_valid) begin
+        $fdisplay(log_file, "S %0d %0d %0d %0d", i_cycle, i_sweep_done.frame_id, i_sweep_done.symbol,
+                  i_sweep_done.slot);
       end
       if (o_abort_job_valid) begin
         $fdisplay(log_file, "X %0d %0d", i_cycle, o_abort_job);

@@ -20,7 +20,15 @@ module bnc_soft_checker
     input logic        [NUM_LAYERS-1:0] soft_rd_version,
     input cw_t                          i_write_cw,
     input owner_word_t                  i_owner,
-    input soft_value_t [NUM_LAYERS-1:0] i_prior
+    input soft_value_t [NUM_LAYERS-1:0] i_prior,
+    input job_alloc_t  [  NUM_JOBS-1:0] i_jobs,
+    input logic                         i_stop_valid,
+    input job_t                         i_stop_job,
+    input logic                         i_admit_valid,
+    input logic                         i_admit_ready,
+    input host_job_t                    i_admit,
+    input logic                         i_abort_valid,
+    input logic        [          15:0] i_abort_tag
 );
 
   localparam int WORDS = 2 * NUM_SLOTS * SC_MAX * NUM_LAYERS;
@@ -99,8 +107,121 @@ module bnc_soft_checker
     end
   end
 
+  // codeword state. A host abort makes the jobs with its TAG stop in the cycle it reaches the
+  // scheduler, but only the stop notice that follows shows that the abort found the job open, so
+  // a fault seen before the notice is held and reported with it. A watchdog or input-error stop is
+  // seen from its notice on. Every codeword of a stopped job stays aborted until its index is
+  // allocated to a new job.
+  localparam int STOP_NOTICE_LIMIT = 80;
+
+  logic [15:0] tag_by_job[2**FRAME_ID_W][NUM_USERS];
+  job_t cw_job_r[NUM_CW];
+  logic [NUM_CW-1:0] aborted_r;
+  job_alloc_t [NUM_JOBS-1:0] jobs_r;
+  logic jobs_seen_r;
+  logic [NUM_JOBS-1:0] pending_r;
+  int pending_age_r[NUM_JOBS];
+  logic [NUM_JOBS-1:0] held_fault_r;
+  string held_text_r[NUM_JOBS];
+  logic [NUM_JOBS-1:0] pending_fault;
+  string pending_text[NUM_JOBS];
+
+  function automatic logic job_new(job_alloc_t now, job_alloc_t previous);
+    return now.valid && (!previous.valid || now.cw_base != previous.cw_base ||
+                         now.user != previous.user || now.frame_id != previous.frame_id);
+  endfunction
+
+  function automatic logic in_job(cw_t cw, job_alloc_t job);
+    return job.valid && (CW_W'(int'(cw) - int'(job.cw_base)) < CW_W'(job.num_cw));
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (i_admit_valid && i_admit_ready && !i_admit.late && i_admit.reason == INVALID_NONE) begin
+      tag_by_job[i_admit.desc.frame_id][i_admit.desc.user] <= i_admit.desc.tag;
+    end
+  end
+
+  logic held_fault_now;
+  string held_fault_text;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aborted_r <= '0;
+      jobs_seen_r <= 1'b0;
+      pending_r <= '0;
+      held_fault_r <= '0;
+    end else begin
+      jobs_r <= i_jobs;
+      jobs_seen_r <= 1'b1;
+
+      // allocation
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (!jobs_seen_r || job_new(i_jobs[job], jobs_r[job])) begin
+          for (int index = 0; index < int'(i_jobs[job].num_cw); index++) begin
+            aborted_r[CW_W'(int'(i_jobs[job].cw_base) + index)] <= 1'b0;
+            cw_job_r[CW_W'(int'(i_jobs[job].cw_base) + index)] <= JOB_W'(job);
+          end
+        end
+      end
+
+      // stop cycle of a host abort
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (pending_r[job]) begin
+          pending_age_r[job] <= pending_age_r[job] + 1;
+          if (pending_age_r[job] >= STOP_NOTICE_LIMIT) begin
+            pending_r[job] <= 1'b0;
+            held_fault_r[job] <= 1'b0;
+          end
+        end
+        if (i_abort_valid && i_jobs[job].valid && !i_jobs[job].stopped &&
+            tag_by_job[i_jobs[job].frame_id][i_jobs[job].user] == i_abort_tag && !pending_r[job]) begin
+          pending_r[job] <= 1'b1;
+          pending_age_r[job] <= 0;
+          held_fault_r[job] <= 1'b0;
+        end
+      end
+
+      // faults before the stop notice
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (pending_r[job] && !held_fault_r[job] && pending_fault[job]) begin
+          held_fault_r[job] <= 1'b1;
+          held_text_r[job] <= pending_text[job];
+        end
+      end
+
+      // stop notice
+      if (i_stop_valid) begin
+        pending_r[i_stop_job] <= 1'b0;
+        held_fault_r[i_stop_job] <= 1'b0;
+        for (int index = 0; index < int'(i_jobs[i_stop_job].num_cw); index++) begin
+          aborted_r[CW_W'(int'(i_jobs[i_stop_job].cw_base) + index)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    held_fault_now = i_stop_valid && held_fault_r[i_stop_job];
+    held_fault_text = held_text_r[i_stop_job];
+  end
+
+  // stopping codewords, the confirmed ones and those of a job waiting for its stop notice
+  logic [NUM_CW-1:0] stopping;
+  logic [NUM_CW-1:0] state_wrong;
+
+  always_comb begin
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      stopping[cw] = aborted_r[cw] ||
+          (pending_r[cw_job_r[cw]] && in_job(CW_W'(cw), i_jobs[cw_job_r[cw]]));
+      state_wrong[cw] = aborted_r[cw] ? cw_soft[cw].state == SOFT_PUBLISHED :
+          stopping[cw] && cw_soft[cw].state != SOFT_ABORTED;
+    end
+  end
+
   // owner lookup, one cycle before the soft-store read as in the detector
   logic [NUM_LAYERS-1:0] lookup_used_r;
+  logic [NUM_LAYERS-1:0] lookup_aborted_r;
+  logic [NUM_LAYERS-1:0] lookup_pending_r;
   logic [NUM_LAYERS-1:0] lookup_version_r;
   logic [NUM_LAYERS-1:0] lookup_agree_r;
   cw_t [NUM_LAYERS-1:0] lookup_cw_r;
@@ -110,11 +231,36 @@ module bnc_soft_checker
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
       lookup_used_r[layer] <= i_owner[layer].owned &&
           cw_soft[i_owner[layer].cw].state == SOFT_PUBLISHED;
+      lookup_aborted_r[layer] <= i_owner[layer].owned && aborted_r[i_owner[layer].cw];
+      lookup_pending_r[layer] <= i_owner[layer].owned && stopping[i_owner[layer].cw] &&
+          !aborted_r[i_owner[layer].cw];
       lookup_version_r[layer] <= cw_soft[i_owner[layer].cw].version;
       lookup_agree_r[layer] <= published_r[i_owner[layer].cw] &&
           published_version_r[i_owner[layer].cw] == cw_soft[i_owner[layer].cw].version;
       lookup_cw_r[layer] <= i_owner[layer].cw;
       lookup_stream_r[layer] <= published_stream_r[i_owner[layer].cw];
+    end
+  end
+
+  // per job, the first fault of its codewords while the stop notice is awaited
+  always_comb begin
+    pending_fault = '0;
+    for (int job = 0; job < NUM_JOBS; job++) pending_text[job] = "";
+    for (int cw = 0; cw < NUM_CW; cw++) begin
+      if (state_wrong[cw] && !aborted_r[cw] && !pending_fault[cw_job_r[cw]]) begin
+        pending_fault[cw_job_r[cw]] = 1'b1;
+        pending_text[cw_job_r[cw]] = $sformatf("codeword %0d shows state %0d after its stop cycle", cw,
+                                               cw_soft[cw].state);
+      end
+    end
+    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
+      if (soft_rd_valid && lookup_used_r[layer] && lookup_pending_r[layer] &&
+          !pending_fault[cw_job_r[lookup_cw_r[layer]]]) begin
+        pending_fault[cw_job_r[lookup_cw_r[layer]]] = 1'b1;
+        pending_text[cw_job_r[lookup_cw_r[layer]]] = $sformatf(
+            "soft-store read of slot %0d sc %0d takes codeword %0d as published after its stop cycle",
+            soft_rd_slot, soft_rd_sc, lookup_cw_r[layer]);
+      end
     end
   end
 
@@ -129,10 +275,11 @@ module bnc_soft_checker
       index = word(soft_rd_version[layer], soft_rd_slot, soft_rd_sc, layer);
       read_written[layer] = lookup_used_r[layer] && writing_r[lookup_cw_r[layer]] &&
           writing_version_r[lookup_cw_r[layer]] == soft_rd_version[layer];
-      read_source_ok[layer] = !lookup_used_r[layer] ||
+      read_source_ok[layer] = !lookup_used_r[layer] || lookup_aborted_r[layer] ||
           (lookup_agree_r[layer] && soft_rd_version[layer] == lookup_version_r[layer] &&
            shadow_stream[index] == lookup_stream_r[layer]);
-      read_expect[layer] = lookup_used_r[layer] ? shadow_data[index] : ZERO_PRIOR;
+      read_expect[layer] = lookup_used_r[layer] && !lookup_aborted_r[layer] ? shadow_data[index] :
+          ZERO_PRIOR;
     end
   end
 
@@ -140,6 +287,7 @@ module bnc_soft_checker
   logic [1:0] prior_valid_r;
   logic [1:0][NUM_LAYERS-1:0] prior_source_ok_r;
   logic [1:0][NUM_LAYERS-1:0] prior_used_r;
+  logic [1:0][NUM_LAYERS-1:0] prior_aborted_r;
   soft_value_t [1:0][NUM_LAYERS-1:0] prior_expect_r;
   logic [NUM_LAYERS-1:0] prior_wrong;
 
@@ -151,6 +299,7 @@ module bnc_soft_checker
     end
     prior_source_ok_r <= {prior_source_ok_r[0], read_source_ok};
     prior_used_r <= {prior_used_r[0], lookup_used_r};
+    prior_aborted_r <= {prior_aborted_r[0], lookup_aborted_r};
     prior_expect_r <= {prior_expect_r[0], read_expect};
   end
 
@@ -167,12 +316,14 @@ module bnc_soft_checker
   int zero_count = 0;
   int flip_count = 0;
   int abandon_count = 0;
+  int aborted_count = 0;
 
   always_ff @(posedge i_clk) begin
     if (i_rst_n && prior_valid_r[1]) begin
       read_count <= read_count + 1;
       published_count <= published_count + $countones(prior_used_r[1]);
       zero_count <= zero_count + NUM_LAYERS - $countones(prior_used_r[1]);
+      aborted_count <= aborted_count + $countones(prior_aborted_r[1]);
     end
     if (i_rst_n && publish_valid) begin
       flip_count <= flip_count + int'(publish.flipped);
@@ -182,8 +333,8 @@ module bnc_soft_checker
 
   final begin
     $display(
-        "soft checker: %0d extra-pass reads, %0d published priors, %0d zero priors, %0d flips, %0d abandoned streams",
-        read_count, published_count, zero_count, flip_count, abandon_count);
+        "soft checker: %0d extra-pass reads, %0d published priors, %0d zero priors, %0d flips, %0d abandoned streams, %0d aborted-owner priors",
+        read_count, published_count, zero_count, flip_count, abandon_count, aborted_count);
   end
 
   // assertions
@@ -200,6 +351,26 @@ module bnc_soft_checker
   a_soft_prior_published :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) prior_valid_r[1] |-> prior_wrong == '0)
   else $error("extra-pass prior neither published nor zero prior (layers %b)", prior_wrong);
+
+  // an aborted owner is never read, whatever the scheduler's state shows
+  a_soft_aborted_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      soft_rd_valid |-> (lookup_used_r & lookup_aborted_r) == '0)
+  else
+    $error(
+        "soft-store read of slot %0d sc %0d takes an aborted owner as published (layers %b)",
+        soft_rd_slot,
+        soft_rd_sc,
+        lookup_used_r & lookup_aborted_r
+    );
+
+  a_soft_aborted_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_wrong & aborted_r) == '0)
+  else $error("a codeword of a stopped job shows SOFT_PUBLISHED");
+
+  a_soft_stop_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !held_fault_now)
+  else $error("job %0d, aborted by the host: %s", i_stop_job, held_fault_text);
 
   // the bookkeeping relies on streams that do not overlap
   a_soft_stream_order :
@@ -232,5 +403,13 @@ bind bnc_top bnc_soft_checker u_soft_checker (
     .soft_rd_version(soft_rd_version),
     .i_write_cw     (u_remapper.u_output.cw_r),
     .i_owner        (u_detector.owner_rd_data),
-    .i_prior        (u_detector.prior)
+    .i_prior        (u_detector.prior),
+    .i_jobs         (u_scheduler.o_jobs),
+    .i_stop_valid   (u_scheduler.o_abort_job_valid),
+    .i_stop_job     (u_scheduler.o_abort_job),
+    .i_admit_valid  (u_host.o_job_valid),
+    .i_admit_ready  (u_host.i_job_ready),
+    .i_admit        (u_host.o_job),
+    .i_abort_valid  (u_host.o_abort_valid),
+    .i_abort_tag    (u_host.o_abort_tag)
 );

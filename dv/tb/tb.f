@@ -8,5 +8,6 @@ dv/tb/bnc_top_monitor.sv
 dv/tb/bnc_pass_monitor.sv
 dv/tb/bnc_write_monitor.sv
 dv/tb/bnc_soft_checker.sv
+dv/tb/bnc_slot_monitor.sv
 dv/tb/tb_top.sv
 dv/tb/bnc_cover.sv

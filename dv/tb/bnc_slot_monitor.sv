@@ -1,0 +1,150 @@
+module bnc_slot_monitor
+  import bnc_pkg::*;
+(
+    input logic                        i_clk,
+    input logic                        i_rst_n,
+    input frame_event_t                i_event,
+    input logic                        i_store_valid,
+    input slot_t                       i_store_slot,
+    input logic                        i_sym_rd_valid,
+    input slot_t                       i_sym_rd_slot,
+    input logic                        i_soft_rd_valid,
+    input logic                        i_pass_valid,
+    input logic                        i_pass_ready,
+    input pass_cmd_t                   i_pass,
+    input logic                        i_pass_done_valid,
+    input job_alloc_t [NUM_JOBS-1:0]   i_jobs
+);
+
+  // what each ring slot holds, from the ingress writes and the symbol events alone
+  logic [NUM_SLOTS-1:0] writing_r;
+  logic [NUM_SLOTS-1:0] held_r;
+  frame_id_t [NUM_SLOTS-1:0] held_frame_r;
+  logic stored_r;
+  slot_t stored_slot_r;
+
+  logic new_symbol;
+
+  assign new_symbol = i_store_valid && (!stored_r || i_store_slot != stored_slot_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writing_r <= '0;
+      held_r <= '0;
+      stored_r <= 1'b0;
+    end else begin
+      if (i_store_valid) begin
+        stored_r <= 1'b1;
+        stored_slot_r <= i_store_slot;
+      end
+      if (new_symbol) begin
+        writing_r[i_store_slot] <= 1'b1;
+        held_r[i_store_slot] <= 1'b0;
+      end
+      if (i_event.valid && i_event.kind == EVENT_SYMBOL_DONE) begin
+        writing_r[i_event.slot] <= 1'b0;
+        held_r[i_event.slot] <= 1'b1;
+        held_frame_r[i_event.slot] <= i_event.cfg.frame_id;
+      end
+    end
+  end
+
+  // the detector walks one pass at a time, from its acceptance to its done report
+  logic walking_r;
+  frame_id_t pass_frame_r;
+  logic [3:0] pass_number_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walking_r <= 1'b0;
+    end else begin
+      if (i_pass_done_valid) begin
+        walking_r <= 1'b0;
+      end
+      if (i_pass_valid && i_pass_ready) begin
+        walking_r <= 1'b1;
+        pass_frame_r <= i_jobs[i_pass.job].frame_id;
+        pass_number_r <= i_pass.pass;
+      end
+    end
+  end
+
+  // a ring read in the cycle of a soft-store read is a step of a pass numbered 1 or more
+  logic pass_read;
+  logic pass_read_wrong;
+
+  assign pass_read = i_sym_rd_valid && i_soft_rd_valid;
+  assign pass_read_wrong = !held_r[i_sym_rd_slot] || held_frame_r[i_sym_rd_slot] != pass_frame_r;
+
+  // closest approach of a pass read to the rewrite of its slot
+  longint cycle = 0;
+  longint last_pass_read[NUM_SLOTS];
+  longint closest = -1;
+  int pass_reads = 0;
+  int sweep_reads = 0;
+
+  always_ff @(posedge i_clk) begin
+    cycle <= cycle + 1;
+    if (!i_rst_n) begin
+      for (int slot = 0; slot < NUM_SLOTS; slot++) last_pass_read[slot] <= -1;
+    end else begin
+      if (pass_read) begin
+        pass_reads <= pass_reads + 1;
+        last_pass_read[i_sym_rd_slot] <= cycle;
+      end else if (i_sym_rd_valid) begin
+        sweep_reads <= sweep_reads + 1;
+      end
+      if (new_symbol && last_pass_read[i_store_slot] >= 0) begin
+        if (closest < 0 || cycle - last_pass_read[i_store_slot] < closest) begin
+          closest <= cycle - last_pass_read[i_store_slot];
+        end
+        last_pass_read[i_store_slot] <= -1;
+      end
+    end
+  end
+
+  final begin
+    $display(
+        "slot monitor: %0d pass ring reads, %0d other ring reads, closest pass read %0d cycles before its slot's rewrite",
+        pass_reads, sweep_reads, closest);
+  end
+
+  // assertions
+  a_slot_read_under_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_sym_rd_valid |-> !writing_r[i_sym_rd_slot])
+  else $error("ring read of slot %0d while the ingress writes a new symbol to it", i_sym_rd_slot);
+
+  a_slot_pass_read_rewritten :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_read |-> !pass_read_wrong)
+  else
+    $error(
+        "pass %0d of frame %0d reads slot %0d, which holds %s",
+        pass_number_r,
+        pass_frame_r,
+        i_sym_rd_slot,
+        held_r[i_sym_rd_slot] ? $sformatf("frame %0d", held_frame_r[i_sym_rd_slot]) : "no complete symbol"
+    );
+
+  // the identification of pass reads above
+  a_slot_soft_read_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rd_valid |-> walking_r)
+  else $error("soft-store read with no pass between its acceptance and its done report");
+
+endmodule
+
+bind bnc_top bnc_slot_monitor u_slot_monitor (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_event          (u_ingress.o_event),
+    .i_store_valid    (u_ingress.o_store_valid),
+    .i_store_slot     (u_ingress.o_store_slot),
+    .i_sym_rd_valid   (u_detector.o_sym_rd_valid),
+    .i_sym_rd_slot    (u_detector.o_sym_rd_slot),
+    .i_soft_rd_valid  (u_detector.o_soft_rd_valid),
+    .i_pass_valid     (u_detector.i_pass_valid),
+    .i_pass_ready     (u_detector.o_pass_ready),
+    .i_pass           (u_detector.i_pass),
+    .i_pass_done_valid(u_detector.o_pass_done_valid),
+    .i_jobs           (u_detector.i_jobs)
+);
