@@ -11,6 +11,14 @@ EVENT_SYMBOL_DONE = 2
 # how many cycles a grant decision may trail the eligibility it was made from
 GRANT_LAG = 8
 
+# a full-band symbol of sweep work is in the fixed bound, more is charged in 512-subcarrier slots
+SWEEP_ALLOWANCE = 1600
+CATCH_UP_STEP = 512
+# cycles after an admission in which its user has no quota room, and after a data symbol in which
+# no pass is granted
+ADMISSION_SETTLE = 3
+SYMBOL_SETTLE = 4
+
 
 @dataclass
 class CodewordTrack:
@@ -64,6 +72,8 @@ class PassState:
         self.sweeping = {}
         self.first_slots = {}
         self.next_slot = 0
+        # frame_id: [K, data symbols, received, swept]
+        self.backlog = {}
 
     def admit(self, job):
         self.jobs[job.slot] = job
@@ -80,6 +90,25 @@ class PassState:
         self.first_slots.setdefault(frame_id, (slot - symbol + 1) % DATA_SLOTS)
         self.next_slot = (slot + 1) % DATA_SLOTS
         self.close_unfit()
+
+    def sweep_backlog(self):
+        """P, the subcarriers of data symbols received and not yet swept, over every frame."""
+        return sum(k * max(min(received, symbols) - swept, 0) for k, symbols, received, swept in self.backlog.values())
+
+    def catch_up(self):
+        """X, the slots charged for the sweep backlog beyond one full-band symbol."""
+        excess = self.sweep_backlog() - SWEEP_ALLOWANCE
+        return -(-excess // CATCH_UP_STEP) if excess > 0 else 0
+
+    def distance(self, frame_id):
+        first = self.first_slots.get(frame_id)
+        return None if first is None else (first - self.next_slot) % DATA_SLOTS
+
+    def held(self):
+        pages = {}
+        for track in self.codewords.values():
+            pages[track.user] = pages.get(track.user, 0) + track.holding
+        return pages
 
     def close_unfit(self):
         for job in self.jobs.values():
@@ -169,18 +198,31 @@ class Replay:
     # (cycle, user granted, users eligible with quota room in the state the decision was matched to)
     decisions: list = field(default_factory=list)
     released_in_flight: int = 0
+    # (grant cycle, frame_id, slot distance, fixed bound, catch-up charge, codeword) of every pass granted
+    slot_margins: list = field(default_factory=list)
 
 
-def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
+def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
     """Check every extra-pass grant of a monitor log against eligibility and deficit round robin.
 
     descriptors maps (user, frame_id) to (tag, weight, max_passes, pages, columns) of the job pushed
-    for it, the last two optional, and quotas maps a user to its QUOTA. A user whose quota room is
-    uncertain is tried both ways.
+    for it, the last two optional, quotas maps a user to its QUOTA and frames maps a frame_id to
+    (K, data symbols). A user whose quota room is uncertain is tried both ways.
     Each grant is checked against the eligible users as they stood between its decision cycle
     and `lag` cycles before, and the deficits move as the first matching snapshot says.
+    Every grant and retry is also checked against the settled-state rules: no grant of a user in
+    the three cycles after one of its jobs is admitted or with a page count that leaves no room for
+    the largest codeword of its jobs admitted before the grant, and none in the four cycles after a
+    data symbol or at a slot distance below the fixed bound plus the catch-up charge.
     """
     state = PassState(quotas)
+    for frame_id, (k, symbols) in (frames or {}).items():
+        state.backlog[int(frame_id)] = [k, symbols, 0, 0]
+    admissions = []
+    symbol_cycles = []
+    # (cycle, next slot, catch-up charge) after the events of that cycle
+    slot_history = [(-1, 0, 0)]
+    held_history = [(-1, {})]
     drr = DeficitRoundRobin({user: 0 for user in range(NUM_USERS)})
     result = Replay()
     history = []
@@ -229,11 +271,25 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
                         if track.job == slot:
                             track.holding = 0
         elif event.kind == "F":
-            kind, frame_id, symbol = values
+            kind, frame_id, symbol = values[:3]
             if kind == EVENT_SYMBOL_DONE:
                 state.symbol_done(frame_id, symbol)
+                symbol_cycles.append(cycle)
+                if frame_id in state.backlog:
+                    state.backlog[frame_id][2] += 1
+                slot_history.append((cycle, state.next_slot, state.catch_up()))
+        elif event.kind == "S":
+            frame_id = values[0]
+            if frame_id in state.backlog:
+                state.backlog[frame_id][3] += 1
+            slot_history.append((cycle, state.next_slot, state.catch_up()))
+        elif event.kind == "I":
+            tag, user, frame_id, rejected = values
+            if not rejected:
+                _, _, _, *rest = descriptors.get((user, frame_id), (0, 0, 1))
+                admissions.append((cycle, user, frame_id, rest[0] if rest else 0))
         elif event.kind == "K":
-            cw, job, extra, dropped, partial = values
+            cw, job, extra, dropped, partial, *_ = values
             track = state.codewords.get(cw)
             if track is not None and dropped:
                 track.dropped = True
@@ -280,6 +336,10 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
             # decision of an extra pass, with its request raised in this cycle
             cw, job, pass_number = values
             pending[cw] = cycle
+            track = state.codewords.get(cw)
+            if track is not None and track.job in state.jobs:
+                settled_errors(state, track, cycle - 1, admissions, symbol_cycles, slot_history, held_history,
+                               result, error)
         elif event.kind == "G":
             cw, job, pass_number = values
             decided = pending.pop(cw, cycle)
@@ -341,10 +401,58 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None):
             track.granted.append(cycle)
             result.timeline.append((cycle, track.user, cw, pass_number))
         history.append((cycle, snapshot(), oldest_map(state)))
+        held_history.append((cycle, state.held()))
+        while len(held_history) > 1 and held_history[1][0] < oldest_needed - 4:
+            held_history.pop(0)
         room_history.append((cycle, {user: state.room(user) for user in range(NUM_USERS)}))
         while room_history and room_history[0][0] < oldest_needed:
             room_history.pop(0)
     return result
+
+
+def before(history, cycle):
+    """The last entry of a (cycle, ...) history that is older than cycle."""
+    chosen = history[0]
+    for entry in history:
+        if entry[0] >= cycle:
+            break
+        chosen = entry
+    return chosen
+
+
+def settled_errors(state, track, grant, admissions, symbol_cycles, slot_history, held_history, result, error):
+    """Rules of a grant made in cycle `grant` (offered to the detector in the next cycle) that the
+    design must judge on settled state."""
+    job = state.jobs[track.job]
+    user = track.user
+    for admitted, other, _, _ in admissions:
+        if other == user and admitted < grant <= admitted + ADMISSION_SETTLE:
+            error(grant, f"pass of codeword {track.cw} (user {user}) granted {grant - admitted} cycles after the "
+                         f"admission of a job of its user")
+    quota = state.quotas.get(user)
+    if quota is not None:
+        pages = [other.pages for other in state.jobs.values() if other.user == user and not other.released]
+        # a job shows in the job table a cycle or two after its admission
+        pages += [count for admitted, other, _, count in admissions
+                  if other == user and grant - 16 <= admitted < grant]
+        largest = max(pages) if pages else 0
+        held = before(held_history, grant - 1)[1].get(user, 0)
+        if held + largest > quota:
+            error(grant, f"pass of codeword {track.cw} (user {user}) granted with {held} pages held and codewords of "
+                         f"{largest} pages against QUOTA {quota}")
+    for received in symbol_cycles[-4:]:
+        if received < grant <= received + SYMBOL_SETTLE:
+            error(grant, f"pass of codeword {track.cw} granted {grant - received} cycles after a data symbol")
+    _, next_slot, charge = before(slot_history, grant)
+    first = state.first_slots.get(job.frame_id)
+    if first is None or not job.columns:
+        return
+    distance = (first - next_slot) % DATA_SLOTS
+    needed = job.slots_needed()
+    result.slot_margins.append((grant, job.frame_id, distance, needed, charge, track.cw))
+    if distance < needed + charge:
+        error(grant, f"pass of codeword {track.cw} (frame {job.frame_id}) granted at slot distance {distance}, "
+                     f"below {needed} plus the catch-up charge {charge}")
 
 
 def oldest_map(state):

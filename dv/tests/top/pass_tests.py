@@ -71,6 +71,8 @@ class Plan:
     aborts: list = field(default_factory=list)
     # TAG of an aborted job: address of the write burst that its abort waits for instead of a delay
     abort_triggers: dict = field(default_factory=dict)
+    # TAG of a job: cycles the host waits before it pushes the job
+    push_delays: dict = field(default_factory=dict)
     errors: list = field(default_factory=list)
     latency_limit: float = None
     replay: bool = True
@@ -307,6 +309,8 @@ def run_script(plan):
         if index + 1 < len(frames):
             commit(script, plan, frames[index + 1])
             for job in frames[index + 1].jobs:
+                if job.tag in plan.push_delays:
+                    script.idle(plan.push_delays[job.tag])
                 push(script, job)
         done = index - plan.pop_lag
         if done >= 0:
@@ -398,7 +402,7 @@ def expectations(plan, extra=None):
                                   pages=pages_per_codeword(job.descriptor),
                                   columns=job.descriptor.length // job.descriptor.qm)
     frames = {f"{plan_frame.frame_id}": dict(symbols=plan_frame.config.symbols, n=plan_frame.config.n,
-                                             ncp=plan_frame.config.ncp)
+                                             ncp=plan_frame.config.ncp, k=plan_frame.config.k)
               for plan_frame in plan.frames}
     quotas = {str(user): entry.quota for user, entry in plan.users.items()}
     result = dict(jobs=jobs, frames=frames, latency_limit=plan.latency_limit, replay=plan.replay, quotas=quotas)
@@ -417,7 +421,7 @@ def pages_per_codeword(descriptor):
 COMPLETION_ORDER = ["tag", "user", "status", "frame_id", "num_cw", "crc_pass", "decode_fail", "passes",
                     "overflow_count", "drop_count", "window_count", "read_error_count", "write_error_count",
                     "invalid_reason", "harq_valid", "data_valid", "input_error", "first_pass_time",
-                    "done_time", "extra_passes"]
+                    "done_time", "extra_passes", "slot_drop_count"]
 
 
 def read_logs(outdir):
@@ -539,7 +543,9 @@ def check(outdir, report=print):
                                                         job.get("pages", 0), job.get("columns", 0))
                        for tag, job in expect["jobs"].items()}
         quotas = {int(user): quota for user, quota in expect.get("quotas", {}).items()}
-        result = schedule.replay(events, descriptors, quotas=quotas)
+        frames = {int(frame_id): (timing["k"], timing["symbols"]) for frame_id, timing in expect["frames"].items()
+                  if "k" in timing}
+        result = schedule.replay(events, descriptors, quotas=quotas, frames=frames)
         report(f"{result.grants} extra-pass grants replayed, lags {dict(sorted(result.lags.items()))}, "
                f"per user {dict(sorted(result.extra_by_user.items()))}")
         if expect.get("release_in_flight"):
