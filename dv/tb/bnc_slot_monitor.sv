@@ -1,5 +1,6 @@
 module bnc_slot_monitor
   import bnc_pkg::*;
+  import bnc_detect_pkg::*;
 (
     input logic                        i_clk,
     input logic                        i_rst_n,
@@ -13,7 +14,10 @@ module bnc_slot_monitor
     input logic                        i_pass_ready,
     input pass_cmd_t                   i_pass,
     input logic                        i_pass_done_valid,
-    input job_alloc_t [NUM_JOBS-1:0]   i_jobs
+    input job_alloc_t [NUM_JOBS-1:0]   i_jobs,
+    input logic                        i_det_valid,
+    input logic                        i_det_ready,
+    input det_beat_t                   i_det_data
 );
 
   // what each ring slot holds, from the ingress writes and the symbol events alone
@@ -82,6 +86,15 @@ module bnc_slot_monitor
   longint closest = -1;
   int pass_reads = 0;
   int sweep_reads = 0;
+  int rewritten_lanes = 0;
+  logic guard_fired;
+
+  always_comb begin
+    guard_fired = 1'b0;
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      guard_fired |= i_det_valid && i_det_ready && i_det_data[lane].valid && i_det_data[lane].rewritten;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     cycle <= cycle + 1;
@@ -94,6 +107,9 @@ module bnc_slot_monitor
       end else if (i_sym_rd_valid) begin
         sweep_reads <= sweep_reads + 1;
       end
+      if (guard_fired) begin
+        rewritten_lanes <= rewritten_lanes + 1;
+      end
       if (new_symbol && last_pass_read[i_store_slot] >= 0) begin
         if (closest < 0 || cycle - last_pass_read[i_store_slot] < closest) begin
           closest <= cycle - last_pass_read[i_store_slot];
@@ -105,8 +121,8 @@ module bnc_slot_monitor
 
   final begin
     $display(
-        "slot monitor: %0d pass ring reads, %0d other ring reads, closest pass read %0d cycles before its slot's rewrite",
-        pass_reads, sweep_reads, closest);
+        "slot monitor: %0d pass ring reads, %0d other ring reads, closest pass read %0d cycles before its slot's rewrite, %0d rewritten beats",
+        pass_reads, sweep_reads, closest, rewritten_lanes);
   end
 
   // assertions
@@ -125,6 +141,11 @@ module bnc_slot_monitor
         i_sym_rd_slot,
         held_r[i_sym_rd_slot] ? $sformatf("frame %0d", held_frame_r[i_sym_rd_slot]) : "no complete symbol"
     );
+
+  // the admission bound keeps every read ahead of the rewrite, so the guard never acts
+  a_slot_guard_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !guard_fired)
+  else $error("detector beat with a rewritten lane");
 
   // the identification of pass reads above
   a_slot_soft_read_in_pass :
@@ -146,5 +167,8 @@ bind bnc_top bnc_slot_monitor u_slot_monitor (
     .i_pass_ready     (u_detector.o_pass_ready),
     .i_pass           (u_detector.i_pass),
     .i_pass_done_valid(u_detector.o_pass_done_valid),
-    .i_jobs           (u_detector.i_jobs)
+    .i_jobs           (u_detector.i_jobs),
+    .i_det_valid      (u_detector.o_det_valid),
+    .i_det_ready      (u_detector.i_det_ready),
+    .i_det_data       (u_detector.o_det_data)
 );
