@@ -136,3 +136,44 @@ def test_a_job_closes_when_its_passes_no_longer_fit_before_the_slot_reuse():
     state.symbol_done(13, 2)
     assert not state.eligible(track)
     assert state.jobs[0].closed
+
+
+def test_replay_rejects_a_grant_while_room_settles(rng):
+    events, descriptors = synthetic_log(rng, grants=40)
+    request = [event for event in events if event.kind == "V"][20]
+    user = next(user for (user, frame_id), value in descriptors.items() if value[0] == 0x100 + request.fields[1])
+    descriptors[(user, 8)] = (0x200, 4, 15, 2, 96)
+    for admitted in (request.cycle - 2, request.cycle - 5):
+        trial = events + [schedule.Event(admitted, "I", [0x200, user, 8, 0])]
+        trial.sort(key=lambda event: event.cycle)
+        errors = schedule.replay(trial, descriptors).errors
+        settling = [text for text in errors if "after the admission" in text]
+        assert bool(settling) == (admitted == request.cycle - 2)
+
+
+def test_replay_rejects_a_grant_beyond_the_catch_up_charge():
+    descriptors = {(2, 7): (0x100, 8, 4, 1, 96)}
+    frames = {7: (1600, 13), 8: (1600, 13)}
+    events = [schedule.Event(0, "J", [0, 1, 2, 7, 0, 1, 0, 0])]
+    cycle = 10
+    # frame 7 takes slots 0 to 12, frame 8 its pilot, so three slots remain, the least a 96-column pass needs
+    for symbol in range(1, 14):
+        events.append(schedule.Event(cycle, "F", [schedule.EVENT_SYMBOL_DONE, 7, symbol]))
+        events.append(schedule.Event(cycle + 1, "S", [7, symbol, symbol - 1]))
+        cycle += 100
+    events += [schedule.Event(cycle, "D", [0, 0, 2, 0, 0, 1]), schedule.Event(cycle + 10, "R", [0, 0, 0, 0, 0, 1, 1]),
+               schedule.Event(cycle + 10, "P", [0, 0, 1, 1])]
+    grant = cycle + 100
+    fitting = events + [schedule.Event(grant, "V", [0, 0, 1]), schedule.Event(grant, "G", [0, 0, 1])]
+    assert schedule.replay(fitting, descriptors, frames=frames).errors == []
+    # two unswept symbols of frame 7 charge ceil(1600 / 512) = 4 slots
+    backlog = [event for event in events if event.kind != "S" or event.fields[1] < 12]
+    charged = backlog + [schedule.Event(grant, "V", [0, 0, 1]), schedule.Event(grant, "G", [0, 0, 1])]
+    result = schedule.replay(charged, descriptors, frames=frames)
+    assert any("catch-up charge 4" in text for text in result.errors)
+    # a grant in the four cycles after a data symbol
+    late = events + [schedule.Event(grant - 2, "F", [schedule.EVENT_SYMBOL_DONE, 8, 1]),
+                     schedule.Event(grant, "V", [0, 0, 1]), schedule.Event(grant, "G", [0, 0, 1])]
+    late.sort(key=lambda event: event.cycle)
+    result = schedule.replay(late, descriptors, frames={7: (1600, 13)})
+    assert any("after a data symbol" in text for text in result.errors)
