@@ -114,6 +114,15 @@ top_iso_abort_publish    the same user aborted at its own first decoded-data wri
 top_iso_abort_flip       the same user aborted so that its stop notice comes one cycle before its publish report (the
                          post-run check requires the report within 3 cycles): the flip is refused
 top_iso_no_abort         the stimulus of the two runs above without the abort, every user against the model
+top_abort_publish_m2,    the same user aborted so that the abort reaches the scheduler two cycles before, one cycle
+top_abort_publish_m1,    before, in, one cycle after and two cycles after its publish report, each placed from a
+top_abort_publish_0,     calibration run without the abort (DR-17): the codeword published in the cycle after the
+top_abort_publish_p1,    report only when the report comes first, aborted from the cycle after the stop cycle in
+top_abort_publish_p2     every order, and other users' passes reading its layer as zero prior (soft-store checker)
+top_quota_admission      a job of two-page codewords admitted one cycle before a grant of its user's one-page
+                         codewords, placed from a calibration run (DR-15): no grant of the user in the three cycles
+                         after the admission, every grant with room for the largest codeword of the user's admitted
+                         jobs, no first-pass LLR dropped
 ======================== =================================================================================================
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
@@ -130,6 +139,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
+* every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the four cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbol and sweep reports of the log (``I``, ``F`` and ``S`` lines),
 * every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 
