@@ -53,24 +53,36 @@ module bnc_slot_monitor
     end
   end
 
-  // the detector walks one pass at a time, from its acceptance to its done report
-  logic walking_r;
-  frame_id_t pass_frame_r;
-  logic [3:0] pass_number_r;
+  // a pass can be accepted while the previous one's last reads return, so the reads belong to the
+  // oldest pass without its done report
+  localparam int PASS_DEPTH = 4;
+
+  frame_id_t pass_frame_q[$];
+  logic [3:0] pass_number_q[$];
+  logic walking;
+  frame_id_t pass_frame;
+  logic [3:0] pass_number;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walking_r <= 1'b0;
+      pass_frame_q.delete();
+      pass_number_q.delete();
     end else begin
-      if (i_pass_done_valid) begin
-        walking_r <= 1'b0;
+      if (i_pass_done_valid && pass_frame_q.size() > 0) begin
+        void'(pass_frame_q.pop_front());
+        void'(pass_number_q.pop_front());
       end
       if (i_pass_valid && i_pass_ready) begin
-        walking_r <= 1'b1;
-        pass_frame_r <= i_jobs[i_pass.job].frame_id;
-        pass_number_r <= i_pass.pass;
+        pass_frame_q.push_back(i_jobs[i_pass.job].frame_id);
+        pass_number_q.push_back(i_pass.pass);
       end
     end
+  end
+
+  always_comb begin
+    walking = pass_frame_q.size() > 0;
+    pass_frame = walking ? pass_frame_q[0] : '0;
+    pass_number = walking ? pass_number_q[0] : '0;
   end
 
   // a ring read in the cycle of a soft-store read is a step of a pass numbered 1 or more
@@ -78,7 +90,7 @@ module bnc_slot_monitor
   logic pass_read_wrong;
 
   assign pass_read = i_sym_rd_valid && i_soft_rd_valid;
-  assign pass_read_wrong = !held_r[i_sym_rd_slot] || held_frame_r[i_sym_rd_slot] != pass_frame_r;
+  assign pass_read_wrong = !held_r[i_sym_rd_slot] || held_frame_r[i_sym_rd_slot] != pass_frame;
 
   // closest approach of a pass read to the rewrite of its slot
   longint cycle = 0;
@@ -136,8 +148,8 @@ module bnc_slot_monitor
   else
     $error(
         "pass %0d of frame %0d reads slot %0d, which holds %s",
-        pass_number_r,
-        pass_frame_r,
+        pass_number,
+        pass_frame,
         i_sym_rd_slot,
         held_r[i_sym_rd_slot] ? $sformatf("frame %0d", held_frame_r[i_sym_rd_slot]) : "no complete symbol"
     );
@@ -149,8 +161,16 @@ module bnc_slot_monitor
 
   // the identification of pass reads above
   a_slot_soft_read_in_pass :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rd_valid |-> walking_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_soft_rd_valid |-> walking)
   else $error("soft-store read with no pass between its acceptance and its done report");
+
+  a_slot_passes_in_detector :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_frame_q.size() <= PASS_DEPTH - 2)
+  else $error("more than two passes accepted without their done reports");
+
+  a_slot_done_after_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_done_valid |-> walking)
+  else $error("pass done report with no pass accepted");
 
 endmodule
 

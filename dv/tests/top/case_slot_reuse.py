@@ -8,7 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import gen_load  # noqa: E402
 import pass_tests  # noqa: E402
-from pass_tests import FramePlan, Plan, host, job_plan, schedule  # noqa: E402
+from pass_tests import FramePlan, Plan, frame, host, job_plan, schedule  # noqa: E402
 from bnc_model.codes import project_code  # noqa: E402
 
 SMALL_ENTRY = 0
@@ -20,6 +20,12 @@ SMALL_WIDTH = 96
 SMALL_WEIGHTS = (15, 10, 5, 8)
 MAX_PASSES = 15
 SMALLEST_DISTANCE = 3
+# the short variant's second frame: four users of 96 subcarriers on every layer, 16-QAM codewords of
+# C = 312 that fail like the first frame's
+SHORT_USERS = (1, 2, 3, 4)
+SHORT_LENGTH = 1248
+SHORT_WEIGHT = 4
+SHORT_MAX_PASSES = 4
 
 
 def build(symbols, seed):
@@ -46,18 +52,52 @@ def build(symbols, seed):
     return plan
 
 
-def expect(plan):
-    small = plan.frames[0]
-    for job in small.jobs:
+def build_short(symbols, seed):
+    """The same two frames at N = 512 and K = 384, a quarter of the cycles. The second frame's sweep
+    has 384 subcarriers per symbol, so its backlog reaches the catch-up charge (more than 1600
+    subcarriers waiting) only when five of its symbols wait."""
+    frames = []
+    for index in range(2):
+        frame_id = 1 + index
+        config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=symbols, num_layers=4, nzc=389, root=5)
+        config.check()
+        jobs = []
+        for position in range(4):
+            low = position * SMALL_WIDTH
+            if index == 0:
+                user = SMALL_USERS[position]
+                jobs.append(job_plan(user, frame_id, 0x4000 + frame_id * 16 + user, [(low, low + SMALL_WIDTH - 1)],
+                                     1 << position, 2, SMALL_ENTRY, SMALL_CODE, SMALL_LENGTH, config,
+                                     weight=SMALL_WEIGHTS[position], max_passes=MAX_PASSES, rv=0, decode_rv=2))
+            else:
+                user = SHORT_USERS[position]
+                jobs.append(job_plan(user, frame_id, 0x4000 + frame_id * 16 + user, [(low, low + SMALL_WIDTH - 1)],
+                                     0b1111, 4, SMALL_ENTRY, SMALL_CODE, SHORT_LENGTH, config, weight=SHORT_WEIGHT,
+                                     max_passes=SHORT_MAX_PASSES, rv=0, decode_rv=2, slot=1))
+        frames.append(FramePlan(frame_id, config, jobs))
+    users = {}
+    for user in SMALL_USERS + SHORT_USERS:
+        base, limit = pass_tests.window(user)
+        users[user] = host.User(enable=1, quota=64, window_base=base, window_limit=limit)
+    return Plan(frames=frames, users=users, codes={SMALL_ENTRY: SMALL_CODE}, snr_db=25.0, seed=seed, tap_window=32,
+                pop_lag=1)
+
+
+def expect_failing(plan_frame, max_passes):
+    for job in plan_frame.jobs:
         num_cw = job.descriptor.num_cw
         job.checks.update(
             user=(job.descriptor.user,) * 2, frame_id=(job.descriptor.frame_id,) * 2, num_cw=(num_cw,) * 2,
             crc_pass=(0, 0), decode_fail=(num_cw, num_cw), status=(host.DECODE_FAIL,) * 2,
-            passes=(num_cw, num_cw * MAX_PASSES), extra_passes=(0, num_cw * (MAX_PASSES - 1)),
+            passes=(num_cw, num_cw * max_passes), extra_passes=(0, num_cw * (max_passes - 1)),
             overflow_count=(0, 0), drop_count=(0, 0), window_count=(0, 0), read_error_count=(0, 0),
             write_error_count=(0, 0), invalid_reason=(0, 0), input_error=(0, 0), data_valid=(1, 1),
             harq_valid=(1, 1))
-        job.checks["codewords"] = [dict(passes=[1, MAX_PASSES], failed=[1, MAX_PASSES])] * num_cw
+        job.checks["codewords"] = [dict(passes=[1, max_passes], failed=[1, max_passes])] * num_cw
+
+
+def expect(plan):
+    expect_failing(plan.frames[0], MAX_PASSES)
     full = Plan(frames=plan.frames[1:], users=plan.users, codes=plan.codes, snr_db=plan.snr_db, seed=plan.seed,
                 tap_window=plan.tap_window)
     return gen_load.expect(full, True)
@@ -115,7 +155,7 @@ def check(outdir, report=print):
     if not overlapping:
         failures.append(f"no pass of frame {first_frame} at slot distance {case['distance']} was in detection while "
                         f"frame {second_frame}'s sweep had symbols waiting, so the case under test did not arise")
-    if not charged:
+    if not charged and case["charge"]:
         failures.append("no pass was granted while the catch-up charge was nonzero")
 
     reads = None
@@ -133,6 +173,7 @@ def main():
     parser = argparse.ArgumentParser(description="passes at the smallest slot distance during the sweep's catch-up")
     parser.add_argument("outdir")
     parser.add_argument("--symbols", type=int, default=13)
+    parser.add_argument("--short", action="store_true", help="N = 512 and K = 384, without the catch-up charge")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
     args = parser.parse_args()
@@ -143,11 +184,19 @@ def main():
         print("POST CHECK PASSED" if not failures else f"POST CHECK FAILED ({len(failures)})")
         return 0 if not failures else 1
 
-    plan = build(args.symbols, args.seed)
-    pass_tests.transmit(plan)
-    pass_tests.first_pass(plan)
-    decodable, robust = expect(plan)
-    case = dict(first_frame=plan.frames[0].frame_id, second_frame=plan.frames[1].frame_id, distance=SMALLEST_DISTANCE)
+    if args.short:
+        plan = build_short(args.symbols, args.seed)
+        pass_tests.transmit(plan)
+        expect_failing(plan.frames[0], MAX_PASSES)
+        expect_failing(plan.frames[1], SHORT_MAX_PASSES)
+        decodable = robust = 0
+    else:
+        plan = build(args.symbols, args.seed)
+        pass_tests.transmit(plan)
+        pass_tests.first_pass(plan)
+        decodable, robust = expect(plan)
+    case = dict(first_frame=plan.frames[0].frame_id, second_frame=plan.frames[1].frame_id, distance=SMALLEST_DISTANCE,
+                charge=not args.short)
     pass_tests.write_files(plan, args.outdir, pass_tests.expectations(plan, dict(slot_reuse=case, require_extra=True)))
     print(f"frame {plan.frames[0].frame_id}: {sum(job.descriptor.num_cw for job in plan.frames[0].jobs)} codewords that "
           f"never decode, frame {plan.frames[1].frame_id}: {decodable} of "
