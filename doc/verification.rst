@@ -139,7 +139,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
-* every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the four cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbol and sweep reports of the log (``I``, ``F`` and ``S`` lines),
+* every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the three cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbols received before the grant and the sweep reports made three cycles before it (``I``, ``F`` and ``S`` lines of the log),
 * every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 

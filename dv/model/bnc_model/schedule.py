@@ -14,10 +14,11 @@ GRANT_LAG = 8
 # a full-band symbol of sweep work is in the fixed bound, more is charged in 512-subcarrier slots
 SWEEP_ALLOWANCE = 1600
 CATCH_UP_STEP = 512
-# cycles after an admission in which its user has no quota room, and after a data symbol in which
-# no pass is granted
+# cycles after an admission in which its user has no quota room, after a data symbol in which no
+# pass is granted, and before a grant in which a sweep report does not yet lower the charge
 ADMISSION_SETTLE = 3
-SYMBOL_SETTLE = 4
+SYMBOL_SETTLE = 3
+SWEEP_SETTLE = 3
 
 
 @dataclass
@@ -90,19 +91,6 @@ class PassState:
         self.first_slots.setdefault(frame_id, (slot - symbol + 1) % DATA_SLOTS)
         self.next_slot = (slot + 1) % DATA_SLOTS
         self.close_unfit()
-
-    def sweep_backlog(self):
-        """P, the subcarriers of data symbols received and not yet swept, over every frame."""
-        return sum(k * max(min(received, symbols) - swept, 0) for k, symbols, received, swept in self.backlog.values())
-
-    def catch_up(self):
-        """X, the slots charged for the sweep backlog beyond one full-band symbol."""
-        excess = self.sweep_backlog() - SWEEP_ALLOWANCE
-        return -(-excess // CATCH_UP_STEP) if excess > 0 else 0
-
-    def distance(self, frame_id):
-        first = self.first_slots.get(frame_id)
-        return None if first is None else (first - self.next_slot) % DATA_SLOTS
 
     def held(self):
         pages = {}
@@ -220,8 +208,9 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
         state.backlog[int(frame_id)] = [k, symbols, 0, 0]
     admissions = []
     symbol_cycles = []
-    # (cycle, next slot, catch-up charge) after the events of that cycle
-    slot_history = [(-1, 0, 0)]
+    # (cycle, next slot) after the events of that cycle, and (cycle, frame_id, received or swept)
+    slot_history = [(-1, 0)]
+    backlog_events = []
     held_history = [(-1, {})]
     drr = DeficitRoundRobin({user: 0 for user in range(NUM_USERS)})
     result = Replay()
@@ -275,14 +264,10 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
             if kind == EVENT_SYMBOL_DONE:
                 state.symbol_done(frame_id, symbol)
                 symbol_cycles.append(cycle)
-                if frame_id in state.backlog:
-                    state.backlog[frame_id][2] += 1
-                slot_history.append((cycle, state.next_slot, state.catch_up()))
+                backlog_events.append((cycle, frame_id, 2))
+                slot_history.append((cycle, state.next_slot))
         elif event.kind == "S":
-            frame_id = values[0]
-            if frame_id in state.backlog:
-                state.backlog[frame_id][3] += 1
-            slot_history.append((cycle, state.next_slot, state.catch_up()))
+            backlog_events.append((cycle, values[0], 3))
         elif event.kind == "I":
             tag, user, frame_id, rejected = values
             if not rejected:
@@ -338,8 +323,8 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
             pending[cw] = cycle
             track = state.codewords.get(cw)
             if track is not None and track.job in state.jobs:
-                settled_errors(state, track, cycle - 1, admissions, symbol_cycles, slot_history, held_history,
-                               result, error)
+                settled_errors(state, track, cycle - 1, admissions, symbol_cycles, slot_history, backlog_events,
+                               held_history, result, error)
         elif event.kind == "G":
             cw, job, pass_number = values
             decided = pending.pop(cw, cycle)
@@ -420,7 +405,23 @@ def before(history, cycle):
     return chosen
 
 
-def settled_errors(state, track, grant, admissions, symbol_cycles, slot_history, held_history, result, error):
+def charge_at(state, backlog_events, grant):
+    """X of a grant in cycle `grant`: symbols received before it (none may come in the cycles just
+    before a grant) and sweep reports made before grant - SWEEP_SETTLE."""
+    counts = {frame_id: list(entry) for frame_id, entry in state.backlog.items()}
+    for frame_id in counts:
+        counts[frame_id][2] = counts[frame_id][3] = 0
+    for cycle, frame_id, field in backlog_events:
+        limit = grant if field == 2 else grant - SWEEP_SETTLE
+        if cycle < limit and frame_id in counts:
+            counts[frame_id][field] += 1
+    backlog = sum(k * max(min(received, symbols) - swept, 0) for k, symbols, received, swept in counts.values())
+    excess = backlog - SWEEP_ALLOWANCE
+    return -(-excess // CATCH_UP_STEP) if excess > 0 else 0
+
+
+def settled_errors(state, track, grant, admissions, symbol_cycles, slot_history, backlog_events, held_history, result,
+                   error):
     """Rules of a grant made in cycle `grant` (offered to the detector in the next cycle) that the
     design must judge on settled state."""
     job = state.jobs[track.job]
@@ -440,10 +441,11 @@ def settled_errors(state, track, grant, admissions, symbol_cycles, slot_history,
         if held + largest > quota:
             error(grant, f"pass of codeword {track.cw} (user {user}) granted with {held} pages held and codewords of "
                          f"{largest} pages against QUOTA {quota}")
-    for received in symbol_cycles[-4:]:
+    for received in symbol_cycles[-SYMBOL_SETTLE - 1:]:
         if received < grant <= received + SYMBOL_SETTLE:
             error(grant, f"pass of codeword {track.cw} granted {grant - received} cycles after a data symbol")
-    _, next_slot, charge = before(slot_history, grant)
+    _, next_slot = before(slot_history, grant)
+    charge = charge_at(state, backlog_events, grant)
     first = state.first_slots.get(job.frame_id)
     if first is None or not job.columns:
         return
