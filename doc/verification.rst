@@ -119,6 +119,14 @@ top_abort_publish_m1,    before, in, one cycle after and two cycles after its pu
 top_abort_publish_0,     calibration run without the abort (DR-17): the codeword published in the cycle after the
 top_abort_publish_p1,    report only when the report comes first, aborted from the cycle after the stop cycle in
 top_abort_publish_p2     every order, and other users' passes reading its layer as zero prior (soft-store checker)
+top_slot_reuse           two back-to-back 2048-point frames of 13 data symbols at K = 1600 (DR-16): the first with
+                         small failing codewords that take passes at slot distance 3, the smallest the slot rule
+                         allows, during the second frame's pilot, the second the failing full load whose sweep
+                         trails its weights and catches up, with passes of its own under a nonzero catch-up charge;
+                         no ring read of a slot under write or of another frame's symbol and no rewritten lane
+                         (``bnc_slot_monitor``), every grant against the slot rule with the charge, SLOT_DROP_COUNT
+                         zero. A listed known failure (see ``dv/known_failures.txt``)
+top_slot_reuse_short     the same at N = 512 and K = 384, where the backlog stays below the charge
 top_quota_admission      a job of two-page codewords admitted one cycle before a grant of its user's one-page
                          codewords, placed from a calibration run (DR-15): no grant of the user in the three cycles
                          after the admission, every grant with room for the largest codeword of the user's admitted
@@ -533,6 +541,21 @@ memory port                     9             6
 reset                           6             5
 total                           134           108
 =============================== ============= =============
+
+Deliberate test bugs
+--------------------
+
+``dv/tests/top/planted.sh FAULT TEST`` copies ``rtl`` and ``dv`` to ``build/planted/FAULT``, plants the fault in the copy's RTL, builds the top-level testbench there and runs the test as ``tests.txt`` lists it. The fault counts as caught only when an assertion or the post-run check fails, and a failed build, a failed generator or a time-out counts as not run. The product is never changed.
+
+=========== ============================================ ========================== =====================================
+Fault       Change in the copy                           Test                       Result
+=========== ============================================ ========================== =====================================
+abort_late  the scheduler's abort input delayed by two   ``top_abort_publish_p2``   caught by ``a_soft_stop_cycle``: the
+            cycles in ``bnc_top``, so a publish report                              codeword showed SOFT_PUBLISHED after
+            in the stop cycle still flips the version                               its stop cycle
+=========== ============================================ ========================== =====================================
+
+The unchanged tree passes ``top_abort_publish_p2``. Before the soft-store checker followed codeword state it accepted any prior that the scheduler's state showed as published, so this fault would have passed it. The fault was caught by the state check, before any other user's pass read the codeword, so this run does not show the zero-prior read check (``a_soft_aborted_zero``) firing on its own.
 
 Mutants
 -------

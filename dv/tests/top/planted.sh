@@ -64,8 +64,11 @@ if [ "$result" = PASS ]; then
   exit 1
 fi
 # a build that fails, a generator that fails or a time-out catches nothing
-if ! grep -h -m 3 -e "Assertion failed" -e "CHECK FAILED" \
-    "build/top/$test/run.log" "build/top/$test/check.log" 2> /dev/null; then
+logs=()
+for log in run.log check.log; do
+  [ -f "build/top/$test/$log" ] && logs+=("build/top/$test/$log")
+done
+if [ ${#logs[@]} -eq 0 ] || ! grep -h -m 3 -e "Assertion failed" -e "CHECK FAILED" "${logs[@]}"; then
   echo "NO_RUN $fault by $test: $(head -c 200 "build/top/$test/run.log" 2> /dev/null)"
   exit 1
 fi
