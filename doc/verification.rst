@@ -555,7 +555,7 @@ abort_late  the scheduler's abort input delayed by two   ``top_abort_publish_p2`
             in the stop cycle still flips the version                               its stop cycle
 =========== ============================================ ========================== =====================================
 
-The unchanged tree passes ``top_abort_publish_p2``. Before the soft-store checker followed codeword state it accepted any prior that the scheduler's state showed as published, so this fault would have passed it. The fault was caught by the state check, before any other user's pass read the codeword, so this run does not show the zero-prior read check (``a_soft_aborted_zero``) firing on its own.
+The unchanged tree passes ``top_abort_publish_p2``. The checker as it was before it followed codeword state judged priors by the scheduler's state alone, so by that reading it would not have caught this fault, but that was not run. The fault was caught by the state check, before any other user's pass read the codeword, so this run does not show the zero-prior read check (``a_soft_aborted_zero``) firing on its own.
 
 Mutants
 -------
