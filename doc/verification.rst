@@ -131,6 +131,23 @@ top_iso_pilot_root       a user whose pilot uses a wrong Zadoff-Chu root, on sub
                          the model
 top_iso_pilot_delay      the same with the faulty user on two equal paths 28 samples apart, beyond the 14 that its
                          interval of 192 supports, against 8 apart in the frame without the fault
+top_abort_publish_m2,    the same user aborted so that the abort reaches the scheduler two cycles before, one cycle
+top_abort_publish_m1,    before, in, one cycle after and two cycles after its publish report, each placed from a
+top_abort_publish_0,     calibration run without the abort (DR-17): the codeword published in the cycle after the
+top_abort_publish_p1,    report only when the report comes first, aborted from the cycle after the stop cycle in
+top_abort_publish_p2     every order, and other users' passes reading its layer as zero prior (soft-store checker)
+top_slot_reuse           two back-to-back 2048-point frames of 13 data symbols at K = 1600 (DR-16): the first with
+                         small failing codewords that take passes at slot distance 3, the smallest the slot rule
+                         allows, during the second frame's pilot, the second the failing full load whose sweep
+                         trails its weights and catches up, with passes of its own under a nonzero catch-up charge;
+                         no ring read of a slot under write or of another frame's symbol and no rewritten lane
+                         (``bnc_slot_monitor``), every grant against the slot rule with the charge, SLOT_DROP_COUNT
+                         zero. A listed known failure (see ``dv/known_failures.txt``)
+top_slot_reuse_short     the same at N = 512 and K = 384, where the backlog stays below the charge
+top_quota_admission      a job of two-page codewords admitted one cycle before a grant of its user's one-page
+                         codewords, placed from a calibration run (DR-15): no grant of the user in the three cycles
+                         after the admission, every grant with room for the largest codeword of the user's admitted
+                         jobs, no first-pass LLR dropped
 ======================== =================================================================================================
 
 In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
@@ -149,6 +166,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * every expected completion once, with each field inside the model's range, and PASSES equal to NUM_CW less DROP_COUNT plus EXTRA_PASSES,
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
+* every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the three cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbols received before the grant and the sweep reports made three cycles before it (``I``, ``F`` and ``S`` lines of the log),
 * every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 
@@ -542,6 +560,21 @@ memory port                     9             6
 reset                           6             5
 total                           134           108
 =============================== ============= =============
+
+Deliberate test bugs
+--------------------
+
+``dv/tests/top/planted.sh FAULT TEST`` copies ``rtl`` and ``dv`` to ``build/planted/FAULT``, plants the fault in the copy's RTL, builds the top-level testbench there and runs the test as ``tests.txt`` lists it. The fault counts as caught only when an assertion or the post-run check fails, and a failed build, a failed generator or a time-out counts as not run. The product is never changed.
+
+=========== ============================================ ========================== =====================================
+Fault       Change in the copy                           Test                       Result
+=========== ============================================ ========================== =====================================
+abort_late  the scheduler's abort input delayed by two   ``top_abort_publish_p2``   caught by ``a_soft_stop_cycle``: the
+            cycles in ``bnc_top``, so a publish report                              codeword showed SOFT_PUBLISHED after
+            in the stop cycle still flips the version                               its stop cycle
+=========== ============================================ ========================== =====================================
+
+The unchanged tree passes ``top_abort_publish_p2``. The checker as it was before it followed codeword state judged priors by the scheduler's state alone, so by that reading it would not have caught this fault, but that was not run. The fault was caught by the state check, before any other user's pass read the codeword, so this run does not show the zero-prior read check (``a_soft_aborted_zero``) firing on its own.
 
 Mutants
 -------
