@@ -113,6 +113,7 @@ module tb_top;
   int unsigned                                               axi_interleave;
   int unsigned                                               mem_strict;
   int unsigned                                               mem_ready;
+  int unsigned                                               mem_b_delay;
   int unsigned                                               dropped_pushes;
   int                                                        expect_reads;
   int unsigned                                               read_bursts;
@@ -523,6 +524,11 @@ module tb_top;
     u_mem.reseed(seed * 8 + 6);
     u_mem.set_interleave(axi_interleave != 0);
     u_mem.set_backpressure(mem_ready, mem_ready, mem_ready);
+
+    // +mem_b_delay holds every write response that many cycles or up to 8 more, so that a
+    // stream can reach its limit of open bursts
+    if ($value$plusargs("mem_b_delay=%d", mem_b_delay))
+      u_mem.set_latency(mem_b_delay, mem_b_delay + 8, 2, 16, 2);
     u_watchdog.set_limit(watchdog_limit);
 
     // memory contents
