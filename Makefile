@@ -8,6 +8,7 @@ PYTHON     ?= python3
 JOBS       ?= $(shell nproc)
 VERILATOR  ?= verilator
 SEED       ?= 1
+COVERAGE   ?= 1
 
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
@@ -31,19 +32,23 @@ elab: | $(BUILD)
 unit-%:
 	@dv/run_unit.sh $* $(SEED)
 
+# The tests are built with coverage unless COVERAGE=0, so that make coverage
+# can report from this run instead of running the tests again.
 test: | $(BUILD)
-	@dv/run_tests.sh $(UNIT_TESTS)
+	@COVERAGE=$(COVERAGE) dv/run_tests.sh $(UNIT_TESTS)
 
-# the tests of make test, instrumented, then line, branch and expression figures per RTL file
+# line, branch and expression figures per RTL file and the cover points, from the coverage files of the last make test
 coverage: | $(BUILD)
-	@rm -f $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat
-	@COVERAGE=1 dv/run_tests.sh $(UNIT_TESTS) 2>&1 | tee $(BUILD)/coverage_tests.log; \
-	  tests=$${PIPESTATUS[0]}; \
-	  mkdir -p $(BUILD)/coverage && \
-	  verilator_coverage --write $(BUILD)/coverage/merged.dat $(BUILD)/unit/*/coverage.dat $(BUILD)/top/*/coverage.dat && \
-	  verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat > $(BUILD)/coverage/annotate.log && \
-	  $(PYTHON) dv/coverage/report.py $(BUILD)/coverage/merged.dat dv/coverage/coverage.vlt | tee $(BUILD)/coverage/report.txt; \
-	  report=$${PIPESTATUS[0]}; test $$tests -eq 0 -a $$report -eq 0
+	@mkdir -p $(BUILD)/coverage
+	@rm -rf $(BUILD)/coverage/merged.dat $(BUILD)/coverage/annotated
+	@$(PYTHON) dv/coverage/report.py --tests $(BUILD)/coverage/tests.txt $(BUILD)/coverage/merged.dat \
+	  dv/coverage/coverage.vlt | tee $(BUILD)/coverage/report.txt; \
+	  report=$${PIPESTATUS[0]}; \
+	  if [ -f $(BUILD)/coverage/merged.dat ]; then \
+	    verilator_coverage --annotate $(BUILD)/coverage/annotated $(BUILD)/coverage/merged.dat \
+	      > $(BUILD)/coverage/annotate.log || report=1; \
+	  fi; \
+	  test $$report -eq 0
 
 # full-load throughput, latency and fairness runs, each up to four hours
 load: | $(BUILD)

@@ -81,6 +81,19 @@ for name in "$@" "${top_tests[@]}"; do
   results+=("$name $(cat build/unit/$name/result 2>/dev/null || echo FAIL)")
 done
 
+# With COVERAGE=1 every test leaves its coverage file, and make coverage reports
+# from the list of this run, so a file of an earlier run is never counted.
+rm -f build/coverage/tests.txt
+if [ "${COVERAGE:-0}" != 0 ]; then
+  mkdir -p build/coverage
+  for name in "$@"; do
+    echo "$name $(cat build/unit/$name/result 2>/dev/null || echo FAIL) build/unit/$name/coverage.dat"
+  done > build/coverage/tests.txt
+  for name in "${top_tests[@]}"; do
+    echo "$name $(cat build/unit/$name/result 2>/dev/null || echo FAIL) build/top/$name/coverage.dat"
+  done >> build/coverage/tests.txt
+fi
+
 if [ -d dv/model/tests ]; then
   results+=("model_selftest $(cat build/model_tests.result 2>/dev/null || echo FAIL)")
   tail -3 build/model_tests.log

@@ -20,7 +20,7 @@ build_log=build/top/build.log
 out=build/top/$name
 coverage_build=
 coverage_run=()
-if [ -n "${COVERAGE:-}" ]; then
+if [ "${COVERAGE:-0}" != 0 ]; then
   obj=build/top/obj_cov
   build_log=build/top/build_cov.log
   coverage_build="--coverage-line --coverage-expr --coverage-user dv/coverage/coverage.vlt"

@@ -34,7 +34,7 @@ fi
 # COVERAGE=1 builds an instrumented copy beside the plain one
 coverage_build=()
 coverage_run=()
-if [ -n "${COVERAGE:-}" ]; then
+if [ "${COVERAGE:-0}" != 0 ]; then
   obj=$out/obj_cov
   coverage_build=(--coverage-line --coverage-expr --coverage-user dv/coverage/coverage.vlt)
   coverage_run=(+verilator+coverage+file+"$out/coverage.dat")

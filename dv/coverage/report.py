@@ -3,6 +3,7 @@ import argparse
 import collections
 import pathlib
 import re
+import subprocess
 import sys
 
 DECISION_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -100,6 +101,30 @@ def check_reasons(path):
     return missing
 
 
+def merge(listing, data):
+    # one line per test of the run: name, result, coverage file
+    files = []
+    status = 0
+    tests = [line.split() for line in open(listing) if line.strip()]
+    for name, result, path in tests:
+        if pathlib.Path(path).is_file() and pathlib.Path(path).stat().st_size:
+            files.append(path)
+        elif result == "PASS":
+            print(f"no coverage data from {name}, which passed")
+            status = 1
+        else:
+            print(f"no coverage data from {name}, which failed, so its coverage is not counted")
+    print(f"coverage data from {len(files)} of {len(tests)} tests")
+    if not files:
+        print(f"no coverage files listed in {listing}")
+        return 1
+    merged = subprocess.run(["verilator_coverage", "--write", data, *files])
+    if merged.returncode:
+        print("verilator_coverage could not merge the coverage files")
+        return 1
+    return status
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -111,10 +136,18 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--gaps", type=int, default=25)
     parser.add_argument("--plan", default=str(PLAN))
+    parser.add_argument("--tests", help="tests of a run and their coverage files, merged into data first")
     args = parser.parse_args()
 
-    points, spans, cover_counts, top_seen = read_points(args.data)
     status = 0
+    if args.tests:
+        if not pathlib.Path(args.tests).is_file():
+            print(f"no list of tests in {args.tests}: make test has not run with COVERAGE=1")
+            return 1
+        status = merge(args.tests, args.data)
+        if not pathlib.Path(args.data).is_file():
+            return 1
+    points, spans, cover_counts, top_seen = read_points(args.data)
     if not top_seen:
         print("no coverage data from the top-level build")
         status = 1
