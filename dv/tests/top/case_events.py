@@ -8,7 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bnc_model import coding, frame, host  # noqa: E402
 from gen_errors import (CODE, CODE_ENTRY, LOW_SNR_DB, POLL_TIMEOUT, SETUP_TIMEOUT, Case, FramePlan,  # noqa: E402
-                        ended_before_decoding, ended_early, error_bit, expect_reason, plan, small_config,
+                        ended_before_decoding, error_bit, expect_reason, plan, small_config,
                         unpredicted, window)
 import gen_harq  # noqa: E402
 import gen_reset  # noqa: E402
@@ -57,7 +57,7 @@ def case_stages(seed):
     config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=4, num_layers=2, nzc=389, root=5)
     waiting = plan("watchdog expires before the frame", 4, 1, 0x4C04, [(0, 127)], 0b10, 2, 1, 1024)
     early = plan("aborted before the frame", 1, 1, 0x1C01, [(0, 127)], 0b01, 2, 1, 1024)
-    late = plan("aborted after the last symbol", 2, 1, 0x2C02, [(128, 255)], 0b11, 2, 2, 1024)
+    late = plan("aborted after the last symbol", 2, 1, 0x2C02, [(128, 255)], 0b11, 2, 1, 2048)
     other = plan("other user, same frame", 3, 1, 0x3C03, [(256, 383)], 0b11, 2, 2, 1024)
     jobs = [waiting, early, late, other]
     frames = [FramePlan(1, config, jobs)]
@@ -66,9 +66,9 @@ def case_stages(seed):
         expect_reason(case, job, config, host.REASON_NONE)
     ended_before_decoding(case, waiting, host.WATCHDOG_STATUS)
     ended_before_decoding(case, early, host.ABORT)
-    # how far detection of user 2 has gone at the frame end depends on the weights' latency
-    ended_early(late, host.ABORT)
-    case.harq_expect[late.descriptor.tag] = [None] * late.descriptor.num_cw
+    # the one codeword of user 2 takes LLRs from the last data symbol, whose detection cannot
+    # have ended when the frame end is signalled
+    ended_before_decoding(case, late, host.ABORT)
 
     case.base_setup()
     setup = case.setup
