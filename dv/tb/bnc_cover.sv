@@ -174,6 +174,11 @@ module bnc_cover (
   bit                                       split_pending        [STREAMS];
   int unsigned                              sample_recent;
 
+  // host port
+  bit                                       host_read_open;
+  bit                                       host_write_open;
+  bit                                       host_busy;
+
   // one-cycle events for the cover properties below
   logic                                     ev_input_overflow;
   logic                                     ev_frame_dropped;
@@ -746,8 +751,7 @@ module bnc_cover (
       if (released && rst_n_r) begin
         ev_reset_bursts_open <= reads_open != 0 || writes_open.sum() != 0;
         ev_reset_samples <= sample_recent != 0;
-        ev_reset_host_busy   <= i_s_axil_arvalid || i_s_axil_awvalid || o_s_axil_bvalid ||
-            o_s_axil_rvalid;
+        ev_reset_host_busy <= host_busy;
         ev_reset_jobs_open <= jobs.num() > completions_seen;
       end
       cycle       = 0;
@@ -765,6 +769,9 @@ module bnc_cover (
       admitted_users.delete();
       completions_seen = 0;
       code_header      = '0;
+      host_read_open   = 0;
+      host_write_open  = 0;
+      host_busy        = 0;
     end else begin
       released = 1;
       cycle++;
@@ -797,6 +804,14 @@ module bnc_cover (
         host_write(i_s_axil_awaddr & WORD_MASK, i_s_axil_wdata);
       if (i_s_axil_arvalid && o_s_axil_arready) read_address = i_s_axil_araddr & WORD_MASK;
       if (o_s_axil_rvalid && i_s_axil_rready) host_read(read_address, o_s_axil_rdata);
+
+      // The host's valids and the block's responses are low in reset, so an access in progress
+      // is judged from the cycle before it: offered, or taken and not yet answered.
+      if (i_s_axil_arvalid && o_s_axil_arready) host_read_open = 1;
+      if (o_s_axil_rvalid && i_s_axil_rready) host_read_open = 0;
+      if (i_s_axil_awvalid && o_s_axil_awready) host_write_open = 1;
+      if (o_s_axil_bvalid && i_s_axil_bready) host_write_open = 0;
+      host_busy = i_s_axil_arvalid || i_s_axil_awvalid || host_read_open || host_write_open;
 
       // memory port
       if (o_m_axi_awvalid && i_m_axi_awready) begin
