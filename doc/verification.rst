@@ -159,12 +159,12 @@ In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and O
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a frame lost for channel-ring room at the top level, a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, a coverage run with the cover points (see Coverage below), and the scheduler-wide formal tasks in CI (only the progress proofs of four scheduler units run there). The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, a coverage run of the complete suite (see Coverage below), and the scheduler-wide formal tasks in CI (only the progress proofs of four scheduler units run there). The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test``, ``make mutants`` and ``make formal-ci`` in turn beside them. Elab is one single-threaded Yosys process, so starting it first keeps it off the end of the run. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
+``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test``, ``make coverage``, ``make mutants`` and ``make formal-ci`` in turn beside them. It exports ``COVERAGE=1``, so the tests are built with coverage once, the coverage stage only reports from their files, and the mutant builds share objects with the instrumented unit builds in ccache. Elab is one single-threaded Yosys process, so starting it first keeps it off the end of the run. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
 
 Every step (a generator, a build, a simulation, a check, the model self-tests, a mutant, lint and elab) appends one line to ``build/steps.log`` with its label, wall time, user and system CPU seconds and peak memory in kilobytes, taken with ``/usr/bin/time``. ``.ci/run`` ends with the CPU seconds of each kind of step and their total, which is the figure to compare with the cores of a CI host.
 
@@ -243,25 +243,48 @@ Compiled at ``-Os`` throughout, the unit tests would cost about 500 s more and t
 Coverage
 --------
 
-``make coverage`` runs the tests of ``make test`` with Verilator line coverage (which also gives the branch points), expression coverage and user cover points, merges every test's ``coverage.dat`` with ``verilator_coverage`` into ``build/coverage/merged.dat``, writes annotated sources to ``build/coverage/annotated`` and prints a table per RTL file from ``dv/coverage/report.py``. It fails when a test fails unexpectedly, when no data came from the top-level build, when line or branch coverage of the RTL is below 90 %, when a cover point is missed, or when an exclusion has no reason.
+``make test`` builds every unit testbench and the top-level testbench with Verilator line coverage (which also gives the branch points), expression coverage and user cover points, unless it is called with ``COVERAGE=0``. The instrumented builds sit beside the plain ones (``obj_cov`` instead of ``obj``), and every test that reaches its end writes ``coverage.dat`` in its build folder. ``dv/run_tests.sh`` then lists every test of the run with its result and coverage file in ``build/coverage/tests.txt``. ``make coverage`` runs no test. It merges the files of that list with ``verilator_coverage`` into ``build/coverage/merged.dat``, prints a table per RTL file and the cover points from ``dv/coverage/report.py`` and writes annotated sources to ``build/coverage/annotated``. CI calls ``make test`` and then ``make coverage``, so the suite runs once.
 
-Points are counted by source location, merged over parameter sets and testbenches. A line counts as covered when every line point that spans it was reached. Verilator places line points in procedural blocks only, so a continuous assignment has no line, but the arms of its ``?:`` count as branches and its conditions as expressions. The branches are the arms of every ``if``, ``case`` and ``?:``, including the implicit ``else`` of an ``if`` without one. Expression figures are reported but have no target. A test that fails or times out writes no coverage file, so its coverage is not counted.
+``make coverage`` fails when there is no list (``make test`` has not run with coverage), when a test that passed left no coverage file, when no data came from the top-level build, when line or branch coverage of the RTL is below 90 %, when a cover point is missed or is missing from the plan, or when an exclusion has no reason. A test that fails or times out writes no coverage file. The report names it, and its coverage is not counted, so a failing test can only lower the figures.
 
-Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each group under a comment that gives its reason. The testbench, bus-functional models and monitors are excluded, and so are the three generated constant tables (``bnc_sincos_table``, ``bnc_chest_deficit`` and ``bnc_recip_seed``), whose case arms are table entries rather than logic. No RTL line is excluded otherwise.
+Points are counted by source location, merged over parameter sets and testbenches. A line counts as covered when every line point that spans it was reached. Verilator places line points in procedural blocks only, so a continuous assignment has no line, but the arms of its ``?:`` count as branches and its conditions as expressions. The branches are the arms of every ``if``, ``case`` and ``?:``, including the implicit ``else`` of an ``if`` without one. Expression figures are reported but have no target.
 
-One complete ``make coverage`` run passed on the design as landed, apart from a testbench-only fix of the scheduler unit test made after it: 68 tests passed and none failed. It took an hour of wall time with four tests at a time on a shared machine.
+Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each group under a comment that gives its reason. The testbench, bus-functional models and monitors are excluded, and so are the three generated constant tables (``bnc_sincos_table``, ``bnc_chest_deficit`` and ``bnc_recip_seed``), whose case arms are table entries rather than logic. No RTL line is excluded otherwise. The functions of ``bnc_qr`` that check the rotation schedule at elaboration never run in simulation and are counted as missed lines and branches.
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+The complete instrumented suite has not been run since the interference-cancellation work. The figures below were measured from all 58 top-level tests of ``dv/tests/top/tests.txt`` and 26 of the 28 unit tests (all but ``scheduler`` and ``bfm``, which were still running when the run was stopped), each run with ``COVERAGE=1 dv/run_top.sh`` or ``dv/run_unit.sh``, two to six at a time. Every one of them passed, and the data was merged and reported by ``dv/coverage/report.py`` as ``make coverage`` does. The remaining tests add hits, and can add the points of code that only they elaborate.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,387 of 3,475        97.5 %
-Branches        2,654 of 2,767        95.9 %
-Expressions     11,852 of 14,233      83.3 %
+Lines           3,461 of 3,552        97.4 %
+Branches        2,641 of 2,761        95.7 %
+Expressions     9,237 of 14,263       64.8 %
+Cover points    133 of 134            99.3 %
 =============== ===================== =====================
 
-The largest gaps by uncovered line and branch points are ``bnc_qr`` (28), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches include ``bnc_drr`` (74 % of lines), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (76 % of branches), ``bnc_backsub_cell`` (33 % of branches) and ``bnc_cmul`` (71 % of branches). Most of the points missed in ``bnc_qr`` lie in functions that check the rotation schedule at elaboration, which never run in simulation and are candidates for an exclusion. Expression coverage is low in ``bnc_cw_table`` (77 %), whose per-entry conditions are counted once for each of the 512 entries. The report lists every gap with the lines of its missed points, and the annotated sources mark every one.
+The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches are ``bnc_drr`` (74 % of lines, 83 % of branches), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (89 % and 74 %), ``bnc_backsub_cell`` (33 % of branches), ``bnc_edf_select`` (64 % of branches), ``bnc_cmul``, ``bnc_backsub_boundary`` (71 % of branches each) and eight more between 78 % and 89 % of lines or branches. The report lists every gap with the lines of its missed points, and the annotated sources mark every one. The line and branch figures above were taken before the correction of ``c_reset_host_busy`` in ``bnc_cover``, which is testbench code and adds no RTL point.
 
-The instrumented top-level build holds 69 MB of C++ against 38 MB for the plain build. The instrumented simulations took 1.4 to 2.4 times the CPU time of plain runs of the same tests from a build a few commits older (top_iso_window 15.1 s against 11.1 s, top_dead 29.0 s against 12.3 s, top_load_short 60.5 s against 26.8 s). That is not a modest slowdown, so ``make test`` stays uninstrumented and ``make coverage`` is a separate target. It is not part of CI until a complete run has passed.
+Cost of the instrumented suite
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cost was measured on a sample at ``JOBS=2`` while the 8-core machine carried a load average of 20 to 35 from other work, so the CPU times (user and system, from ``/usr/bin/time``) are the figures to compare. Unit builds were made at ``-O0`` with one compiler and without ccache, and top-level simulations ran from an ``-Os`` build.
+
+=================================== ================ ================= =======
+Step                                Plain            Instrumented      Ratio
+=================================== ================ ================= =======
+unit builds (lib_fifo,              236.8 s          304.5 s           1.29
+detect_demap, host)
+unit runs (the same three)          6.0 s            12.4 s            2.07
+top-level build, ``-Os``            958 s            at least 1,612 s  1.7
+top-level simulations (12 tests)    376 s            646 s             1.72
+=================================== ================ ================= =======
+
+The plain top-level build is that of another worktree at the same RTL and testbench, and the plain simulations ran on its binary. The instrumented top-level build was restarted after a first attempt was stopped, and ccache then supplied the objects that the first attempt had compiled, so its figure leaves those out. The instrumented build holds 1.7 GB at its peak against 0.8 GB. The 12 simulations are eight of the new tests (the first version of top_err_stages among them) and top_small, top_err_abort, top_iso_window and top_dead, and their ratios range from 1.58 to 2.17.
+
+Scaled with these ratios, the CPU time of the last ``.ci/run`` (4,700 s, see Continuous integration) grows by about 300 s for the unit builds, 620 s for the top-level build, 660 s for the top-level simulations and 440 s for the unit runs. The ten new tests add 735 s instrumented, and the mutant runs, which are instrumented too, an estimated 500 s more (not measured), for about 8,000 s in all. That is about 32 minutes at the rate of the last measured run (six jobs beside three synthesis runs) and about 20 minutes with 8 cores kept busy, against the half-hour aim. Running the suite twice, plain for ``make test`` and instrumented for ``make coverage``, would cost about 3,400 s more, the CPU time of the plain test stage. A mutant's build is instrumented as well, so ccache gives it the objects of its unit's test build: rebuilding ``detect_demap`` after its mutant M12 took 10.7 s of CPU time against 57.8 s without the cache. A complete ``.ci/run`` with the coverage stage has not been made.
 
 Cover points
 ~~~~~~~~~~~~
@@ -298,7 +321,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``n512_x_l1`` ``n512_x_l2`` ``n512_x_l3`` ``n512_x_l4`` ``n1024_x_l1`` ``n1024_x_l2`` ``n1024_x_l3`` ``n1024_x_l4`` ``n2048_x_l1`` ``n2048_x_l2`` ``n2048_x_l3`` ``n2048_x_l4``
      - every FFT size with every layer count
      - frame start
-     - top_small, top_corner_zero_element, top_corner_dead_antenna, top_ic, top_err_overflow, top_multi, top_corner_fft_change, top_release, top_full. Not hit: n1024_x_l3, n1024_x_l4 and n2048_x_l3, which need a test with frames of those sizes and layer counts
+     - top_small, top_corner_zero_element, top_corner_dead_antenna, top_ic, top_err_overflow, top_multi, top_corner_fft_change, top_release, top_full, top_modes_sizes
    * - ``c_fft_change_down``
      - 
      - a smaller FFT size than the previous frame, starting within one symbol period of its end
@@ -318,7 +341,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - a sample with TUSER accepted before the current frame's samples have all been offered
      - antenna 0
-     - not hit, needs a test with a frame start inside a frame
+     - top_err_cut
    * - ``c_input_overflow``
      - 
      - a sample offered inside a frame while ``o_ant_tready`` is low
@@ -333,17 +356,17 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``qpsk`` ``qam16`` ``qam64`` ``qam256``
      - MODULATION of a decoded job
      - completion
-     - top_small, top_ic, top_full. Not hit: qam64, which needs a decoded 64-QAM job
+     - top_small, top_ic, top_full, top_modes_sizes
    * - ``cg_job.cp_layers``
      - ``l1`` ``l2`` ``l3`` ``l4``
      - layers in LAYER_MASK of a decoded job
      - completion
-     - top_small, top_err_overlap, top_full. Not hit: l3, which needs a decoded job on three layers
+     - top_small, top_err_overlap, top_full, top_modes_sizes
    * - ``cg_job.cp_ranges``
      - ``r1`` ``r2`` ``r3`` ``r4``
      - subcarrier ranges (LAST_RANGE + 1) of a decoded job
      - completion
-     - top_small, top_multi. Not hit: r3 and r4, which need decoded jobs with three and four ranges
+     - top_small, top_multi, top_err_reasons
    * - ``cg_job.cp_extra_passes``
      - ``first_only`` ``one`` ``several``
      - EXTRA_PASSES of 0, 1 and 2 or more in a decoded job
@@ -353,12 +376,12 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``new_data`` ``combined_rv0`` ``combined_rv1`` ``combined_rv2`` ``combined_rv3``
      - a decoded job with NEW_DATA 1, or with NEW_DATA 0 whose HARQ input was read with no read error, by RV
      - completion
-     - top_small, top_harq_retx. Not hit: combined_rv0 and combined_rv1, which need retransmissions with RV 0 and 1
+     - top_small, top_harq_retx, top_harq_rv
    * - ``cg_users.cp_users``
      - ``one`` ``two_to_four`` ``five_to_fifteen`` ``sixteen``
      - admitted jobs of one frame so far, counted at each of its completions
      - completion
-     - top_small, top_multi, top_load_short. Not hit: sixteen, which needs a frame with sixteen admitted users
+     - top_small, top_multi, top_load_short, top_users_sixteen
    * - ``cg_allocation.cp_edge``
      - ``lower_guard`` ``upper_guard`` ``across_dc``
      - a range of a decoded job that starts at subcarrier 0, ends at K - 1 or spans K/2
@@ -373,7 +396,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``user`` ``code`` ``layers`` ``ranges`` ``overlap`` ``capacity`` ``length`` ``window`` ``harq`` ``passes`` ``budget`` ``duplicate`` ``count`` ``e_range`` ``grid``
      - INVALID_REASON of an INVALID completion
      - completion
-     - top_regs_map, top_err_ranges, top_err_overlap, top_err_window, top_harq_window, top_err_budget, top_err_e_range. Not hit: code, layers, capacity, length, passes and count, which need descriptors with those faults at the top level (the host unit test has them)
+     - top_regs_map, top_err_ranges, top_err_overlap, top_err_window, top_harq_window, top_err_budget, top_err_e_range, top_err_reasons
    * - ``cg_flag.cp_flag``
      - ``input_error`` ``overflow_count`` ``drop_count`` ``window_count`` ``read_error`` ``write_error`` ``harq_invalid`` ``data_invalid`` ``partial_decode``
      - INPUT_ERROR set, a nonzero count, HARQ_VALID or DATA_VALID 0 in an admitted job, or DECODE_FAIL and CRC_PASS both nonzero
@@ -383,17 +406,17 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``before_frame`` ``during_symbols`` ``after_symbols``
      - DONE_TIME of a WATCHDOG completion before its frame starts, while its symbols arrive, or after them
      - completion
-     - top_err_watchdog, top_iso_watchdog. Not hit: before_frame, which needs a watchdog that expires while the job waits for its frame
+     - top_err_stages, top_err_watchdog, top_iso_watchdog
    * - ``cg_abort.cp_stage``
      - ``before_frame`` ``during_symbols`` ``after_symbols`` ``after_data`` ``after_completion`` ``no_job``
      - JOB_ABORT of a pushed job before its frame starts, while its symbols arrive, after them, after its first decoded-data burst, after its completion was read, or of a TAG never pushed
      - host write
-     - top_err_abort, top_err_abort_decode, top_regs_map. Not hit: before_frame and after_symbols, which need an abort before the job's frame starts and one between its last symbol and its first decoded data
+     - top_err_stages, top_err_abort, top_err_abort_decode, top_regs_map
    * - ``cg_err_status.cp_bit``
      - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost``
      - each ERR_STATUS bit read as 1
      - host read
-     - top_regs_map, top_regs_shadow, top_err_overflow. Not hit: frame_cut and channel_lost, which need an early frame start and a frame lost for channel-ring room
+     - top_regs_map, top_regs_shadow, top_err_overflow, top_err_cut, top_err_channel_lost
    * - ``c_commit_invalid``
      - 
      - FRAME_COMMIT with a pending configuration that breaks a rule of the frame configuration
@@ -448,7 +471,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - ``data_write`` ``harq_write`` ``harq_read``
      - a response error on a decoded-data write (ID 0 or 1), a HARQ write (ID 2) or a read
      - memory port
-     - top_err_axi_write, top_harq_read_error. Not hit: harq_write, which needs SLVERR on a HARQ output buffer
+     - top_err_axi_write, top_harq_read_error, top_harq_write_error
    * - ``c_mem_aw_backpressure``
      - 
      - AWVALID held while AWREADY is low
@@ -468,12 +491,12 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - a write burst accepted that makes 8 open on its ID
      - memory port
-     - not hit, needs a memory model whose write responses lag far enough for eight bursts of one stream to be open (at most five were open in any test)
+     - top_mem_limits
    * - ``c_mem_read_limit``
      - 
      - a read burst accepted that makes 8 open
      - memory port
-     - not hit, needs the same for eight HARQ reads
+     - top_mem_limits
    * - ``c_mem_split_4k``
      - 
      - a burst of fewer than 16 beats ending at a 4 KB boundary, followed on its ID by a burst from that boundary
@@ -493,7 +516,7 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - 
      - reset asserted with a host access in progress
      - reset
-     - not hit, needs a reset while a host access is in progress
+     - top_reset_host_busy
    * - ``c_reset_jobs_open``
      - 
      - reset asserted with pushed jobs whose completion was not read
@@ -510,18 +533,52 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - reset
      - top_reset_traffic
 
-The top-level tests were run for their cover points alone, each with ``COVERAGE=1 dv/run_top.sh`` as listed in ``dv/tests/top/tests.txt``, three at a time. The build that ``dv/run_top.sh`` found in ``build/top/obj_cov`` had been made with ``--coverage-user`` only, so the data holds no line or expression points. The data of the 39 runs was merged with ``verilator_coverage`` and read by ``dv/coverage/report.py``. Every test passed, and together they hit 108 of the 134 cover points. The 26 missed points are named in the Test column with the test that each needs, and the report fails on them. ``make coverage`` has not been run since the cover points were added, so the line and branch figures above come from the run before them. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
+The tests below were written for the points that no earlier test reached. Their generators are ``dv/tests/top/case_modes.py``, ``case_events.py`` and ``case_memory.py``, which build on the cases of ``gen_errors.py``, ``gen_harq.py`` and ``gen_reset.py`` and check every completion field and buffer that the model predicts.
+
+======================== =================================================================================================
+Test                     Case
+======================== =================================================================================================
+top_err_reasons          decoded jobs with three and four ranges on the two layers of a 512-point frame, and one descriptor
+                         each with an unloaded code entry, a layer beyond the frame's layers, C x E above the allocation,
+                         E not a multiple of Qm, MAX_PASSES 0 and no codewords, refused with CODE, LAYERS, CAPACITY,
+                         LENGTH, PASSES and COUNT
+top_modes_sizes          back-to-back frames of 1024 points on three and four layers and 2048 points on three layers, the
+                         first with a 64-QAM job on three layers (32 dB SNR)
+top_users_sixteen        all sixteen users in one 512-point frame, eight groups of 32 subcarriers on each of two layers, 13
+                         data symbols
+top_err_stages           a job whose WATCHDOG of 2000 cycles expires before its frame starts, a job aborted before its
+                         frame starts and one aborted at the frame-end interrupt, whose one codeword needs the last data
+                         symbol, so that none of the three writes anything, and a fourth job that decodes
+top_err_cut              a 4-symbol frame whose last two data symbols are left out of the antenna files, so that the
+                         next frame starts inside it: INPUT_ERROR, FRAME_CUT with the error interrupt, the next frame
+                         decoded
+top_harq_write_error     every codeword failing at -3 dB SNR with SLVERR on the HARQ output of codeword 0:
+                         WRITE_ERROR_COUNT 1, HARQ_VALID 0, AXI_ERROR
+top_harq_rv              a failing first transmission and retransmissions with RV 1 (failing) and RV 0 (passing), each
+                         combined with the previous HARQ output, bit-exact as in top_harq_retx
+top_reset_host_busy      the reset test of ``gen_reset.py`` with the host reading ID in a loop until reset, which comes at
+                         cycle 16000
+top_mem_limits           a retransmission of the Z = 128 code whose prior answers SLVERR on the first beat of each
+                         codeword (12 bursts each, all read and discarded) and whose codewords fail again, with every
+                         write response held 400 to 408 cycles (``+mem_b_delay``), so that eight HARQ reads and eight
+                         HARQ writes are open
+top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers, the first with a job whose write
+                         responses are held 100,000 cycles, so that the frame cannot be released, the weight and channel
+                         rings fill and a later frame is lost: CHANNEL_LOST with the error interrupt, the job decoded
+======================== =================================================================================================
+
+In the run above every cover point but ``c_reset_host_busy`` was hit. That point sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered. The corrected point passed a testbench of ``bnc_cover`` alone (a reset after an answered read, with a read answer due and with a read offered), but the top-level build has not been made again, so whether ``top_reset_host_busy`` hits it is not known. Its reset comes at cycle 16000, while the host reads ID in a loop. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
 =============================== ============= =============
 Group                           Points        Hit
 =============================== ============= =============
-frames and antennas             28            24
-decoded jobs                    27            20
-completion records              43            34
-host port                       21            19
-memory port                     9             6
+frames and antennas             28            28
+decoded jobs                    27            27
+completion records              43            43
+host port                       21            21
+memory port                     9             9
 reset                           6             5
-total                           134           108
+total                           134           133
 =============================== ============= =============
 
 Mutants
