@@ -254,18 +254,18 @@ Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each grou
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The complete instrumented suite has not been run since the interference-cancellation work. The figures below were measured from all 58 top-level tests of ``dv/tests/top/tests.txt`` and 26 of the 28 unit tests (all but ``scheduler`` and ``bfm``, which were still running when the run was stopped), each run with ``COVERAGE=1 dv/run_top.sh`` or ``dv/run_unit.sh``, two to six at a time. Every one of them passed, and the data was merged and reported by ``dv/coverage/report.py`` as ``make coverage`` does. The remaining tests add hits, and can add the points of code that only they elaborate.
+The figures below were measured from every test of ``make test`` that writes coverage, the 58 top-level tests of ``dv/tests/top/tests.txt`` and the 28 unit tests, run by parts with ``COVERAGE=1 dv/run_top.sh`` and ``dv/run_unit.sh``, two to six at a time, rather than by one ``make test``. Every one of them passed, and the data was merged and reported by ``dv/coverage/report.py`` as ``make coverage`` does. ``make coverage`` itself was then run on the list of these 86 tests, took 24 s and failed only on the missed cover point below.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,461 of 3,552        97.4 %
-Branches        2,641 of 2,761        95.7 %
-Expressions     9,237 of 14,263       64.8 %
+Lines           3,464 of 3,552        97.5 %
+Branches        2,649 of 2,761        95.9 %
+Expressions     11,924 of 14,263      83.6 %
 Cover points    133 of 134            99.3 %
 =============== ===================== =====================
 
-The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches are ``bnc_drr`` (74 % of lines, 83 % of branches), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (89 % and 74 %), ``bnc_backsub_cell`` (33 % of branches), ``bnc_edf_select`` (64 % of branches), ``bnc_cmul``, ``bnc_backsub_boundary`` (71 % of branches each) and eight more between 78 % and 89 % of lines or branches. The report lists every gap with the lines of its missed points, and the annotated sources mark every one. The line and branch figures above were taken before the correction of ``c_reset_host_busy`` in ``bnc_cover``, which is testbench code and adds no RTL point.
+The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches are ``bnc_drr`` (74 % of lines, 83 % of branches), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (89 % and 74 %), ``bnc_backsub_cell`` (33 % of branches), ``bnc_cmul``, ``bnc_backsub_boundary`` (71 % of branches each) and nine more between 78 % and 89 % of lines or branches. The report lists every gap with the lines of its missed points, and the annotated sources mark every one. The figures above were taken before the correction of ``c_reset_host_busy`` in ``bnc_cover``, which is testbench code and adds no RTL point.
 
 Cost of the instrumented suite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
