@@ -20,9 +20,3 @@ set_output_delay -min $output_delay_min -clock clk [all_outputs]
 # The reset net is unbuffered before placement and is built as a tree in
 # layout, so only data pins are timed here.
 set_false_path -from [get_ports i_rst_n]
-
-# a unit's hold enable comes from one register in its parent and reaches every
-# register of the unit, so it is buffered as a tree in layout and left out here
-if {[llength [get_ports -quiet i_advance]] > 0} {
-  set_false_path -from [get_ports i_advance]
-}

@@ -29,6 +29,22 @@ ifneq ($(filter $(DESIGN_NAME),$(BNC_HIERARCHICAL_UNITS)),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
+# Parts of the channel estimator, synthesized as units of their own. A shell
+# variant holds a module's own logic with the parts named in SYNTH_BLACKBOXES
+# left as black boxes, which are synthesized in runs of their own.
+ifeq ($(FLOW_VARIANT),bnc_chest.shell)
+export SYNTH_BLACKBOXES = bnc_chest_lane
+endif
+ifeq ($(FLOW_VARIANT),bnc_chest_lane.shell0)
+export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
+export SYNTH_HIERARCHICAL = 1
+endif
+ifeq ($(FLOW_VARIANT),bnc_chest_lane.shell1)
+export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
+export SYNTH_HIERARCHICAL = 1
+export VERILOG_TOP_PARAMS = LANE 1
+endif
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -22,18 +22,20 @@ slang --top bnc_top -D BNC_ASAP7_MACROS -f syn/macros.f -f rtl/bnc_top.f -f syn/
   > "$work/lint_slang.log" 2>&1
 ! grep -q 'warning:' "$work/lint_slang.log"
 
+# a unit is a module name, or a module name and a variant of syn/config.mk (bnc_chest.shell)
 run_unit() {
   unit=$1
+  design=${unit%%.*}
   rm -rf "$work"/{logs,objects,reports,results}/asap7/bancroft/$unit
   if ! /usr/bin/time -v -o "$work/$unit.time" nice -n 10 make -C "$FLOW_HOME" \
       DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" WORK_HOME="$work" \
-      DESIGN_NAME=$unit FLOW_VARIANT=$unit NUM_CORES=1 synth \
+      DESIGN_NAME=$design FLOW_VARIANT=$unit NUM_CORES=1 synth \
       > "$work/$unit.flow.log" 2>&1; then
     echo "FAIL synthesis $unit (see $work/$unit.flow.log)"
     return 0
   fi
   nice -n 10 make -C "$FLOW_HOME" DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" \
-    WORK_HOME="$work" DESIGN_NAME=$unit FLOW_VARIANT=$unit NUM_CORES=1 run \
+    WORK_HOME="$work" DESIGN_NAME=$design FLOW_VARIANT=$unit NUM_CORES=1 run \
     RUN_SCRIPT="$work/src/syn/sta_synth.tcl" RUN_LOG_NAME_STEM=sta_synth > "$work/$unit.sta.log" 2>&1 ||
     echo "FAIL timing $unit (see $work/$unit.sta.log)"
   echo "done $unit"

@@ -162,14 +162,15 @@ def main():
     for unit in units:
         base = Path("asap7") / "bancroft" / unit
         copies = ENGINE_COUNT if unit == "bnc_ldpc_engine" else 1
+        design = unit.split(".")[0]
         try:
             cells, area, macros, macro_area = parse_stat(
-                read(work / "reports" / base / "synth_stat.txt"), unit)
+                read(work / "reports" / base / "synth_stat.txt"), design)
             timing = parse_timing(read(work / "logs" / base / "sta_synth.log"), unit)
             arrays, misplaced = flop_arrays(work / "results" / base / "mem.json", unit)
             netlist = work / "results" / base / "1_2_yosys.v"
             read(netlist)
-            instances = macro_instances(netlist, unit)
+            instances = macro_instances(netlist, design)
         except Missing as error:
             failures.append(str(error))
             continue
