@@ -31,17 +31,20 @@ endif
 
 # Parts of the channel estimator, synthesized as units of their own. A shell
 # variant holds a module's own logic with the parts named in SYNTH_BLACKBOXES
-# left as black boxes, which are synthesized in runs of their own.
+# left as black boxes, which are synthesized in runs of their own. Shells are
+# mapped flat, because the flow's hierarchical mapping needs a cost for every
+# black box and fails without one.
 ifeq ($(FLOW_VARIANT),bnc_chest.shell)
 export SYNTH_BLACKBOXES = bnc_chest_lane
+export SYNTH_HIERARCHICAL = 0
 endif
 ifeq ($(FLOW_VARIANT),bnc_chest_lane.shell0)
 export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
 endif
 ifeq ($(FLOW_VARIANT),bnc_chest_lane.shell1)
 export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
-export SYNTH_HIERARCHICAL = 1
+export SYNTH_HIERARCHICAL = 0
 export VERILOG_TOP_PARAMS = LANE 1
 endif
 
