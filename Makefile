@@ -12,7 +12,7 @@ SEED       ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test coverage elab model formal formal-ci mutants mutants-equiv load synth chest-compare clean unit-%
+.PHONY: all lint test coverage elab model formal formal-ci mutants mutants-equiv load synth pnr chest-compare clean unit-%
 
 all: lint test elab
 
@@ -74,6 +74,10 @@ mutants-equiv:
 # outside CI: the OpenROAD flow's synthesis of every unit, timing and the summary
 synth:
 	@syn/synth.sh
+
+# outside CI: the OpenROAD flow's layout of units, with its checks of routing and timing
+pnr:
+	@syn/pnr.sh
 
 chest-compare:
 	$(PYTHON) dv/model/chest_compare.py

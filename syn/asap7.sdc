@@ -16,7 +16,3 @@ set_input_delay -max $input_delay_max -clock clk $data_inputs
 set_input_delay -min $input_delay_min -clock clk $data_inputs
 set_output_delay -max $output_delay_max -clock clk [all_outputs]
 set_output_delay -min $output_delay_min -clock clk [all_outputs]
-
-# The reset net is unbuffered before placement and is built as a tree in
-# layout, so only data pins are timed here.
-set_false_path -from [get_ports i_rst_n]

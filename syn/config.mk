@@ -59,3 +59,8 @@ export ADDITIONAL_LEFS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# layout (make pnr)
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100

@@ -2,6 +2,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
+# The reset is a data input like any other and is timed in layout, but before
+# placement its net to every register is unbuffered, so it is left out here.
+set_false_path -from [get_ports i_rst_n]
+
 proc report_paths { stage count } {
   set paths [find_timing_paths -path_delay max -scenes WC -group_path_count $count \
     -endpoint_path_count 1 -sort_by_slack]
