@@ -29,6 +29,14 @@ module bnc_gram
   localparam int POSITION_W = $clog2(TOTAL_W + 1);
   localparam int WIDE_W = 64;
 
+  // exponent m from -4 to 17, so a is shifted by MANT_FRAC - 2m from -13 to 29 and h by
+  // MANT_FRAC - m from 4 to 25
+  localparam int EXP_MIN = -4;
+  localparam int EXP_MAX = (TOTAL_W - 1 - 7) >>> 1;
+  localparam int LEFT_W = $clog2(MANT_FRAC - 2 * EXP_MIN + 1);
+  localparam int RIGHT_W = $clog2(2 * EXP_MAX - MANT_FRAC + 1);
+  localparam int SHIFT_W = (LEFT_W > RIGHT_W ? LEFT_W : RIGHT_W) + 1;
+
   // phases of the read port, a-path reads at 0 and h-path reads at 4
   localparam logic [2:0] A_DECIDE = 3'd7;
   localparam logic [2:0] A_CAPTURE = 3'd2;
@@ -99,6 +107,46 @@ module bnc_gram
       return {1'b1, {(MANT_W - 1) {1'b0}}};
     end
     return scaled[MANT_W-1:0];
+  endfunction
+
+  // value 2^shift for shift >= 0, saturated, equal to scale_saturate for every gram_t value
+  function automatic mant_t shift_left_saturate(gram_t value, logic [LEFT_W-1:0] shift);
+    logic [GRAM_W-1:0] same;
+    logic fits;
+    same[GRAM_W-1] = 1'b1;
+    for (int k = GRAM_W - 2; k >= 0; k--) begin
+      same[k] = same[k+1] && value[k] == value[GRAM_W-1];
+    end
+    if (int'(shift) <= MANT_W - 1) begin
+      fits = same[MANT_W-1-int'(shift)];
+    end else begin
+      fits = value == '0;
+    end
+    if (fits) begin
+      return MANT_W'(value <<< shift);
+    end
+    return value[GRAM_W-1] ? {1'b1, {(MANT_W - 1) {1'b0}}} : {1'b0, {(MANT_W - 1) {1'b1}}};
+  endfunction
+
+  // value 2^-shift for shift >= 1, rounded half up and saturated as scale_saturate does
+  function automatic mant_t shift_right_saturate(gram_t value, logic [RIGHT_W-1:0] shift);
+    gram_t quotient;
+    logic round;
+    quotient = value >>> shift;
+    round = value[int'(shift)-1];
+    if (quotient >= gram_t'({1'b0, {(MANT_W - 1) {1'b1}}})) begin
+      return {1'b0, {(MANT_W - 1) {1'b1}}};
+    end else if (quotient < -gram_t'({1'b1, {(MANT_W - 1) {1'b0}}})) begin
+      return {1'b1, {(MANT_W - 1) {1'b0}}};
+    end
+    return MANT_W'(quotient) + MANT_W'(round);
+  endfunction
+
+  function automatic mant_t normalize(gram_t value, logic signed [SHIFT_W-1:0] shift);
+    if (shift >= 0) begin
+      return shift_left_saturate(value, LEFT_W'(shift));
+    end
+    return shift_right_saturate(value, RIGHT_W'(-shift));
   endfunction
 
   // phase counter
@@ -305,6 +353,8 @@ module bnc_gram
   logic [POSITION_W-1:0] leading_zeros;
   logic total_zero;
   logic signed [EXP_W-1:0] exponent_r;
+  logic signed [SHIFT_W-1:0] a_shift_r;
+  logic [LEFT_W-1:0] h_shift_r;
 
   bnc_lzc #(
       .WIDTH(TOTAL_W)
@@ -316,11 +366,15 @@ module bnc_gram
 
   always_ff @(posedge i_clk) begin
     if (phase_r == N1 + 3'd1) begin
+      int exponent;
       if (total_zero || leading_zeros >= POSITION_W'(TOTAL_W - 1)) begin
-        exponent_r <= EXP_W'(-4);
+        exponent = EXP_MIN;
       end else begin
-        exponent_r <= EXP_W'((TOTAL_W - 1 - int'(leading_zeros) - 7) >>> 1);
+        exponent = (TOTAL_W - 1 - int'(leading_zeros) - 7) >>> 1;
       end
+      exponent_r <= EXP_W'(exponent);
+      a_shift_r <= SHIFT_W'(MANT_FRAC - 2 * exponent);
+      h_shift_r <= LEFT_W'(MANT_FRAC - exponent);
     end
   end
 
@@ -335,11 +389,11 @@ module bnc_gram
       mant_t sigma;
       shift_a = MANT_FRAC - 2 * int'(exponent_r);
       for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-        diag_n_r[layer] <= scale_saturate(wide_t'(gram_re_r[layer]), shift_a);
+        diag_n_r[layer] <= normalize(gram_re_r[layer], a_shift_r);
       end
       for (int k = 0; k < OFFDIAG; k++) begin
-        offdiag_n_r[k].re <= scale_saturate(wide_t'(gram_re_r[NUM_LAYERS+k]), shift_a);
-        offdiag_n_r[k].im <= scale_saturate(wide_t'(gram_im_r[NUM_LAYERS+k]), shift_a);
+        offdiag_n_r[k].re <= normalize(gram_re_r[NUM_LAYERS+k], a_shift_r);
+        offdiag_n_r[k].im <= normalize(gram_im_r[NUM_LAYERS+k], a_shift_r);
       end
       sigma = scale_saturate(wide_t'({1'b0, meta_n_r.noise_var}), shift_a - NOISE_VAR_FRAC);
       sigma_n_r <= MANT_W'(sigma) < MANT_W'(i_noise_floor) ? MANT_W'(i_noise_floor) : sigma;
@@ -362,8 +416,8 @@ module bnc_gram
         end
         for (int ant = 0; ant < NUM_ANT; ant++) begin
           cplx_t value;
-          value.re = scale_saturate(wide_t'(h_copy_r[ant][layer].re), MANT_FRAC - int'(exponent_r));
-          value.im = scale_saturate(wide_t'(h_copy_r[ant][layer].im), MANT_FRAC - int'(exponent_r));
+          value.re = shift_left_saturate(gram_t'(h_copy_r[ant][layer].re), h_shift_r);
+          value.im = shift_left_saturate(gram_t'(h_copy_r[ant][layer].im), h_shift_r);
           qr_out_r.hh[layer][ant] <= conjugate(value);
         end
       end
@@ -433,6 +487,7 @@ module bnc_gram
   h_pass_t h_out_r;
   chan_entry_t h_raw_r;
   logic release_r;
+  logic [LEFT_W-1:0] pass_shift_r;
 
   assign h_in_flight = 2'(h_pipe_r != '0);
   assign h_issue = phase_r == H_DECIDE && pending_valid
@@ -451,16 +506,17 @@ module bnc_gram
   always_ff @(posedge i_clk) begin
     if (phase_r == H_CAPTURE) begin
       h_raw_r <= i_chan_rd_data;
+      pass_shift_r <= LEFT_W'(MANT_FRAC - int'(h_meta_r.exponent));
     end
     if (phase_r == H_CAPTURE + 3'd1) begin
       for (int ant = 0; ant < NUM_ANT; ant++) begin
         for (int layer = 0; layer < NUM_LAYERS; layer++) begin
           if (layer < int'(h_meta_r.num_layers)) begin
-            h_out_r.h[ant][layer].re <= scale_saturate(
-                wide_t'(h_raw_r[ant][layer].re), MANT_FRAC - int'(h_meta_r.exponent)
+            h_out_r.h[ant][layer].re <= shift_left_saturate(
+                gram_t'(h_raw_r[ant][layer].re), pass_shift_r
             );
-            h_out_r.h[ant][layer].im <= scale_saturate(
-                wide_t'(h_raw_r[ant][layer].im), MANT_FRAC - int'(h_meta_r.exponent)
+            h_out_r.h[ant][layer].im <= shift_left_saturate(
+                gram_t'(h_raw_r[ant][layer].im), pass_shift_r
             );
           end else begin
             h_out_r.h[ant][layer] <= '0;
