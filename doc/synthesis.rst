@@ -8,6 +8,8 @@ Flow
 
 ``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when an array of a RAM wrapper, recognized by its source file, is held in flip-flops above 4,096 bits or outside the wrapper's flip-flop branch (which catches a build without the macro define).
 
+A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator (see Channel estimator), and the report reads each one's figures under its full name.
+
 ==================================== ========================================================================
 Setting                              Value
 ==================================== ========================================================================
@@ -17,7 +19,7 @@ Front end                            slang, with ``BNC_ASAP7_MACROS`` defined
 Corners                              WC (SS, 0.63 V, 100 C) for setup and BC (FF, 0.77 V, 25 C) for hold
 Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the nine shapes below
 ``SYNTH_MEMORY_MAX_BITS``            32,768
-``SYNTH_HIERARCHICAL``               1 for ``bnc_chest``, ``bnc_qr`` and ``bnc_rate_recovery``, with the flow's keep size of 1,000 NAND2 equivalents, and 0 for every other unit
+``SYNTH_HIERARCHICAL``               1 for ``bnc_chest``, ``bnc_qr`` and ``bnc_rate_recovery``, with the flow's keep size of 1,000 NAND2 equivalents, and 0 for every other unit and every shell variant
 ==================================== ========================================================================
 
 Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are ROMs of up to 30,720 bits that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
@@ -38,7 +40,11 @@ The flat run of rate recovery before the change had not finished after 117 minut
 Constraints
 -----------
 
-``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk``. Every other input has a maximum input delay of 100 ps and a minimum of 20 ps, and every output a maximum output delay of 100 ps and a minimum of 0 ps. The budget assumes that a register sits just outside every port, so a unit's outputs must come from registers. The reset input is a false path, because the reset net is unbuffered before placement and is built as a tree in layout, and only data pins are timed here. A unit's hold enable ``i_advance`` is treated the same way, since it reaches every register of its unit from one register in the parent.
+``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk``. Every other input has a maximum input delay of 100 ps and a minimum of 20 ps, and every output a maximum output delay of 100 ps and a minimum of 0 ps. The budget assumes that a register sits just outside every port, so a unit's outputs must come from registers. Synthesis and layout read the same file, and it holds no timing exception.
+
+The timing before placement (``syn/sta_synth.tcl``) adds one: the reset input is a false path there, because its net reaches every register of the unit unbuffered until the layout flow builds it as a tree. Layout times the reset like any other input, since a transfer may be offered in the first cycle after reset (interface specification, Clock and reset), so every register must leave reset in the same cycle.
+
+The SDC used to declare ``i_advance`` a false path as well. No synthesized unit has that port. It belongs to modules inside the QR (the rotation, CORDIC and subtraction units), the DMA's write path and the round-robin arbiter, so the exception matched nothing in any run, and it was deleted. The QR's stall enable is the register ``advance_r`` inside ``bnc_qr``, which reaches every register of the unit. It has always been timed as a register path, and ``repair_design`` buffers it before placement like any other net with many loads. The QR has not been laid out (see Layout).
 
 Paths between units are not timed, because each unit is synthesized alone. The port budget stands in for them.
 
@@ -120,7 +126,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are now, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from the run before its multiplies were split (below). The Gram, weight ring and symbol store gave the same figures as in their runs before.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from the run before its multiplies were split (below). The Gram row comes from a run after its normalization was narrowed (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints), and a run without it was stopped after 48 minutes in Yosys to free memory and a core for the Gram unit. Changes under way elsewhere touch the channel estimator, the ingress, the detector, the Gram unit's noise input and the shared package, so those rows and the estimator's parts will be out of date once the changes are merged.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -132,7 +138,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        current
 ``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
 ``bnc_host``          1      70,592  9,624       12     +1339               +1219                0                 -30           10:58          current
-``bnc_gram``          1      173,414 21,020      2      +490                +85                  0                 +11           32:00          current
+``bnc_gram``          1      112,499 15,103      2      +545                +191                 0                 +11           53:46          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
 ``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           current
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
@@ -143,7 +149,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_backsub``       1      417,650 55,042      28     +181                -76                  17                +12           3:14:27        changed
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,661,671 cells and 1,486,397 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,600,756 cells and 1,480,480 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
 
 ======================== =======
 Macro                    Count
@@ -168,15 +174,84 @@ The back substitution is the only unit with failing setup endpoints after buffer
 
 Four units have negative slack on the netlist, all on unbuffered nets to many loads that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1994 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). In rate recovery 7,377 endpoints fail on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and 5,052 of them from the gather stage's beat register to the prefetch of its record queue (+445 ps after buffering, from the gather stage's job register into the record queue).
 
-Among the units without failing paths the smallest margins after buffering are in the Gram unit (+85 ps, from its exponent register to the off-diagonal products), the detector (+249 ps) and the QR (+430 ps).
+Margin
+~~~~~~
+
+Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The detector (+249 ps) and the QR (+430 ps) have the smallest margins that meet it.
+
+The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. The Gram unit now has 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths have between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group. The unit's worst path is now the accumulator of the multiply-accumulate lanes, at +191 ps from ``product_step_r``, which selects one of two entries per lane for the next sum, to ``acc_im_r``. It misses the +200 ps target by 9 ps and is a known issue.
 
 Hold slack at the fast corner is at worst -30 ps in ten units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis. In rate recovery it is the path from the ``i_llr`` port (20 ps minimum input delay) to the read address of the gather macros (50 ps macro hold time), because a group's read is issued as its last column arrives.
+
+Channel estimator
+~~~~~~~~~~~~~~~~~
+
+A run of the whole ``bnc_chest`` has not finished on this machine (see Not finished), so the estimator is synthesized in parts, each from the same ``syn/config.mk`` and ``syn/asap7.sdc``, and the parts are added up. Each of the two lanes (``bnc_chest_lane``, with ``LANE`` 0 and 1) holds a bridge (``bnc_chest_bridge``), the layer transforms (``bnc_chest_layers``), the inverse FFT, the tap window (``bnc_chest_taps``), the deficit table and the lane's own sequencing. The bridge and the layer transforms have no parameters, and the lane instantiates them without overrides, so their runs build exactly the lane's instances. The rest is synthesized as shells (see Flow): ``bnc_chest_lane.shell0`` and ``bnc_chest_lane.shell1`` are the two lanes with the bridge and the layer transforms as black boxes, and ``bnc_chest.shell`` is the estimator with its lanes as black boxes, which leaves the input stage with the Zadoff-Chu generator, the interval table, the noise sum and the despread and end-value stores.
+
+A shell cannot be timed in the flow. OpenSTA's Verilog reader rejects the parameter list that Yosys writes on a black-box instance, and the flow's database needs a LEF master for every instance, which a black box does not have. ``make synth`` therefore reports a shell as failed after its synthesis, and the table gives its cells and area from the flow's statistics, without the black boxes. Paths into and out of a black box are not timed in any run.
+
+========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
+Part                      Instances Cells     Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
+========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
+``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
+``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        current
+``bnc_chest_lane.shell0`` 1         127,421   19,851      4      not timed           not timed            not timed     1:30:20        current
+``bnc_chest_lane.shell1`` 1         125,259   19,573      4      not timed           not timed            not timed     46:05          current
+``bnc_chest.shell``       1         56,418    40,230      120    not timed           not timed            not timed     54:10          current
+Estimator                           1,178,152 218,568     184
+========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
+
+The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 120 macros are the despread and end-value stores (``fakeregfile_128x64``).
+
+The sum is 1,178,152 cells and 218,568 um^2, with 184 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and the timing of the paths through them. The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
 Not finished
 ~~~~~~~~~~~~
 
-The channel estimator has no figures. Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped. Runs of the current scheduler and of the changed back substitution (hierarchical) were still going when these figures were taken.
+The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
+
+A hierarchical run of the changed back substitution had mapped 12 of its kept modules after more than two hours when these figures were taken, so its row still predates the split multiplies. The scheduler, whose sources are being changed elsewhere, was not run again. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
-Nothing here is placed or routed, so wire delay, clock skew and the cross-unit paths remain to be timed by the layout flow.
+Nothing above is placed or routed, so wire delay, clock skew and the cross-unit paths are timed only by the layout flow (see Layout), which has been run on one unit.
+
+Layout
+------
+
+``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage.
+
+==================================== ========================================================================
+Setting                              Value
+==================================== ========================================================================
+``CORE_UTILIZATION``                 45 %
+``PLACE_DENSITY``                    0.60
+``TNS_END_PERCENT``                  100 (timing repair works on every failing endpoint)
+Clock                                propagated after clock tree synthesis
+Timing exceptions                    none, the reset is timed
+==================================== ========================================================================
+
+Layout results
+~~~~~~~~~~~~~~
+
+One unit has been taken through the flow, ``bnc_dma`` (``make pnr`` with ``PNR_UNITS`` as default, two cores), and it did not pass. Placement finished, and clock tree synthesis stopped in its hold repair: after the tree was built 1,463 endpoints failed hold, and the repair inserted 5,011 hold buffers and stopped at the flow's buffer limit with the worst hold slack still at -52 ps (-89 ps before repair, at ``u_write.job_r``). Routing, the router's violation count and the final timing were therefore not reached, and ``bnc_symbol_store`` was not laid out. The run took 1 h 41 min up to the failure on a machine with a load of about 30.
+
+The worst endpoint, ``u_write.job_r``, is loaded straight from the ``i_wr_req`` input. The SDC gives inputs a minimum delay of 20 ps against the clock at the port, while the registers receive the clock after the tree's insertion delay, so every path from an input to a register must make up that delay in buffers. Whether the other failing endpoints are input paths as well was not checked. In ``bnc_top`` the register that drives such an input sits on the same clock tree, so the fix belongs in the constraints (a minimum input delay that includes the source register's clock latency) rather than in the design. It has not been made or run.
+
+The placed database, timed by hand with ``syn/sta_layout.tcl`` and ideal clocks, gives:
+
+==================================== ==========================
+Figure                               ``bnc_dma`` after placement
+==================================== ==========================
+Cells (without taps and fillers)     23,801
+Standard-cell area                   2,770 um^2
+Core area                            6,009 um^2
+Utilization                          46.1 %
+Setup slack, WC                      +1305 ps
+Setup slack, BC                      +1911 ps
+Hold slack, WC                       +60 ps
+Hold slack, BC                       +39 ps
+Router violations                    not reached
+Hold after clock tree synthesis      -52 ps after repair, stopped
+==================================== ==========================
+

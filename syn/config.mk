@@ -33,7 +33,9 @@ endif
 # variant holds a module's own logic with the parts named in SYNTH_BLACKBOXES
 # left as black boxes, which are synthesized in runs of their own. Shells are
 # mapped flat, because the flow's hierarchical mapping needs a cost for every
-# black box and fails without one.
+# black box and fails without one. A shell's timing step fails, because the
+# flow's database needs a LEF master for every instance, so a shell gives
+# cells and area only.
 ifeq ($(FLOW_VARIANT),bnc_chest.shell)
 export SYNTH_BLACKBOXES = bnc_chest_lane
 export SYNTH_HIERARCHICAL = 0
