@@ -131,7 +131,7 @@ module bnc_gram
   // value 2^-shift for shift >= 1, rounded half up and saturated as scale_saturate does
   function automatic mant_t shift_right_saturate(gram_t value, logic [RIGHT_W-1:0] shift);
     gram_t quotient;
-    logic round;
+    logic  round;
     quotient = value >>> shift;
     round = value[int'(shift)-1];
     if (quotient >= gram_t'({1'b0, {(MANT_W - 1) {1'b1}}})) begin
@@ -373,8 +373,8 @@ module bnc_gram
         exponent = (TOTAL_W - 1 - int'(leading_zeros) - 7) >>> 1;
       end
       exponent_r <= EXP_W'(exponent);
-      a_shift_r <= SHIFT_W'(MANT_FRAC - 2 * exponent);
-      h_shift_r <= LEFT_W'(MANT_FRAC - exponent);
+      a_shift_r  <= SHIFT_W'(MANT_FRAC - 2 * exponent);
+      h_shift_r  <= LEFT_W'(MANT_FRAC - exponent);
     end
   end
 
