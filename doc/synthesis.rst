@@ -44,7 +44,7 @@ Constraints
 
 The timing before placement (``syn/sta_synth.tcl``) adds one: the reset input is a false path there, because its net reaches every register of the unit unbuffered until the layout flow builds it as a tree. Layout times the reset like any other input, since a transfer may be offered in the first cycle after reset (interface specification, Clock and reset), so every register must leave reset in the same cycle.
 
-The SDC used to declare ``i_advance`` a false path as well. No synthesized unit has that port. It belongs to modules inside the QR (the rotation, CORDIC and subtraction units), the DMA's write path and the round-robin arbiter, so the exception matched nothing in any run, and it was deleted. The QR's stall enable is the register ``advance_r`` inside ``bnc_qr``, which reaches every register of the unit. It has always been timed as a register path, and ``repair_design`` buffers it before placement like any other net with many loads. The QR has not been laid out (see Layout).
+The SDC used to declare ``i_advance`` a false path as well. No synthesized unit has that port. It is a port of modules inside the QR (the rotation, CORDIC and subtraction units) and of the round-robin arbiter that the DMA instantiates, so the exception matched nothing in any run, and it was deleted. The QR's stall enable is the register ``advance_r`` inside ``bnc_qr``, which reaches every register of the unit. It has always been timed as a register path, and ``repair_design`` buffers it before placement like any other net with many loads. The QR has not been laid out (see Layout).
 
 Paths between units are not timed, because each unit is synthesized alone. The port budget stands in for them.
 
