@@ -1,7 +1,7 @@
 Synthesis
 =========
 
-The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured add up to about 2.7 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
+The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow (Yosys with the slang front end), at 384 MHz against the slow corner, and timed in OpenROAD before placement. ``make synth`` runs it outside CI. Every unit instance of ``bnc_top`` is synthesized on its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. The two LDPC engines differ only in their ``ENGINE`` bit, so one is synthesized and counted twice. The whole design in one run was not attempted. The units measured add up to about 3.8 million cells, and a flat run of that size would exceed both the memory and the time this build may use. ``bnc_top`` holds nothing but its 18 unit instances and their wiring (a trial run with the units as black boxes left no standard cells), so it is not synthesized separately.
 
 Flow
 ----
