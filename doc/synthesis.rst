@@ -126,7 +126,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from the run before its multiplies were split (below). The Gram row comes from a run after its normalization was narrowed (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints), and a run without it was stopped after 48 minutes in Yosys to free memory and a core for the Gram unit. Changes under way elsewhere touch the channel estimator, the ingress, the detector, the Gram unit's noise input and the shared package, so those rows and the estimator's parts will be out of date once the changes are merged.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from a run after its multiplies were split (below). The Gram row comes from a run after its normalization was narrowed (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints), and a run without it was stopped after 48 minutes in Yosys to free memory and a core for the Gram unit. Changes under way elsewhere touch the channel estimator, the ingress, the detector, the Gram unit's noise input and the shared package, so those rows and the estimator's parts will be out of date once the changes are merged.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -146,10 +146,10 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
 ``bnc_rate_recovery`` 1      298,218 150,197     204    -1301               +445                 0                 -30           38:38          current
 ``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           1:14:13        current
-``bnc_backsub``       1      417,650 55,042      28     +181                -76                  17                +12           3:14:27        changed
+``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,600,756 cells and 1,480,480 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,622,640 cells and 1,482,984 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
 
 ======================== =======
 Macro                    Count
@@ -170,14 +170,14 @@ Rate recovery, the QR and the channel estimator are mapped hierarchically. The L
 Failing paths
 ~~~~~~~~~~~~~
 
-The back substitution is the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), but the changed unit has not finished a synthesis run, so whether the paths now meet 2,604 ps is not known.
+The back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
 
 Four units have negative slack on the netlist, all on unbuffered nets to many loads that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1994 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). In rate recovery 7,377 endpoints fail on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and 5,052 of them from the gather stage's beat register to the prefetch of its record queue (+445 ps after buffering, from the gather stage's job register into the record queue).
 
 Margin
 ~~~~~~
 
-Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The detector (+249 ps) and the QR (+430 ps) have the smallest margins that meet it.
+Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The back substitution and the detector (+249 ps each) have the smallest margins that meet it.
 
 The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. The Gram unit now has 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths have between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group. The unit's worst path is now the accumulator of the multiply-accumulate lanes, at +191 ps from ``product_step_r``, which selects one of two entries per lane for the next sum, to ``acc_im_r``. It misses the +200 ps target by 9 ps and is a known issue.
 
@@ -210,7 +210,7 @@ Not finished
 
 The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
 
-A hierarchical run of the changed back substitution had mapped 12 of its kept modules after more than two hours when these figures were taken, so its row still predates the split multiplies. The scheduler, whose sources are being changed elsewhere, was not run again. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
+The scheduler, whose sources are being changed elsewhere, was not run again. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
