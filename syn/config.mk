@@ -29,6 +29,27 @@ ifneq ($(filter $(DESIGN_NAME),$(BNC_HIERARCHICAL_UNITS)),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
+# Parts of the channel estimator, synthesized as units of their own. A shell
+# variant holds a module's own logic with the parts named in SYNTH_BLACKBOXES
+# left as black boxes, which are synthesized in runs of their own. Shells are
+# mapped flat, because the flow's hierarchical mapping needs a cost for every
+# black box and fails without one. A shell's timing step fails, because the
+# flow's database needs a LEF master for every instance, so a shell gives
+# cells and area only.
+ifeq ($(FLOW_VARIANT),bnc_chest.shell)
+export SYNTH_BLACKBOXES = bnc_chest_lane
+export SYNTH_HIERARCHICAL = 0
+endif
+ifeq ($(FLOW_VARIANT),bnc_chest_lane.shell0)
+export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
+export SYNTH_HIERARCHICAL = 0
+endif
+ifeq ($(FLOW_VARIANT),bnc_chest_lane.shell1)
+export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
+export SYNTH_HIERARCHICAL = 0
+export VERILOG_TOP_PARAMS = LANE 1
+endif
+
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -40,3 +61,8 @@ export ADDITIONAL_LEFS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# layout (make pnr)
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
