@@ -76,17 +76,17 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Quota room was judged with a user's former largest page count for three cycles after each admission, so an extra pass granted then could take the pages that the new job's first pass needs (the flooding of DR-9).
      - The user's room is held low for the three cycles in which the new job's count enters n_max, and the grant's commit step waits for them and judges room again, so no grant is judged on unsettled room (interface specification, Pass scheduling).
-     - ``scheduler``, section on quota room around an admission: a round robin choice reaching its commit step in every cycle from five before to five after the admission of the user's job of two pages per codeword against a QUOTA of one page. The unchanged design granted the choices that reached their commit step one to five cycles after the admission. Commit assertions in ``bnc_pass_select`` and ``bnc_pass_control`` (room recomputed from the job table). No top-level test yet.
+     - ``scheduler``, section on quota room around an admission: a round robin choice reaching its commit step in every cycle from five before to five after the admission of the user's job of two pages per codeword against a QUOTA of one page. The unchanged design granted the choices that reached their commit step one to five cycles after the admission. Commit assertions in ``bnc_pass_select`` and ``bnc_pass_control`` (room recomputed from the job table). At the top level, ``top_quota_admission`` admits a job of two-page codewords one cycle before a grant of its user, placed from a calibration run, and its replay fails any grant in the three cycles after the admission or without room, with DROP_COUNT zero in every completion.
    * - DR-16
      - high
      - The slot-reuse bound assumed the sweep never more than one symbol behind. At a frame start it trails the weights and then catches up with priority, so a pass granted on the fixed bound can still be reading when its slot is written again.
      - Scheduler part: a catch-up charge X = ceil((P - 1600) / 512) slots, from the sweep backlog P of received and unswept symbols, is added to the bound only while P exceeds one full-band symbol, and it defers grants without closing jobs (interface specification, Pass scheduling). The detector's write-mark guard is the second line and is specified with the detector.
-     - ``scheduler``, section on the sweep's catch-up: a later frame's backlog grown to five full-band symbols and swept again one at a time while an earlier frame's job takes extra passes at 12 down to 7 slots, every grant checked against the charge recomputed from the ports. Passes go on while the charge fits, stop while it does not and come back without the job being closed. The unchanged design granted passes with a charge of 10 and 13 slots against 9 and 8 slots left, and within three cycles of a data symbol. Assertions in ``bnc_frame_table`` and ``bnc_pass_control``. No top-level test of D = 13 during catch-up yet.
+     - ``scheduler``, section on the sweep's catch-up: a later frame's backlog grown to five full-band symbols and swept again one at a time while an earlier frame's job takes extra passes at 12 down to 7 slots, every grant checked against the charge recomputed from the ports. Passes go on while the charge fits, stop while it does not and come back without the job being closed. The unchanged design granted passes with a charge of 10 and 13 slots against 9 and 8 slots left, and within three cycles of a data symbol. Assertions in ``bnc_frame_table`` and ``bnc_pass_control``. At the top level, ``top_slot_reuse`` (D = 13, N = 2048, passes at slot distance 3 and grants under a nonzero catch-up charge, ``bnc_slot_monitor`` on every ring read, SLOT_DROP_COUNT zero) and ``top_slot_reuse_short`` (N = 512). ``top_slot_reuse`` is a listed known failure on its round-robin replay, while its slot, guard and completion checks pass. The guard itself is tested in ``detect_pass``, ``detect_sweep``, ``rate_recovery`` and ``front_ingress``.
    * - DR-17
      - medium
      - A publish report that arrived in the cycle of the job's abort, or before the stop notice that follows it, still flipped the codeword's version, although an aborted job is never published.
      - The outcome is defined for each order of the report and the stop cycle (interface specification, Job lifetime, abort and watchdog). The codeword table refuses every flip of a job from its stop cycle on and sets its codewords aborted from the next cycle, without waiting for the stop notice.
-     - ``scheduler``, section sweeping the abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table. The unchanged design flipped the version for reports in the abort cycle and the cycle after, and aborted the codeword only at the stop notice. Assertion in ``bnc_cw_table``. The top-level soft-store checker does not yet follow codeword state.
+     - ``scheduler``, section sweeping the abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table. The unchanged design flipped the version for reports in the abort cycle and the cycle after, and aborted the codeword only at the stop notice. Assertion in ``bnc_cw_table``. At the top level, ``top_abort_publish_m2`` to ``top_abort_publish_p2`` sweep the abort from two cycles before to two after the report, with the soft-store checker following codeword state, and the deliberate test bug ``abort_late`` applied to a copy is caught by ``top_abort_publish_p2``.
    * - DR-18
      - medium
      - From random initial state a block start without a valid sample reaches the first built stage of the estimator's inverse FFT. The estimator's alignment line of block starts has no reset and is 18 cycles long, two more than the testbench's reset, and the FFT carried a start on its delay-line tags whether or not the sample was valid.
@@ -186,12 +186,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The noise variance was pooled over the frame, so one user with a wrong Zadoff-Chu root raised every user's sigma^2 by 37 dB at N = 2048 and 40 dB SNR, and other users' codewords failed. Excluding outlier intervals from the pool does not fix it: honest intervals of 32 subcarriers scatter by about 1 dB, so a +2 dB limit flags an honest user in most frames of 50 intervals, a faulty user that holds most intervals reverses the exclusion, and a frame can end with an empty pool.
      - Each interval has its own noise variance from its own noise taps, stored with its channel-ring entries in a noise bank and used by the Gram unit and back substitution for the subcarriers of that interval. A pilot fault reaches only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated, which the front-end and interface specifications state. The pooled value stays as internal status.
-     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. At the top level ``top_iso_pilot_root`` (wrong root) and ``top_iso_pilot_delay`` (excess delay spread) pass: the other four jobs' data and completion fields match the frame without the fault, while the pooled value rises from 364,407 to 2^32 - 1 and from 488,070 to 8,022,561.
+     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. At the top level ``top_iso_pilot_root`` (wrong root) and ``top_iso_pilot_delay`` (excess delay spread) pass: the other four jobs' data and completion fields match the frame without the fault, while the pooled value rises from 364,407 to 2^32 - 1 and from 488,070 to 8,022,561. At the top level, ``top_iso_pilot_root`` runs a user with a wrong root on subcarriers of its own and compares every completion field except the times and every buffer of the other users with the same frame without the fault, and the model tests ``test_pilot_fault_stays_in_its_interval``, ``test_interval_noise_loses_no_codeword_against_pooled`` and ``test_interval_noise_var_mean_within_one_db`` check the rule in the model.
    * - DR-14
      - medium
      - The supported delay spread is N/64 in the shortest intervals, below the shortest CP (N/32). Removing one mean delay per interval before the bridge cannot raise it when the layers of an interval belong to users with different delays (layer 0 with paths at 0 and 16, layers 1 to 3 at 0, N = 512: mean 2, residue 14 against a bound of 10), because each residue class mixes all four layers.
      - The bridge stays. The front-end specification states the supported spread for every interval length and N.
-     - ``make chest-compare`` (delay part) measures the table on the model. On the RTL, ``front_chest_spread_n64`` passes at N/64 in 68 intervals of every length and N, and ``front_chest_spread`` at the table's d fails in 3 of them by up to 0.9 dB (a listed known failure).
+     - ``make chest-compare`` (delay part) measures the table on the model. On the RTL, ``front_chest_spread_n64`` passes at N/64 in 68 intervals of every length and N, and ``front_chest_spread`` at the table's d fails in 3 of them by up to 0.9 dB (a listed known failure). At the top level, ``top_iso_pilot_delay`` runs two paths 28 samples apart in an interval of 192 at N = 512, beyond its supported 14, and the other users complete and write as without the fault.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

@@ -273,7 +273,7 @@ Two assertions state the rule. A layer counts as read when the detector finds it
 * ``a_soft_read_not_written``: no soft-store read selects, on a layer that is read, the version that is under write for its owner.
 * ``a_soft_prior_published``: when the read's data reach the datapath two cycles later, the prior of a layer that is read equals the word that the owner's last flipped stream wrote at the version read, and that version is the one published at the lookup. Every layer that is not read must carry the zero prior (symbol 0, variance ``SOFT_VAR_ONE``).
 
-Every top-level test runs with the checker, and each run log ends with its counts. Extra-pass reads occur in ``top_ic``, ``top_dead``, ``top_iso_watchdog`` and ``top_release`` (with streams abandoned at release), while ``top_iso_abort`` decodes every codeword of the other users on its first pass. An aborted owner that another codeword's extra pass reads is therefore not yet seen at the top level.
+Every top-level test runs with the checker, and each run log ends with its counts. Extra-pass reads occur in ``top_ic``, ``top_dead``, ``top_iso_watchdog`` and ``top_release`` (with streams abandoned at release), while ``top_iso_abort`` decodes every codeword of the other users on its first pass. The checker also follows each codeword's state from the host abort and the stop notice, and fails if an aborted codeword's layers are read as anything but zero prior. ``top_abort_publish_m2`` to ``top_abort_publish_p2`` have other users' extra passes read an aborted owner's layer after its stop cycle.
 
 Ports
 -----

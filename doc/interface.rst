@@ -896,7 +896,7 @@ The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_C
 Pilot faults
 ~~~~~~~~~~~~
 
-A pilot fault is not detected or reported: a user that sends a wrong Zadoff-Chu sequence, sends no pilot, or has a longer delay spread than the channel estimator supports (front-end specification, Accuracy). The estimator works on intervals between allocation boundaries, and each interval has its own channel estimate and its own noise variance sigma^2, which the Gram unit and back substitution use for the subcarriers of that interval alone. A pilot fault therefore changes only the estimates and sigma^2 of the intervals that the faulty user's subcarriers occupy, and the weights of every other subcarrier are bit-identical to those of the same frame without the fault. The users on other layers of those subcarriers share their pilot and are not isolated from the fault. Their codewords can fail, and they report it as a decode failure. This is a limit of the isolation invariant, which holds for users whose subcarriers share no interval with the faulty user.
+A pilot fault is not detected or reported: a user that sends a wrong Zadoff-Chu sequence, sends no pilot, or has a longer delay spread than the channel estimator supports (front-end specification, Accuracy). The estimator works on intervals between allocation boundaries, and each interval has its own channel estimate and its own noise variance sigma^2, which the Gram unit and back substitution use for the subcarriers of that interval alone. A pilot fault therefore changes only the estimates and sigma^2 of the intervals that the faulty user's subcarriers occupy, and the weights of every other subcarrier are bit-identical to those of the same frame without the fault when their pilot values are the same. At the antennas the faulty signal also changes the ingress FFT's rounding on every bin by up to 2 LSB, so other intervals' sigma^2 can move by a few hundredths of a dB, and the isolation invariant is stated on the other users' decoded data and completion fields. The users on other layers of those subcarriers share their pilot and are not isolated from the fault. Their codewords can fail, and they report it as a decode failure. This is a limit of the isolation invariant, which holds for users whose subcarriers share no interval with the faulty user.
 
 No register shows a noise variance. The estimator also forms the frame's noise variance pooled over all its intervals, which a pilot fault raises for the whole frame, but that value is internal status and no unit uses it.
 
