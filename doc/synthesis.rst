@@ -133,18 +133,18 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
 ``bnc_weight_ring``   1      41,909  197,593     70     +1153               +1830                0                 +9            1:54           current
-``bnc_detector``      1      191,858 103,076     120    +62                 +249                 0                 -30           1:49:58        current
-``bnc_ingress``       1      136,079 52,387      26     +737                +580                 0                 +11           12:10          current
-``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        current
+``bnc_detector``      1      191,858 103,076     120    +62                 +249                 0                 -30           1:49:58        changed
+``bnc_ingress``       1      136,079 52,387      26     +737                +580                 0                 +11           12:10          changed
+``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        changed
 ``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
 ``bnc_host``          1      70,592  9,624       12     +1339               +1219                0                 -30           10:58          current
-``bnc_gram``          1      112,499 15,103      2      +545                +191                 0                 +11           53:46          current
+``bnc_gram``          1      112,499 15,103      2      +545                +191                 0                 +11           53:46          changed
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
-``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           current
+``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           changed
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
 ``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
-``bnc_rate_recovery`` 1      298,218 150,197     204    -1301               +445                 0                 -30           38:38          current
+``bnc_rate_recovery`` 1      298,218 150,197     204    -1301               +445                 0                 -30           38:38          changed
 ``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           1:14:13        current
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
@@ -194,10 +194,10 @@ A shell cannot be timed in the flow. OpenSTA's Verilog reader rejects the parame
 Part                      Instances Cells     Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 ``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
-``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        current
-``bnc_chest_lane.shell0`` 1         127,421   19,851      4      not timed           not timed            not timed     1:30:20        current
-``bnc_chest_lane.shell1`` 1         125,259   19,573      4      not timed           not timed            not timed     46:05          current
-``bnc_chest.shell``       1         56,418    40,230      120    not timed           not timed            not timed     54:10          current
+``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        changed
+``bnc_chest_lane.shell0`` 1         127,421   19,851      4      not timed           not timed            not timed     1:30:20        changed
+``bnc_chest_lane.shell1`` 1         125,259   19,573      4      not timed           not timed            not timed     46:05          changed
+``bnc_chest.shell``       1         56,418    40,230      120    not timed           not timed            not timed     54:10          changed
 Estimator                           1,178,152 218,568     184
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
@@ -210,7 +210,7 @@ Not finished
 
 The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
 
-The scheduler, whose sources are being changed elsewhere, was not run again. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
+The scheduler was not run again after its admission rules changed. The units marked ``changed`` above were run before the per-interval noise variance (estimator, channel ring and the Gram's noise input), the data-slot guard (ingress, detector, demapper and rate recovery) and the FFT's qualified block start entered their sources, and the estimator's interval-noise module (``bnc_chest_interval_noise``) and the frame table's catch-up charge have not been through synthesis. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
