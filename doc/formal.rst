@@ -7,6 +7,8 @@ The RTL is read with ``read_slang --ignore-assertions -G CODEWORDS=4``, because 
 
 Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. Completion uniqueness is proved the same way on the two units that own jobs and completions together (``formal/bnc_completion_fv.sv``), and so is the pass queue of the dispatcher (``formal/bnc_pass_queue_fv.sv``), as described under Completion uniqueness and the pass queue. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
 
+Outside the scheduler, SymbiYosys also proves mutant M10 equivalent to the product from reset, by k-induction on a miter of the two FFT delay lines. That proof is run by ``make mutants-equiv``, not by ``make formal``, and is described in ``doc/verification.rst`` under Mutants.
+
 Scheduler wrapper
 -----------------
 

@@ -640,6 +640,37 @@ Mutants
 
 A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it.
 
+eqy compares every output from any state, so it cannot prove a mutant that differs from the product only before the first valid output after reset. Such a row names a miter in ``dv/mutants/equiv.tsv`` in place of the module, with the parameter settings to prove at. The script copies the mutated file with its module renamed to ``<module>_mutant``, and SymbiYosys proves the miter from reset by k-induction (smtbmc with yices, depth 72) once per setting. The miter's testbench then runs the same properties as concurrent assertions in Verilator, from random initial state, for 20,000 cycles with random inputs and a one-cycle reset on about one cycle in 2,000, on seeds 1 to 3. A row is proved only when every setting passes both.
+
+The one such row is M10, which builds the flop delay line of ``bnc_fft_delay`` where the product builds the two-bank RAM line, at DEPTH equal to RAM_MIN_DEPTH (64). That depth occurs only in stage 4 of each transform (LOG2_MAX 11), in five instances: the ingress FFT (WIDTH 44), and in each of the two estimator lanes the IFFT (WIDTH 42) and the layer FFT (WIDTH 192). The pilot delay in ``bnc_chest_input`` has DEPTH 16 and is built from flops in both. In ``bnc_fft_stage`` the tag is ``{valid, first}``, its valid bit becomes ``o_valid`` one cycle later, and the butterfly reads the delayed data only with that bit set (the stage's own assertion). The data of a cycle whose valid bit is clear therefore never reaches a valid output. ``dv/mutants/bnc_fft_delay_miter.sv`` holds both lines with the same inputs and states the following.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - tag
+     - ``o_tag`` is equal in every cycle after the first
+   * - data
+     - ``o_data`` is equal once DEPTH cycles have passed since the last reset
+   * - qualified data
+     - ``o_data`` is equal whenever the valid bit of the product's ``o_tag`` (bit TAG_W - 1) is set
+   * - strengthening
+     - the miter's count of cycles since reset stays at or below DEPTH and equals the RAM line's ``fill_r``
+
+Reset is asserted in the first cycle and is a free input afterwards, so a reset in mid-traffic is covered. Every register and RAM word starts at any value. The strengthening invariant is needed because, without it, the induction step at WIDTH 1 fails at depth 72 from a state where the fill count and the miter's count are both 66, and the RAM line's tag then stays zero for 126 cycles while they wrap. With it, the induction step succeeds at 64 steps, when every word the RAM line reads has been written inside the trace.
+
+===== ================== =============== ============== ==================================
+WIDTH Instances          Proof           Simulation     Result
+===== ================== =============== ============== ==================================
+42    lane IFFT (2)      73 s            3 seeds        proved, unbounded
+44    ingress FFT        74 s            3 seeds        proved, unbounded
+192   layer FFT (2)      503 s           3 seeds        proved, unbounded
+===== ================== =============== ============== ==================================
+
+``dv/mutants/equiv.sh M10`` ran the three settings in turn in 12 min 7 s of wall time, at a load average of 14 to 21 on 8 cores. The proof times above come from that run. A copy of the miter that compares ``o_data`` from cycle DEPTH - 1 fails in the base case at step 64 (WIDTH 1), and its simulation fails the same assertion 64 cycles after reset (WIDTH 44), which shows that the unwritten RAM words are free in both. The proof and the simulation read the behavioural RAM model. In the layout build (``BNC_ASAP7_MACROS``) the 32 x 194-bit banks of the layer FFT's line are fakeram tiles, and that configuration was not proved.
+
 The whole table was run on the current RTL with two rows at a time (``JOBS=2 VERILATOR_JOBS=1 make mutants``). Every row built and found its line, 35 of the 40 were killed, and the five survivors ended as follows. The run took 80 min 49 s of wall time and about 2,000 CPU seconds on a host with a load average of 20 to 30.
 
 ===== ============================= ======================================================================
@@ -649,7 +680,7 @@ M16   ``bnc_ingress``               proved equivalent by eqy on 7 partitions
 M18   ``bnc_backsub_post``          proved equivalent by eqy on 129 partitions
 M20   ``bnc_backsub_post``          waived: the added iteration reads outside ``w_r``, which Verilator reads as zero, so no Verilator test can see it, and eqy fails on ``magnitude_or`` because the value read is free there
 M46   ``bnc_detect_pass``           waived: the reset value of ``data_valid_r`` differs only in the first cycle after reset, when ``o_prior`` carries soft-store data beside an invalid tag in the detector's datapath, so no qualified output changes (read from the RTL, not proved). eqy compares the register's next state, which differs in reset, so it cannot prove the row
-M10   ``bnc_fft_delay``             not proved, a known survivor: the flop and RAM lines differ in ``o_data`` while the line fills, where the tag is zero in both. eqy would compare ``o_data`` in every cycle from any state, so a proof needs a sequential check from reset with the data qualified by its tag, which has not been set up
+M10   ``bnc_fft_delay``             proved equivalent from reset by SymbiYosys at WIDTH 42, 44 and 192 (see above): the flop and RAM lines differ in ``o_data`` only while the line fills, when the tag is zero in both
 ===== ============================= ======================================================================
 
 M48 was killed in this run, and its kill was also checked on its own copy, where the assertion fails in the inverse transform's stage 2 of ``front_fft`` in the first cycle after reset.

@@ -1,5 +1,5 @@
 #!/bin/bash
-# prove surviving mutants equivalent to the product with eqy: dv/mutants/equiv.sh [id ...]
+# prove surviving mutants equivalent to the product with eqy, or from reset with a miter: dv/mutants/equiv.sh [id ...]
 # with no ids, every row of dv/mutants/equivalent.txt is proved again
 set -uo pipefail
 table=dv/mutants/mutants.tsv
@@ -13,6 +13,61 @@ if [ -z "$ids" ]; then
   ids=$(grep -v '^#' "$listed" | cut -d' ' -f1)
 fi
 mkdir -p "$work"
+
+# A row whose top is a miter in dv/mutants is proved from reset by k-induction,
+# once per parameter setting in its options, and the miter's testbench then
+# runs the same properties in Verilator from random initial state.
+prove_from_reset() {
+  local id=$1 top=$2 dir=$3 source=$4 module setting run sources failed=0
+  shift 4
+  module=$(basename "$source" .sv)
+  sed "s/^module $module\b/module ${module}_mutant/" "$source" > "$dir/${module}_mutant.sv"
+  for setting in "$@"; do
+    run=$dir/${setting/=/_}
+    mkdir -p "$run"
+    sources="-f $dir/gold.f $dir/${module}_mutant.sv $root/dv/mutants/$top.sv"
+
+    # the RAM line reads what it wrote DEPTH cycles before, so the induction must span more
+    cat > "$run/$top.sby" << EOF
+[options]
+mode prove
+depth 72
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -G $setting --top $top $sources
+prep -top $top
+memory_map
+opt -fast
+EOF
+    (cd "$run" && timeout "${EQY_TIMEOUT:-3600}" sby -f "$top.sby" > sby.log 2>&1)
+    if ! grep -q 'DONE (PASS' "$run/sby.log"; then
+      echo "$id NOT_PROVED ($setting, see $run/sby.log)"
+      failed=1
+      continue
+    fi
+
+    # simulation
+    if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+        -G"$setting" $sources "$root/dv/mutants/tb_${top#bnc_}.sv" --top-module "tb_${top#bnc_}" \
+        -Mdir "$run/sim" -o tb > "$run/sim.log" 2>&1; then
+      echo "$id NOT_SIMULATED ($setting, see $run/sim.log)"
+      failed=1
+      continue
+    fi
+    for seed in 1 2 3; do
+      if ! "$run/sim/tb" +seed=$seed +verilator+seed+$seed +verilator+rand+reset+2 > "$run/sim_$seed.log" 2>&1 ||
+          ! grep -q '^TEST PASSED' "$run/sim_$seed.log"; then
+        echo "$id SIMULATION_FAILED ($setting, seed $seed, see $run/sim_$seed.log)"
+        failed=1
+      fi
+    done
+  done
+  [ "$failed" -eq 0 ] && echo "$id PROVED (from reset at $*)"
+  return $failed
+}
 
 status=0
 for id in $ids; do
@@ -48,6 +103,11 @@ for id in $ids; do
 
   sed "s|^rtl/|$root/rtl/|" "$root/rtl/bnc_top.f" > "$dir/gold.f"
   sed "s|^rtl/|$dir/gate/|" "$root/rtl/bnc_top.f" > "$dir/gate.f"
+
+  if [ -f "$root/dv/mutants/$top.sv" ]; then
+    prove_from_reset "$id" "$top" "$dir" "$dir/gate/${file#rtl/}" $options || status=1
+    continue
+  fi
 
   # every net joined into the partition of its driver keeps the partition count near one per register
   # a partition left unknown by a strategy goes on to the next
