@@ -120,6 +120,7 @@ module tb_top;
   int unsigned                                               early_write_data;
   int unsigned                                               early_write_beats;
   int unsigned                                               reset_open;
+  int unsigned                                               reset_host;
   int unsigned                                               reset_align;
 
   bit                                                        antennas_go;
@@ -388,11 +389,17 @@ module tb_top;
     bit                                aligned;
     while (cycle < reset_at) @(posedge clk);
 
-    // With +reset_open, reset waits for a memory burst in flight. With +reset_align, it is placed
-    // so that antenna 0 offers a sample in the first cycle after it.
+    // With +reset_open, reset waits for a memory burst in flight, and with +reset_host for a host
+    // request. With +reset_align, it is placed so that antenna 0 offers a sample in the first cycle
+    // after it.
     aligned = 0;
     while (!aligned) begin
       if (reset_open != 0) while (u_mem.outstanding() == 0) @(posedge clk);
+      // a host request must have been offered for a whole cycle, so the block has seen it
+      if (reset_host != 0) begin
+        while (!(s_axil_arvalid || s_axil_awvalid)) @(posedge clk);
+        @(posedge clk);
+      end
       aligned = 1;
       if (reset_align != 0) begin
         do @(posedge clk); while (!ant_tvalid[0]);
@@ -518,6 +525,7 @@ module tb_top;
     if (!$value$plusargs("expect_reads=%d", expect_reads)) expect_reads = -1;
     if (!$value$plusargs("early_write_data=%d", early_write_data)) early_write_data = 0;
     if (!$value$plusargs("reset_open=%d", reset_open)) reset_open = 0;
+    if (!$value$plusargs("reset_host=%d", reset_host)) reset_host = 0;
     if (!$value$plusargs("reset_align=%d", reset_align)) reset_align = 0;
     if (reset_cycles == 0) $fatal(1, "+reset_cycles must be at least 1");
     u_host.reseed(seed * 8 + 5);
