@@ -291,18 +291,18 @@ Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each grou
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below were measured from every test of ``make test`` that writes coverage, the 58 top-level tests of ``dv/tests/top/tests.txt`` and the 28 unit tests, run by parts with ``COVERAGE=1 dv/run_top.sh`` and ``dv/run_unit.sh``, two to six at a time, rather than by one ``make test``. Every one of them passed, and the data was merged and reported by ``dv/coverage/report.py`` as ``make coverage`` does. ``make coverage`` itself was then run on the list of these 86 tests, took 24 s and failed only on the missed cover point below.
+The figures below come from one ``.ci/run`` of this revision on a clean clone, whose ``make test`` wrote the coverage files of 96 of its 97 tests (``front_chest_spread``, a known failure, writes none), and from a second instrumented run of ``top_reset_host_busy`` alone, made after the testbench gained ``+reset_host`` because the CI run's reset fell between two host reads and missed ``c_reset_host_busy``. ``make coverage`` merged the files of both runs and passed.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,464 of 3,552        97.5 %
-Branches        2,649 of 2,761        95.9 %
-Expressions     11,924 of 14,263      83.6 %
-Cover points    133 of 134            99.3 %
+Lines           3,617 of 3,711        97.5 %
+Branches        2,767 of 2,888        95.8 %
+Expressions     11,743 of 14,514      80.9 %
+Cover points    134 of 134            100 %
 =============== ===================== =====================
 
-The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). Files below 90 % of lines or branches are ``bnc_drr`` (74 % of lines, 83 % of branches), ``bnc_fft`` (57 % of lines), ``bnc_qr`` (89 % and 74 %), ``bnc_backsub_cell`` (33 % of branches), ``bnc_cmul``, ``bnc_backsub_boundary`` (71 % of branches each) and nine more between 78 % and 89 % of lines or branches. The report lists every gap with the lines of its missed points, and the annotated sources mark every one. The figures above were taken before the correction of ``c_reset_host_busy`` in ``bnc_cover``, which is testbench code and adds no RTL point.
+The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_gram`` (9), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). The report lists every gap with the lines of its missed points, and the annotated sources mark every one.
 
 Cost of the instrumented suite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -604,7 +604,7 @@ top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers,
                          rings fill and a later frame is lost: CHANNEL_LOST with the error interrupt, the job decoded
 ======================== =================================================================================================
 
-In the run above every cover point but ``c_reset_host_busy`` was hit. That point sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered. The corrected point passed a testbench of ``bnc_cover`` alone (a reset after an answered read, with a read answer due and with a read offered), but the top-level build has not been made again, so whether ``top_reset_host_busy`` hits it is not known. Its reset comes at cycle 16000, while the host reads ID in a loop. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
+``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
 =============================== ============= =============
 Group                           Points        Hit
@@ -614,8 +614,8 @@ decoded jobs                    27            27
 completion records              43            43
 host port                       21            21
 memory port                     9             9
-reset                           6             5
-total                           134           133
+reset                           6             6
+total                           134           134
 =============================== ============= =============
 
 Deliberate test bugs
