@@ -353,7 +353,7 @@ Pass rate with the datapath free                     2 cycles per subcarrier
 Pass accepted to its first soft-store read           5 cycles
 Last read of a pass to the first of the next         4 cycles (passes offered back to back)
 Last soft-store read of a pass to its done report    2 cycles
-Sweep read after its weight entry, passes running   5 cycles at most
+Sweep read after its weight entry, passes running    5 cycles at most
 Demapper, accepted beat to ``o_valid``               14 cycles
 Demapper rate                                        1 beat (16 LLRs) per cycle
 ==================================================== ==================================
