@@ -21,10 +21,10 @@ export ADDER_MAP_FILE =
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # ABC's speed script did not finish on the flat channel estimator, rate
-# recovery or QR in two hours. These units keep every module instance above
+# recovery or QR in two hours, nor on the flat scheduler in 90 minutes. These units keep every module instance above
 # the flow's keep size (1,000 NAND2 equivalents on ASAP7), and ABC maps each of
 # them in a run of its own.
-BNC_HIERARCHICAL_UNITS = bnc_chest bnc_rate_recovery bnc_qr
+BNC_HIERARCHICAL_UNITS = bnc_chest bnc_rate_recovery bnc_qr bnc_scheduler
 ifneq ($(filter $(DESIGN_NAME),$(BNC_HIERARCHICAL_UNITS)),)
 export SYNTH_HIERARCHICAL = 1
 endif
