@@ -16,7 +16,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - An extra pass admitted just before its frame expires finishes decoding after the codeword was made final, the job completed and the indices freed. Its remap then writes soft-store entries of the next frame's users, flips a reused index's version bit, and data lands after the completion.
      - A codeword is never final while a pass is in flight. Release only stops admissions. A pass that ends after release writes data and HARQ output but skips the remap and flip. Indices are freed only when every job of the frame has completed.
-     - Murphi lifetime model (``make model``), including release with a pass in flight; ``scheduler`` (forced release by a later frame's slots with an extra pass in flight, no publish after release, data written before the completion). The top-level ``top_release`` is written and fails on the detector's owner-map assertion, a listed known issue.
+     - Murphi lifetime model (``make model``), including release with a pass in flight; ``scheduler`` (forced release by a later frame's slots with an extra pass in flight, no publish after release, data written before the completion) and the top-level ``top_release`` (frames due for release while their passes are in flight: no version flip after release, every write answered before its job's completion).
    * - DR-2
      - high
      - Pages freed when each pass's result was known left nothing to write back for a codeword made final later, and a watchdog in mid-sweep wrote back pages that held another user's stale LLRs.
@@ -92,6 +92,11 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - From random initial state a block start without a valid sample reaches the first built stage of the estimator's inverse FFT. The estimator's alignment line of block starts has no reset and is 18 cycles long, two more than the testbench's reset, and the FFT carried a start on its delay-line tags whether or not the sample was valid.
      - The FFT takes a block start only with a valid sample, at its input, and every stage asserts that a start rides on a valid sample at its input and its output.
      - ``top_rand_init_small`` and ``top_rand_init_multi`` run with the assertions on and pass. Mutant M48 (a stage's start flag set in reset) is killed by ``front_fft``.
+   * - DR-19
+     - low
+     - The synthesis SDC declared ``i_advance``, the QR's stall enable, a false path, although the enable is a real single-cycle path from one register to every register of the QR.
+     - The exception is deleted. No synthesized unit has an ``i_advance`` port, because it is a port of the rotation, CORDIC and subtraction modules inside the QR and of the DMA's arbiter, so the exception matched nothing. The enable is the register ``advance_r`` inside ``bnc_qr`` and is timed as a register path and buffered before placement like any other net with many loads.
+     - ``make synth`` of ``bnc_qr`` without the exception (``doc/synthesis.rst``, Results). The QR has not been laid out, so ``make pnr`` has not timed the enable with wires and a clock tree.
    * - R2-1
      - high
      - Full-band tap windowing smooths across allocation boundaries, so two users on one layer with different channels get a wrong estimate near their boundary, and the band edges and DC are biased.
@@ -135,8 +140,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F4
      - high
      - A user with a wrong pilot root raises the pooled noise_var of every user of the frame by 37 dB at N = 2048 and 40 dB, and stays in the pool after its abort.
-     - Not fixed. A limitation of the pooled estimate, stated in the front-end specification and listed as a known issue.
-     - None.
+     - Fixed later by DR-13, which gives every interval its own noise variance. The pooled value is still formed and only reported.
+     - The tests of DR-13.
    * - F5
      - medium
      - noise_var read 3.8 dB low for intervals of 24, because the bridge's noise is correlated with the interval's and removes noise-tap energy.
@@ -166,7 +171,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Four layers on the same subcarriers, the user on layer 0 with two equal paths d samples apart and the others flat, N = 2048, W = 448, intervals of 800, noise-free. At d = 200, well inside the window, the user's estimate is at -22.4 dB and the other users' at -25.2 dB, and with noise 40 dB below each layer the pooled noise_var of every user of the frame reads 16.4 dB high (the two-path user on half the band). At N = 512, W = 112 and intervals of 32, d = 40 gives -13.3 and -15.5 dB and noise_var 33.1 dB high.
      - Not fixed, because it needs a different bridge, which has not been designed. The bridge follows the phase turn of each residue class, 8 pi d / N per step of four subcarriers, only up to about pi/4, so the error grows with d/N and with shorter intervals and hardly depends on W. The front-end specification gives the supported delay spread by interval length and N (N/64 samples in every valid allocation, about N/32 in intervals of 384 and more), says what TAP_WINDOW means, and lists the limit and its effect on other users and the pooled noise_var as a known issue.
-     - ``make chest-compare`` (delay part, the cases above and the delay-spread table). No model or RTL test checks the bound.
+     - ``make chest-compare`` (delay part, the cases above and the delay-spread table), and on the RTL the tests of DR-14 at the supported spread.
    * - F11
      - medium
      - The specification gave the estimate's cost only for blocks of 256 points at N = 2048, about 1.5 dB of detector SINR. With four layers at 40 dB, intervals of 32 cost 2.90 to 2.98 dB at N = 2048 and 1024 and 3.45 to 3.74 dB at N = 512, and the whole band at N = 512 costs 2.47 to 2.64 dB. Against the previous window rule the estimate noise at W = N/8 is 0.4 to 1.6 dB higher.
@@ -186,7 +191,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The noise variance was pooled over the frame, so one user with a wrong Zadoff-Chu root raised every user's sigma^2 by 37 dB at N = 2048 and 40 dB SNR, and other users' codewords failed. Excluding outlier intervals from the pool does not fix it: honest intervals of 32 subcarriers scatter by about 1 dB, so a +2 dB limit flags an honest user in most frames of 50 intervals, a faulty user that holds most intervals reverses the exclusion, and a frame can end with an empty pool.
      - Each interval has its own noise variance from its own noise taps, stored with its channel-ring entries in a noise bank and used by the Gram unit and back substitution for the subcarriers of that interval. A pilot fault reaches only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated, which the front-end and interface specifications state. The pooled value stays as internal status.
-     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. At the top level ``top_iso_pilot_root`` (wrong root) and ``top_iso_pilot_delay`` (excess delay spread) pass: the other four jobs' data and completion fields match the frame without the fault, while the pooled value rises from 364,407 to 2^32 - 1 and from 488,070 to 8,022,561. At the top level, ``top_iso_pilot_root`` runs a user with a wrong root on subcarriers of its own and compares every completion field except the times and every buffer of the other users with the same frame without the fault, and the model tests ``test_pilot_fault_stays_in_its_interval``, ``test_interval_noise_loses_no_codeword_against_pooled`` and ``test_interval_noise_var_mean_within_one_db`` check the rule in the model.
+     - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. At the top level ``top_iso_pilot_root`` (wrong root) and ``top_iso_pilot_delay`` (excess delay spread) pass: the other four jobs' data and completion fields match the frame without the fault, while the pooled value rises from 364,407 to 2^32 - 1 and from 488,070 to 8,022,561. ``top_iso_pilot_root`` compares every completion field except the times and every buffer of the other users with the same frame without the fault. The model tests ``test_pilot_fault_stays_in_its_interval``, ``test_interval_noise_loses_no_codeword_against_pooled`` and ``test_interval_noise_var_mean_within_one_db`` check the rule in the model.
    * - DR-14
      - medium
      - The supported delay spread is N/64 in the shortest intervals, below the shortest CP (N/32). Removing one mean delay per interval before the bridge cannot raise it when the layers of an interval belong to users with different delays (layer 0 with paths at 0 and 16, layers 1 to 3 at 0, N = 512: mean 2, residue 14 against a bound of 10), because each residue class mixes all four layers.
