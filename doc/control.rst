@@ -15,13 +15,13 @@ Host unit
    * - ``bnc_host``
      - AXI4-Lite slave, address decode, control registers, read multiplexer, error and interrupt status, completion ring
    * - ``bnc_host_frame``
-     - pending and armed frame configuration, commit checks, frame start tracking, frame drop and overflow counters
+     - pending and armed frame configuration, commit checks, frame start tracking, frame drop and overflow counters, noise status from the channel estimator's frame reports
    * - ``bnc_job_check``
      - job queue, frame binding, validation pipeline, hand-over to the scheduler
    * - ``bnc_code_shadow``
      - code table headers for validation, circulant list tracking, mark-valid and invalidate commands, forwarding of code table writes
    * - ``bnc_user_table``
-     - per-user enable, quota, window and budget, cumulative error counters
+     - per-user enable, quota, window and budget, cumulative error and slot-drop counters
 
 A register write is taken from the bus in one cycle, decoded from registered address and data in the next and answered in the cycle after that. Every side effect (commit, push, pop, abort, code command) therefore happens in one known cycle, and the next write cannot take effect until two cycles later. A read is answered from a registered address through one multiplexer stage.
 
@@ -260,7 +260,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - Testbench
      - Checks
    * - ``dv/unit/host``
-     - reset value and access type of every register and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, interrupts, abort forwarding and miss, reset in mid-traffic
+     - reset value and access type of every register (the per-user words of users 0, 5, 10 and 15) and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, the slot-drop counters with their saturation and clear, the noise status with a lost frame and the count's wrap, interrupts, abort forwarding and miss, reset in mid-traffic
    * - ``dv/unit/scheduler``
      - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the three cycles after a data symbol. Three directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed. With ``+section=room``, ``abort`` or ``catchup`` one of these runs alone, and ``+keep_going`` lists every broken rule before failing
    * - ``dv/unit/dma``

@@ -218,6 +218,16 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - RO
      - 0
      - input overflow samples over all frames, saturating
+   * - 0x0068
+     - NOISE_FRAME
+     - RO
+     - 0
+     - [7:0] FRAME_ID, [15:8] COUNT, [31] VALID, of the last noise variance reported (see Noise variance)
+   * - 0x006C
+     - NOISE_VAR
+     - RO
+     - 0
+     - pooled noise variance of that frame, unsigned, 8 fraction bits
    * - 0x0200 to 0x0230
      - JOB_DESC0 to JOB_DESC12
      - RW
@@ -258,6 +268,11 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - 
      - 
      - 16 users of 0x20 bytes, see below
+   * - 0x0600 to 0x063C
+     - USER_SLOT_DROPS0 to USER_SLOT_DROPS15
+     - WC
+     - 0
+     - [15:0] slot drops of user 0 to 15, see User table
    * - 0x4000 to 0x7FFC
      - code table
      - 
@@ -310,7 +325,7 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
 User table
 ----------
 
-User u (0 to 15) occupies 0x0400 + u x 0x20. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The error counters accumulate the counts of every completion of the user as it enters the completion ring, saturate at 0xFFFF, and are cleared by any write to their word.
+User u (0 to 15) occupies 0x0400 + u x 0x20, and its slot-drop counter USER_SLOT_DROPS is at 0x0600 + u x 4, outside the user's 0x20 bytes because all eight words of them are taken. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The five counters (USER_ERRORS0, USER_ERRORS1 and USER_SLOT_DROPS) add the completion fields below of every completion of the user as it enters the completion ring, saturate at 0xFFFF, and are cleared by any write to their word.
 
 .. list-table::
    :header-rows: 1
@@ -355,12 +370,17 @@ User u (0 to 15) occupies 0x0400 + u x 0x20. The window is the byte range from W
      - USER_ERRORS0
      - WC
      - 0
-     - [15:0] decode failures, [31:16] quota drops
+     - [15:0] decode failures (DECODE_FAIL), [31:16] quota drops (DROP_COUNT)
    * - +0x1C
      - USER_ERRORS1
      - WC
      - 0
-     - [15:0] window violations, [31:16] AXI response errors (reads and writes)
+     - [15:0] window violations (WINDOW_COUNT), [31:16] AXI response errors (READ_ERROR_COUNT plus WRITE_ERROR_COUNT)
+   * - 0x0600 + u x 4
+     - USER_SLOT_DROPS
+     - WC
+     - 0
+     - [15:0] passes and codewords dropped by the data-slot guard (SLOT_DROP_COUNT)
 
 User table registers may be written at any time, and each new value applies from the next check that reads it. Software should not change a window while a job of that user is admitted, because DMA requests of the job already checked are not checked again. A completion that reaches the ring in the same cycle as a write that clears its user's counters is counted after the clear.
 
@@ -397,6 +417,21 @@ A configuration is valid when every rule below holds. The host does not test whe
 The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
 
 When a commit is accepted in the same cycle as a frame start, the frame takes the configuration that was armed before the commit and the committed configuration stays armed for the following frame.
+
+Noise variance
+--------------
+
+The channel estimator reports each frame whose pilot it receives once, in frame order, after the frame's estimate has been stored in the channel ring or has found no room there. A report of a stored estimate loads NOISE_FRAME and NOISE_VAR in one cycle. FRAME_ID takes the frame's identifier, COUNT is incremented modulo 256, VALID is set and NOISE_VAR takes the frame's pooled noise variance. A lost frame (ERR_STATUS.CHANNEL_LOST) leaves both registers as they were. To read a consistent pair, software reads NOISE_FRAME, NOISE_VAR and NOISE_FRAME again, and repeats when the two NOISE_FRAME values differ.
+
+NOISE_VAR is the noise variance of the pilot spectrum per antenna and subcarrier, pooled over the frame's intervals, in squared LSBs of the ingress FFT output, as an unsigned 32-bit value with 8 fraction bits (front-end specification, Windows and noise):
+
+.. math::
+
+   \mathrm{NOISE\_VAR} = \min\left(\left\lfloor \frac{16 \sum_i E_i}{4 \sum_i w_i} \right\rfloor, 2^{32} - 1\right)
+
+where E_i is the energy of interval i's noise taps and w_i its weight. It is 0 when the weights add up to 0 and saturates at 2^32 - 1 (2^24 LSB^2).
+
+No unit of the block uses the pooled value. The Gram unit uses each interval's own noise variance, in the same format, for the subcarriers of that interval, and applies NOISE_FLOOR after normalizing each subcarrier by its own scale exponent m (-4 to 17), which follows the subcarrier's channel power (channel inversion specification, Normalization). The sigma^2 of the subcarrier is then max(noise_var_i x 2^(13 - 2m), NOISE_FLOOR) in Q3.21 LSBs, the first term rounded. A NOISE_FLOOR of F therefore stands for a noise variance of F x 2^(2m - 13) in NOISE_VAR units, which differs from one subcarrier to the next, and NOISE_VAR is never floored.
 
 Job descriptors
 ---------------
@@ -891,14 +926,14 @@ Errors
      - scheduler
      - job ended with status ABORT
 
-The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_COUNT and the two AXI error counts of every completion. SLOT_DROP_COUNT is reported in the completion only.
+DECODE_FAIL, DROP_COUNT, WINDOW_COUNT, READ_ERROR_COUNT, WRITE_ERROR_COUNT and SLOT_DROP_COUNT of every completion also add to counters of the job's user (User table).
 
 Pilot faults
 ~~~~~~~~~~~~
 
 A pilot fault is not detected or reported: a user that sends a wrong Zadoff-Chu sequence, sends no pilot, or has a longer delay spread than the channel estimator supports (front-end specification, Accuracy). The estimator works on intervals between allocation boundaries, and each interval has its own channel estimate and its own noise variance sigma^2, which the Gram unit and back substitution use for the subcarriers of that interval alone. A pilot fault therefore changes only the estimates and sigma^2 of the intervals that the faulty user's subcarriers occupy, and the weights of every other subcarrier are bit-identical to those of the same frame without the fault when their pilot values are the same. At the antennas the faulty signal also changes the ingress FFT's rounding on every bin by up to 2 LSB, so other intervals' sigma^2 can move by a few hundredths of a dB, and the isolation invariant is stated on the other users' decoded data and completion fields. The users on other layers of those subcarriers share their pilot and are not isolated from the fault. Their codewords can fail, and they report it as a decode failure. This is a limit of the isolation invariant, which holds for users whose subcarriers share no interval with the faulty user.
 
-No register shows a noise variance. The estimator also forms the frame's noise variance pooled over all its intervals, which a pilot fault raises for the whole frame, but that value is internal status and no unit uses it.
+The frame's pooled noise variance in NOISE_VAR includes the faulty intervals, so a pilot fault raises it for the whole frame although it does not raise the sigma^2 of the other intervals.
 
 Pass scheduling
 ---------------

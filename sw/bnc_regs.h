@@ -31,6 +31,8 @@
 #define BNC_CODE_STATUS        0x005Cu
 #define BNC_FRAME_DROPS        0x0060u
 #define BNC_OVERFLOWS          0x0064u
+#define BNC_NOISE_FRAME        0x0068u
+#define BNC_NOISE_VAR          0x006Cu
 #define BNC_JOB_DESC(word)     (0x0200u + 4u * (word))
 #define BNC_JOB_PUSH           0x0240u
 #define BNC_JOB_LEVEL          0x0244u
@@ -48,6 +50,7 @@
 #define BNC_USER_DECODE_BUDGET(u)   (BNC_USER_BASE + BNC_USER_STRIDE * (u) + 0x14u)
 #define BNC_USER_ERRORS0(u)         (BNC_USER_BASE + BNC_USER_STRIDE * (u) + 0x18u)
 #define BNC_USER_ERRORS1(u)         (BNC_USER_BASE + BNC_USER_STRIDE * (u) + 0x1Cu)
+#define BNC_USER_SLOT_DROPS(u)      (0x0600u + 4u * (u))
 
 #define BNC_CODE_BASE          0x4000u
 #define BNC_CODE_STRIDE        0x0800u
@@ -72,7 +75,7 @@
 #define BNC_JOB_TABLE_DEPTH    32u
 #define BNC_NUM_CW             512u
 #define BNC_DESC_WORDS         16u
-#define BNC_DESC_USED_WORDS    13u
+#define BNC_DESC_USED_WORDS    13u  /* JOB_DESC13 to JOB_DESC15 are reserved and read as zero */
 #define BNC_COMPL_WORDS        8u
 
 /* CTRL */
@@ -80,7 +83,6 @@
 #define BNC_CTRL_ENABLE_SHIFT  0
 
 /* STATUS */
-/* JOB_DESC13 to JOB_DESC15 are reserved and read as zero */
 #define BNC_STATUS_ARMED       (1u << 0)
 #define BNC_STATUS_STARTED     (1u << 1)
 #define BNC_STATUS_JOB_FULL    (1u << 2)
@@ -136,13 +138,27 @@
 #define BNC_FRAME_ID_SHIFT     0
 #define BNC_FRAME_VALID        (1u << 31)
 
-/* JOB_ABORT, JOB_LEVEL, COMPL_THRESH, COMPL_LEVEL */
+/* single-field registers, all at bit 0 */
 #define BNC_JOB_ABORT_TAG_MASK     0x0000FFFFu
+#define BNC_JOB_ABORT_TAG_SHIFT    0
 #define BNC_JOB_LEVEL_MASK         0x0000001Fu
+#define BNC_JOB_LEVEL_SHIFT        0
 #define BNC_COMPL_THRESH_MASK      0x0000003Fu
+#define BNC_COMPL_THRESH_SHIFT     0
 #define BNC_COMPL_LEVEL_MASK       0x0000003Fu
+#define BNC_COMPL_LEVEL_SHIFT      0
 #define BNC_CRC_POLY_MASK          0x00FFFFFFu
+#define BNC_CRC_POLY_SHIFT         0
 #define BNC_NOISE_FLOOR_MASK       0x0000FFFFu
+#define BNC_NOISE_FLOOR_SHIFT      0
+
+/* NOISE_FRAME, and NOISE_VAR with 8 fraction bits */
+#define BNC_NOISE_FRAME_ID_MASK    0x000000FFu
+#define BNC_NOISE_FRAME_ID_SHIFT   0
+#define BNC_NOISE_COUNT_MASK       0x0000FF00u
+#define BNC_NOISE_COUNT_SHIFT      8
+#define BNC_NOISE_VALID            (1u << 31)
+#define BNC_NOISE_VAR_FRAC         8
 
 /* CODE_CTRL and CODE_STATUS */
 #define BNC_CODE_CTRL_ENTRY_MASK     0x00000007u
@@ -194,7 +210,9 @@
 #define BNC_USER_QUOTA_MASK         0x03FF0000u
 #define BNC_USER_QUOTA_SHIFT        16
 #define BNC_USER_ADDR_HI_MASK       0x000000FFu
+#define BNC_USER_ADDR_HI_SHIFT      0
 #define BNC_USER_BUDGET_MASK        0x00FFFFFFu
+#define BNC_USER_BUDGET_SHIFT       0
 #define BNC_USER_DECODE_FAIL_MASK   0x0000FFFFu
 #define BNC_USER_DECODE_FAIL_SHIFT  0
 #define BNC_USER_QUOTA_DROP_MASK    0xFFFF0000u
@@ -203,6 +221,8 @@
 #define BNC_USER_WINDOW_SHIFT       0
 #define BNC_USER_AXI_ERROR_MASK     0xFFFF0000u
 #define BNC_USER_AXI_ERROR_SHIFT    16
+#define BNC_USER_SLOT_DROP_MASK     0x0000FFFFu
+#define BNC_USER_SLOT_DROP_SHIFT    0
 
 /* job descriptor words */
 #define BNC_DESC0_TAG_MASK          0x0000FFFFu
@@ -243,6 +263,7 @@
 #define BNC_DESC_OUT_LO             11u
 #define BNC_DESC_OUT_HI             12u
 #define BNC_DESC_ADDR_HI_MASK       0x000000FFu
+#define BNC_DESC_ADDR_HI_SHIFT      0
 
 #define BNC_MOD_QPSK    0u
 #define BNC_MOD_QAM16   1u

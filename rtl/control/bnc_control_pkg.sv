@@ -68,6 +68,8 @@ package bnc_control_pkg;
   localparam int DETECT_FIXED = 3328;
   localparam int SLOTS_W = 5;
 
+  localparam int NOISE_COUNT_W = 8;
+
   localparam int CODE_HEADER_STORED = 4;
   localparam int DESC_STORED = 13;
 

@@ -83,6 +83,8 @@ module bnc_host
   localparam word_t WORD_CODE_STATUS = word_t'(REG_CODE_STATUS >> 2);
   localparam word_t WORD_FRAME_DROPS = word_t'(REG_FRAME_DROPS >> 2);
   localparam word_t WORD_OVERFLOWS = word_t'(REG_OVERFLOWS >> 2);
+  localparam word_t WORD_NOISE_FRAME = word_t'(REG_NOISE_FRAME >> 2);
+  localparam word_t WORD_NOISE_VAR = word_t'(REG_NOISE_VAR >> 2);
   localparam word_t WORD_JOB_DESC = word_t'(REG_JOB_DESC >> 2);
   localparam word_t WORD_JOB_PUSH = word_t'(REG_JOB_PUSH >> 2);
   localparam word_t WORD_JOB_LEVEL = word_t'(REG_JOB_LEVEL >> 2);
@@ -91,12 +93,18 @@ module bnc_host
   localparam word_t WORD_COMPL_LEVEL = word_t'(REG_COMPL_LEVEL >> 2);
   localparam word_t WORD_USER_FIRST = word_t'(REG_USER_BASE >> 2);
   localparam word_t WORD_USER_LAST = word_t'((32'(REG_USER_BASE) + NUM_USERS * 32'(REG_USER_STRIDE)) >> 2) - 1'b1;
+  localparam word_t WORD_SLOT_DROPS_FIRST = word_t'(REG_USER_SLOT_DROPS >> 2);
+  localparam word_t WORD_SLOT_DROPS_LAST = WORD_SLOT_DROPS_FIRST + word_t'(NUM_USERS - 1);
   localparam word_t WORD_CODE_FIRST = word_t'(REG_CODE_BASE >> 2);
   localparam word_t WORD_CODE_LAST = word_t'((32'(REG_CODE_BASE) + NUM_CODES * 32'(REG_CODE_STRIDE)) >> 2) - 1'b1;
   localparam int CODE_HEADER_WORDS = 8;
 
   function automatic logic is_user(word_t word);
     return word >= WORD_USER_FIRST && word <= WORD_USER_LAST;
+  endfunction
+
+  function automatic logic is_slot_drops(word_t word);
+    return word >= WORD_SLOT_DROPS_FIRST && word <= WORD_SLOT_DROPS_LAST;
   endfunction
 
   function automatic logic is_code(word_t word);
@@ -110,8 +118,8 @@ module bnc_host
       WORD_CYCLE, WORD_FRAME_CFG0, WORD_FRAME_CFG1, WORD_FRAME_CFG2, WORD_FRAME_CFG3,
       WORD_FRAME_COMMIT, WORD_FRAME_ARMED, WORD_FRAME_CURRENT, WORD_WATCHDOG, WORD_LATENCY,
       WORD_CRC_POLY, WORD_JOB_ABORT, WORD_COMPL_THRESH, WORD_NOISE_FLOOR, WORD_CODE_CTRL,
-      WORD_CODE_STATUS, WORD_FRAME_DROPS, WORD_OVERFLOWS, WORD_JOB_PUSH, WORD_JOB_LEVEL,
-      WORD_COMPL_POP, WORD_COMPL_LEVEL:
+      WORD_CODE_STATUS, WORD_FRAME_DROPS, WORD_OVERFLOWS, WORD_NOISE_FRAME, WORD_NOISE_VAR,
+      WORD_JOB_PUSH, WORD_JOB_LEVEL, WORD_COMPL_POP, WORD_COMPL_LEVEL:
       return 1'b1;
       default: begin
         if (word >= WORD_JOB_DESC && word < WORD_JOB_DESC + word_t'(DESC_WORDS)) begin
@@ -120,7 +128,7 @@ module bnc_host
         if (word >= WORD_COMPL_ENTRY && word < WORD_COMPL_ENTRY + word_t'(COMPL_WORDS)) begin
           return 1'b1;
         end
-        return is_user(word) || is_code(word);
+        return is_user(word) || is_slot_drops(word) || is_code(word);
       end
     endcase
   endfunction
@@ -150,6 +158,7 @@ module bnc_host
   logic abort_write;
   logic code_ctrl_write;
   logic user_write;
+  logic slot_drops_write;
   logic code_write;
   logic [DESC_STORED-1:0] desc_write;
 
@@ -182,6 +191,10 @@ module bnc_host
   frame_id_t current;
   logic [31:0] frame_drops;
   logic [31:0] overflows;
+  logic noise_valid;
+  frame_id_t noise_frame_id;
+  logic [NOISE_COUNT_W-1:0] noise_count;
+  logic [NOISE_VAR_W-1:0] noise_var;
   logic frame_start;
   logic frame_end;
   logic [ERR_BITS-1:0] frame_error;
@@ -207,6 +220,7 @@ module bnc_host
 
   // users
   logic [31:0] user_rd_data;
+  logic [31:0] slot_drops_rd_data;
 
   // completions
   logic compl_push;
@@ -289,6 +303,7 @@ module bnc_host
   assign abort_write = write_reg && write_word_r == WORD_JOB_ABORT;
   assign code_ctrl_write = write_reg && write_word_r == WORD_CODE_CTRL;
   assign user_write = write_reg && is_user(write_word_r);
+  assign slot_drops_write = write_reg && is_slot_drops(write_word_r);
   assign code_write = write_reg && is_code(write_word_r);
 
   always_comb begin
@@ -362,27 +377,31 @@ module bnc_host
   end
 
   bnc_host_frame u_frame (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg_write   (cfg_write),
-      .i_commit      (commit_write),
-      .i_wdata       (write_data_r),
-      .i_frame_busy  (frame_busy),
-      .i_armed_take  (i_armed_take),
-      .i_event       (i_event),
-      .i_chan_frame  (i_chan_frame),
-      .o_cfg_words   (cfg_words),
-      .o_pending_id  (pending_id),
-      .o_armed_valid (armed_valid),
-      .o_armed_cfg   (armed_cfg),
-      .o_armed_change(armed_change),
-      .o_started     (started),
-      .o_current     (current),
-      .o_frame_drops (frame_drops),
-      .o_overflows   (overflows),
-      .o_frame_start (frame_start),
-      .o_frame_end   (frame_end),
-      .o_error       (frame_error)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg_write     (cfg_write),
+      .i_commit        (commit_write),
+      .i_wdata         (write_data_r),
+      .i_frame_busy    (frame_busy),
+      .i_armed_take    (i_armed_take),
+      .i_event         (i_event),
+      .i_chan_frame    (i_chan_frame),
+      .o_cfg_words     (cfg_words),
+      .o_pending_id    (pending_id),
+      .o_armed_valid   (armed_valid),
+      .o_armed_cfg     (armed_cfg),
+      .o_armed_change  (armed_change),
+      .o_started       (started),
+      .o_current       (current),
+      .o_frame_drops   (frame_drops),
+      .o_overflows     (overflows),
+      .o_noise_valid   (noise_valid),
+      .o_noise_frame_id(noise_frame_id),
+      .o_noise_count   (noise_count),
+      .o_noise_var     (noise_var),
+      .o_frame_start   (frame_start),
+      .o_frame_end     (frame_end),
+      .o_error         (frame_error)
   );
 
   // job queue and validation
@@ -442,16 +461,20 @@ module bnc_host
 
   // users
   bnc_user_table u_user_table (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_write     (user_write),
-      .i_word      (7'(write_word_r - WORD_USER_FIRST)),
-      .i_wdata     (write_data_r),
-      .i_rd_word   (7'(read_word_r - WORD_USER_FIRST)),
-      .o_rd_data   (user_rd_data),
-      .i_compl     (compl_push),
-      .i_compl_data(i_compl),
-      .o_users     (o_users)
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_write             (user_write),
+      .i_word              (7'(write_word_r - WORD_USER_FIRST)),
+      .i_wdata             (write_data_r),
+      .i_rd_word           (7'(read_word_r - WORD_USER_FIRST)),
+      .o_rd_data           (user_rd_data),
+      .i_slot_drops_write  (slot_drops_write),
+      .i_slot_drops_user   (USER_W'(write_word_r - WORD_SLOT_DROPS_FIRST)),
+      .i_rd_slot_drops_user(USER_W'(read_word_r - WORD_SLOT_DROPS_FIRST)),
+      .o_rd_slot_drops     (slot_drops_rd_data),
+      .i_compl             (compl_push),
+      .i_compl_data        (i_compl),
+      .o_users             (o_users)
   );
 
   // completion ring
@@ -555,6 +578,12 @@ module bnc_host
       WORD_CODE_STATUS: read_data = {12'b0, code_result, code_in_use, code_valid};
       WORD_FRAME_DROPS: read_data = frame_drops;
       WORD_OVERFLOWS: read_data = overflows;
+      WORD_NOISE_FRAME: begin
+        read_data[31] = noise_valid;
+        read_data[FRAME_ID_W+:NOISE_COUNT_W] = noise_count;
+        read_data[FRAME_ID_W-1:0] = noise_frame_id;
+      end
+      WORD_NOISE_VAR: read_data = 32'(noise_var);
       WORD_JOB_LEVEL: read_data[4:0] = job_level;
       WORD_COMPL_LEVEL: read_data[5:0] = compl_count;
       default: begin
@@ -565,6 +594,8 @@ module bnc_host
           read_data = compl_words[3'(read_word_r-WORD_COMPL_ENTRY)];
         end else if (is_user(read_word_r)) begin
           read_data = user_rd_data;
+        end else if (is_slot_drops(read_word_r)) begin
+          read_data = slot_drops_rd_data;
         end else if (is_code(read_word_r)) begin
           read_data = code_rd_data;
         end

@@ -2,27 +2,31 @@ module bnc_host_frame
   import bnc_pkg::*;
   import bnc_control_pkg::*;
 (
-    input  logic                              i_clk,
-    input  logic                              i_rst_n,
-    input  logic         [         3:0]       i_cfg_write,
-    input  logic                              i_commit,
-    input  logic         [        31:0]       i_wdata,
-    input  logic                              i_frame_busy,
-    input  logic                              i_armed_take,
-    input  frame_event_t                      i_event,
-    input  chan_frame_t                       i_chan_frame,
-    output logic         [         3:0][31:0] o_cfg_words,
-    output frame_id_t                         o_pending_id,
-    output logic                              o_armed_valid,
-    output frame_cfg_t                        o_armed_cfg,
-    output logic                              o_armed_change,
-    output logic                              o_started,
-    output frame_id_t                         o_current,
-    output logic         [        31:0]       o_frame_drops,
-    output logic         [        31:0]       o_overflows,
-    output logic                              o_frame_start,
-    output logic                              o_frame_end,
-    output logic         [ERR_BITS-1:0]       o_error
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic         [              3:0]       i_cfg_write,
+    input  logic                                   i_commit,
+    input  logic         [             31:0]       i_wdata,
+    input  logic                                   i_frame_busy,
+    input  logic                                   i_armed_take,
+    input  frame_event_t                           i_event,
+    input  chan_frame_t                            i_chan_frame,
+    output logic         [              3:0][31:0] o_cfg_words,
+    output frame_id_t                              o_pending_id,
+    output logic                                   o_armed_valid,
+    output frame_cfg_t                             o_armed_cfg,
+    output logic                                   o_armed_change,
+    output logic                                   o_started,
+    output frame_id_t                              o_current,
+    output logic         [             31:0]       o_frame_drops,
+    output logic         [             31:0]       o_overflows,
+    output logic                                   o_noise_valid,
+    output frame_id_t                              o_noise_frame_id,
+    output logic         [NOISE_COUNT_W-1:0]       o_noise_count,
+    output logic         [  NOISE_VAR_W-1:0]       o_noise_var,
+    output logic                                   o_frame_start,
+    output logic                                   o_frame_end,
+    output logic         [     ERR_BITS-1:0]       o_error
 );
 
   localparam logic [31:0] CFG0_MASK = 32'h03FF_03FF;
@@ -49,6 +53,11 @@ module bnc_host_frame
   logic event_cut;
   logic event_drop;
   logic event_symbol;
+  logic noise_report;
+  logic noise_valid_r;
+  frame_id_t noise_frame_id_r;
+  logic [NOISE_COUNT_W-1:0] noise_count_r;
+  logic [NOISE_VAR_W-1:0] noise_var_r;
 
   // pending registers
   always_ff @(posedge i_clk) begin
@@ -156,6 +165,23 @@ module bnc_host_frame
     end
   end
 
+  // pooled noise variance of the last frame whose estimate was stored
+  assign noise_report = i_chan_frame.valid && !i_chan_frame.lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      noise_valid_r <= 1'b0;
+      noise_frame_id_r <= '0;
+      noise_count_r <= '0;
+      noise_var_r <= '0;
+    end else if (noise_report) begin
+      noise_valid_r <= 1'b1;
+      noise_frame_id_r <= i_chan_frame.cfg.frame_id;
+      noise_count_r <= noise_count_r + 1'b1;
+      noise_var_r <= i_chan_frame.noise_var;
+    end
+  end
+
   always_comb begin
     o_error = '0;
     o_error[ERR_COMMIT_INVALID] = i_commit && !pending_ok;
@@ -169,7 +195,7 @@ module bnc_host_frame
   logic unused_inputs;
 
   assign unused_inputs = ^{i_event.symbol, i_event.slot, i_event.overflow, i_event.cfg,
-                           i_chan_frame.cfg, i_chan_frame.base, i_chan_frame.noise_var};
+                           i_chan_frame.cfg, i_chan_frame.base};
   assign o_cfg_words = cfg_words_r;
   assign o_pending_id = pending.frame_id;
   assign o_armed_valid = armed_valid_r;
@@ -179,6 +205,10 @@ module bnc_host_frame
   assign o_current = current_r;
   assign o_frame_drops = frame_drops_r;
   assign o_overflows = overflows_r;
+  assign o_noise_valid = noise_valid_r;
+  assign o_noise_frame_id = noise_frame_id_r;
+  assign o_noise_count = noise_count_r;
+  assign o_noise_var = noise_var_r;
   assign o_frame_start = event_start;
   assign o_frame_end = event_end || event_cut;
 
@@ -188,5 +218,10 @@ module bnc_host_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_accept |=> armed_valid_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_accept && commit_refuse));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      noise_report |=> noise_valid_r && noise_count_r == $past(
+      noise_count_r
+  ) + 1'b1);
 
 endmodule

@@ -9,6 +9,10 @@ module bnc_user_table
     input  logic        [         31:0] i_wdata,
     input  logic        [          6:0] i_rd_word,
     output logic        [         31:0] o_rd_data,
+    input  logic                        i_slot_drops_write,
+    input  user_t                       i_slot_drops_user,
+    input  user_t                       i_rd_slot_drops_user,
+    output logic        [         31:0] o_rd_slot_drops,
     input  logic                        i_compl,
     input  completion_t                 i_compl_data,
     output user_cfg_t   [NUM_USERS-1:0] o_users
@@ -31,6 +35,7 @@ module bnc_user_table
   count_t [NUM_USERS-1:0] drops_r;
   count_t [NUM_USERS-1:0] window_r;
   count_t [NUM_USERS-1:0] axi_errors_r;
+  count_t [NUM_USERS-1:0] slot_drops_r;
   user_t user;
   logic [2:0] word;
   user_t rd_user;
@@ -41,6 +46,7 @@ module bnc_user_table
   count_t add_drops;
   count_t add_window;
   count_t add_axi_errors;
+  count_t add_slot_drops;
 
   function automatic count_t saturate_add(count_t base, count_t increment);
     logic [COUNT_W:0] sum;
@@ -84,6 +90,7 @@ module bnc_user_table
   assign add_window = i_compl ? COUNT_W'(i_compl_data.window_count) : '0;
   assign add_axi_errors = i_compl ?
       COUNT_W'(i_compl_data.read_error_count) + COUNT_W'(i_compl_data.write_error_count) : '0;
+  assign add_slot_drops = i_compl ? COUNT_W'(i_compl_data.slot_drop_count) : '0;
 
   // A clear and a completion in one cycle leave the completion's counts.
   always_ff @(posedge i_clk) begin
@@ -92,6 +99,7 @@ module bnc_user_table
       drops_r <= '0;
       window_r <= '0;
       axi_errors_r <= '0;
+      slot_drops_r <= '0;
     end else begin
       for (int index = 0; index < NUM_USERS; index++) begin
         if (clear0 && user == user_t'(index)) begin
@@ -107,6 +115,11 @@ module bnc_user_table
         end else if (i_compl && i_compl_data.user == user_t'(index)) begin
           window_r[index] <= saturate_add(window_r[index], add_window);
           axi_errors_r[index] <= saturate_add(axi_errors_r[index], add_axi_errors);
+        end
+        if (i_slot_drops_write && i_slot_drops_user == user_t'(index)) begin
+          slot_drops_r[index] <= (i_compl_data.user == user_t'(index)) ? add_slot_drops : '0;
+        end else if (i_compl && i_compl_data.user == user_t'(index)) begin
+          slot_drops_r[index] <= saturate_add(slot_drops_r[index], add_slot_drops);
         end
       end
     end
@@ -126,6 +139,8 @@ module bnc_user_table
     endcase
   end
 
+  assign o_rd_slot_drops = 32'(slot_drops_r[i_rd_slot_drops_user]);
+
   logic unused_compl;
 
   assign unused_compl = ^{i_compl_data.tag, i_compl_data.status, i_compl_data.frame_id,
@@ -133,11 +148,12 @@ module bnc_user_table
                           i_compl_data.overflow_count, i_compl_data.invalid_reason,
                           i_compl_data.harq_valid, i_compl_data.data_valid,
                           i_compl_data.input_error, i_compl_data.first_pass_time,
-                          i_compl_data.done_time, i_compl_data.extra_passes,
-                          i_compl_data.slot_drop_count};
+                          i_compl_data.done_time, i_compl_data.extra_passes};
   assign o_users = users_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(clear0 && clear1));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_write && i_slot_drops_write));
 
 endmodule

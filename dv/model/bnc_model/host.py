@@ -28,6 +28,8 @@ CODE_CTRL = 0x0058
 CODE_STATUS = 0x005C
 FRAME_DROPS = 0x0060
 OVERFLOWS = 0x0064
+NOISE_FRAME = 0x0068
+NOISE_VAR = 0x006C
 JOB_DESC = 0x0200
 JOB_PUSH = 0x0240
 JOB_LEVEL = 0x0244
@@ -45,6 +47,7 @@ WINDOW_LIMIT_HI = 0x10
 DECODE_BUDGET = 0x14
 USER_ERRORS0 = 0x18
 USER_ERRORS1 = 0x1C
+USER_SLOT_DROPS = 0x0600
 
 LATENCY_RESET = 0x8400
 NOISE_FLOOR_RESET = 0x0004
@@ -98,6 +101,15 @@ ADDRESS_MASK = (1 << 40) - 1
 
 def user_register(user, offset):
     return USER_BASE + user * USER_STRIDE + offset
+
+
+def slot_drops_register(user):
+    return USER_SLOT_DROPS + 4 * user
+
+
+def noise_frame_word(frame_id, count):
+    """NOISE_FRAME after count stored estimates, the last of frame frame_id."""
+    return FRAME_VALID | (count & 0xFF) << 8 | frame_id & 0xFF
 
 
 def frame_words(config, frame_id, tap_window):

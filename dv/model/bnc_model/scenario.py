@@ -318,6 +318,9 @@ def run_script(run, timeout):
     script.comment("nothing left over")
     script.read(host.COMPL_LEVEL, 0, 0x3F)
     script.read(host.ERR_STATUS, 0)
+    script.comment(f"pooled noise variance of frame {run.scenario.frame_id}, {run.estimate.noise_var} in the model")
+    script.read(host.NOISE_FRAME, host.noise_frame_word(run.scenario.frame_id, 1))
+    script.read(host.NOISE_VAR, run.estimate.noise_var)
     script.comment("per-user error counters, which do not depend on completion order")
     robust_users = {result.entry.descriptor.user: all(codeword.robust for codeword in result.codewords)
                     for result in admitted}
@@ -325,6 +328,7 @@ def run_script(run, timeout):
         decode_mask = 0xFFFF if robust_users.get(user, True) else 0
         script.read(host.user_register(user, host.USER_ERRORS0), 0, 0xFFFF0000 | decode_mask)
         script.read(host.user_register(user, host.USER_ERRORS1), 0)
+        script.read(host.slot_drops_register(user), 0)
     return script
 
 

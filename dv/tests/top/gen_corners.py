@@ -203,9 +203,15 @@ def case_guard(seed, configs=None):
     for job in admitted + rejected:
         case.push(run, job)
     case.wait_queue(run)
+    run.comment(f"pooled noise variance of frame 1, {frames[0].noise_var} in the model")
+    run.poll(host.NOISE_FRAME, 0xFFFFFFFF, host.noise_frame_word(1, 1), SETUP_TIMEOUT * 4)
+    run.read(host.NOISE_VAR, frames[0].noise_var)
     run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 2, SETUP_TIMEOUT * 4)
     case.check_any_order(run, groups[0][0] + groups[1][0] + groups[1][1], POLL_TIMEOUT)
     case.finish()
+    run.comment(f"pooled noise variance of frame 2, {frames[1].noise_var} in the model")
+    run.read(host.NOISE_FRAME, host.noise_frame_word(2, 2))
+    run.read(host.NOISE_VAR, frames[1].noise_var)
     for job in groups[0][1] + groups[1][1]:
         words = [range_word(first, last) for first, last in job.descriptor.ranges]
         print(f"{job.note}: range words {' '.join(f'{word:08x}' for word in words)}")

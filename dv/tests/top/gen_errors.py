@@ -88,6 +88,8 @@ class FramePlan:
     gap: int = 0
     signal: frame.FrameSignal = None
     detected: tuple = None
+    # the model's pooled noise variance of the frame
+    noise_var: int = None
 
 
 class Case:
@@ -132,6 +134,7 @@ class Case:
             spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
             estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc,
                                                config.root, TAP_WINDOW, self.estimated_ranges(plan_entry))
+            plan_entry.noise_var = estimate.noise_var
             sigma2 = receiver.floored_noise(estimate.channel, estimate.subcarrier_noise_var, host.NOISE_FLOOR_RESET)
             entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
             outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]

@@ -49,6 +49,8 @@ READ_ONLY = [
     (host.CODE_STATUS, 0),
     (host.FRAME_DROPS, 0),
     (host.OVERFLOWS, 0),
+    (host.NOISE_FRAME, 0),
+    (host.NOISE_VAR, 0),
     (host.JOB_LEVEL, 0),
     (host.COMPL_LEVEL, 0),
 ] + [(host.JOB_DESC + 4 * word, 0) for word in range(13, 16)] + \
@@ -56,7 +58,7 @@ READ_ONLY = [
 
 WRITE_ONLY = [host.FRAME_COMMIT, host.JOB_ABORT, host.CODE_CTRL, host.JOB_PUSH, host.COMPL_POP]
 
-UNMAPPED = [0x001C, 0x003C, 0x0068, 0x0100, 0x01FC, 0x0248, 0x02FC, 0x0328, 0x03FC, 0x0600, 0x1000,
+UNMAPPED = [0x001C, 0x003C, 0x0070, 0x0100, 0x01FC, 0x0248, 0x02FC, 0x0328, 0x03FC, 0x0640, 0x1000,
             0x3FFC, 0x4020, 0x43FC, 0x4820, 0x8000, 0xFFFC]
 
 CODE_HEADER = 0x4000
@@ -114,6 +116,7 @@ def reset_values(script):
             script.read(host.user_register(user, offset), value)
         script.read(host.user_register(user, host.USER_ERRORS0), 0)
         script.read(host.user_register(user, host.USER_ERRORS1), 0)
+        script.read(host.slot_drops_register(user), 0)
     for entry in range(8):
         base = CODE_HEADER + entry * CODE_STRIDE
         for word in range(8):
@@ -146,9 +149,10 @@ def access_types(script):
     for user in range(16):
         for offset, reset, mask in USER_READ_WRITE:
             read_write(script, host.user_register(user, offset), reset, mask)
-        for offset in (host.USER_ERRORS0, host.USER_ERRORS1):
-            script.write(host.user_register(user, offset), ALL)
-            script.read(host.user_register(user, offset), 0)
+        for address in (host.user_register(user, host.USER_ERRORS0), host.user_register(user, host.USER_ERRORS1),
+                        host.slot_drops_register(user)):
+            script.write(address, ALL)
+            script.read(address, 0)
 
     script.comment("writes to read-only registers are ignored")
     for address, value in READ_ONLY:
@@ -335,6 +339,9 @@ def case_shadow(seed):
     for index, word in enumerate(pending):
         run.read(host.FRAME_CFG0 + 4 * index, word)
     case.finish()
+    run.comment(f"pooled noise variance of frame 1, {frames[0].noise_var} in the model")
+    run.read(host.NOISE_FRAME, host.noise_frame_word(1, 1))
+    run.read(host.NOISE_VAR, frames[0].noise_var)
     return case
 
 

@@ -335,6 +335,18 @@ module tb_host;
     frame_event <= '0;
   endtask
 
+  // channel estimator report of one frame
+  task automatic chan_report(input logic [7:0] frame_id, input logic [31:0] noise, input bit lost);
+    @(posedge clk);
+    chan_frame <= '0;
+    chan_frame.valid <= 1'b1;
+    chan_frame.cfg.frame_id <= frame_id;
+    chan_frame.noise_var <= noise;
+    chan_frame.lost <= lost;
+    @(posedge clk);
+    chan_frame <= '0;
+  endtask
+
   // frame configuration
   task automatic set_config(input int frame_id, input int fft, input int cp, input int symbols,
                             input int sc, input int layers, input int zc_length, input int zc_root,
@@ -650,6 +662,7 @@ module tb_host;
     record.first_pass_time = 32'(index) * 32'h0101_0101;
     record.done_time = ~(32'(index) * 32'h0101_0101);
     record.extra_passes = 16'(index * 11);
+    record.slot_drop_count = 8'(index * 9 + 1);
     return record;
   endfunction
 
@@ -671,7 +684,7 @@ module tb_host;
     };
     words[5] = record.first_pass_time;
     words[6] = record.done_time;
-    words[7] = {16'b0, record.extra_passes};
+    words[7] = {8'b0, record.slot_drop_count, record.extra_passes};
     for (int word = 0; word < 8; word++) begin
       expect_read(REG_COMPL_ENTRY + 16'(word * 4), words[word], '1, "completion word");
     end
@@ -725,6 +738,8 @@ module tb_host;
     add_register(REG_CODE_STATUS, ACCESS_RO, 0, '1);
     add_register(REG_FRAME_DROPS, ACCESS_RO, 0, '1);
     add_register(REG_OVERFLOWS, ACCESS_RO, 0, '1);
+    add_register(REG_NOISE_FRAME, ACCESS_RO, 0, '1);
+    add_register(REG_NOISE_VAR, ACCESS_RO, 0, '1);
     for (int word = 0; word < 13; word++)
       add_register(REG_JOB_DESC + 16'(word * 4), ACCESS_RW, 0, '1);
     for (int word = 13; word < 16; word++)
@@ -744,6 +759,7 @@ module tb_host;
       add_register(at + 20, ACCESS_RW, 32'h00FF_FFFF, 32'h00FF_FFFF);
       add_register(at + 24, ACCESS_WC, 0, '1);
       add_register(at + 28, ACCESS_WC, 0, '1);
+      add_register(REG_USER_SLOT_DROPS + 16'(user * 4), ACCESS_WC, 0, '1);
     end
   endtask
 
@@ -767,12 +783,12 @@ module tb_host;
     logic [15:0] holes[$] = '{
         16'h001C,
         16'h003C,
-        16'h0068,
+        16'h0070,
         16'h0100,
         16'h01FC,
         16'h0248,
         16'h0328,
-        16'h0600,
+        16'h0640,
         16'h1000,
         16'h3FFC,
         16'h4020,
@@ -929,6 +945,27 @@ module tb_host;
     chan_frame <= '0;
     expect_read(REG_ERR_STATUS, 32'h400, 32'h400, "channel lost");
     if (!irq_error) $fatal(1, "error interrupt low");
+
+    // pooled noise variance of the last stored estimate, a lost frame leaves it as it was
+    expect_read(REG_NOISE_FRAME, 32'h0, '1, "no estimate yet");
+    expect_read(REG_NOISE_VAR, 32'h0, '1, "no estimate yet");
+    chan_report(8'h2A, 32'h0123_4567, 1'b0);
+    expect_read(REG_NOISE_FRAME, 32'h8000_012A, '1, "noise frame");
+    expect_read(REG_NOISE_VAR, 32'h0123_4567, '1, "noise variance");
+    chan_report(8'h2B, 32'h0000_0BEE, 1'b1);
+    expect_read(REG_NOISE_FRAME, 32'h8000_012A, '1, "noise frame after a lost frame");
+    expect_read(REG_NOISE_VAR, 32'h0123_4567, '1, "noise variance after a lost frame");
+    chan_report(8'h2A, 32'hFFFF_FFFF, 1'b0);
+    expect_read(REG_NOISE_FRAME, 32'h8000_022A, '1, "same frame identifier, count moves");
+    expect_read(REG_NOISE_VAR, 32'hFFFF_FFFF, '1, "saturated noise variance");
+    for (int report = 3; report <= 256; report++) begin
+      chan_report(8'(report), 32'(report) * 32'h0001_0003, 1'b0);
+    end
+    expect_read(REG_NOISE_FRAME, 32'h8000_0000, '1, "count wraps after 256 reports");
+    expect_read(REG_NOISE_VAR, 32'd256 * 32'h0001_0003, '1, "last of 256 reports");
+    write(REG_NOISE_FRAME, '1);
+    write(REG_NOISE_VAR, '1);
+    expect_read(REG_NOISE_VAR, 32'd256 * 32'h0001_0003, '1, "noise variance ignores writes");
     write(REG_ERR_STATUS, '1);
     write(REG_IRQ_STATUS, '1);
     expect_read(REG_IRQ_STATUS, 32'h0, 32'hE, "cleared");
@@ -1315,6 +1352,54 @@ module tb_host;
       expect_read(REG_USER_BASE + 5 * REG_USER_STRIDE + 24, 32'h0, '1, "counters cleared");
     end
 
+    // per-user slot drops, accumulated like the error counters and saturating
+    begin
+      int slot_drops;
+      logic [31:0] errors0;
+      logic [31:0] errors1;
+      completion_t record;
+      slot_drops = 0;
+      for (int index = 0; index <= COMPL_RING_DEPTH; index++) begin
+        if (index % 16 == 5) slot_drops += (index * 9 + 1) % 256;
+      end
+      expect_read(REG_USER_SLOT_DROPS + 5 * 4, 32'(slot_drops), '1, "user slot drops");
+      expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'(9 * 9 + 1 + 25 * 9 + 1), '1, "user slot drops");
+      write(REG_USER_SLOT_DROPS + 9 * 4, 32'h0);
+      expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'h0, '1, "slot drops cleared");
+      read(REG_USER_BASE + 9 * REG_USER_STRIDE + 24, errors0);
+      read(REG_USER_BASE + 9 * REG_USER_STRIDE + 28, errors1);
+      record = '0;
+      record.user = 4'd9;
+      record.slot_drop_count = 8'd255;
+      for (int index = 0; index < 258; index++) begin
+        record.tag = 16'(index);
+        push_completion(record);
+        write(REG_COMPL_POP, 1);
+        if (index == 255) begin
+          expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'hFF00, '1, "slot drops at 256 x 255");
+        end
+        if (index == 256) begin
+          expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'hFFFF, '1, "slot drops at 257 x 255");
+        end
+      end
+      expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'hFFFF, '1, "slot drops saturate");
+      expect_read(REG_USER_BASE + 9 * REG_USER_STRIDE + 24, errors0, '1,
+                  "not in the error counters");
+      expect_read(REG_USER_BASE + 9 * REG_USER_STRIDE + 28, errors1, '1,
+                  "not in the error counters");
+      expect_read(REG_USER_SLOT_DROPS + 5 * 4, 32'(slot_drops), '1, "other user unchanged");
+      write(REG_USER_SLOT_DROPS + 9 * 4, 32'h0);
+      expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'h0, '1, "slot drops cleared");
+      expect_read(REG_USER_SLOT_DROPS + 5 * 4, 32'(slot_drops), '1, "other user not cleared");
+      write(REG_USER_SLOT_DROPS + 5 * 4, 32'hFFFF_FFFF);
+      expect_read(REG_USER_SLOT_DROPS + 5 * 4, 32'h0, '1, "any write clears");
+      record.slot_drop_count = 8'd3;
+      push_completion(record);
+      write(REG_COMPL_POP, 1);
+      expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'h3, '1, "counting again after the clear");
+      expect_read(REG_COMPL_LEVEL, 32'd0, '1, "ring empty after the slot-drop completions");
+    end
+
     // abort forwarding and miss
     write(REG_ERR_STATUS, '1);
     abort_pulses = 0;
@@ -1339,6 +1424,9 @@ module tb_host;
     expect_read(REG_FRAME_ARMED, 32'h0, '1, "nothing armed after reset");
     expect_read(REG_CODE_STATUS, 32'h0, '1, "code table invalid after reset");
     expect_read(REG_ERR_STATUS, 32'h0, '1, "errors clear after reset");
+    expect_read(REG_NOISE_FRAME, 32'h0, '1, "noise status clear after reset");
+    expect_read(REG_USER_SLOT_DROPS + 9 * 4, 32'h0, '1, "slot drops clear after reset");
+    expect_read(REG_NOISE_VAR, 32'h0, '1, "noise status clear after reset");
 
     $display("host: %0d register checks", checks);
     $display("TEST PASSED");
