@@ -1,7 +1,7 @@
 Interface specification
 =======================
 
-Bancroft-IDD (module ``bnc_top``) takes four antenna sample streams, one frame at a time, and writes decoded data and HARQ soft bits to memory through an AXI4 master. Software programs it through an AXI4-Lite slave. It commits a frame configuration before each frame, pushes one job descriptor per user and frame, and collects one completion record per job. This document gives everything that is seen at the ports and registers. The bit-level signal, coding chain and memory layouts are fixed in the datapath section (doc/datapath.rst).
+Bancroft-IDD (module ``bnc_top``) takes four antenna sample streams, one frame at a time, and writes decoded data and HARQ soft bits to memory through an AXI4 master. Software programs it through an AXI4-Lite slave. It commits a frame configuration before each frame, pushes one job descriptor per user and frame, and collects one completion record per job. This document gives everything that is seen at the ports and registers. The bit-level signal, coding chain and memory layouts are fixed in the datapath specification.
 
 Ports
 -----
@@ -71,18 +71,18 @@ While ``i_rst_n`` is low no port accepts a transfer. ``o_ant_tready`` is low, ``
 Antenna streams
 ---------------
 
-Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's symbols lost because the buffer was full is counted as an input overflow.
+Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's pilot or data symbols (not of a cyclic prefix) that arrives while ``o_ant_tready`` is low is lost and counted as an input overflow, whether the time buffer is full or CTRL.ENABLE was cleared during the frame. The count of a symbol is reported when the symbol has passed the FFT, so losses in a symbol that a cut abandons are not counted.
 
 TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one. A frame start is taken from TUSER whenever CTRL.ENABLE is 1, also while ``o_ant_tready`` is low because the time buffer is full, so the frame timing holds through an input overflow although the sample itself is lost.
 
-The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. Within the eight-symbol queue, a time buffer (4096 samples per antenna) that is full drops samples, which are counted.
+The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. The time buffer holds 4096 samples per antenna.
 
 Host port
 ---------
 
 The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together, in a cycle in which both ``awvalid`` and ``wvalid`` are high and no earlier write is still in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
 
-Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes.
+Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes, except in JOB_DESC0 to JOB_DESC12 and in the code table's header words 0 to 3, which keep every bit.
 
 Register map
 ------------
@@ -117,7 +117,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - IRQ_STATUS
      - RO, W1C
      - 0
-     - [0] COMPLETION (RO, 1 while COMPL_LEVEL >= COMPL_THRESH), [1] ERROR (W1C), [2] FRAME_START (W1C), [3] FRAME_END (W1C)
+     - [0] COMPLETION (RO), [1] ERROR (W1C), [2] FRAME_START (W1C), [3] FRAME_END (W1C), set as given under Interrupts
    * - 0x0010
      - IRQ_ENABLE
      - RW
@@ -162,7 +162,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - FRAME_ARMED
      - RO
      - 0
-     - [7:0] FRAME_ID of the armed configuration, [31] VALID
+     - [7:0] FRAME_ID of the armed configuration (kept when VALID clears), [31] VALID
    * - 0x0038
      - FRAME_CURRENT
      - RO
@@ -192,7 +192,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - COMPL_THRESH
      - RW
      - 1
-     - [5:0] completion interrupt threshold (0 acts as 1)
+     - [5:0] completion interrupt threshold
    * - 0x0054
      - NOISE_FLOOR
      - RW
@@ -232,12 +232,12 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - JOB_DESC0 to JOB_DESC12
      - RW
      - 0
-     - job descriptor words 0 to 12
+     - job descriptor words 0 to 12, all 32 bits kept as written
    * - 0x0234 to 0x023C
      - JOB_DESC13 to JOB_DESC15
      - RO
      - 0
-     - reserved descriptor words, writes are ignored
+     - reserved descriptor words, read as zero
    * - 0x0240
      - JOB_PUSH
      - WO
@@ -290,10 +290,10 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
      - Set when
    * - 0
      - COMMIT_INVALID
-     - a FRAME_COMMIT found the pending configuration invalid
+     - a FRAME_COMMIT found the pending configuration invalid (an invalid configuration never sets COMMIT_REFUSED)
    * - 1
      - COMMIT_REFUSED
-     - a FRAME_COMMIT named a FRAME_ID that jobs still held in the job table were bound to
+     - a FRAME_COMMIT of a valid configuration was refused (see Frame configuration)
    * - 2
      - JOB_OVERFLOW
      - a JOB_PUSH found the job queue full
@@ -317,7 +317,7 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
      - a frame start arrived inside a frame
    * - 9
      - OVERFLOW
-     - a frame ended with at least one input overflow sample
+     - the pilot or a data symbol passed the FFT with at least one input overflow sample
    * - 10
      - CHANNEL_LOST
      - a frame was lost because the channel ring had no room
@@ -501,7 +501,7 @@ Software writes the words of a descriptor to JOB_DESC0 to JOB_DESC12 and then wr
      - decoded-data output buffer address, bits [31:0] and [39:32]
    * - 13 to 15
      - 
-     - reserved, written as zero and ignored
+     - reserved, not stored, read as zero
 
 Ranges above LAST_RANGE are ignored.
 
@@ -691,7 +691,7 @@ The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count i
      - READ_ERROR_COUNT or WRITE_ERROR_COUNT is nonzero
    * - 8
      - WATCHDOG
-     - the job ran longer than WATCHDOG cycles after admission
+     - the job ended by watchdog (Job lifetime, abort and watchdog)
    * - 9
      - ABORT
      - software aborted the job
@@ -725,7 +725,7 @@ A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, 
 Code table
 ----------
 
-Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return the header words 0 to 3 as last written and zero for every other word.
+Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return all 32 bits of header words 0 to 3 as last written and zero for every other word.
 
 .. list-table::
    :header-rows: 1
@@ -753,7 +753,7 @@ Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets
      - [5:0], [11:8], [22:16]
      - COLUMN, ROW, SHIFT
 
-Circulant words are written in order from word 0, in ascending row and, within a row, ascending column. A write to circulant word 0 starts a new list, and every later circulant write counts towards it. CODE_CTRL with COMMAND 1 marks the entry valid when its header and list pass the checks below, and CODE_STATUS.RESULT then reads 0. While an entry is valid, writes to any of its words are dropped and set ERR_STATUS.CODE_WRITE_DROPPED. COMMAND 2 invalidates the entry unless an admitted job that has not completed uses it. A refused command sets ERR_STATUS.CODE_REFUSED, leaves the entry as it was and records its reason.
+Circulant words are written in order from word 0, in ascending row and, within a row, ascending column. A write to circulant word 0 starts a new list, and every later circulant write counts towards it. CODE_CTRL with COMMAND 1 marks the entry valid when its header and list pass the checks below, and CODE_STATUS.RESULT then reads 0. While an entry is valid, writes to any of its words are dropped and set ERR_STATUS.CODE_WRITE_DROPPED. COMMAND 2 invalidates the entry unless it is in use, that is, named by an admitted job that has not completed or by the job being validated at the head of the queue (CODE_STATUS.IN_USE). A refused command sets ERR_STATUS.CODE_REFUSED, leaves the entry as it was and records its reason.
 
 .. list-table::
    :header-rows: 1
@@ -781,7 +781,7 @@ When several reasons apply the lowest RESULT is recorded. A command never meets 
 Interrupts
 ----------
 
-Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame starts with an armed configuration, and FRAME_END when a frame's last data symbol has been received or the frame is cut.
+Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame starts with an armed configuration, and FRAME_END when a frame's last data symbol has passed the FFT into the data-symbol ring or the frame is cut.
 
 Memory master
 -------------
@@ -836,7 +836,7 @@ Requests that meet
    * - data symbol received and a grant of a pass
      - no pass is granted in the three cycles after a data symbol is received, while the sweep's catch-up charge takes it in (Pass scheduling)
    * - HARQ read against an outstanding HARQ write-back to an overlapping range
-     - the read waits until every response of the write has arrived
+     - the read waits until every response of the write has arrived, except for a write accepted within two cycles of the read (Memory master)
    * - two jobs naming one output or HARQ buffer
      - not checked across jobs, the order of their writes is free and software must avoid it
    * - register write during a frame commit
