@@ -28,9 +28,8 @@ READ_WRITE = [
     (host.NOISE_FLOOR, host.NOISE_FLOOR_RESET, 0xFFFF),
 ]
 
-# fields of descriptor words 0 to 12. The bits between fields are not checked, because the
-# register map gives the words as a whole
-DESCRIPTOR_FIELDS = [0x0FFFFFFF, 0x00FF3FFF, 0xFFFF01FF] + [0x07FF07FF] * 4 + [ALL, 0xFF] * 3
+# descriptor words 0 to 12 keep every bit as written
+DESCRIPTOR_WORDS = 13
 
 USER_READ_WRITE = [
     (host.USER_CTRL, 0, 0x03FF0001),
@@ -140,11 +139,11 @@ def access_types(script):
     for address, reset, mask in READ_WRITE:
         read_write(script, address, reset, mask)
     script.comment("descriptor words")
-    for word, mask in enumerate(DESCRIPTOR_FIELDS):
+    for word in range(DESCRIPTOR_WORDS):
         address = host.JOB_DESC + 4 * word
         for pattern in PATTERNS:
             script.write(address, pattern)
-            script.read(address, pattern & mask, mask)
+            script.read(address, pattern)
     script.comment("user table")
     for user in range(16):
         for offset, reset, mask in USER_READ_WRITE:
