@@ -58,7 +58,8 @@ The generators in ``dv/tests/top/`` produce the antenna streams, register script
 ======================== =================================================================================================
 Test                     Case
 ======================== =================================================================================================
-top_small                one user, one pass, N = 512, one layer, QPSK, decoded data and every completion field
+top_small                one user, one pass, N = 512, one layer, QPSK, decoded data, every completion field and
+                         NOISE_VAR against the model's pooled noise variance (also in top_multi and top_full)
 top_multi                four users, disjoint subcarriers and shared subcarriers on different layers
 top_full                 N = 2048, K = 1600, four layers, 256-QAM, the target code, 32 codewords
 top_err_ranges           descending and overlapping ranges rejected beside a valid job
@@ -99,7 +100,8 @@ top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose 
 top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
 top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames: one user on the first and last 32
                          subcarriers next to the guard band and one between them, decoded, and ranges with LAST at or
-                         above K (into the guard band) refused with reason RANGES
+                         above K (into the guard band) refused with reason RANGES, NOISE_FRAME and NOISE_VAR of each
+                         frame against the model
 top_corner_guard_layers  the same allocations on four layers with two data symbols per frame
 top_ic                   four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at
                          once, after one extra pass and never, with every grant replayed against deficit round robin
