@@ -1,7 +1,7 @@
 Interface specification
 =======================
 
-Bancroft-IDD (module ``bnc_top``) takes four antenna sample streams, one frame at a time, and writes decoded data and HARQ soft bits to memory through an AXI4 master. Software programs it through an AXI4-Lite slave. It commits a frame configuration before each frame, pushes one job descriptor per user and frame, and collects one completion record per job. This document gives everything that is seen at the ports and registers. The bit-level signal, coding chain and memory layouts are fixed in the datapath section (doc/datapath.rst).
+Bancroft-IDD (module ``bnc_top``) takes four antenna sample streams, one frame at a time, and writes decoded data and HARQ soft bits to memory through an AXI4 master. Software programs it through an AXI4-Lite slave. It commits a frame configuration before each frame, pushes one job descriptor per user and frame, and collects one completion record per job. This document gives everything that is seen at the ports and registers. The bit-level signal, coding chain and memory layouts are fixed in the datapath specification.
 
 Ports
 -----
@@ -71,18 +71,18 @@ While ``i_rst_n`` is low no port accepts a transfer. ``o_ant_tready`` is low, ``
 Antenna streams
 ---------------
 
-Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's symbols lost because the buffer was full is counted as an input overflow.
+Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's pilot or data symbols (not of a cyclic prefix) that arrives while ``o_ant_tready`` is low is lost and counted as an input overflow, whether the time buffer is full or CTRL.ENABLE was cleared during the frame. The count of a symbol is reported when the symbol has passed the FFT, so losses in a symbol that a cut abandons are not counted.
 
 TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one. A frame start is taken from TUSER whenever CTRL.ENABLE is 1, also while ``o_ant_tready`` is low because the time buffer is full, so the frame timing holds through an input overflow although the sample itself is lost.
 
-The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. Within the eight-symbol queue, a time buffer (4096 samples per antenna) that is full drops samples, which are counted.
+The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. The time buffer holds 4096 samples per antenna.
 
 Host port
 ---------
 
 The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together, in a cycle in which both ``awvalid`` and ``wvalid`` are high and no earlier write is still in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
 
-Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes.
+Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes, except in JOB_DESC0 to JOB_DESC12 and in the code table's header words 0 to 3, which keep every bit.
 
 Register map
 ------------
@@ -117,7 +117,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - IRQ_STATUS
      - RO, W1C
      - 0
-     - [0] COMPLETION (RO, 1 while COMPL_LEVEL >= COMPL_THRESH), [1] ERROR (W1C), [2] FRAME_START (W1C), [3] FRAME_END (W1C)
+     - [0] COMPLETION (RO), [1] ERROR (W1C), [2] FRAME_START (W1C), [3] FRAME_END (W1C), set as given under Interrupts
    * - 0x0010
      - IRQ_ENABLE
      - RW
@@ -162,7 +162,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - FRAME_ARMED
      - RO
      - 0
-     - [7:0] FRAME_ID of the armed configuration, [31] VALID
+     - [7:0] FRAME_ID of the armed configuration (kept when VALID clears), [31] VALID
    * - 0x0038
      - FRAME_CURRENT
      - RO
@@ -192,7 +192,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - COMPL_THRESH
      - RW
      - 1
-     - [5:0] completion interrupt threshold (0 acts as 1)
+     - [5:0] completion interrupt threshold
    * - 0x0054
      - NOISE_FLOOR
      - RW
@@ -218,16 +218,26 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - RO
      - 0
      - input overflow samples over all frames, saturating
+   * - 0x0068
+     - NOISE_FRAME
+     - RO
+     - 0
+     - [7:0] FRAME_ID, [15:8] COUNT, [31] VALID, of the last noise variance reported (see Noise variance)
+   * - 0x006C
+     - NOISE_VAR
+     - RO
+     - 0
+     - pooled noise variance of that frame, unsigned, 8 fraction bits
    * - 0x0200 to 0x0230
      - JOB_DESC0 to JOB_DESC12
      - RW
      - 0
-     - job descriptor words 0 to 12
+     - job descriptor words 0 to 12, all 32 bits kept as written
    * - 0x0234 to 0x023C
      - JOB_DESC13 to JOB_DESC15
      - RO
      - 0
-     - reserved descriptor words, writes are ignored
+     - reserved descriptor words, read as zero
    * - 0x0240
      - JOB_PUSH
      - WO
@@ -258,6 +268,11 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - 
      - 
      - 16 users of 0x20 bytes, see below
+   * - 0x0600 to 0x063C
+     - USER_SLOT_DROPS0 to USER_SLOT_DROPS15
+     - WC
+     - 0
+     - [15:0] slot drops of user 0 to 15, see User table
    * - 0x4000 to 0x7FFC
      - code table
      - 
@@ -275,10 +290,10 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
      - Set when
    * - 0
      - COMMIT_INVALID
-     - a FRAME_COMMIT found the pending configuration invalid
+     - a FRAME_COMMIT found the pending configuration invalid (an invalid configuration never sets COMMIT_REFUSED)
    * - 1
      - COMMIT_REFUSED
-     - a FRAME_COMMIT named a FRAME_ID that jobs still held in the job table were bound to
+     - a FRAME_COMMIT of a valid configuration was refused (see Frame configuration)
    * - 2
      - JOB_OVERFLOW
      - a JOB_PUSH found the job queue full
@@ -302,7 +317,7 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
      - a frame start arrived inside a frame
    * - 9
      - OVERFLOW
-     - a frame ended with at least one input overflow sample
+     - the pilot or a data symbol passed the FFT with at least one input overflow sample
    * - 10
      - CHANNEL_LOST
      - a frame was lost because the channel ring had no room
@@ -310,7 +325,7 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
 User table
 ----------
 
-User u (0 to 15) occupies 0x0400 + u x 0x20. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The error counters accumulate the counts of every completion of the user as it enters the completion ring, saturate at 0xFFFF, and are cleared by any write to their word.
+User u (0 to 15) occupies 0x0400 + u x 0x20, and its slot-drop counter USER_SLOT_DROPS is at 0x0600 + u x 4, outside the user's 0x20 bytes because all eight words of them are taken. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The five counters (USER_ERRORS0, USER_ERRORS1 and USER_SLOT_DROPS) add the completion fields below of every completion of the user as it enters the completion ring, saturate at 0xFFFF, and are cleared by any write to their word.
 
 .. list-table::
    :header-rows: 1
@@ -355,12 +370,17 @@ User u (0 to 15) occupies 0x0400 + u x 0x20. The window is the byte range from W
      - USER_ERRORS0
      - WC
      - 0
-     - [15:0] decode failures, [31:16] quota drops
+     - [15:0] decode failures (DECODE_FAIL), [31:16] quota drops (DROP_COUNT)
    * - +0x1C
      - USER_ERRORS1
      - WC
      - 0
-     - [15:0] window violations, [31:16] AXI response errors (reads and writes)
+     - [15:0] window violations (WINDOW_COUNT), [31:16] AXI response errors (READ_ERROR_COUNT plus WRITE_ERROR_COUNT)
+   * - 0x0600 + u x 4
+     - USER_SLOT_DROPS
+     - WC
+     - 0
+     - [15:0] passes and codewords dropped by the data-slot guard (SLOT_DROP_COUNT)
 
 User table registers may be written at any time, and each new value applies from the next check that reads it. Software should not change a window while a job of that user is admitted, because DMA requests of the job already checked are not checked again. A completion that reaches the ring in the same cycle as a write that clears its user's counters is counted after the clear.
 
@@ -397,6 +417,21 @@ A configuration is valid when every rule below holds. The host does not test whe
 The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
 
 When a commit is accepted in the same cycle as a frame start, the frame takes the configuration that was armed before the commit and the committed configuration stays armed for the following frame.
+
+Noise variance
+--------------
+
+The channel estimator reports each frame whose pilot it receives once, in frame order, after the frame's estimate has been stored in the channel ring or has found no room there. A report of a stored estimate loads NOISE_FRAME and NOISE_VAR in one cycle. FRAME_ID takes the frame's identifier, COUNT is incremented modulo 256, VALID is set and NOISE_VAR takes the frame's pooled noise variance. A lost frame (ERR_STATUS.CHANNEL_LOST) leaves both registers as they were. To read a consistent pair, software reads NOISE_FRAME, NOISE_VAR and NOISE_FRAME again, and repeats when the two NOISE_FRAME values differ.
+
+NOISE_VAR is the noise variance of the pilot spectrum per antenna and subcarrier, pooled over the frame's intervals, in squared LSBs of the ingress FFT output, as an unsigned 32-bit value with 8 fraction bits (front-end specification, Windows and noise):
+
+.. math::
+
+   \mathrm{NOISE\_VAR} = \min\left(\left\lfloor \frac{16 \sum_i E_i}{4 \sum_i w_i} \right\rfloor, 2^{32} - 1\right)
+
+where E_i is the energy of interval i's noise taps and w_i its weight. It is 0 when the weights add up to 0 and saturates at 2^32 - 1 (2^24 LSB^2).
+
+No unit of the block uses the pooled value. The Gram unit uses each interval's own noise variance, in the same format, for the subcarriers of that interval, and applies NOISE_FLOOR after normalizing each subcarrier by its own scale exponent m (-4 to 17), which follows the subcarrier's channel power (channel inversion specification, Normalization). The sigma^2 of the subcarrier is then max(noise_var_i x 2^(13 - 2m), NOISE_FLOOR) in Q3.21 LSBs, the first term rounded. A NOISE_FLOOR of F therefore stands for a noise variance of F x 2^(2m - 13) in NOISE_VAR units, which differs from one subcarrier to the next, and NOISE_VAR is never floored.
 
 Job descriptors
 ---------------
@@ -466,7 +501,7 @@ Software writes the words of a descriptor to JOB_DESC0 to JOB_DESC12 and then wr
      - decoded-data output buffer address, bits [31:0] and [39:32]
    * - 13 to 15
      - 
-     - reserved, written as zero and ignored
+     - reserved, not stored, read as zero
 
 Ranges above LAST_RANGE are ignored.
 
@@ -656,7 +691,7 @@ The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count i
      - READ_ERROR_COUNT or WRITE_ERROR_COUNT is nonzero
    * - 8
      - WATCHDOG
-     - the job ran longer than WATCHDOG cycles after admission
+     - the job ended by watchdog (Job lifetime, abort and watchdog)
    * - 9
      - ABORT
      - software aborted the job
@@ -690,7 +725,7 @@ A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, 
 Code table
 ----------
 
-Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return the header words 0 to 3 as last written and zero for every other word.
+Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return all 32 bits of header words 0 to 3 as last written and zero for every other word.
 
 .. list-table::
    :header-rows: 1
@@ -718,7 +753,7 @@ Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets
      - [5:0], [11:8], [22:16]
      - COLUMN, ROW, SHIFT
 
-Circulant words are written in order from word 0, in ascending row and, within a row, ascending column. A write to circulant word 0 starts a new list, and every later circulant write counts towards it. CODE_CTRL with COMMAND 1 marks the entry valid when its header and list pass the checks below, and CODE_STATUS.RESULT then reads 0. While an entry is valid, writes to any of its words are dropped and set ERR_STATUS.CODE_WRITE_DROPPED. COMMAND 2 invalidates the entry unless an admitted job that has not completed uses it. A refused command sets ERR_STATUS.CODE_REFUSED, leaves the entry as it was and records its reason.
+Circulant words are written in order from word 0, in ascending row and, within a row, ascending column. A write to circulant word 0 starts a new list, and every later circulant write counts towards it. CODE_CTRL with COMMAND 1 marks the entry valid when its header and list pass the checks below, and CODE_STATUS.RESULT then reads 0. While an entry is valid, writes to any of its words are dropped and set ERR_STATUS.CODE_WRITE_DROPPED. COMMAND 2 invalidates the entry unless it is in use, that is, named by an admitted job that has not completed or by the job being validated at the head of the queue (CODE_STATUS.IN_USE). A refused command sets ERR_STATUS.CODE_REFUSED, leaves the entry as it was and records its reason.
 
 .. list-table::
    :header-rows: 1
@@ -746,7 +781,7 @@ When several reasons apply the lowest RESULT is recorded. A command never meets 
 Interrupts
 ----------
 
-Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame starts with an armed configuration, and FRAME_END when a frame's last data symbol has been received or the frame is cut.
+Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame starts with an armed configuration, and FRAME_END when a frame's last data symbol has passed the FFT into the data-symbol ring or the frame is cut.
 
 Memory master
 -------------
@@ -801,7 +836,7 @@ Requests that meet
    * - data symbol received and a grant of a pass
      - no pass is granted in the three cycles after a data symbol is received, while the sweep's catch-up charge takes it in (Pass scheduling)
    * - HARQ read against an outstanding HARQ write-back to an overlapping range
-     - the read waits until every response of the write has arrived
+     - the read waits until every response of the write has arrived, except for a write accepted within two cycles of the read (Memory master)
    * - two jobs naming one output or HARQ buffer
      - not checked across jobs, the order of their writes is free and software must avoid it
    * - register write during a frame commit
@@ -891,14 +926,14 @@ Errors
      - scheduler
      - job ended with status ABORT
 
-The per-user counters in the user table add up DECODE_FAIL, DROP_COUNT, WINDOW_COUNT and the two AXI error counts of every completion. SLOT_DROP_COUNT is reported in the completion only.
+DECODE_FAIL, DROP_COUNT, WINDOW_COUNT, READ_ERROR_COUNT, WRITE_ERROR_COUNT and SLOT_DROP_COUNT of every completion also add to counters of the job's user (User table).
 
 Pilot faults
 ~~~~~~~~~~~~
 
 A pilot fault is not detected or reported: a user that sends a wrong Zadoff-Chu sequence, sends no pilot, or has a longer delay spread than the channel estimator supports (front-end specification, Accuracy). The estimator works on intervals between allocation boundaries, and each interval has its own channel estimate and its own noise variance sigma^2, which the Gram unit and back substitution use for the subcarriers of that interval alone. A pilot fault therefore changes only the estimates and sigma^2 of the intervals that the faulty user's subcarriers occupy, and the weights of every other subcarrier are bit-identical to those of the same frame without the fault when their pilot values are the same. At the antennas the faulty signal also changes the ingress FFT's rounding on every bin by up to 2 LSB, so other intervals' sigma^2 can move by a few hundredths of a dB, and the isolation invariant is stated on the other users' decoded data and completion fields. The users on other layers of those subcarriers share their pilot and are not isolated from the fault. Their codewords can fail, and they report it as a decode failure. This is a limit of the isolation invariant, which holds for users whose subcarriers share no interval with the faulty user.
 
-No register shows a noise variance. The estimator also forms the frame's noise variance pooled over all its intervals, which a pilot fault raises for the whole frame, but that value is internal status and no unit uses it.
+The frame's pooled noise variance in NOISE_VAR includes the faulty intervals, so a pilot fault raises it for the whole frame although it does not raise the sigma^2 of the other intervals.
 
 Pass scheduling
 ---------------
