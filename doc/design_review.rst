@@ -140,7 +140,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - F4
      - high
      - A user with a wrong pilot root raises the pooled noise_var of every user of the frame by 37 dB at N = 2048 and 40 dB, and stays in the pool after its abort.
-     - Fixed later by DR-13, which gives every interval its own noise variance. The pooled value is still formed and only reported.
+     - Fixed later by DR-13, which gives every interval its own noise variance. The pooled value is still formed and is shown to software in NOISE_VAR.
      - The tests of DR-13.
    * - F5
      - medium
@@ -190,7 +190,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR-13
      - high
      - The noise variance was pooled over the frame, so one user with a wrong Zadoff-Chu root raised every user's sigma^2 by 37 dB at N = 2048 and 40 dB SNR, and other users' codewords failed. Excluding outlier intervals from the pool does not fix it: honest intervals of 32 subcarriers scatter by about 1 dB, so a +2 dB limit flags an honest user in most frames of 50 intervals, a faulty user that holds most intervals reverses the exclusion, and a frame can end with an empty pool.
-     - Each interval has its own noise variance from its own noise taps, stored with its channel-ring entries in a noise bank and used by the Gram unit and back substitution for the subcarriers of that interval. A pilot fault reaches only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated, which the front-end and interface specifications state. The pooled value stays as internal status.
+     - Each interval has its own noise variance from its own noise taps, stored with its channel-ring entries in a noise bank and used by the Gram unit and back substitution for the subcarriers of that interval. A pilot fault reaches only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated, which the front-end and interface specifications state. The pooled value is shown to software in NOISE_VAR and used by no unit.
      - ``front_chest``, ``front_chest_noise`` and ``front_chest_boundary`` check every interval's value bit-exact against the model, ``front_chest_isolation`` checks that a user with a wrong Zadoff-Chu root leaves every other subcarrier's estimates and noise variance bit-identical while its own intervals' noise variance rises by 11.3 to 41.7 dB, and ``weights_chain`` runs sigma^2 that changes between neighbouring subcarriers. The model's tests compare decoding with interval and pooled noise variances. At the top level ``top_iso_pilot_root`` (wrong root) and ``top_iso_pilot_delay`` (excess delay spread) pass: the other four jobs' data and completion fields match the frame without the fault, while the pooled value rises from 364,407 to 2^32 - 1 and from 488,070 to 8,022,561. ``top_iso_pilot_root`` compares every completion field except the times and every buffer of the other users with the same frame without the fault. The model tests ``test_pilot_fault_stays_in_its_interval``, ``test_interval_noise_loses_no_codeword_against_pooled`` and ``test_interval_noise_var_mean_within_one_db`` check the rule in the model.
    * - DR-14
      - medium
