@@ -169,6 +169,8 @@ Deficit round robin
 
 ``bnc_drr`` decides in three cycles and takes a new decision only when the previous one is done, so back-to-back decisions are four cycles apart. ``bnc_pass_select`` starts one only when it is idle and spends three more cycles finding and committing the granted codeword, so the scheduler makes at most one extra-pass decision every seven cycles. The eligible set and the weights are sampled in the first cycle. For each eligible user with weight w > 0 and deficit d (0 to 15), stage one looks up the visits it needs, v = ceil((16 - d) / w), from a 256-entry constant table. Stage two orders users by the key {v - 1, (u - position) mod 16} and takes the smallest, which is the first user in visit order to reach 16. Stage three applies every visited user's update: the winner's deficit becomes d + v w - 16, every other eligible user visited k times (v - 1, or v when it lies before the winner in the last round) gains k w, and a visited user without an eligible codeword drops to zero. The position moves to the winner plus one. Weight-0 users are visited but never gain. The result is the one the visit-by-visit rule gives for the same eligible set, and an assertion checks that no other eligible user would have reached 16 first.
 
+Stage three writes the new deficits and position into a held copy, and the copy replaces the round robin's state only when ``bnc_pass_select`` grants the chosen pass at its commit step (``i_commit``). The codeword is checked again there, because its job can have closed, its user lost quota room or its job stopped fitting the slot rule with the current catch-up charge while the choice was made. A choice that fails the check is dropped, and the deficits and the position stay as they were before it, so a dropped choice costs no user its share and gives none to the users visited before the winner. The next decision samples the eligible set again. An assertion checks that a commit follows a held choice and never meets a start.
+
 A user's weight is the PASS_WEIGHT of its most recently admitted job.
 
 Release and slot reuse
@@ -192,7 +194,7 @@ Completions come from jobs in DONE, lowest slot first, and then from the immedia
 Limits
 ~~~~~~
 
-``i_weight_progress`` is not used. A decision of the deficit round robin whose user's codeword is closed, whose user loses its quota room (an admission of the user included) or whose job stops fitting the slot rule between the decision and the commit is not granted, but the deficits keep the decision.
+``i_weight_progress`` is not used.
 
 Rules for the neighbouring units
 --------------------------------
@@ -262,7 +264,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - ``dv/unit/host``
      - reset value and access type of every register and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, interrupts, abort forwarding and miss, reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the three cycles after a data symbol. Three directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed. With ``+section=room``, ``abort`` or ``catchup`` one of these runs alone, and ``+keep_going`` lists every broken rule before failing
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the three cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 

@@ -4,6 +4,7 @@ module bnc_drr
     input  logic                       i_clk,
     input  logic                       i_rst_n,
     input  logic                       i_start,
+    input  logic                       i_commit,
     input  logic  [NUM_USERS-1:0]      i_candidate,
     input  logic  [NUM_USERS-1:0][3:0] i_weight,
     output logic                       o_busy,
@@ -73,9 +74,12 @@ module bnc_drr
   user_t win_offset_r;
   logic [3:0] win_rounds_r;
 
-  // stage 3, deficits of every visited user
+  // stage 3, deficits of every visited user, held until the pass is granted
   logic granted_r;
   user_t granted_user_r;
+  logic held_r;
+  deficit_t [NUM_USERS-1:0] held_deficit_r;
+  user_t held_position_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -123,32 +127,53 @@ module bnc_drr
 
   // A user ahead of the winner in its final round is visited once more than
   // one behind it. Visited users without an eligible codeword drop to zero.
+  // The result is held and written back only when the pass is granted, so a
+  // decision that is dropped at its commit step changes neither the deficits
+  // nor the position.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      deficit_r <= '0;
-      position_r <= '0;
       granted_r <= 1'b0;
       granted_user_r <= '0;
+      held_r <= 1'b0;
     end else begin
       granted_r <= 1'b0;
       if (stage_r[1] && win_valid_r) begin
         granted_r <= 1'b1;
         granted_user_r <= win_user_r;
-        position_r <= win_user_r + 1'b1;
-        for (int user = 0; user < NUM_USERS; user++) begin
-          logic [USER_W-1:0] offset;
-          logic [4:0] visits;
-          logic [DEFICIT_W+4:0] total;
-          offset = user_t'(user) - position_r;
-          visits = {1'b0, win_rounds_r} + 5'(offset <= win_offset_r);
-          total  = (DEFICIT_W + 5)'(deficit_r[user]) + (DEFICIT_W + 5)'(visits * weight_r[user]);
-          if (user_t'(user) == win_user_r) begin
-            deficit_r[user] <= deficit_t'(total - (DEFICIT_W + 5)'(PASS_COST));
-          end else if (visits != '0) begin
-            deficit_r[user] <= eligible_r[user] ? deficit_t'(total) : '0;
-          end
+        held_r <= 1'b1;
+      end else if (i_commit || (i_start && stage_r == '0)) begin
+        held_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage_r[1] && win_valid_r) begin
+      held_position_r <= win_user_r + 1'b1;
+      for (int user = 0; user < NUM_USERS; user++) begin
+        logic [USER_W-1:0] offset;
+        logic [4:0] visits;
+        logic [DEFICIT_W+4:0] total;
+        offset = user_t'(user) - position_r;
+        visits = {1'b0, win_rounds_r} + 5'(offset <= win_offset_r);
+        total  = (DEFICIT_W + 5)'(deficit_r[user]) + (DEFICIT_W + 5)'(visits * weight_r[user]);
+        held_deficit_r[user] <= deficit_r[user];
+        if (user_t'(user) == win_user_r) begin
+          held_deficit_r[user] <= deficit_t'(total - (DEFICIT_W + 5)'(PASS_COST));
+        end else if (visits != '0) begin
+          held_deficit_r[user] <= eligible_r[user] ? deficit_t'(total) : '0;
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deficit_r  <= '0;
+      position_r <= '0;
+    end else if (i_commit && held_r) begin
+      deficit_r  <= held_deficit_r;
+      position_r <= held_position_r;
     end
   end
 
@@ -161,6 +186,11 @@ module bnc_drr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(stage_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_r |-> stage_r[2]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_commit |-> held_r && !stage_r[0] && !stage_r[1]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_commit |-> !(i_start && stage_r == '0));
 
   for (genvar user = 0; user < NUM_USERS; user++) begin : g_user_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -62,6 +62,7 @@ module bnc_pass_select
 
   // deficit round robin
   logic drr_start;
+  logic drr_commit;
   logic drr_busy;
   logic drr_done;
   logic drr_granted;
@@ -133,6 +134,7 @@ module bnc_pass_select
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_start    (drr_start),
+      .i_commit   (drr_commit),
       .i_candidate(candidate),
       .i_weight   (i_user_weight),
       .o_busy     (drr_busy),
@@ -204,6 +206,8 @@ module bnc_pass_select
       i_user_room[i_cw_user[found_index]] &&
       (retry_mode_r ? i_retry[found_index] && i_retry_open[i_cw_job[found_index]] :
       i_wait_extra[found_index] && i_extra_open[i_cw_job[found_index]]);
+
+  assign drr_commit = commit_ok && !retry_mode_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -1,3 +1,7 @@
+// The run of this testbench costs far more than its build, because every
+// cycle evaluates the 512-entry codeword table, so its C++ is optimized
+// whatever the unit default (the later -O wins).
+-CFLAGS -O1
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv

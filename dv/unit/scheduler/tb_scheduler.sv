@@ -214,6 +214,13 @@ module tb_scheduler;
   int grants_checked;
   int ref_deficit[NUM_USERS];
   int ref_position;
+  int held_deficit[NUM_USERS];
+  int held_position;
+  bit held_choice;
+  int held_user;
+  bit pass_shown;
+  int drr_dropped;
+  int dropped_user[NUM_USERS];
   bit drr_pending;
   int drr_expected;
   int ring_slot;
@@ -442,18 +449,26 @@ module tb_scheduler;
     return index;
   endfunction
 
+  function automatic frame_event_t event_word(input event_kind_e kind, input int frame,
+                                              input int symbol, input int overflow);
+    frame_event_t word;
+    word = '0;
+    word.valid = 1'b1;
+    word.kind = kind;
+    word.cfg.frame_id = frames[frame].id;
+    word.cfg.fft_size = frames[frame].fft_size;
+    word.cfg.cp_len = 10'(frames[frame].cp_len);
+    word.cfg.num_symbols = SYMBOL_W'(frames[frame].symbols);
+    word.cfg.num_sc = sc_t'(frames[frame].num_sc);
+    word.symbol = SYMBOL_W'(symbol);
+    word.overflow_count = 16'(overflow);
+    return word;
+  endfunction
+
   task automatic send_event(input event_kind_e kind, input int frame, input int symbol,
                             input int overflow);
-    frame_event <= '0;
-    frame_event.valid <= 1'b1;
-    frame_event.kind <= kind;
-    frame_event.cfg.frame_id <= frames[frame].id;
-    frame_event.cfg.fft_size <= frames[frame].fft_size;
-    frame_event.cfg.cp_len <= 10'(frames[frame].cp_len);
-    frame_event.cfg.num_symbols <= SYMBOL_W'(frames[frame].symbols);
-    frame_event.cfg.num_sc <= sc_t'(frames[frame].num_sc);
-    frame_event.symbol <= SYMBOL_W'(symbol);
-    frame_event.overflow_count <= 16'(overflow);
+    @(negedge clk);
+    frame_event <= event_word(kind, frame, symbol, overflow);
     @(posedge clk);
     frame_event <= '0;
   endtask
@@ -484,20 +499,18 @@ module tb_scheduler;
     frames[frame].overflow = overflow;
   endtask
 
-  // every data symbol takes the next ring slot
+  // Every data symbol takes the next ring slot. An event is set on the falling
+  // edge and cleared after the rising edge that takes it, because Verilator
+  // orders the nonblocking writes of one time step by their place in the
+  // inlined code, so a clear and the next event's set in one step kept the
+  // clear, and of a loop of back-to-back symbols only the first arrived.
   task automatic send_symbol(input int frame, input int symbol, input int overflow);
-    frame_event <= '0;
-    frame_event.valid <= 1'b1;
-    frame_event.kind <= EVENT_SYMBOL_DONE;
-    frame_event.cfg.frame_id <= frames[frame].id;
-    frame_event.cfg.fft_size <= frames[frame].fft_size;
-    frame_event.cfg.cp_len <= 10'(frames[frame].cp_len);
-    frame_event.cfg.num_symbols <= SYMBOL_W'(frames[frame].symbols);
-    frame_event.cfg.num_sc <= sc_t'(frames[frame].num_sc);
-    frame_event.symbol <= SYMBOL_W'(symbol);
-    frame_event.slot <= slot_t'(ring_slot);
-    frame_event.overflow_count <= 16'(overflow);
+    frame_event_t word;
+    word = event_word(EVENT_SYMBOL_DONE, frame, symbol, overflow);
+    word.slot = slot_t'(ring_slot);
     ring_slot = (ring_slot + 1) % NUM_SLOTS;
+    @(negedge clk);
+    frame_event <= word;
     @(posedge clk);
     frame_event <= '0;
   endtask
@@ -533,6 +546,7 @@ module tb_scheduler;
     sweep_done_valid <= 1'b0;
     @(posedge clk);
   endtask
+
 
   // data symbols and sweep reports as seen at the ports, for the slot rule
   typedef struct {
@@ -1281,27 +1295,58 @@ module tb_scheduler;
     end
   end
 
-  // deficit round robin reference, fed the candidates of each decision
+  // Deficit round robin reference, fed the candidates of each decision. The
+  // choice is held and becomes the reference state only when its pass is
+  // offered, because a decision dropped at its commit step changes nothing.
   function automatic int reference_grant(input logic [NUM_USERS-1:0] candidate,
                                          input logic [NUM_USERS-1:0][3:0] weight);
     bit any;
     any = 0;
+    held_deficit = ref_deficit;
+    held_position = ref_position;
     for (int user = 0; user < NUM_USERS; user++) begin
       if (candidate[user] && weight[user] != 0) any = 1;
     end
     if (!any) return -1;
     forever begin
       int user;
-      user = ref_position;
-      ref_position = (ref_position + 1) % NUM_USERS;
+      user = held_position;
+      held_position = (held_position + 1) % NUM_USERS;
       if (!candidate[user]) begin
-        ref_deficit[user] = 0;
+        held_deficit[user] = 0;
       end else begin
-        ref_deficit[user] += int'(weight[user]);
-        if (ref_deficit[user] >= 16) begin
-          ref_deficit[user] -= 16;
+        held_deficit[user] += int'(weight[user]);
+        if (held_deficit[user] >= 16) begin
+          held_deficit[user] -= 16;
           return user;
         end
+      end
+    end
+  endfunction
+
+  // deficits and position of the design against the reference at every start
+  function automatic void check_drr_state();
+    bit same;
+    same = int'(u_dut.u_pass_control.u_pass_select.u_drr.position_r) == ref_position;
+    for (int user = 0; user < NUM_USERS; user++) begin
+      same &= int'(u_dut.u_pass_control.u_pass_select.u_drr.deficit_r[user]) == ref_deficit[user];
+    end
+    if (!same) begin
+      string seen;
+      string expected;
+      seen = "";
+      expected = "";
+      for (int user = 0; user < NUM_USERS; user++) begin
+        seen = {seen, $sformatf(" %0d", u_dut.u_pass_control.u_pass_select.u_drr.deficit_r[user])};
+        expected = {expected, $sformatf(" %0d", ref_deficit[user])};
+      end
+      rule_failed($sformatf("round robin position %0d and deficits%s, reference %0d and%s",
+                            u_dut.u_pass_control.u_pass_select.u_drr.position_r, seen, ref_position,
+                            expected));
+      // follow the design so that one difference is reported once
+      ref_position = int'(u_dut.u_pass_control.u_pass_select.u_drr.position_r);
+      for (int user = 0; user < NUM_USERS; user++) begin
+        ref_deficit[user] = int'(u_dut.u_pass_control.u_pass_select.u_drr.deficit_r[user]);
       end
     end
   endfunction
@@ -1323,6 +1368,13 @@ module tb_scheduler;
         drr_decisions++;
         if (drr_reference >= 0) drr_expected = drr_reference;
       end
+      if (pass_valid && !pass_shown && pass.pass != '0) begin
+        if (!held_choice) $fatal(1, "extra pass offered without a round robin choice");
+        ref_deficit = held_deficit;
+        ref_position = held_position;
+        held_choice = 0;
+      end
+      pass_shown = pass_valid && !pass_ready;
       if (u_dut.u_pass_control.u_pass_select.drr_start) begin
         logic [NUM_USERS-1:0] candidate;
         logic [NUM_USERS-1:0][3:0] weight;
@@ -1334,7 +1386,14 @@ module tb_scheduler;
                    user_weight[user]);
           end
         end
+        if (held_choice) begin
+          drr_dropped++;
+          dropped_user[held_user]++;
+        end
+        check_drr_state();
         drr_reference = reference_grant(candidate, weight);
+        held_choice = drr_reference >= 0;
+        held_user = drr_reference;
         drr_pending = 1;
       end
     end
@@ -1634,6 +1693,13 @@ module tb_scheduler;
     end
   endtask
 
+  function automatic bit frame_completed(input int frame);
+    for (int index = 0; index < job_count; index++) begin
+      if (model[index].frame == frame && model[index].offered && !model[index].completed) return 0;
+    end
+    return 1;
+  endfunction
+
   task automatic run_frame(input int frame, input int overflow);
     start_frame(frame);
     wait_cycles(20);
@@ -1659,6 +1725,8 @@ module tb_scheduler;
     undecoded_extra = 0;
     drr_pending = 0;
     drr_expected = -1;
+    held_choice = 0;
+    pass_shown = 0;
     ref_position = 0;
     ring_slot = 0;
     for (int user = 0; user < NUM_USERS; user++) ref_deficit[user] = 0;
@@ -1803,6 +1871,460 @@ module tb_scheduler;
   int index;
   int seed;
   string only_section;
+
+  task automatic report_totals();
+    $display("scheduler: %0d completions, %0d decodes, %0d order checks, %0d frames released",
+             completions, decode_count, edf_checks, released_frames);
+    $display("scheduler: %0d round robin decisions, %0d grants checked, %0d publish reports",
+             drr_decisions, grants_checked, publishes);
+    $display("scheduler: %0d grants checked for quota room", room_checks);
+    $display("scheduler: %0d grants checked against a catch-up charge", catchup_grants);
+    $display("scheduler: %0d round robin choices dropped at their commit step", drr_dropped);
+    if (rule_errors != 0) $fatal(1, "%0d admission or publish rules broken", rule_errors);
+    $display("TEST PASSED");
+  endtask
+
+  task automatic immediate_section();
+    section("a late job offered in the first cycle after reset");
+    frame_a = new_frame(8'd1, FFT_2048, 2);
+    index = new_job(frame_a, 4'd0, 3);
+    model[index].immediate = 1;
+    model[index].late = 1;
+    job_valid = 1'b1;
+    job = job_word(index);
+    offer_queue.push_back(index);
+    wait_completions(200);
+
+    // invalid jobs complete at once with their reason
+    section("invalid jobs complete at once with their reason");
+    for (int reason = 1; reason <= 13; reason++) begin
+      index = new_job(frame_a, 4'(reason), 2);
+      model[index].immediate = 1;
+      model[index].reason = invalid_reason_e'(reason);
+      offer_queue.push_back(index);
+    end
+    wait_completions(2000);
+  endtask
+
+  task automatic one_frame_section();
+    section("one frame, three users");
+    frame_a = new_frame(8'd2, FFT_2048, 2);
+    for (int user = 0; user < 3; user++) void'(new_job(frame_a, 4'(user), 2 + 3 * user));
+    for (int index = job_count - 3; index < job_count; index++) offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_completions(20000);
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic edf_section();
+    section("earliest deadline first: a short frame started after a long one goes first");
+    frame_a = new_frame(8'd3, FFT_2048, 13);
+    for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 6));
+    wait_admitted(frame_a);
+    start_frame(frame_a);
+    report_channel(frame_a, 1'b0);
+    frame_b = new_frame(8'd4, FFT_512, 1);
+    for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 6));
+    wait_admitted(frame_b);
+    decode_ready_percent = 0;
+    start_frame(frame_b);
+    report_channel(frame_b, 1'b0);
+    report_codewords(frame_a);
+    report_codewords(frame_b);
+    wait_cycles(800);
+    decode_ready_percent = 30;
+    end_frame(frame_a, 4);
+    end_frame(frame_b, 0);
+    wait_completions(40000);
+    sweep_frame(frame_a);
+    sweep_frame(frame_b);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic frames_section();
+    section("jobs bound to a replaced configuration, a lost frame and a cut frame");
+    frame_a = new_frame(8'd5, FFT_1024, 3);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 3));
+    wait_admitted(frame_a);
+    frame_b = new_frame(8'd6, FFT_1024, 3);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 3));
+    wait_admitted(frame_b);
+    start_frame(frame_b);
+    report_channel(frame_b, 1'b1);
+    end_frame(frame_b, 0);
+    wait_completions(5000);
+    frame_a = new_frame(8'd7, FFT_1024, 4);
+    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 4));
+    wait_admitted(frame_a);
+    start_frame(frame_a);
+    report_channel(frame_a, 1'b0);
+    wait_cycles(150);
+    cut_frame(frame_a, 2);
+    report_codewords(frame_a);
+    wait_completions(20000);
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic watchdog_section();
+    section("watchdog on a job whose codewords never arrive");
+    watchdog_limit = 32'd3000;
+    frame_a = new_frame(8'd8, FFT_512, 1);
+    index = new_job(frame_a, 4'd0, 2);
+    model[index].withhold = 1;
+    offer_queue.push_back(index);
+    offer_queue.push_back(new_job(frame_a, 4'd1, 2));
+    wait_admitted(frame_a);
+    run_frame(frame_a, 5);
+    wait_completions(10000);
+    sweep_frame(frame_a);
+    watchdog_limit = 32'd1_000_000;
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic indices_section();
+    section("codeword indices run short, so admission waits for a release");
+    frame_a = new_frame(8'd9, FFT_2048, 2);
+    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 150));
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    frame_b = new_frame(8'd10, FFT_2048, 2);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 150));
+    wait_cycles(500);
+    if (model[job_count-1].admitted) $fatal(1, "admitted beyond the free codeword indices");
+    // The first frame's record holds its indices until it is swept, so the
+    // second frame waits after every job of the first has completed.
+    begin
+      int guard;
+      guard = 0;
+      while (!frame_completed(frame_a)) begin
+        @(posedge clk);
+        if (++guard > 20000) $fatal(1, "jobs of frame %0d not completed", frame_a);
+      end
+      wait_cycles(20);
+      for (int index = job_count - 2; index < job_count; index++) begin
+        if (model[index].admitted) $fatal(1, "job %0d admitted before the indices were released", index);
+      end
+    end
+    sweep_frame(frame_a);
+    wait_admitted(frame_b);
+    run_frame(frame_b, 0);
+    wait_completions(60000);
+    sweep_frame(frame_b);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic random_section();
+    section("random frames with errors, aborts and backpressure");
+    error_percent = 6;
+    for (int round = 0; round < 24; round++) begin
+      int users_in_frame;
+      decode_ready_percent = draw(20, 90);
+      compl_ready_percent = draw(20, 90);
+      frame_a = new_frame(8'(20 + round), fft_size_e'(draw(0, 2)), draw(1, 13));
+      users_in_frame = draw(1, 8);
+      for (int user = 0; user < users_in_frame; user++) begin
+        offer_queue.push_back(new_job(frame_a, 4'(user), draw(1, 24)));
+      end
+      wait_admitted(frame_a);
+      run_frame(frame_a, chance(10) ? draw(1, 50) : 0);
+      for (int step = 0; step < 3; step++) begin
+        wait_cycles(draw(50, 400));
+        if (chance(40)) begin
+          index = job_count - 1 - draw(0, users_in_frame - 1);
+          abort(index);
+        end
+      end
+      if (round % 3 == 2) begin
+        wait_completions(60000);
+        for (int frame = 0; frame < frame_count; frame++) begin
+          if (frames[frame].started && !frames[frame].swept && !frames[frame].lost)
+            sweep_frame(frame);
+        end
+        wait_cycles(20);
+        check_released();
+      end
+    end
+  endtask
+
+  task automatic abort_race_section();
+    section("aborts racing the normal end of a job");
+    error_percent = 0;
+    for (int round = 0; round < 10; round++) begin
+      frame_a = new_frame(8'(60 + round), FFT_512, 1);
+      index   = new_job(frame_a, 4'd0, 1);
+      offer_queue.push_back(index);
+      wait_admitted(frame_a);
+      run_frame(frame_a, 0);
+      while (model[index].results == 0) @(posedge clk);
+      while (model[index].writes_pending != 0) @(posedge clk);
+      wait_cycles(draw(0, 4));
+      abort(index);
+      wait_completions(20000);
+      sweep_frame(frame_a);
+    end
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic shares_section();
+    section("extra passes shared by saturated users of weights 15, 10, 5 and 1");
+    error_percent = 0;
+    decode_ready_percent = 80;
+    compl_ready_percent = 80;
+    open_users(1023);
+    for (int user = 0; user < NUM_USERS; user++) user_grants[user] = 0;
+    frame_a = new_frame(8'd90, FFT_512, 2);
+    jobs_of.delete();
+    jobs_of.push_back(extra_job(frame_a, 4'd0, 24, 15, 15));
+    jobs_of.push_back(extra_job(frame_a, 4'd1, 24, 10, 15));
+    jobs_of.push_back(extra_job(frame_a, 4'd2, 24, 5, 15));
+    jobs_of.push_back(extra_job(frame_a, 4'd3, 24, 1, 15));
+    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_until_grants(0, 3, 400, 200000);
+    for (int user = 0; user < 4; user++) counts[user] = user_grants[user];
+    begin
+      automatic int weights[4] = '{15, 10, 5, 1};
+      int total;
+      total = counts[0] + counts[1] + counts[2] + counts[3];
+      for (int user = 0; user < 4; user++) begin
+        real share;
+        real target;
+        share = real'(counts[user]) / real'(total);
+        target = real'(weights[user]) / 31.0;
+        $display("user %0d weight %0d: %0d of %0d extra passes, share %0.4f, weight share %0.4f",
+                 user, weights[user], counts[user], total, share, target);
+        if (counts[user] < 10 || share < 0.9 * target || share > 1.1 * target) begin
+          $fatal(1, "user %0d share %0.4f outside 10%% of %0.4f", user, share, target);
+        end
+      end
+    end
+    // the users leave the round as their codewords pass
+    section("the users leave the round as their codewords pass");
+    foreach (jobs_of[entry]) model[jobs_of[entry]].crc_percent = 100;
+    wait_completions(200000);
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic weight_section();
+    section("weight 0 gets no extra pass, a maximum of two passes gives one each");
+    frame_a = new_frame(8'd91, FFT_1024, 3);
+    jobs_of.delete();
+    for (int user = 0; user < NUM_USERS; user++) user_grants[user] = 0;
+    jobs_of.push_back(extra_job(frame_a, 4'd4, 6, 0, 4));
+    jobs_of.push_back(extra_job(frame_a, 4'd5, 5, 8, 2));
+    jobs_of.push_back(extra_job(frame_a, 4'd6, 4, 3, 3));
+    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_completions(100000);
+    if (model[jobs_of[0]].extra_passes != 0 || model[jobs_of[1]].extra_passes != 5 ||
+        model[jobs_of[2]].extra_passes != 8 || user_grants[4] != 0) begin
+      $fatal(1, "extra passes %0d, %0d, %0d against 0, 5 and 8", model[jobs_of[0]].extra_passes,
+             model[jobs_of[1]].extra_passes, model[jobs_of[2]].extra_passes);
+    end
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic retry_section();
+    section("quota retry as a per-codeword pass, and a quota too small for any retry");
+    frame_a = new_frame(8'd92, FFT_512, 2);
+    jobs_of.delete();
+    jobs_of.push_back(extra_job(frame_a, 4'd7, 12, 6, 3));
+    jobs_of.push_back(extra_job(frame_a, 4'd8, 6, 6, 3));
+    model[jobs_of[0]].drop_percent = 40;
+    model[jobs_of[1]].drop_percent = 100;
+    users[8].quota = '0;
+    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_completions(100000);
+    // a retried codeword is decoded and its drop still counts in DROP_COUNT
+    if (!all_decoded(jobs_of[0])) begin
+      $fatal(1, "dropped codewords of job %0d not retried", jobs_of[0]);
+    end
+    if (job_drops(jobs_of[1]) == 0) $fatal(1, "no codeword of job %0d dropped", jobs_of[1]);
+    users[8].quota = 10'd1023;
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic release_section();
+    section("a new frame's data symbols force the release with an extra pass in flight");
+    frame_a = new_frame(8'd93, FFT_512, 2);
+    index = extra_job(frame_a, 4'd9, 4, 15, 15);
+    offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    while (passes_in_flight(index) == 0 || model[index].grants < 6) @(posedge clk);
+    frame_b = new_frame(8'd94, FFT_512, 13);
+    start_frame(frame_b);
+    report_channel(frame_b, 1'b0);
+    end_frame(frame_b, 0);
+    wait_cycles(2);
+    if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
+    if (passes_in_flight(index) == 0) $fatal(1, "no extra pass in flight at the release");
+    wait_completions(100000);
+    sweep_frame(frame_a);
+    sweep_frame(frame_b);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic abort_pass_section();
+    section("abort with an extra pass in detection, and a watchdog in mid-pass");
+    frame_a = new_frame(8'd95, FFT_512, 2);
+    index = extra_job(frame_a, 4'd10, 6, 15, 15);
+    offer_queue.push_back(index);
+    frame_b = index;
+    index = extra_job(frame_a, 4'd11, 6, 15, 15);
+    offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    watchdog_limit = 32'(cycle - model[index].admit_cycle) + 32'd6000;
+    run_frame(frame_a, 0);
+    begin
+      bit detecting;
+      detecting = 0;
+      while (!detecting) begin
+        @(posedge clk);
+        foreach (detect_list[entry]) begin
+          if (detect_list[entry].job == frame_b && !detect_list[entry].done_sent) detecting = 1;
+        end
+      end
+    end
+    abort(frame_b);
+    wait_completions(100000);
+    if (!model[frame_b].abort_hit) $fatal(1, "abort of job %0d missed", frame_b);
+    if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
+    watchdog_limit = 32'd1_000_000;
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic held_section();
+    section("slot reuse before a granted pass starts: the held grant keeps its job open");
+    frame_a = new_frame(8'd96, FFT_512, 2);
+    index = extra_job(frame_a, 4'd12, 4, 15, 15);
+    offer_queue.push_back(index);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    while (model[index].grants < 3) @(posedge clk);
+    pass_ready_percent = 0;
+    while (!(pass_valid && slot_job[pass.job] == index)) @(posedge clk);
+    frame_b = new_frame(8'd97, FFT_512, 13);
+    start_frame(frame_b);
+    report_channel(frame_b, 1'b0);
+    end_frame(frame_b, 0);
+    wait_cycles(300);
+    if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
+    if (model[index].presented) $fatal(1, "job %0d completed with its grant not started", index);
+    if (!pass_valid) $fatal(1, "granted pass withdrawn");
+    pass_ready_percent = 60;
+    wait_completions(100000);
+    sweep_frame(frame_a);
+    sweep_frame(frame_b);
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic quota_one_section();
+    section("a quota of one codeword's pages with passes beyond the first and retries");
+    frame_a = new_frame(8'd98, FFT_512, 2);
+    index = extra_job(frame_a, 4'd13, 4, 15, 3);
+    model[index].drop_percent = 100;
+    users[13].quota = QUOTA_W'(job_pages(index));
+    offer_queue.push_back(index);
+    frame_b = extra_job(frame_a, 4'd14, 4, 15, 3);
+    offer_queue.push_back(frame_b);
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    // the sweep's reserve leaves no room until the frame is swept
+    while (report_queue.size() != 0) @(posedge clk);
+    sweep_frame(frame_a);
+    wait_completions(100000);
+    if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
+    if (job_drops(index) == 0) $fatal(1, "no codeword of job %0d dropped", index);
+    users[13].quota = 10'd1023;
+    wait_cycles(20);
+    check_released();
+  endtask
+
+  task automatic retry_abort_section();
+    section("a host abort in every cycle around the choice of a quota retry");
+    begin
+      int refused;
+      int granted;
+      refused = 0;
+      granted = 0;
+      for (int offset = 0; offset <= 20; offset++) begin
+        int guard;
+        frame_a = new_frame(8'(110 + offset), FFT_512, 1);
+        index = extra_job(frame_a, 4'd15, 1, 15, 3);
+        model[index].drop_percent = 100;
+        model[index].withhold = 1;
+        offer_queue.push_back(index);
+        wait_admitted(frame_a);
+        race_job = index;
+        race_report_cycle = 0;
+        race_retry_cycle = 0;
+        run_frame(frame_a, 0);
+        report_queue.push_back(index);
+        guard = 0;
+        while (race_report_cycle == 0) begin
+          @(posedge clk);
+          if (++guard > 2000) $fatal(1, "codeword of job %0d never reported", index);
+        end
+        while (cycle < race_report_cycle + cycle_t'(offset)) @(posedge clk);
+        abort(index);
+        if (!model[index].abort_hit) $fatal(1, "abort of job %0d missed", index);
+        $display("abort %0d cycles after the dropped report: retry %s", model[index].abort_cycle -
+                 race_report_cycle, race_retry_cycle == 0 ? "refused" : "granted");
+        if (race_retry_cycle == 0) refused++;
+        else granted++;
+        wait_completions(100000);
+        sweep_frame(frame_a);
+        wait_cycles(20);
+        check_released();
+      end
+      race_job = -1;
+      if (refused == 0 || granted == 0) begin
+        $fatal(1, "aborts missed the retry choice: %0d refused, %0d granted", refused, granted);
+      end
+    end
+  endtask
+
+  task automatic reset_section();
+    section("reset in mid-traffic, then a frame from the first cycle after it");
+    frame_a = new_frame(8'd80, FFT_2048, 3);
+    for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 10));
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_cycles(300);
+    reset_all(3);
+    frame_a = new_frame(8'd81, FFT_1024, 2);
+    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 5));
+    wait_admitted(frame_a);
+    run_frame(frame_a, 0);
+    wait_completions(20000);
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+  endtask
 
   task automatic room_race_section();
     // quota room around an admission: a choice of the round robin reaches its
@@ -2000,6 +2522,254 @@ module tb_scheduler;
     end
   endtask
 
+  task automatic drop_section();
+    // A choice of user 12 is dropped at its commit step by the catch-up charge
+    // of a later frame's data symbol, which only user 12's longer codewords do
+    // not fit. Users 9 to 11 fit at the same distance, so the decisions go on.
+    section("a round robin choice dropped at its commit step leaves the deficits as they were");
+    begin
+      int users_of[4] = '{9, 10, 11, 12};
+      int weights_of[4] = '{15, 10, 5, 8};
+      int dropped_before;
+      int grants_before[NUM_USERS];
+      int guard;
+      frame_a = new_frame(8'd220, FFT_512, 2);
+      jobs_of.delete();
+      for (int entry = 0; entry < 4; entry++) begin
+        jobs_of.push_back(extra_job(frame_a, 4'(users_of[entry]), 4, weights_of[entry], 15));
+      end
+      // C = 400 needs four slots, C = 100 three
+      model[jobs_of[3]].e_len = 2 * 400;
+      foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
+      wait_admitted(frame_a);
+      run_frame(frame_a, 0);
+      sweep_frame(frame_a);
+      guard = 0;
+      while (model[jobs_of[3]].grants < 2) begin
+        @(posedge clk);
+        if (++guard > 20000) $fatal(1, "user 12 had no extra pass");
+      end
+
+      // a later frame of 512 subcarriers per symbol, six symbols waiting, X = 3
+      frame_b = new_frame(8'd221, FFT_2048, 13);
+      frames[frame_b].num_sc = 512;
+      start_frame(frame_b);
+      report_channel(frame_b, 1'b0);
+      send_event(EVENT_PILOT_DONE, frame_b, 0, 0);
+      for (int symbol = 1; symbol <= 6; symbol++) send_symbol(frame_b, symbol, 0);
+
+      // The seventh symbol leaves seven slots and X = 4, too few for user 12
+      // (4 + X) and enough for the others (3 + X). It is sent as soon as a
+      // choice of user 12 starts, so that the choice reaches its commit step
+      // after it.
+      dropped_before = dropped_user[12];
+      guard = 0;
+      while (!(drr_pending && drr_reference == 12)) begin
+        @(posedge clk);
+        if (++guard > 20000) $fatal(1, "no choice of user 12");
+      end
+      send_symbol(frame_b, 7, 0);
+      for (int user = 0; user < NUM_USERS; user++) grants_before[user] = user_grants[user];
+      guard = 0;
+      while (grants_of(9, 11) < grants_before[9] + grants_before[10] + grants_before[11] + 8) begin
+        @(posedge clk);
+        if (++guard > 20000) $fatal(1, "users 9 to 11 stopped after the seventh symbol");
+      end
+      if (dropped_user[12] == dropped_before) $fatal(1, "the choice of user 12 was granted, not dropped");
+      if (user_grants[12] != grants_before[12]) $fatal(1, "user 12 granted while the charge did not fit");
+
+      // one sweep report brings X to 3, and user 12 back
+      sweep_symbol(frame_b);
+      guard = 0;
+      while (user_grants[12] < grants_before[12] + 3) begin
+        @(posedge clk);
+        if (++guard > 20000) $fatal(1, "user 12 did not come back");
+      end
+      $display("choices dropped at the commit step: %0d of user 12; grants after it: %0d, %0d, %0d and %0d to users 9 to 12",
+               dropped_user[12] - dropped_before, user_grants[9] - grants_before[9],
+               user_grants[10] - grants_before[10], user_grants[11] - grants_before[11],
+               user_grants[12] - grants_before[12]);
+
+      foreach (jobs_of[entry]) model[jobs_of[entry]].crc_percent = 100;
+      for (int symbol = 8; symbol <= 13; symbol++) send_symbol(frame_b, symbol, 0);
+      send_event(EVENT_FRAME_END, frame_b, 13, 0);
+      wait_completions(100000);
+      sweep_frame(frame_b);
+      wait_cycles(20);
+      check_released();
+    end
+  endtask
+
+  // Each section runs in a process of its own, in turn, so that the C++ of
+  // the sequence is split into functions that the compiler optimizes in
+  // reasonable time.
+  localparam int SECTIONS_DONE = -2;
+  localparam string SECTION_NAMES[21] = '{
+      "immediate",
+      "one_frame",
+      "edf",
+      "frames",
+      "watchdog",
+      "indices",
+      "random",
+      "abort_race",
+      "shares",
+      "weight",
+      "retry",
+      "release",
+      "abort_pass",
+      "held",
+      "quota_one",
+      "retry_abort",
+      "room",
+      "abort",
+      "catchup",
+      "drop",
+      "reset"
+  };
+
+  int section_order[$];
+  int section_step;
+  int section_turn = -1;
+
+  function automatic int section_index(input string name);
+    foreach (SECTION_NAMES[number]) begin
+      if (SECTION_NAMES[number] == name) return number;
+    end
+    return -1;
+  endfunction
+
+  function automatic void next_section();
+    section_step++;
+    section_turn = section_step < section_order.size() ? section_order[section_step] : SECTIONS_DONE;
+  endfunction
+
+  initial begin
+    wait (section_turn == 0);
+    immediate_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 1);
+    one_frame_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 2);
+    edf_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 3);
+    frames_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 4);
+    watchdog_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 5);
+    indices_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 6);
+    random_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 7);
+    abort_race_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 8);
+    shares_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 9);
+    weight_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 10);
+    retry_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 11);
+    release_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 12);
+    abort_pass_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 13);
+    held_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 14);
+    quota_one_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 15);
+    retry_abort_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 16);
+    room_race_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 17);
+    abort_publish_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 18);
+    catchup_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 19);
+    drop_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 20);
+    reset_section();
+    next_section();
+  end
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 3;
     keep_going = $test$plusargs("keep_going");
@@ -2023,6 +2793,8 @@ module tb_scheduler;
     pass_ready_percent = 60;
     extra_drop_percent = 0;
     drr_decisions = 0;
+    drr_dropped = 0;
+    for (int user = 0; user < NUM_USERS; user++) dropped_user[user] = 0;
     grants_checked = 0;
     publishes = 0;
     race_job = -1;
@@ -2045,444 +2817,29 @@ module tb_scheduler;
     result = '0;
     reset_all(4);
 
-    // one directed section alone, for a run against another copy of the design
+    // One section alone from reset, with the settings that the full run
+    // leaves it, for a run of its own or against another copy of the design.
     if ($value$plusargs("section=%s", only_section)) begin
-      open_users(1023);
       case (only_section)
-        "room": room_race_section();
-        "abort": abort_publish_section();
-        "catchup": catchup_section();
-        default: $fatal(1, "unknown section %s", only_section);
+        "frames", "watchdog", "indices": decode_ready_percent = 30;
+        "room", "abort", "catchup", "drop": open_users(1023);
+        "immediate", "one_frame", "edf", "random", "abort_race": ;
+        default: begin
+          open_users(1023);
+          decode_ready_percent = 80;
+          compl_ready_percent  = 80;
+        end
       endcase
-      if (rule_errors != 0) $fatal(1, "%0d admission or publish rules broken", rule_errors);
-      $display("TEST PASSED");
-      $finish;
+      section_order.push_back(section_index(only_section));
+      if (section_order[0] < 0) $fatal(1, "unknown section %s", only_section);
+    end else begin
+      foreach (SECTION_NAMES[number]) section_order.push_back(number);
     end
+    section_step = 0;
+    section_turn = section_order[0];
+    wait (section_turn == SECTIONS_DONE);
 
-    // a late job offered in the first cycle after reset
-    section("a late job offered in the first cycle after reset");
-    frame_a = new_frame(8'd1, FFT_2048, 2);
-    index = new_job(frame_a, 4'd0, 3);
-    model[index].immediate = 1;
-    model[index].late = 1;
-    job_valid = 1'b1;
-    job = job_word(index);
-    offer_queue.push_back(index);
-    wait_completions(200);
-
-    // invalid jobs complete at once with their reason
-    section("invalid jobs complete at once with their reason");
-    for (int reason = 1; reason <= 13; reason++) begin
-      index = new_job(frame_a, 4'(reason), 2);
-      model[index].immediate = 1;
-      model[index].reason = invalid_reason_e'(reason);
-      offer_queue.push_back(index);
-    end
-    wait_completions(2000);
-
-    // one frame, three users
-    section("one frame, three users");
-    frame_a = new_frame(8'd2, FFT_2048, 2);
-    for (int user = 0; user < 3; user++) void'(new_job(frame_a, 4'(user), 2 + 3 * user));
-    for (int index = job_count - 3; index < job_count; index++) offer_queue.push_back(index);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    wait_completions(20000);
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    // earliest deadline first: a short frame started after a long one goes first
-    section("earliest deadline first: a short frame started after a long one goes first");
-    frame_a = new_frame(8'd3, FFT_2048, 13);
-    for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 6));
-    wait_admitted(frame_a);
-    start_frame(frame_a);
-    report_channel(frame_a, 1'b0);
-    frame_b = new_frame(8'd4, FFT_512, 1);
-    for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 6));
-    wait_admitted(frame_b);
-    decode_ready_percent = 0;
-    start_frame(frame_b);
-    report_channel(frame_b, 1'b0);
-    report_codewords(frame_a);
-    report_codewords(frame_b);
-    wait_cycles(800);
-    decode_ready_percent = 30;
-    end_frame(frame_a, 4);
-    end_frame(frame_b, 0);
-    wait_completions(40000);
-    sweep_frame(frame_a);
-    sweep_frame(frame_b);
-    wait_cycles(20);
-    check_released();
-
-    // jobs bound to a replaced configuration, a lost frame and a cut frame
-    section("jobs bound to a replaced configuration, a lost frame and a cut frame");
-    frame_a = new_frame(8'd5, FFT_1024, 3);
-    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 3));
-    wait_admitted(frame_a);
-    frame_b = new_frame(8'd6, FFT_1024, 3);
-    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 3));
-    wait_admitted(frame_b);
-    start_frame(frame_b);
-    report_channel(frame_b, 1'b1);
-    end_frame(frame_b, 0);
-    wait_completions(5000);
-    frame_a = new_frame(8'd7, FFT_1024, 4);
-    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 4));
-    wait_admitted(frame_a);
-    start_frame(frame_a);
-    report_channel(frame_a, 1'b0);
-    wait_cycles(150);
-    cut_frame(frame_a, 2);
-    report_codewords(frame_a);
-    wait_completions(20000);
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    // watchdog on a job whose codewords never arrive
-    section("watchdog on a job whose codewords never arrive");
-    watchdog_limit = 32'd3000;
-    frame_a = new_frame(8'd8, FFT_512, 1);
-    index = new_job(frame_a, 4'd0, 2);
-    model[index].withhold = 1;
-    offer_queue.push_back(index);
-    offer_queue.push_back(new_job(frame_a, 4'd1, 2));
-    wait_admitted(frame_a);
-    run_frame(frame_a, 5);
-    wait_completions(10000);
-    sweep_frame(frame_a);
-    watchdog_limit = 32'd1_000_000;
-    wait_cycles(20);
-    check_released();
-
-    // codeword indices run short, so admission waits for a release
-    section("codeword indices run short, so admission waits for a release");
-    frame_a = new_frame(8'd9, FFT_2048, 2);
-    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 150));
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    frame_b = new_frame(8'd10, FFT_2048, 2);
-    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 150));
-    wait_cycles(500);
-    if (model[job_count-1].admitted) $fatal(1, "admitted beyond the free codeword indices");
-    wait_cycles(20000);
-    sweep_frame(frame_a);
-    wait_admitted(frame_b);
-    run_frame(frame_b, 0);
-    wait_completions(60000);
-    sweep_frame(frame_b);
-    wait_cycles(20);
-    check_released();
-
-    // random frames with errors, aborts and backpressure
-    section("random frames with errors, aborts and backpressure");
-    error_percent = 6;
-    for (int round = 0; round < 24; round++) begin
-      int users_in_frame;
-      decode_ready_percent = draw(20, 90);
-      compl_ready_percent = draw(20, 90);
-      frame_a = new_frame(8'(20 + round), fft_size_e'(draw(0, 2)), draw(1, 13));
-      users_in_frame = draw(1, 8);
-      for (int user = 0; user < users_in_frame; user++) begin
-        offer_queue.push_back(new_job(frame_a, 4'(user), draw(1, 24)));
-      end
-      wait_admitted(frame_a);
-      run_frame(frame_a, chance(10) ? draw(1, 50) : 0);
-      for (int step = 0; step < 3; step++) begin
-        wait_cycles(draw(50, 400));
-        if (chance(40)) begin
-          index = job_count - 1 - draw(0, users_in_frame - 1);
-          abort(index);
-        end
-      end
-      if (round % 3 == 2) begin
-        wait_completions(60000);
-        for (int frame = 0; frame < frame_count; frame++) begin
-          if (frames[frame].started && !frames[frame].swept && !frames[frame].lost)
-            sweep_frame(frame);
-        end
-        wait_cycles(20);
-        check_released();
-      end
-    end
-
-    // aborts racing the normal end of a job
-    section("aborts racing the normal end of a job");
-    error_percent = 0;
-    for (int round = 0; round < 10; round++) begin
-      frame_a = new_frame(8'(60 + round), FFT_512, 1);
-      index   = new_job(frame_a, 4'd0, 1);
-      offer_queue.push_back(index);
-      wait_admitted(frame_a);
-      run_frame(frame_a, 0);
-      while (model[index].results == 0) @(posedge clk);
-      while (model[index].writes_pending != 0) @(posedge clk);
-      wait_cycles(draw(0, 4));
-      abort(index);
-      wait_completions(20000);
-      sweep_frame(frame_a);
-    end
-    wait_cycles(20);
-    check_released();
-
-    // extra passes shared by saturated users of weights 15, 10, 5 and 1
-    section("extra passes shared by saturated users of weights 15, 10, 5 and 1");
-    error_percent = 0;
-    decode_ready_percent = 80;
-    compl_ready_percent = 80;
-    open_users(1023);
-    for (int user = 0; user < NUM_USERS; user++) user_grants[user] = 0;
-    frame_a = new_frame(8'd90, FFT_512, 2);
-    jobs_of.delete();
-    jobs_of.push_back(extra_job(frame_a, 4'd0, 24, 15, 15));
-    jobs_of.push_back(extra_job(frame_a, 4'd1, 24, 10, 15));
-    jobs_of.push_back(extra_job(frame_a, 4'd2, 24, 5, 15));
-    jobs_of.push_back(extra_job(frame_a, 4'd3, 24, 1, 15));
-    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    wait_until_grants(0, 3, 400, 200000);
-    for (int user = 0; user < 4; user++) counts[user] = user_grants[user];
-    begin
-      automatic int weights[4] = '{15, 10, 5, 1};
-      int total;
-      total = counts[0] + counts[1] + counts[2] + counts[3];
-      for (int user = 0; user < 4; user++) begin
-        real share;
-        real target;
-        share = real'(counts[user]) / real'(total);
-        target = real'(weights[user]) / 31.0;
-        $display("user %0d weight %0d: %0d of %0d extra passes, share %0.4f, weight share %0.4f",
-                 user, weights[user], counts[user], total, share, target);
-        if (counts[user] < 10 || share < 0.9 * target || share > 1.1 * target) begin
-          $fatal(1, "user %0d share %0.4f outside 10%% of %0.4f", user, share, target);
-        end
-      end
-    end
-    // the users leave the round as their codewords pass
-    section("the users leave the round as their codewords pass");
-    foreach (jobs_of[entry]) model[jobs_of[entry]].crc_percent = 100;
-    wait_completions(200000);
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    // weight 0 gets no extra pass, a maximum of two passes gives one each
-    section("weight 0 gets no extra pass, a maximum of two passes gives one each");
-    frame_a = new_frame(8'd91, FFT_1024, 3);
-    jobs_of.delete();
-    for (int user = 0; user < NUM_USERS; user++) user_grants[user] = 0;
-    jobs_of.push_back(extra_job(frame_a, 4'd4, 6, 0, 4));
-    jobs_of.push_back(extra_job(frame_a, 4'd5, 5, 8, 2));
-    jobs_of.push_back(extra_job(frame_a, 4'd6, 4, 3, 3));
-    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    wait_completions(100000);
-    if (model[jobs_of[0]].extra_passes != 0 || model[jobs_of[1]].extra_passes != 5 ||
-        model[jobs_of[2]].extra_passes != 8 || user_grants[4] != 0) begin
-      $fatal(1, "extra passes %0d, %0d, %0d against 0, 5 and 8", model[jobs_of[0]].extra_passes,
-             model[jobs_of[1]].extra_passes, model[jobs_of[2]].extra_passes);
-    end
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    // quota retry as a per-codeword pass, and a quota too small for any retry
-    section("quota retry as a per-codeword pass, and a quota too small for any retry");
-    frame_a = new_frame(8'd92, FFT_512, 2);
-    jobs_of.delete();
-    jobs_of.push_back(extra_job(frame_a, 4'd7, 12, 6, 3));
-    jobs_of.push_back(extra_job(frame_a, 4'd8, 6, 6, 3));
-    model[jobs_of[0]].drop_percent = 40;
-    model[jobs_of[1]].drop_percent = 100;
-    users[8].quota = '0;
-    foreach (jobs_of[entry]) offer_queue.push_back(jobs_of[entry]);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    wait_completions(100000);
-    // a retried codeword is decoded and its drop still counts in DROP_COUNT
-    if (!all_decoded(jobs_of[0])) begin
-      $fatal(1, "dropped codewords of job %0d not retried", jobs_of[0]);
-    end
-    if (job_drops(jobs_of[1]) == 0) $fatal(1, "no codeword of job %0d dropped", jobs_of[1]);
-    users[8].quota = 10'd1023;
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    // a new frame's data symbols force the release with an extra pass in flight
-    section("a new frame's data symbols force the release with an extra pass in flight");
-    frame_a = new_frame(8'd93, FFT_512, 2);
-    index = extra_job(frame_a, 4'd9, 4, 15, 15);
-    offer_queue.push_back(index);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    while (passes_in_flight(index) == 0 || model[index].grants < 6) @(posedge clk);
-    frame_b = new_frame(8'd94, FFT_512, 13);
-    start_frame(frame_b);
-    report_channel(frame_b, 1'b0);
-    end_frame(frame_b, 0);
-    wait_cycles(2);
-    if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
-    if (passes_in_flight(index) == 0) $fatal(1, "no extra pass in flight at the release");
-    wait_completions(100000);
-    sweep_frame(frame_a);
-    sweep_frame(frame_b);
-    wait_cycles(20);
-    check_released();
-
-    // abort with an extra pass in detection, and a watchdog in mid-pass
-    section("abort with an extra pass in detection, and a watchdog in mid-pass");
-    frame_a = new_frame(8'd95, FFT_512, 2);
-    index = extra_job(frame_a, 4'd10, 6, 15, 15);
-    offer_queue.push_back(index);
-    frame_b = index;
-    index = extra_job(frame_a, 4'd11, 6, 15, 15);
-    offer_queue.push_back(index);
-    wait_admitted(frame_a);
-    watchdog_limit = 32'(cycle - model[index].admit_cycle) + 32'd6000;
-    run_frame(frame_a, 0);
-    begin
-      bit detecting;
-      detecting = 0;
-      while (!detecting) begin
-        @(posedge clk);
-        foreach (detect_list[entry]) begin
-          if (detect_list[entry].job == frame_b && !detect_list[entry].done_sent) detecting = 1;
-        end
-      end
-    end
-    abort(frame_b);
-    wait_completions(100000);
-    if (!model[frame_b].abort_hit) $fatal(1, "abort of job %0d missed", frame_b);
-    if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
-    watchdog_limit = 32'd1_000_000;
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    // slot reuse before a granted pass starts: the held grant keeps its job open
-    section("slot reuse before a granted pass starts: the held grant keeps its job open");
-    frame_a = new_frame(8'd96, FFT_512, 2);
-    index = extra_job(frame_a, 4'd12, 4, 15, 15);
-    offer_queue.push_back(index);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    while (model[index].grants < 3) @(posedge clk);
-    pass_ready_percent = 0;
-    while (!(pass_valid && slot_job[pass.job] == index)) @(posedge clk);
-    frame_b = new_frame(8'd97, FFT_512, 13);
-    start_frame(frame_b);
-    report_channel(frame_b, 1'b0);
-    end_frame(frame_b, 0);
-    wait_cycles(300);
-    if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
-    if (model[index].presented) $fatal(1, "job %0d completed with its grant not started", index);
-    if (!pass_valid) $fatal(1, "granted pass withdrawn");
-    pass_ready_percent = 60;
-    wait_completions(100000);
-    sweep_frame(frame_a);
-    sweep_frame(frame_b);
-    wait_cycles(20);
-    check_released();
-
-    // a quota of one codeword's pages with passes beyond the first and retries
-    section("a quota of one codeword's pages with passes beyond the first and retries");
-    frame_a = new_frame(8'd98, FFT_512, 2);
-    index = extra_job(frame_a, 4'd13, 4, 15, 3);
-    model[index].drop_percent = 100;
-    users[13].quota = QUOTA_W'(job_pages(index));
-    offer_queue.push_back(index);
-    frame_b = extra_job(frame_a, 4'd14, 4, 15, 3);
-    offer_queue.push_back(frame_b);
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    // the sweep's reserve leaves no room until the frame is swept
-    while (report_queue.size() != 0) @(posedge clk);
-    sweep_frame(frame_a);
-    wait_completions(100000);
-    if (model[index].extra_passes == 0) $fatal(1, "job %0d had no extra pass", index);
-    if (job_drops(index) == 0) $fatal(1, "no codeword of job %0d dropped", index);
-    users[13].quota = 10'd1023;
-    wait_cycles(20);
-    check_released();
-
-    // a host abort in every cycle around the choice of a quota retry
-    section("a host abort in every cycle around the choice of a quota retry");
-    begin
-      int refused;
-      int granted;
-      refused = 0;
-      granted = 0;
-      for (int offset = 0; offset <= 20; offset++) begin
-        int guard;
-        frame_a = new_frame(8'(110 + offset), FFT_512, 1);
-        index = extra_job(frame_a, 4'd15, 1, 15, 3);
-        model[index].drop_percent = 100;
-        model[index].withhold = 1;
-        offer_queue.push_back(index);
-        wait_admitted(frame_a);
-        race_job = index;
-        race_report_cycle = 0;
-        race_retry_cycle = 0;
-        run_frame(frame_a, 0);
-        report_queue.push_back(index);
-        guard = 0;
-        while (race_report_cycle == 0) begin
-          @(posedge clk);
-          if (++guard > 2000) $fatal(1, "codeword of job %0d never reported", index);
-        end
-        while (cycle < race_report_cycle + cycle_t'(offset)) @(posedge clk);
-        abort(index);
-        if (!model[index].abort_hit) $fatal(1, "abort of job %0d missed", index);
-        $display("abort %0d cycles after the dropped report: retry %s", model[index].abort_cycle -
-                 race_report_cycle, race_retry_cycle == 0 ? "refused" : "granted");
-        if (race_retry_cycle == 0) refused++;
-        else granted++;
-        wait_completions(100000);
-        sweep_frame(frame_a);
-        wait_cycles(20);
-        check_released();
-      end
-      race_job = -1;
-      if (refused == 0 || granted == 0) begin
-        $fatal(1, "aborts missed the retry choice: %0d refused, %0d granted", refused, granted);
-      end
-    end
-
-    room_race_section();
-    abort_publish_section();
-    catchup_section();
-
-    // reset in mid-traffic, then a frame from the first cycle after it
-    section("reset in mid-traffic, then a frame from the first cycle after it");
-    frame_a = new_frame(8'd80, FFT_2048, 3);
-    for (int user = 0; user < 4; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 10));
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    wait_cycles(300);
-    reset_all(3);
-    frame_a = new_frame(8'd81, FFT_1024, 2);
-    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 5));
-    wait_admitted(frame_a);
-    run_frame(frame_a, 0);
-    wait_completions(20000);
-    sweep_frame(frame_a);
-    wait_cycles(20);
-    check_released();
-
-    $display("scheduler: %0d completions, %0d decodes, %0d order checks, %0d frames released",
-             completions, decode_count, edf_checks, released_frames);
-    $display("scheduler: %0d round robin decisions, %0d grants checked, %0d publish reports",
-             drr_decisions, grants_checked, publishes);
-    $display("scheduler: %0d grants checked for quota room", room_checks);
-    $display("scheduler: %0d grants checked against a catch-up charge", catchup_grants);
-    if (rule_errors != 0) $fatal(1, "%0d admission or publish rules broken", rule_errors);
-    $display("TEST PASSED");
+    report_totals();
     $finish;
   end
 
