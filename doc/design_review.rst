@@ -81,7 +81,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The slot-reuse bound assumed the sweep never more than one symbol behind. At a frame start it trails the weights and then catches up with priority, so a pass granted on the fixed bound can still be reading when its slot is written again.
      - Scheduler part: a catch-up charge X = ceil((P - 1600) / 512) slots, from the sweep backlog P of received and unswept symbols, is added to the bound only while P exceeds one full-band symbol, and it defers grants without closing jobs (interface specification, Pass scheduling). The detector's write-mark guard is the second line and is specified with the detector.
-     - ``scheduler``, section on the sweep's catch-up: a later frame's backlog grown to five full-band symbols and swept again one at a time while an earlier frame's job takes extra passes at 12 down to 7 slots, every grant checked against the charge recomputed from the ports. Passes go on while the charge fits, stop while it does not and come back without the job being closed. The unchanged design granted passes with a charge of 10 and 13 slots against 9 and 8 slots left, and within three cycles of a data symbol. Assertions in ``bnc_frame_table`` and ``bnc_pass_control``. At the top level, ``top_slot_reuse`` (D = 13, N = 2048, passes at slot distance 3 and grants under a nonzero catch-up charge, ``bnc_slot_monitor`` on every ring read, SLOT_DROP_COUNT zero) and ``top_slot_reuse_short`` (N = 512). ``top_slot_reuse`` is a listed known failure on its round-robin replay, while its slot, guard and completion checks pass. The guard itself is tested in ``detect_pass``, ``detect_sweep``, ``rate_recovery`` and ``front_ingress``.
+     - ``scheduler``, section on the sweep's catch-up: a later frame's backlog grown to five full-band symbols and swept again one at a time while an earlier frame's job takes extra passes at 12 down to 7 slots, every grant checked against the charge recomputed from the ports. Passes go on while the charge fits, stop while it does not and come back without the job being closed. The unchanged design granted passes with a charge of 10 and 13 slots against 9 and 8 slots left, and within three cycles of a data symbol. Assertions in ``bnc_frame_table`` and ``bnc_pass_control``. At the top level, ``top_slot_reuse`` (D = 13, N = 2048, passes at slot distance 3 and grants under a nonzero catch-up charge, ``bnc_slot_monitor`` on every ring read, SLOT_DROP_COUNT zero) and ``top_slot_reuse_short`` (N = 512). Its round-robin replay failed while it judged each grant on the eligibility at the request instead of at the decision's sample, and passes since the replay takes the sample. The guard itself is tested in ``detect_pass``, ``detect_sweep``, ``rate_recovery`` and ``front_ingress``.
    * - DR-17
      - medium
      - A publish report that arrived in the cycle of the job's abort, or before the stop notice that follows it, still flipped the codeword's version, although an aborted job is never published.

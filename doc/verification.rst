@@ -141,8 +141,8 @@ top_slot_reuse           two back-to-back 2048-point frames of 13 data symbols a
                          allows, during the second frame's pilot, the second the failing full load whose sweep
                          trails its weights and catches up, with passes of its own under a nonzero catch-up charge;
                          no ring read of a slot under write or of another frame's symbol and no rewritten lane
-                         (``bnc_slot_monitor``), every grant against the slot rule with the charge, SLOT_DROP_COUNT
-                         zero. A listed known failure (see ``dv/known_failures.txt``)
+                         (``bnc_slot_monitor``), every grant against the slot rule with the charge and the round
+                         robin, SLOT_DROP_COUNT zero
 top_slot_reuse_short     the same at N = 512 and K = 384, where the backlog stays below the charge
 top_quota_admission      a job of two-page codewords admitted one cycle before a grant of its user's one-page
                          codewords, placed from a calibration run (DR-15): no grant of the user in the three cycles
@@ -167,7 +167,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
 * every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the three cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbols received before the grant and the sweep reports made three cycles before it (``I``, ``F`` and ``S`` lines of the log),
-* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A grant may have been decided from the eligibility of up to 8 cycles before the request was raised. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A decision samples the codeword table nine cycles before its request is raised on ``o_pass`` (``SAMPLE_DELAY``), so each grant is judged on the eligibility after the events of that cycle, or of up to 8 cycles earlier when the commit step waited. A codeword published between the sample and the request was still ineligible for the decision, and a visit to its user cleared the user's deficit. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 
 Load runs

@@ -8,7 +8,10 @@ NUM_CW = 512
 DATA_SLOTS = 16
 EVENT_SYMBOL_DONE = 2
 
-# how many cycles a grant decision may trail the eligibility it was made from
+# A round robin decision samples the codeword table nine cycles before its request is raised on
+# o_pass, so it sees the events of that cycle and earlier. The commit step can wait a few cycles
+# more (settling after an admission or a data symbol), which GRANT_LAG allows for.
+SAMPLE_DELAY = 9
 GRANT_LAG = 8
 
 # a full-band symbol of sweep work is in the fixed bound, more is charged in 512-subcarrier slots
@@ -196,8 +199,10 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
     descriptors maps (user, frame_id) to (tag, weight, max_passes, pages, columns) of the job pushed
     for it, the last two optional, quotas maps a user to its QUOTA and frames maps a frame_id to
     (K, data symbols). A user whose quota room is uncertain is tried both ways.
-    Each grant is checked against the eligible users as they stood between its decision cycle
-    and `lag` cycles before, and the deficits move as the first matching snapshot says.
+    Each grant is checked against the eligible users as they stood SAMPLE_DELAY cycles before its
+    request, or up to `lag` cycles earlier for a commit step that waited, and the deficits move as
+    the first matching state says. The state of the request cycle itself is never used, because a
+    user whose codeword becomes eligible after the sample is still visited as ineligible.
     Every grant and retry is also checked against the settled-state rules: no grant of a user in
     the three cycles after one of its jobs is admitted or with a page count that leaves no room for
     the largest codeword of its jobs admitted before the grant, and none in the four cycles after a
@@ -231,8 +236,8 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
     for event in events:
         cycle, values = event.cycle, event.fields
         # keep the eligibility of the lag window before every decision still waiting for its handshake
-        oldest_needed = min([cycle] + list(pending.values())) - lag - 1
-        while history and history[0][0] < oldest_needed:
+        oldest_needed = min([cycle] + list(pending.values())) - lag - 1 - SAMPLE_DELAY
+        while len(history) > 1 and history[1][0] <= oldest_needed:
             history.pop(0)
 
         if event.kind == "J":
@@ -346,10 +351,15 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
                 error(cycle, f"codeword {cw} granted while a pass of it is in flight")
             result.grants += 1
             result.extra_by_user[track.user] = result.extra_by_user.get(track.user, 0) + 1
-            # from the decision cycle back, then the state at the handshake
-            candidates = [entry for entry in history if decided - lag <= entry[0] <= decided]
-            candidates.reverse()
-            candidates.append((cycle, snapshot(), oldest_map(state)))
+            # the state in force at the sample, then at earlier samples for a commit step that waited
+            candidates = []
+            for sample in range(decided - SAMPLE_DELAY, decided - SAMPLE_DELAY - lag - 1, -1):
+                if history and history[0][0] <= sample:
+                    entry = (sample,) + before(history, sample + 1)[1:]
+                    if not candidates or candidates[-1][1:] != entry[1:]:
+                        candidates.append(entry)
+            if not candidates:
+                candidates.append((cycle, snapshot(), oldest_map(state)))
             chosen = None
             for when, (firm, unsure, weights), oldest in candidates:
                 for choice in itertools.product((False, True), repeat=len(unsure)):
@@ -362,7 +372,7 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
                 if chosen is not None:
                     break
             if chosen is None:
-                firm, unsure, weights = candidates[-1][1]
+                firm, unsure, weights = candidates[0][1]
                 eligible = dict(firm)
                 eligible.update({user: True for user in unsure})
                 trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
@@ -376,7 +386,8 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
             else:
                 when, trial, eligible = chosen
                 drr.deficit, drr.position = trial.deficit, trial.position
-                result.lags[decided - when] = result.lags.get(decided - when, 0) + 1
+                waited = decided - SAMPLE_DELAY - when
+                result.lags[waited] = result.lags.get(waited, 0) + 1
             result.decisions.append((cycle, track.user, frozenset(user for user, flag in eligible.items() if flag)))
             if pass_number != track.passes:
                 error(cycle, f"codeword {cw} granted pass {pass_number} after {track.passes} passes")

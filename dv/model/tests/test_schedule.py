@@ -31,6 +31,10 @@ def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, 
         finish.append((cycle + int(rng.integers(5, 40)), cw))
     drr = DeficitRoundRobin({user: weights.get(user, 0) for user in range(16)})
     made = 0
+    # like the design, a decision samples the state of its cycle and raises its request
+    # SAMPLE_DELAY cycles later, and the next decision waits until the pass is taken
+    delay = schedule.SAMPLE_DELAY
+    next_decision = 0
     while made < grants:
         cycle += 1
         assert cycle < 100000, "synthetic scheduler ran out of eligible codewords"
@@ -43,7 +47,7 @@ def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, 
             events.append(schedule.Event(cycle, "R", [0, cw, track["slot"], 0, 0, 1, 1]))
             track["published"] = track["passes"]
             events.append(schedule.Event(cycle, "P", [cw, track["slot"], track["passes"] & 1, 1]))
-        if len(finish) >= 2:
+        if len(finish) >= 2 or cycle < next_decision:
             continue
         eligible = {}
         for cw, track in tracks.items():
@@ -58,11 +62,12 @@ def synthetic_log(rng, weights=WEIGHTS, codewords=8, max_passes=15, grants=200, 
                  and track["passes"] < max_passes)
         track = tracks[cw]
         # the detector takes the pass some time after the decision
-        events.append(schedule.Event(cycle, "V", [cw, track["slot"], track["passes"]]))
-        events.append(schedule.Event(cycle + hold, "G", [cw, track["slot"], track["passes"]]))
-        events.append(schedule.Event(cycle + 2, "D", [cw, track["slot"], user, 0, track["passes"], 1]))
+        events.append(schedule.Event(cycle + delay, "V", [cw, track["slot"], track["passes"]]))
+        events.append(schedule.Event(cycle + delay + hold, "G", [cw, track["slot"], track["passes"]]))
+        events.append(schedule.Event(cycle + delay + hold + 2, "D", [cw, track["slot"], user, 0, track["passes"], 1]))
         track["busy"] = True
-        finish.append((cycle + int(rng.integers(10, 60)), cw))
+        finish.append((cycle + delay + hold + int(rng.integers(10, 60)), cw))
+        next_decision = cycle + delay + hold + 1
         made += 1
     events.sort(key=lambda event: event.cycle)
     return events, descriptors
@@ -81,6 +86,47 @@ def test_replay_uses_the_decision_cycle_when_the_handshake_is_late(rng):
     result = schedule.replay(events, descriptors)
     assert result.errors == []
     assert set(result.lags) == {0}
+
+
+def test_replay_samples_eligibility_before_the_request():
+    """Users 9 to 12 of weights 15, 10, 5 and 8 with two codewords each. User 12's first pass is
+    published after the first decision's sample and before its request, so that decision visits
+    user 12 as ineligible and clears its deficit. The third decision then goes to user 9, where a
+    replay from the state at the request would have kept user 12's deficit and granted user 12."""
+    weights = {9: 15, 10: 10, 11: 5, 12: 8}
+    delay = schedule.SAMPLE_DELAY
+    descriptors = {}
+    events = []
+    for slot, (user, weight) in enumerate(sorted(weights.items())):
+        descriptors[(user, 7)] = (0x100 + slot, weight, 15)
+        events.append(schedule.Event(0, "J", [slot, 1, user, 7, 2 * slot, 2, 0, 0]))
+    for cw in range(8):
+        events.append(schedule.Event(1 + cw, "D", [cw, cw // 2, 9 + cw // 2, 0, 0, 1]))
+        events.append(schedule.Event(20, "R", [0, cw, cw // 2, 0, 0, 1, 1]))
+    samples = [28, 38, 48]
+    published_late = 31
+    for cw in range(8):
+        events.append(schedule.Event(20 if cw < 6 else published_late, "P", [cw, cw // 2, 1, 1]))
+
+    # the grants of the specification's rule, with each decision's eligible users at its sample
+    drr = DeficitRoundRobin({user: weights.get(user, 0) for user in range(16)})
+    granted = []
+    oldest = {9: [0, 1], 10: [2, 3], 11: [4, 5], 12: [6, 7]}
+    for sample in samples:
+        eligible = {user: bool(oldest[user]) and (user != 12 or sample >= published_late) for user in weights}
+        user = drr.grant(eligible)
+        cw = oldest[user].pop(0)
+        granted.append(user)
+        request = sample + delay
+        events += [schedule.Event(request, "V", [cw, cw // 2, 1]), schedule.Event(request, "G", [cw, cw // 2, 1]),
+                   schedule.Event(request + 2, "D", [cw, cw // 2, user, 0, 1, 1])]
+    assert granted == [9, 10, 9]
+    assert samples[0] < published_late <= samples[0] + delay
+    events.sort(key=lambda event: event.cycle)
+
+    result = schedule.replay(events, descriptors, lag=0)
+    assert result.errors == []
+    assert [user for _, user, _ in result.decisions] == granted
 
 
 def test_replay_rejects_a_grant_out_of_turn(rng):
