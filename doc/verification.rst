@@ -277,6 +277,24 @@ total               4,700
 
 Compiled at ``-Os`` throughout, the unit tests would cost about 500 s more and the mutants about the same, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` takes the scheduler unit test, the longest job in the pool, from 740 s to 220 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
 
+Scheduler unit test
+~~~~~~~~~~~~~~~~~~~
+
+The scheduler's unit test had become the longest job of CI at about 1,100 s of wall time with coverage. Its cost is the run, not the build. Every cycle evaluates the scheduler's combinational logic over the 512-entry codeword table, which a profile at ``-O0`` showed in both the active and the nonblocking region, and at ``-O0`` each loop step of that logic calls into the Verilator runtime (signed compares and sign extensions took about 30 % of the profile). Coverage instrumentation made the run 1.8 times longer. The testbench's file list therefore compiles the per-cycle C++ at ``-O1`` (``OPT_FAST``, which wins over the unit default) and leaves the cold files, which hold the coverage points' setup, unoptimized. Verilator inlines every task of the main sequence into one function, 8 MB of C++ that took more than 400 s of CPU time at ``-O1`` alone, so each section runs in an initial process of its own, in turn, and the largest file is now 1.6 MB. The section on codeword indices waited 20,000 idle cycles for its first frame to complete and now waits for the completions, so a run simulates about 80,000 cycles instead of 98,000. No check, section or cover point was removed.
+
+The figures are for seed 1 of ``dv/run_unit.sh scheduler`` with ``VERILATOR_JOBS=2``, on this machine at a load average of 31 to 36, wall time and CPU time (user and system) in seconds. The plain build before the change came mostly from the compiler cache, and three uncached plain builds of that revision took 170 to 185 s of CPU time.
+
+============================== =================== ===================
+Step                           Before              After
+============================== =================== ===================
+build with coverage            407 wall, 265 CPU   420 wall, 396 CPU
+run with coverage              1,341 wall, 801 CPU 118 wall, 111 CPU
+build, ``COVERAGE=0``          48 wall, 28 CPU     218 wall, 236 CPU
+run, ``COVERAGE=0``            832 wall, 454 CPU   59 wall, 58 CPU
+============================== =================== ===================
+
+With ``+section=NAME`` every section runs alone from reset in a process of its own, so the sections could also run in parallel from one build. The test runner starts one process per unit test and does not do that.
+
 Coverage
 --------
 

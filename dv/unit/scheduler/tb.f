@@ -1,7 +1,8 @@
 // The run of this testbench costs far more than its build, because every
-// cycle evaluates the 512-entry codeword table, so its C++ is optimized
-// whatever the unit default (the later -O wins).
--CFLAGS -O1
+// cycle evaluates the 512-entry codeword table, so its per-cycle C++ is
+// optimized whatever the unit default (the later OPT_FAST wins). The cold
+// files, which hold the coverage points' setup, stay unoptimized.
+-MAKEFLAGS OPT_FAST=-O1
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv

@@ -2500,6 +2500,10 @@ module tb_scheduler;
         if (step < 5) send_symbol(frame_b, step + 1, 0);
         else if (step < 10) sweep_symbol(frame_b);
         else send_symbol(frame_b, 6, 0);
+        // a pass offered now was granted before the step took effect, so it
+        // is taken before the step's passes are counted
+        @(posedge clk);
+        while (pass_valid) @(posedge clk);
         grants_before = model[index].grants;
         wait_cycles(500);
         step_grants[step] = model[index].grants - grants_before;
