@@ -33,9 +33,7 @@ endif
 # variant holds a module's own logic with the parts named in SYNTH_BLACKBOXES
 # left as black boxes, which are synthesized in runs of their own. Shells are
 # mapped flat, because the flow's hierarchical mapping needs a cost for every
-# black box and fails without one. A shell's timing step fails, because the
-# flow's database needs a LEF master for every instance, so a shell gives
-# cells and area only.
+# black box and fails without one.
 ifeq ($(FLOW_VARIANT),bnc_chest.shell)
 export SYNTH_BLACKBOXES = bnc_chest_lane
 export SYNTH_HIERARCHICAL = 0
@@ -49,6 +47,9 @@ export SYNTH_BLACKBOXES = bnc_chest_bridge bnc_chest_layers
 export SYNTH_HIERARCHICAL = 0
 export VERILOG_TOP_PARAMS = LANE 1
 endif
+ifeq ($(FLOW_VARIANT),bnc_chest_interval_noise.shell)
+export SYNTH_BLACKBOXES = bnc_chest_noise
+endif
 
 export CORNER = WC
 export CORNERS = WC BC
@@ -61,6 +62,22 @@ export ADDITIONAL_LEFS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lef/$(mac
 export ADDITIONAL_LIBS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
+
+# A shell's black boxes get a LEF macro and a Liberty cell per corner, written
+# after synthesis by syn/blackbox_abstract.py, which also drops the parameter
+# lists of their instances in the netlist because OpenSTA cannot read them. The
+# flow builds its database from the netlist only once the LEF exists.
+ifneq ($(SYNTH_BLACKBOXES),)
+BNC_ABSTRACT_DIR = $(WORK_HOME)/objects/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT)/abstract
+BNC_SHELL_RESULTS = $(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT)
+export ADDITIONAL_LEFS += $(BNC_ABSTRACT_DIR)/blackboxes.lef
+export WC_LIB_FILES += $(BNC_ABSTRACT_DIR)/blackboxes_wc.lib
+export BC_LIB_FILES += $(BNC_ABSTRACT_DIR)/blackboxes_bc.lib
+
+$(BNC_ABSTRACT_DIR)/blackboxes.lef: $(BNC_SHELL_RESULTS)/1_2_yosys.v
+	python3 $(BNC_ROOT)/syn/blackbox_abstract.py $(SDC_FILE) $(BNC_SHELL_RESULTS) \
+	  $(WORK_HOME)/logs/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT) $(BNC_ABSTRACT_DIR) $(SYNTH_BLACKBOXES)
+endif
 
 # layout (make pnr)
 export CORE_UTILIZATION = 45
