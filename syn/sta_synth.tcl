@@ -6,20 +6,45 @@ load_design 1_synth.odb 1_synth.sdc
 # placement its net to every register is unbuffered, so it is left out here.
 set_false_path -from [get_ports i_rst_n]
 
+proc path_start { path_end } {
+  # the path starts at the clock port, so name the first pin after it, and
+  # the output pin rather than the clock pin of a black box
+  set pins [lreverse [[$path_end path] pins]]
+  set index 0
+  while {[get_full_name [lindex $pins $index]] eq "i_clk"} {
+    incr index
+  }
+  if {[string match */i_clk [get_full_name [lindex $pins $index]]] && $index + 1 < [llength $pins]} {
+    incr index
+  }
+  return [get_full_name [lindex $pins $index]]
+}
+
 proc report_paths { stage count } {
   set paths [find_timing_paths -path_delay max -scenes WC -group_path_count $count \
     -endpoint_path_count 1 -sort_by_slack]
   foreach path_end $paths {
-    # the path starts at the clock port, so name the first pin after it
-    set start ""
-    foreach pin [lreverse [[$path_end path] pins]] {
-      set start [get_full_name $pin]
-      if {$start ne "i_clk"} {
-        break
-      }
-    }
     set end [get_full_name [$path_end pin]]
-    puts "bnc_path $stage [sta::format_time [$path_end slack] 1] $start $end"
+    puts "bnc_path $stage [sta::format_time [$path_end slack] 1] [path_start $path_end] $end"
+  }
+}
+
+# the black boxes of a shell, as cells written by syn/blackbox_abstract.py
+set boxes [get_cells -quiet -filter "ref_name =~ *_abstract*" *]
+puts "bnc_abstracts [llength $boxes]"
+
+proc report_box_paths { stage count } {
+  global boxes
+  if {[llength $boxes] == 0} {
+    return
+  }
+  foreach {direction option} {from -from to -to} {
+    set paths [find_timing_paths -path_delay max -scenes WC $option $boxes -group_path_count $count \
+      -endpoint_path_count 1 -sort_by_slack]
+    foreach path_end $paths {
+      set end [get_full_name [$path_end pin]]
+      puts "bnc_box_path $stage $direction [sta::format_time [$path_end slack] 1] [path_start $path_end] $end"
+    }
   }
 }
 
@@ -29,6 +54,7 @@ proc report_stage { stage } {
   puts [format "bnc_setup_violations %s %d" $stage [sta::endpoint_violation_count max]]
   puts [format "bnc_hold_slack %s %.1f" $stage [sta::worst_slack -scene BC -min]]
   report_paths $stage 40
+  report_box_paths $stage 10
 }
 
 report_stage netlist
