@@ -3,8 +3,9 @@
 
 Reads the flow's statistics, memory list and the timing log of every unit and
 prints the tables of doc/synthesis.rst. Exits non-zero when a unit's cell
-count, area, macro list or slack is missing or cannot be parsed, or when a RAM
-wrapper holds an array in flip-flops that the macro build places in macros.
+count, area, macro list or slack is missing or cannot be parsed, when a RAM
+wrapper holds an array in flip-flops that the macro build places in macros, or
+when a shell was not timed with exactly the black-box abstracts listed for it.
 """
 
 import json
@@ -82,6 +83,37 @@ def parse_timing(text, unit):
         except ValueError as error:
             raise Missing(f"{unit}: {stage} slack cannot be parsed ({error})")
     return result
+
+
+def parse_abstracts(listing, text, unit):
+    """Black-box abstracts of a shell, and the paths into and out of them after buffering.
+
+    syn/blackbox_abstract.py lists one cell per line with its instances, and the
+    timing log counts the abstract instances that it linked.
+    """
+    cells = []
+    if listing.is_file():
+        for line in read(listing).splitlines():
+            fields = re.match(r"(\S+) (\S+) pins=(\d+) instances=(\S+)", line)
+            if not fields:
+                raise Missing(f"{unit}: unparsed line in {listing}: {line}")
+            cells.append((fields[1], fields[2], fields[4].split(",")))
+    counted = re.findall(r"^bnc_abstracts (\d+)$", text, re.M)
+    expected = sum(len(names) for _, _, names in cells)
+    if cells and not counted:
+        raise Missing(f"{unit}: the timing log does not count the black-box abstracts")
+    if counted and int(counted[0]) != expected:
+        raise Missing(f"{unit}: {counted[0]} black-box abstracts timed, {expected} listed in {listing}")
+    paths = []
+    for direction, slack, start, end in re.findall(
+            r"^bnc_box_path buffered (from|to) (\S+) (\S+) (\S+)", text, re.M):
+        try:
+            paths.append((float(slack), direction, start, end))
+        except ValueError as error:
+            raise Missing(f"{unit}: black-box path cannot be parsed ({error})")
+    if cells and not {"from", "to"} <= {direction for _, direction, _, _ in paths}:
+        raise Missing(f"{unit}: no paths into and out of the black boxes in the timing log")
+    return cells, sorted(paths)
 
 
 def flop_arrays(memory_json, unit):
@@ -166,7 +198,10 @@ def main():
         try:
             cells, area, macros, macro_area = parse_stat(
                 read(work / "reports" / base / "synth_stat.txt"), design)
-            timing = parse_timing(read(work / "logs" / base / "sta_synth.log"), unit)
+            timing_log = read(work / "logs" / base / "sta_synth.log")
+            timing = parse_timing(timing_log, unit)
+            abstracts, box_paths = parse_abstracts(
+                work / "objects" / base / "abstract" / "blackboxes.txt", timing_log, unit)
             arrays, misplaced = flop_arrays(work / "results" / base / "mem.json", unit)
             netlist = work / "results" / base / "1_2_yosys.v"
             read(netlist)
@@ -181,6 +216,11 @@ def main():
             failures.append(f"{unit}: RAM wrapper array {path} holds {size}x{width} in flip-flops")
         for (wrapper, name), (names, count) in sorted(instances.items()):
             print(f"instance {unit} {wrapper} x{len(names)} {name} {count // len(names)} each")
+        for cell, module, names in abstracts:
+            print(f"abstract {unit} {cell} for {module} ({', '.join(names)})")
+        for direction in ("from", "to"):
+            for slack, _, start, end in [path for path in box_paths if path[1] == direction][:3]:
+                print(f"black box {unit} {direction} {slack:9.1f} {start} -> {end}")
         gigabytes, wall = peak_memory(work / f"{unit}.time")
         rows.append((unit, copies, cells, area, macro_area, macros, timing, gigabytes, wall))
         totals["cells"] += copies * cells
