@@ -6,9 +6,9 @@ The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow
 Flow
 ----
 
-``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when an array of a RAM wrapper, recognized by its source file, is held in flip-flops above 4,096 bits or outside the wrapper's flip-flop branch (which catches a build without the macro define).
+``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when an array of a RAM wrapper, recognized by its source file, is held in flip-flops above 4,096 bits or outside the wrapper's flip-flop branch (which catches a build without the macro define), and when a shell was not timed with its black-box abstracts (see Channel estimator).
 
-A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator (see Channel estimator), and the report reads each one's figures under its full name.
+A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator and a shell of its interval-noise module (see Channel estimator), and the report reads each one's figures under its full name.
 
 ==================================== ========================================================================
 Setting                              Value
@@ -188,7 +188,34 @@ Channel estimator
 
 A run of the whole ``bnc_chest`` has not finished on this machine (see Not finished), so the estimator is synthesized in parts, each from the same ``syn/config.mk`` and ``syn/asap7.sdc``, and the parts are added up. Each of the two lanes (``bnc_chest_lane``, with ``LANE`` 0 and 1) holds a bridge (``bnc_chest_bridge``), the layer transforms (``bnc_chest_layers``), the inverse FFT, the tap window (``bnc_chest_taps``), the deficit table and the lane's own sequencing. The bridge and the layer transforms have no parameters, and the lane instantiates them without overrides, so their runs build exactly the lane's instances. The rest is synthesized as shells (see Flow): ``bnc_chest_lane.shell0`` and ``bnc_chest_lane.shell1`` are the two lanes with the bridge and the layer transforms as black boxes, and ``bnc_chest.shell`` is the estimator with its lanes as black boxes, which leaves the input stage with the Zadoff-Chu generator, the interval table, the noise sum and the despread and end-value stores.
 
-A shell cannot be timed in the flow. OpenSTA's Verilog reader rejects the parameter list that Yosys writes on a black-box instance, and the flow's database needs a LEF master for every instance, which a black box does not have. ``make synth`` therefore reports a shell as failed after its synthesis, and the table gives its cells and area from the flow's statistics, without the black boxes. Paths into and out of a black box are not timed in any run.
+A shell is timed with an abstract in place of each black box. The flow cannot time the netlist as Yosys writes it, because OpenSTA's Verilog reader rejects the parameter list on a black-box instance and the flow's database needs a LEF master for every instance. For a variant with ``SYNTH_BLACKBOXES``, ``syn/config.mk`` therefore adds a step between the netlist and the database. ``syn/blackbox_abstract.py`` reads the black-box instances from the flow's coarse netlist (``mem.json``), with their parameters and the direction and width of every port, and gives each module and parameter set a cell of its own (``bnc_chest_lane_abstract0`` and ``bnc_chest_lane_abstract1`` for the two lanes). It renames the instances in ``1_2_yosys.v`` to these cells and drops their parameter lists, which changes no logic, and writes a LEF macro and a Liberty cell for each into the run folder (``objects/asap7/bancroft/<variant>/abstract``). The abstracts are generated at run time and are not part of the repository. ``syn/config.mk`` adds the LEF file to ``ADDITIONAL_LEFS`` and the Liberty files to the libraries of the two corners. Synthesis reads neither, so the synthesized netlist is exactly that of a run without them.
+
+The Liberty cell models a black box as a unit of its own behind the port budget of ``syn/asap7.sdc`` (see Constraints), whose four delays the script reads from that file:
+
+==================== =================================================== ============= =============
+Abstract pin         Model                                               WC            BC
+==================== =================================================== ============= =============
+Black-box input      D pin of a register clocked by ``i_clk``, 0.5 fF    setup 100 ps, setup 100 ps,
+                                                                         hold 0 ps     hold 0 ps
+Black-box output     Q pin of a register, delay from ``i_clk``           100 ps        20 ps
+``i_clk``            clock pin, 0.5 fF
+==================== =================================================== ============= =============
+
+The setup time is the maximum output delay and the hold time the negated minimum output delay. The clock-to-output delay is the maximum input delay in the slow-corner file and the minimum input delay in the fast-corner file. A path from the shell into a black box must therefore arrive 100 ps before the clock edge, and a path out of it starts 100 ps after the edge, as at the ports of a unit. The other half of each such path lies inside the black box and is timed in the black box's own run against the same budget. An abstract output drives its load with a fixed delay and zero transition, as an input port does without a driving cell, so a black-box output with many loads is buffered and timed as an input port of a unit would be. The LEF macro carries the pins and nothing that timing before placement reads.
+
+Slang declares a black box once, with the port widths of its first instance, and Yosys resizes the ports of any instance with other widths to match. That would change the netlist, so the script fails when a synthesis log reports a resized port on a black-box instance. None of the estimator's shells has one, as both lanes have the same ports. The script also fails when a listed black box has no instance, a port has no direction, or the SDC lacks one of its delays. ``syn/synth_report.py`` fails when a shell's timing log does not count exactly the abstract instances listed for it, or lists no path into or out of them, and it prints the three worst paths each way.
+
+The step was first run on the per-interval noise path (``make synth`` with ``SYNTH_UNITS`` set to the three runs below, from this revision's sources), as ``bnc_chest_interval_noise.shell`` with its divider (``bnc_chest_noise``) as a black box, next to runs of the whole module and of the divider as units:
+
+================================== ====== =========== ====== =================== ==================== =============
+Run                                Cells  Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps)
+================================== ====== =========== ====== =================== ==================== =============
+``bnc_chest_interval_noise``       12,985 2,180       2      +1824               +1709                +12
+``bnc_chest_interval_noise.shell`` 11,749 2,004       2      +1807               +1706                +12
+``bnc_chest_noise``                1,229  177         0      +1985               +1910                +36
+================================== ====== =========== ====== =================== ==================== =============
+
+The shell and the divider add up to 12,978 cells against 12,985 for the whole module, and the shell's worst slack is within 4 ps of the module's. The module's worst path is the 80-bit interval sum (``stage_first_r`` to ``total_r``) and the divider's is its remainder step (``divisor_r`` to ``remainder_r``). In the shell the paths into and out of the divider have +2169 ps and +2232 ps after buffering.
 
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 Part                      Instances Cells     Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
