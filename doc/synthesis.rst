@@ -222,22 +222,44 @@ Part                      Instances Cells     Area (um^2) Macros Slack, netlist 
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 ``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
 ``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        changed
-``bnc_chest_lane.shell0`` 1         127,421   19,851      4      not timed           not timed            not timed     1:30:20        changed
+``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           1:00:54        current
 ``bnc_chest_lane.shell1`` 1         125,259   19,573      4      not timed           not timed            not timed     46:05          changed
-``bnc_chest.shell``       1         56,418    40,230      120    not timed           not timed            not timed     54:10          changed
-Estimator                           1,178,152 218,568     184
+``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           1:31:40        current
+Estimator                           1,194,390 221,029     186
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
-The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 120 macros are the despread and end-value stores (``fakeregfile_128x64``).
+The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
 
-The sum is 1,178,152 cells and 218,568 um^2, with 184 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and the timing of the paths through them. The estimator's logic (393 multipliers for two lanes) has not been reduced.
+The shell rows marked ``current`` were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
+
+============================ ===================================================================== ==============
+Shell                        Worst path after buffering                                            Slack (ps)
+============================ ===================================================================== ==============
+``bnc_chest_lane.shell0``    frame select of the sequencing (``seq_frame_r``, named                +260
+                             ``o_busy_frame`` in the netlist) through the frame's configuration
+                             to the prepared interval (``prepared_r``: tap-window width, noise
+                             bounds and bin phase)
+``bnc_chest_lane.shell0``    into a black box: ``stream_set_r`` to the bridge's ``i_bridge``       +1133
+``bnc_chest_lane.shell0``    out of a black box: the bridge's ``o_fill`` to the first stage of     +1267
+                             the inverse FFT
+``bnc_chest.shell``          despread of the input stage (``re_r`` to ``re_first_r``)              +826
+``bnc_chest.shell``          into a black box: ``arrived_r`` to lane 0's ``i_arrived``             +2371
+``bnc_chest.shell``          out of a black box: lane 0's ``o_noise_energy`` to the noise sum      +878
+                             (``energy_r``)
+============================ ===================================================================== ==============
+
+Every timed shell meets the +200 ps target after buffering. The lane's worst endpoints have +574 ps on the unbuffered netlist, so about 300 ps of the path is the buffer tree of the frame select. The estimator shell's netlist slack comes from the interval table's offset register, which reaches the write masks of the end-value store macros before the nets with many loads are buffered. Its hold slack of -30 ps is lane 0's despread read address, 20 ps after the edge at the fast corner, into the read address of a despread macro (50 ps hold time), which is the same port-to-macro case as in the other units (see Margin).
+
+The budget holds only where a black box's outputs come from registers and its inputs reach registers without much logic. The lane breaks that rule at its despread and end-value read ports: the read address is selected and added in the cycle of the stream start (``o_despread_addr`` has +1015 ps inside lane 0's shell, where a registered output has about +2400 ps). For lane 0 the two halves of every path across the lane's ports were therefore added up, once, from the slack at each port after buffering in ``bnc_chest_lane.shell0`` and at the matching abstract pin in ``bnc_chest.shell``. Since each half was given the other's 100 ps budget, the whole path has the sum of the two slacks less 2,404 ps. The worst sums are +856 ps (the noise energy, registered in the lane) and +877 ps (the despread address), so no path across lane 0's ports falls below +200 ps. This was read by hand with one timing query per pin (88 bits of ``i_frames`` that the lane does not use have no path) and is not part of ``make synth``. Lane 1's ports and the ports of the bridge and the layer transforms were not added up in this way, so a path across them is known only to meet the budget on each side.
+
+The sum is 1,194,390 cells and 221,029 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
 Not finished
 ~~~~~~~~~~~~
 
 The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
 
-The scheduler was not run again after its admission rules changed. The units marked ``changed`` above were run before the per-interval noise variance (estimator, channel ring and the Gram's noise input), the data-slot guard (ingress, detector, demapper and rate recovery) and the FFT's qualified block start entered their sources, and the estimator's interval-noise module (``bnc_chest_interval_noise``) and the frame table's catch-up charge have not been through synthesis. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
+The scheduler was not run again after its admission rules changed. The units marked ``changed`` above were run before the per-interval noise variance (estimator, channel ring and the Gram's noise input), the data-slot guard (ingress, detector, demapper and rate recovery) and the FFT's qualified block start entered their sources, and the frame table's catch-up charge has not been through synthesis. The estimator's interval-noise module has been synthesized as a unit and as part of the estimator shell (see Channel estimator). The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
