@@ -203,7 +203,7 @@ Black-box output     Q pin of a register, delay from ``i_clk``           100 ps 
 
 The setup time is the maximum output delay and the hold time the negated minimum output delay. The clock-to-output delay is the maximum input delay in the slow-corner file and the minimum input delay in the fast-corner file. A path from the shell into a black box must therefore arrive 100 ps before the clock edge, and a path out of it starts 100 ps after the edge, as at the ports of a unit. The other half of each such path lies inside the black box and is timed in the black box's own run against the same budget. An abstract output drives its load with a fixed delay and zero transition, as an input port does without a driving cell, so a black-box output with many loads is buffered and timed as an input port of a unit would be. The LEF macro carries the pins and nothing that timing before placement reads.
 
-Slang declares a black box once, with the port widths of its first instance, and Yosys resizes the ports of any instance with other widths to match. That would change the netlist, so the script fails when a synthesis log reports a resized port on a black-box instance. None of the estimator's shells has one, as both lanes have the same ports. The script also fails when a listed black box has no instance, a port has no direction, or the SDC lacks one of its delays. ``syn/synth_report.py`` fails when a shell's timing log does not count exactly the abstract instances listed for it, or lists no path into or out of them, and it prints the three worst paths each way.
+Slang declares a black box once, with the port widths of its first instance, and Yosys resizes the ports of any instance with other widths to match. That would change the netlist, so the script fails when a synthesis log reports a resized port on a black-box instance. None of the estimator's shells has one, as both lanes have the same ports. The script also fails when a listed black box has no instance, a port has no direction, or the SDC lacks one of its delays. A resize line added to a copy of a log, a black box with no instance and an SDC without its maximum output delay each made it fail, and a second run on a renamed netlist left the netlist unchanged. ``syn/synth_report.py`` fails when a shell's timing log does not count exactly the abstract instances listed for it, or lists no path into or out of them, and it prints the three worst paths each way. On a copy of the interval-noise run folder below, the report failed on each of these cuts: a hold figure, a slack made unreadable, the abstract count or a wrong count, the paths into the black box, the abstract listing, a whole timing log, and a netlist slack of a unit without black boxes.
 
 The step was first run on the per-interval noise path (``make synth`` with ``SYNTH_UNITS`` set to the three runs below, from this revision's sources), as ``bnc_chest_interval_noise.shell`` with its divider (``bnc_chest_noise``) as a black box, next to runs of the whole module and of the divider as units:
 
