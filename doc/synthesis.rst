@@ -250,7 +250,9 @@ Shell                        Worst path after buffering                         
 
 Every timed shell meets the +200 ps target after buffering. The lane's worst endpoints have +574 ps on the unbuffered netlist, so about 300 ps of the path is the buffering of nets with many loads. The estimator shell's netlist slack comes from the interval table's offset register, which reaches the write masks of the end-value store macros before the nets with many loads are buffered. Its hold slack of -30 ps is lane 0's despread read address, 20 ps after the edge at the fast corner, into the read address of a despread macro (50 ps hold time), which is the same port-to-macro case as in the other units (see Margin).
 
-The budget holds only where a black box's outputs come from registers and its inputs reach registers without much logic. The lane breaks that rule at its despread read port: the read, select and address are chosen, and the address added, in the cycle of the stream start (``o_despread_addr`` has +1015 ps inside lane 0's shell, where a registered output has about +2400 ps). For lane 0 the two halves of every path across the lane's ports were therefore added up, once, from the slack at each port after buffering in ``bnc_chest_lane.shell0`` and at the matching abstract pin in ``bnc_chest.shell``. Since each half was given the other's 100 ps budget, the whole path has the sum of the two slacks less 2,404 ps. The worst sums are +856 ps (the noise energy, registered in the lane) and +877 ps (the despread address), so no path across lane 0's ports falls below +200 ps. This was read by hand with one timing query per pin (88 bits of ``i_frames`` that the lane does not use have no path) and is not part of ``make synth``. Lane 1's ports and the ports of the bridge and the layer transforms were not added up in this way, so a path across them is known only to meet the budget on each side.
+The budget holds only where a black box's outputs come from registers and its inputs reach registers without much logic. The lane breaks that rule at its despread read port: the read, select and address are chosen, and the address added, in the cycle of the stream start (``o_despread_addr`` has +1015 ps inside lane 0's shell, where a registered output has about +2400 ps). For lane 0 the two halves of every path across the lane's ports were therefore added up, once, from the slack at each port after buffering in ``bnc_chest_lane.shell0`` and at the matching abstract pin in ``bnc_chest.shell``. Since each half was given the other's 100 ps budget, the whole path has the sum of the two slacks less 2,404 ps. The worst sums are +856 ps (the noise energy, registered in the lane) and +877 ps (the despread address), so no path across lane 0's ports falls below +200 ps. This was read by hand with one timing query per pin (88 bits of ``i_frames`` that the lane does not use have no path) and is not part of ``make synth``.
+
+Lane 0's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in ``bnc_chest_lane.shell0``. One path misses the +200 ps target at +140 ps. It starts at the lane's stream start, which is decided in the cycle from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), selects the bridge's set (``i_set``, +1271 ps in the lane shell), picks the set's reciprocal (``recip_r``) and adds it to the bridge's ``t_r`` (+1273 ps in the bridge's run). The next worst are the end-value read data into the bridge (+350 ps) and the bridge's class (+454 ps). Lane 1's ports and the ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side.
 
 The sum is 1,194,390 cells and 221,029 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
