@@ -223,14 +223,14 @@ Part                      Instances Cells     Area (um^2) Macros Slack, netlist 
 ``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
 ``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        changed
 ``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           1:00:54        current
-``bnc_chest_lane.shell1`` 1         125,259   19,573      4      not timed           not timed            not timed     46:05          changed
+``bnc_chest_lane.shell1`` 1         126,332   19,707      4      +567                +335                 +12           1:29:01        current
 ``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           1:31:40        current
-Estimator                           1,194,390 221,029     186
+Estimator                           1,195,463 221,163     186
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
 The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
 
-The shell rows marked ``current`` were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
+The shell rows were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
 
 ============================ ===================================================================== ==============
 Shell                        Worst path after buffering                                            Slack (ps)
@@ -242,19 +242,23 @@ Shell                        Worst path after buffering                         
 ``bnc_chest_lane.shell0``    into a black box: ``stream_set_r`` to the bridge's ``i_bridge``       +1133
 ``bnc_chest_lane.shell0``    out of a black box: the bridge's ``o_fill`` to the first stage of     +1267
                              the inverse FFT
+``bnc_chest_lane.shell1``    frame select of the sequencing to ``prepared_r``, as in lane 0        +335
+``bnc_chest_lane.shell1``    into a black box: ``stream_set_r`` to the bridge's ``i_bridge``       +1102
+``bnc_chest_lane.shell1``    out of a black box: the bridge's ``o_fill`` to the first stage of     +1214
+                             the inverse FFT
 ``bnc_chest.shell``          despread of the input stage (``re_r`` to ``re_first_r``)              +826
 ``bnc_chest.shell``          into a black box: ``arrived_r`` to lane 0's ``i_arrived``             +2371
 ``bnc_chest.shell``          out of a black box: lane 0's ``o_noise_energy`` to the noise sum      +878
                              (``energy_r``)
 ============================ ===================================================================== ==============
 
-Every timed shell meets the +200 ps target after buffering. The lane's worst endpoints have +574 ps on the unbuffered netlist, so about 300 ps of the path is the buffering of nets with many loads. The estimator shell's netlist slack comes from the interval table's offset register, which reaches the write masks of the end-value store macros before the nets with many loads are buffered. Its hold slack of -30 ps is lane 0's despread read address, 20 ps after the edge at the fast corner, into the read address of a despread macro (50 ps hold time), which is the same port-to-macro case as in the other units (see Margin).
+Every shell meets the +200 ps target after buffering. Lane 0's worst endpoints have +574 ps on the unbuffered netlist, so about 300 ps of the path is the buffering of nets with many loads. The estimator shell's netlist slack comes from the interval table's offset register, which reaches the write masks of the end-value store macros before the nets with many loads are buffered. Its hold slack of -30 ps is lane 0's despread read address, 20 ps after the edge at the fast corner, into the read address of a despread macro (50 ps hold time), which is the same port-to-macro case as in the other units (see Margin).
 
 The budget holds only where a black box's outputs come from registers and its inputs reach registers without much logic. The lane breaks that rule at its despread read port: the read, select and address are chosen, and the address added, in the cycle of the stream start (``o_despread_addr`` has +1015 ps inside lane 0's shell, where a registered output has about +2400 ps). For lane 0 the two halves of every path across the lane's ports were therefore added up, once, from the slack at each port after buffering in ``bnc_chest_lane.shell0`` and at the matching abstract pin in ``bnc_chest.shell``. Since each half was given the other's 100 ps budget, the whole path has the sum of the two slacks less 2,404 ps. The worst sums are +856 ps (the noise energy, registered in the lane) and +877 ps (the despread address), so no path across lane 0's ports falls below +200 ps. This was read by hand with one timing query per pin (88 bits of ``i_frames`` that the lane does not use have no path) and is not part of ``make synth``.
 
-Lane 0's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in ``bnc_chest_lane.shell0``. One path misses the +200 ps target at +140 ps. It starts at the lane's stream start, which is decided in the cycle from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), selects the bridge's set (``i_set``, +1271 ps in the lane shell), picks the set's reciprocal (``recip_r``) and adds it to the bridge's ``t_r`` (+1273 ps in the bridge's run). The next worst are the end-value read data into the bridge (+350 ps) and the bridge's class (+454 ps). Lane 1's ports and the ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side.
+Lane 0's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in ``bnc_chest_lane.shell0``. One path misses the +200 ps target at +140 ps. It starts at the lane's stream start, which is decided in the cycle from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), selects the bridge's set (``i_set``, +1271 ps in the lane shell), picks the set's reciprocal (``recip_r``) and adds it to the bridge's ``t_r`` (+1273 ps in the bridge's run). The next worst are the end-value read data into the bridge (+350 ps) and the bridge's class (+454 ps). In lane 1 the path to the bridge's ``i_set`` has +1275 ps in the lane shell's timing log, so the same path across lane 1's bridge has +144 ps. The other ports of lane 1 and the ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side.
 
-The sum is 1,194,390 cells and 221,029 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
+The sum is 1,195,463 cells and 221,163 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
 Not finished
 ~~~~~~~~~~~~
