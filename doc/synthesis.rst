@@ -6,9 +6,9 @@ The design is synthesized for ASAP7 with the synthesis step of the OpenROAD flow
 Flow
 ----
 
-``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when an array of a RAM wrapper, recognized by its source file, is held in flip-flops above 4,096 bits or outside the wrapper's flip-flop branch (which catches a build without the macro define).
+``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when an array of a RAM wrapper, recognized by its source file, is held in flip-flops above 4,096 bits or outside the wrapper's flip-flop branch (which catches a build without the macro define), and when a shell was not timed with its black-box abstracts (see Channel estimator).
 
-A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator (see Channel estimator), and the report reads each one's figures under its full name.
+A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator and a shell of its interval-noise module (see Channel estimator), and the report reads each one's figures under its full name.
 
 ==================================== ========================================================================
 Setting                              Value
@@ -188,29 +188,84 @@ Channel estimator
 
 A run of the whole ``bnc_chest`` has not finished on this machine (see Not finished), so the estimator is synthesized in parts, each from the same ``syn/config.mk`` and ``syn/asap7.sdc``, and the parts are added up. Each of the two lanes (``bnc_chest_lane``, with ``LANE`` 0 and 1) holds a bridge (``bnc_chest_bridge``), the layer transforms (``bnc_chest_layers``), the inverse FFT, the tap window (``bnc_chest_taps``), the deficit table and the lane's own sequencing. The bridge and the layer transforms have no parameters, and the lane instantiates them without overrides, so their runs build exactly the lane's instances. The rest is synthesized as shells (see Flow): ``bnc_chest_lane.shell0`` and ``bnc_chest_lane.shell1`` are the two lanes with the bridge and the layer transforms as black boxes, and ``bnc_chest.shell`` is the estimator with its lanes as black boxes, which leaves the input stage with the Zadoff-Chu generator, the interval table, the noise sum and the despread and end-value stores.
 
-A shell cannot be timed in the flow. OpenSTA's Verilog reader rejects the parameter list that Yosys writes on a black-box instance, and the flow's database needs a LEF master for every instance, which a black box does not have. ``make synth`` therefore reports a shell as failed after its synthesis, and the table gives its cells and area from the flow's statistics, without the black boxes. Paths into and out of a black box are not timed in any run.
+A shell is timed with an abstract in place of each black box. The flow cannot time the netlist as Yosys writes it, because OpenSTA's Verilog reader rejects the parameter list on a black-box instance and the flow's database needs a LEF master for every instance. For a variant with ``SYNTH_BLACKBOXES``, ``syn/config.mk`` therefore adds a step between the netlist and the database. ``syn/blackbox_abstract.py`` reads the black-box instances from the flow's coarse netlist (``mem.json``), with their parameters and the direction and width of every port, and gives each module and parameter set a cell of its own (``bnc_chest_lane_abstract0`` and ``bnc_chest_lane_abstract1`` for the two lanes). It renames the instances in ``1_2_yosys.v`` to these cells and drops their parameter lists, which changes no logic, and writes a LEF macro and a Liberty cell for each into the run folder (``objects/asap7/bancroft/<variant>/abstract``). The abstracts are generated at run time and are not part of the repository. ``syn/config.mk`` adds the LEF file to ``ADDITIONAL_LEFS`` and the Liberty files to the libraries of the two corners. Synthesis reads neither, so the synthesized netlist is exactly that of a run without them.
+
+The Liberty cell models a black box as a unit of its own behind the port budget of ``syn/asap7.sdc`` (see Constraints), whose four delays the script reads from that file:
+
+==================== =================================================== ============= =============
+Abstract pin         Model                                               WC            BC
+==================== =================================================== ============= =============
+Black-box input      D pin of a register clocked by ``i_clk``, 0.5 fF    setup 100 ps, setup 100 ps,
+                                                                         hold 0 ps     hold 0 ps
+Black-box output     Q pin of a register, delay from ``i_clk``           100 ps        20 ps
+``i_clk``            clock pin, 0.5 fF
+==================== =================================================== ============= =============
+
+The setup time is the maximum output delay and the hold time the negated minimum output delay. The clock-to-output delay is the maximum input delay in the slow-corner file and the minimum input delay in the fast-corner file. A path from the shell into a black box must therefore arrive 100 ps before the clock edge, and a path out of it starts 100 ps after the edge, as at the ports of a unit. The other half of each such path lies inside the black box and is timed in the black box's own run against the same budget. An abstract output drives its load with a fixed delay and zero transition, as an input port does without a driving cell, so a black-box output with many loads is buffered and timed as an input port of a unit would be. The LEF macro carries the pins and nothing that timing before placement reads.
+
+Slang declares a black box once, with the port widths of its first instance, and Yosys resizes the ports of any instance with other widths to match. That would change the netlist, so the script fails when a synthesis log reports a resized port on a black-box instance. None of the estimator's shells has one, as both lanes have the same ports. The script also fails when a listed black box has no instance, a port has no direction, or the SDC lacks one of its delays. A resize line added to a copy of a log, a black box with no instance and an SDC without its maximum output delay each made it fail, and a second run on a renamed netlist left the netlist unchanged. ``syn/synth_report.py`` fails when a shell's timing log does not count exactly the abstract instances listed for it, or lists no path into or out of them, and it prints the three worst paths each way. On a copy of the interval-noise run folder below, the report failed on each of these cuts: a hold figure, a slack made unreadable, the abstract count or a wrong count, the paths into the black box, the abstract listing, a whole timing log, and a netlist slack of a unit without black boxes.
+
+The step was first run on the per-interval noise path (``make synth`` with ``SYNTH_UNITS`` set to the three runs below, from this revision's sources), as ``bnc_chest_interval_noise.shell`` with its divider (``bnc_chest_noise``) as a black box, next to runs of the whole module and of the divider as units:
+
+================================== ====== =========== ====== =================== ==================== =============
+Run                                Cells  Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps)
+================================== ====== =========== ====== =================== ==================== =============
+``bnc_chest_interval_noise``       12,985 2,180       2      +1824               +1709                +12
+``bnc_chest_interval_noise.shell`` 11,749 2,004       2      +1807               +1706                +12
+``bnc_chest_noise``                1,229  177         0      +1985               +1910                +36
+================================== ====== =========== ====== =================== ==================== =============
+
+The shell and the divider add up to 12,978 cells against 12,985 for the whole module, and the shell's worst slack is within 4 ps of the module's. The module's worst path is the 80-bit interval sum (``stage_first_r`` to ``total_r``) and the divider's is its remainder step (``divisor_r`` to ``remainder_r``). In the shell the paths into and out of the divider have +2169 ps and +2232 ps after buffering.
 
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 Part                      Instances Cells     Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 ``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
 ``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        changed
-``bnc_chest_lane.shell0`` 1         127,421   19,851      4      not timed           not timed            not timed     1:30:20        changed
-``bnc_chest_lane.shell1`` 1         125,259   19,573      4      not timed           not timed            not timed     46:05          changed
-``bnc_chest.shell``       1         56,418    40,230      120    not timed           not timed            not timed     54:10          changed
-Estimator                           1,178,152 218,568     184
+``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           1:00:54        current
+``bnc_chest_lane.shell1`` 1         126,332   19,707      4      +567                +335                 +12           1:29:01        current
+``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           1:31:40        current
+Estimator                           1,195,463 221,163     186
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
-The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 120 macros are the despread and end-value stores (``fakeregfile_128x64``).
+The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
 
-The sum is 1,178,152 cells and 218,568 um^2, with 184 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and the timing of the paths through them. The estimator's logic (393 multipliers for two lanes) has not been reduced.
+The shell rows were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
+
+============================ ===================================================================== ==============
+Shell                        Worst path after buffering                                            Slack (ps)
+============================ ===================================================================== ==============
+``bnc_chest_lane.shell0``    frame select of the sequencing (``seq_frame_r``, named                +260
+                             ``o_busy_frame`` in the netlist) through the frame's configuration
+                             to the prepared interval (``prepared_r``: tap-window width, noise
+                             bounds and bin phase)
+``bnc_chest_lane.shell0``    into a black box: ``stream_set_r`` to the bridge's ``i_bridge``       +1133
+``bnc_chest_lane.shell0``    out of a black box: the bridge's ``o_fill`` to the first stage of     +1267
+                             the inverse FFT
+``bnc_chest_lane.shell1``    frame select of the sequencing to ``prepared_r``, as in lane 0        +335
+``bnc_chest_lane.shell1``    into a black box: ``stream_set_r`` to the bridge's ``i_bridge``       +1102
+``bnc_chest_lane.shell1``    out of a black box: the bridge's ``o_fill`` to the first stage of     +1214
+                             the inverse FFT
+``bnc_chest.shell``          despread of the input stage (``re_r`` to ``re_first_r``)              +826
+``bnc_chest.shell``          into a black box: ``arrived_r`` to lane 0's ``i_arrived``             +2371
+``bnc_chest.shell``          out of a black box: lane 0's ``o_noise_energy`` to the noise sum      +878
+                             (``energy_r``)
+============================ ===================================================================== ==============
+
+Every shell meets the +200 ps target after buffering. Lane 0's worst endpoints have +574 ps on the unbuffered netlist, so about 300 ps of the path is the buffering of nets with many loads. The estimator shell's netlist slack comes from the interval table's offset register, which reaches the write masks of the end-value store macros before the nets with many loads are buffered. Its hold slack of -30 ps is lane 0's despread read address, 20 ps after the edge at the fast corner, into the read address of a despread macro (50 ps hold time), which is the same port-to-macro case as in the other units (see Margin).
+
+The budget holds only where a black box's outputs come from registers and its inputs reach registers without much logic. The lane breaks that rule at its despread read port: the read, select and address are chosen, and the address added, in the cycle of the stream start (``o_despread_addr`` has +1015 ps inside lane 0's shell, where a registered output has about +2400 ps). For lane 0 the two halves of every path across the lane's ports were therefore added up, once, from the slack at each port after buffering in ``bnc_chest_lane.shell0`` and at the matching abstract pin in ``bnc_chest.shell``. Since each half was given the other's 100 ps budget, the whole path has the sum of the two slacks less 2,404 ps. The worst sums are +856 ps (the noise energy, registered in the lane) and +877 ps (the despread address), so no path across lane 0's ports falls below +200 ps. This was read by hand with one timing query per pin (88 bits of ``i_frames`` that the lane does not use have no path) and is not part of ``make synth``.
+
+Lane 0's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in ``bnc_chest_lane.shell0``. One path misses the +200 ps target at +140 ps. It starts at the lane's stream start, which is decided in the cycle from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), selects the bridge's set (``i_set``, +1271 ps in the lane shell), picks the set's reciprocal (``recip_r``) and adds it to the bridge's ``t_r`` (+1273 ps in the bridge's run). The next worst are the end-value read data into the bridge (+350 ps) and the bridge's class (+454 ps). In lane 1 the path to the bridge's ``i_set`` has +1275 ps in the lane shell's timing log, so the same path across lane 1's bridge has +144 ps. The other ports of lane 1 and the ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side.
+
+The sum is 1,195,463 cells and 221,163 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
 Not finished
 ~~~~~~~~~~~~
 
 The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
 
-The scheduler was not run again after its admission rules changed. The units marked ``changed`` above were run before the per-interval noise variance (estimator, channel ring and the Gram's noise input), the data-slot guard (ingress, detector, demapper and rate recovery) and the FFT's qualified block start entered their sources, and the estimator's interval-noise module (``bnc_chest_interval_noise``) and the frame table's catch-up charge have not been through synthesis. The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
+The scheduler was not run again after its admission rules changed. The units marked ``changed`` above were run before the per-interval noise variance (estimator, channel ring and the Gram's noise input), the data-slot guard (ingress, detector, demapper and rate recovery) and the FFT's qualified block start entered their sources, and the frame table's catch-up charge has not been through synthesis. The estimator's interval-noise module has been synthesized as a unit and as part of the estimator shell (see Channel estimator). The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
