@@ -11,8 +11,15 @@ set output_delay_min 0
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
+# The register outside a port hangs on the same clock tree as the unit's own
+# registers, so port delays count from the clock at one of the unit's register
+# clock pins. With an ideal clock that is the edge itself. After clock tree
+# synthesis it adds the insertion delay. Without it every input would need that
+# delay in hold buffers, and every output would lose it from its setup budget.
+set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -max $input_delay_max -clock clk $data_inputs
-set_input_delay -min $input_delay_min -clock clk $data_inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
+set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
