@@ -40,7 +40,7 @@ The flat run of rate recovery before the change had not finished after 117 minut
 Constraints
 -----------
 
-``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk``. Every other input has a maximum input delay of 100 ps and a minimum of 20 ps, and every output a maximum output delay of 100 ps and a minimum of 0 ps. The budget assumes that a register sits just outside every port, so a unit's outputs must come from registers. Synthesis and layout read the same file, and it holds no timing exception.
+``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk``. Every other input has a maximum input delay of 100 ps and a minimum of 20 ps, and every output a maximum output delay of 100 ps and a minimum of 0 ps. The budget assumes that a register sits just outside every port, so a unit's outputs must come from registers. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. Timing with ideal clocks, as in synthesis, is therefore unchanged, and the placed ``bnc_dma`` gave the same setup and hold slack at both corners with delays from the edge and from the pin. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file, and it holds no timing exception.
 
 The timing before placement (``syn/sta_synth.tcl``) adds one: the reset input is a false path there, because its net reaches every register of the unit unbuffered until the layout flow builds it as a tree. Layout times the reset like any other input, since a transfer may be offered in the first cycle after reset (interface specification, Clock and reset), so every register must leave reset in the same cycle.
 
@@ -227,31 +227,63 @@ Setting                              Value
 ``CORE_UTILIZATION``                 45 %
 ``PLACE_DENSITY``                    0.60
 ``TNS_END_PERCENT``                  100 (timing repair works on every failing endpoint)
+``MACRO_PLACE_HALO``                 2 um on each side
 Clock                                propagated after clock tree synthesis
+Port delays                          from the clock at the clock pin of one register of the unit
 Timing exceptions                    none, the reset is timed
 ==================================== ========================================================================
+
+Port delays and the clock tree
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After clock tree synthesis the registers of ``bnc_dma`` receive the clock 114 to 227 ps after its edge at ``i_clk`` (across both corners, with four buffer levels to 2,216 sinks). While the port delays counted from the edge at the port, every path from an input to a register had to make up that insertion delay in hold buffers, although in ``bnc_top`` the register that drives the input hangs on the same tree. The first layout of ``bnc_dma`` stopped there. After the tree was built 1,463 endpoints failed hold, and the repair stopped at the flow's buffer limit with 5,011 hold buffers inserted and -52 ps left.
+
+The SDC therefore gives the input and output delays with ``-reference_pin`` at the clock pin of one register of the unit, the first edge-triggered register that OpenSTA lists (see Constraints). Its clock arrival stands for that of the register outside the port, at both corners. The table compares the two forms on the placed database of the first run, with the clock tree built by the flow's ``clock_tree_synthesis`` command and placement parasitics, before any hold repair. The comparison was run by hand with one OpenROAD script that is not kept as a make target.
+
+==================================== ====================== ==========================
+``bnc_dma`` after clock tree         Delays from the edge   Delays from a register pin
+==================================== ====================== ==========================
+Setup slack, WC                      +1084.9 ps             +1295.8 ps
+Setup slack, BC                      +1771.7 ps             +1905.0 ps
+Hold slack, WC                       -171.3 ps              +24.9 ps
+Hold slack, BC                       -109.4 ps              +15.2 ps
+Endpoints failing hold               1,465                  0
+==================================== ====================== ==========================
+
+The worst hold path at BC is the same in both, from ``i_m_axi_bresp[1]`` to a register of the write response skid buffer (``u_write.u_b_skid.skid_data_r``), whose clock arrives after 145 ps. With the delay counted from the edge the data arrived 46 ps after the edge, and with the delay counted from the reference register's clock at 125 ps it arrived after 170 ps. In the flow's own run with the changed SDC the hold repair after clock tree synthesis found no violation. With ideal clocks both forms give the same slack (placed ``bnc_dma``, +1442.8 ps setup and +55.7 ps hold at WC, +1993.9 ps and +36.5 ps at BC), so synthesis and placement timing are unchanged.
+
+The reference register stands for every register outside the unit, so the model holds for a driver with the same clock arrival. The skew within one unit's tree was 40 ps for setup in ``bnc_dma``, and the 20 ps minimum input delay covers only part of it. The skew between units is not timed by any run.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-One unit has been taken through the flow, ``bnc_dma`` (``make pnr`` with ``PNR_UNITS`` as default, two cores), and it did not pass. Placement finished, and clock tree synthesis stopped in its hold repair: after the tree was built 1,463 endpoints failed hold, and the repair inserted 5,011 hold buffers and stopped at the flow's buffer limit with the worst hold slack still at -52 ps (-89 ps before repair, at ``u_write.job_r``). Routing, the router's violation count and the final timing were therefore not reached, and ``bnc_symbol_store`` was not laid out. The run took 1 h 41 min up to the failure on a machine with a load of about 30.
+The table gives the runs of ``make pnr`` at commit ``9f1e8da`` (the SDC of this section), each on two cores under a machine load of about 30, from ``syn/sta_layout.tcl`` and the flow's logs. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
-The worst endpoint, ``u_write.job_r``, is loaded straight from the ``i_wr_req`` input. The SDC gives inputs a minimum delay of 20 ps against the clock at the port, while the registers receive the clock after the tree's insertion delay, so every path from an input to a register must make up that delay in buffers. Whether the other failing endpoints are input paths as well was not checked. In ``bnc_top`` the register that drives such an input sits on the same clock tree, so the fix belongs in the constraints (a minimum input delay that includes the source register's clock latency) rather than in the design. It has not been made or run.
+==================================== ============================== ==============================
+Figure                               ``bnc_dma``                    ``bnc_symbol_store``
+==================================== ============================== ==============================
+Cells                                24,042                         23,408
+Macros                               0                              64
+Area                                 2,844 um^2                     219,778 um^2
+Core area                            6,009 um^2                     482,735 um^2
+Utilization                          47.3 %                         45.5 %
+Setup slack after CTS, WC            +1297.2 ps                     -3654.3 ps
+Setup slack after CTS, BC            +1906.3 ps                     -2514.1 ps
+Hold slack after CTS, WC             +23.9 ps                       -1990.3 ps
+Hold slack after CTS, BC             +14.1 ps                       -1924.3 ps
+Setup and hold after routing         not finished                   not reached
+Unrouted nets                        not finished                   not reached
+Router violations                    not finished                   not reached
+Wall time                            1 h 35 min to global routing   1 h 36 min to the end of CTS
+Peak memory                          0.87 GB up to global routing   2.7 GB (global placement)
+Result                               detailed routing not finished  miss
+==================================== ============================== ==============================
 
-The placed database, timed by hand with ``syn/sta_layout.tcl`` and ideal clocks, gives:
+The run of ``bnc_dma`` was interrupted at the start of detailed routing and resumed from that step with the flow's own make targets, which left every earlier result as it was. In the flow's hold repair after clock tree synthesis no endpoint failed, and the global router's repair found no setup or hold violation.
 
-==================================== ==========================
-Figure                               ``bnc_dma`` after placement
-==================================== ==========================
-Cells (without taps and fillers)     23,801
-Standard-cell area                   2,770 um^2
-Core area                            6,009 um^2
-Utilization                          46.1 %
-Setup slack, WC                      +1305 ps
-Setup slack, BC                      +1911 ps
-Hold slack, WC                       +60 ps
-Hold slack, BC                       +39 ps
-Router violations                    not reached
-Hold after clock tree synthesis      -52 ps after repair, stopped
-==================================== ==========================
+The symbol store misses, and its run was stopped in global routing. Its 64 macros of 20 x 167 um take 45 % of a core 697 um square, with 2 um halos. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reaches the macros about 5.5 ns after the edge and the registers about 1.3 ns after it (4,177 ps of setup skew). The data paths cross the core as well. The read address goes from the port through one select to the address of every macro, and the read data of 64 macros is selected into ``o_rd_data``. After placement, with ideal clocks, the worst setup slack was already -2,468 ps, from ``i_rd_sc`` to a macro address whose last two nets had slews of 1.6 and 2.7 ns. The setup repair after clock tree synthesis ended at -3,654 ps, and the hold repair stopped at -2,031 ps after 472 buffers. Two remedies are likely to be needed, and neither has been tried: channels between the macros wide enough for buffers (a larger ``MACRO_PLACE_HALO`` in a variant of the unit in ``syn/config.mk``), and a register stage for the address and the read data next to each group of macros in the RTL.
 
+Not laid out
+~~~~~~~~~~~~
+
+``bnc_channel_ring`` was still in its run when these figures were taken. ``bnc_soft_store`` has the symbol store's structure, an input that drives the address of all 100 macros, and has not been laid out, nor have ``bnc_remapper`` (60,945 cells) and ``bnc_weight_ring``. The host, the Gram unit, the detector and the scheduler were being changed and have not been laid out. The other units (ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
