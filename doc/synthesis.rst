@@ -219,7 +219,7 @@ Nothing above is placed or routed, so wire delay, clock skew and the cross-unit 
 Layout
 ------
 
-``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage.
+``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage.
 
 ==================================== ========================================================================
 Setting                              Value

@@ -19,9 +19,19 @@ for unit in $units; do
   rm -rf "$work"/{logs,objects,reports,results}/asap7/bancroft/$unit
   if ! /usr/bin/time -v -o "$work/$unit.time" nice -n 10 "${flow[@]}" finish > "$work/$unit.flow.log" 2>&1; then
     echo "FAIL layout $unit (see $work/$unit.flow.log)"
-    continue
   fi
+
+  # a run that stopped after clock tree synthesis is still timed there
+  results=$work/results/asap7/bancroft/$unit
   for stage in cts final; do
+    database=$results/4_cts.odb
+    if [ $stage = final ]; then
+      database=$results/6_final.odb
+    fi
+    if [ ! -f "$database" ]; then
+      echo "FAIL timing $unit $stage (no $database)"
+      continue
+    fi
     BNC_STAGE=$stage nice -n 10 "${flow[@]}" run RUN_SCRIPT="$work/src/syn/sta_layout.tcl" \
       RUN_LOG_NAME_STEM=sta_$stage > "$work/$unit.sta_$stage.log" 2>&1 ||
       echo "FAIL timing $unit $stage (see $work/$unit.sta_$stage.log)"
