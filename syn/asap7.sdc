@@ -16,7 +16,15 @@ create_clock -name clk -period $clock_period [get_ports i_clk]
 # clock pins. With an ideal clock that is the edge itself. After clock tree
 # synthesis it adds the insertion delay. Without it every input would need that
 # delay in hold buffers, and every output would lose it from its setup budget.
-set reference_pin [lindex [all_registers -edge_triggered -clock_pins] 0]
+# Macros count as registers in OpenSTA but get a clock subtree of their own, so
+# the reference is a flip-flop.
+set reference_pin ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_memory]} {
+    set reference_pin $pin
+    break
+  }
+}
 
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
