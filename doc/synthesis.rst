@@ -238,7 +238,7 @@ Port delays and the clock tree
 
 After clock tree synthesis the registers of ``bnc_dma`` receive the clock 114 to 227 ps after its edge at ``i_clk`` (across both corners, with four buffer levels to 2,216 sinks). While the port delays counted from the edge at the port, every path from an input to a register had to make up that insertion delay in hold buffers, although in ``bnc_top`` the register that drives the input hangs on the same tree. The first layout of ``bnc_dma`` stopped there. After the tree was built 1,463 endpoints failed hold, and the repair stopped at the flow's buffer limit with 5,011 hold buffers inserted and -52 ps left.
 
-The SDC therefore gives the input and output delays with ``-reference_pin`` at the clock pin of one register of the unit, the first edge-triggered register that OpenSTA lists (see Constraints). Its clock arrival stands for that of the register outside the port, at both corners. The table compares the two forms on the placed database of the first run, with the clock tree built by the flow's ``clock_tree_synthesis`` command and placement parasitics, before any hold repair. The comparison was run by hand with one OpenROAD script that is not kept as a make target.
+The SDC therefore gives the input and output delays with ``-reference_pin`` at the clock pin of one register of the unit, the first edge-triggered flip-flop that OpenSTA lists (see Constraints). Macros are left out, because OpenSTA counts them as registers and the flow builds a clock subtree of their own. Its clock arrival stands for that of the register outside the port, at both corners. The table compares the two forms on the placed database of the first run, with the clock tree built by the flow's ``clock_tree_synthesis`` command and placement parasitics, before any hold repair. The comparison was run by hand with one OpenROAD script that is not kept as a make target.
 
 ==================================== ====================== ==========================
 ``bnc_dma`` after clock tree         Delays from the edge   Delays from a register pin
@@ -257,7 +257,7 @@ The reference register stands for every register outside the unit, so the model 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the runs of ``make pnr`` at commit ``9f1e8da`` (the SDC of this section), each on two cores under a machine load of about 30, from ``syn/sta_layout.tcl`` and the flow's logs. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
+The table gives the runs of ``make pnr`` at commit ``9f1e8da``, each on two cores under a machine load of about 30, from ``syn/sta_layout.tcl`` and the flow's logs. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
 ==================================== ============================== ==============================
 Figure                               ``bnc_dma``                    ``bnc_symbol_store``
@@ -279,9 +279,9 @@ Peak memory                          0.87 GB up to global routing   2.7 GB (glob
 Result                               detailed routing not finished  miss
 ==================================== ============================== ==============================
 
-The run of ``bnc_dma`` was interrupted at the start of detailed routing and resumed from that step with the flow's own make targets, which left every earlier result as it was. In the flow's hold repair after clock tree synthesis no endpoint failed, and the global router's repair found no setup or hold violation.
+That commit took the reference from every register, macros included. For ``bnc_dma``, which has no macros, the current SDC picks the same flip-flop (``_41479_``). The symbol store's reference was the clock pin of a macro, so its port paths after clock tree synthesis count from the macros' late clock. The run of ``bnc_dma`` was interrupted at the start of detailed routing and resumed from that step with the flow's own make targets, which left every earlier result as it was. In the flow's hold repair after clock tree synthesis no endpoint failed, and the global router's repair found no setup or hold violation.
 
-The symbol store misses, and its run was stopped in global routing. Its 64 macros of 20 x 167 um take 45 % of a core 697 um square, with 2 um halos. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reaches the macros about 5.5 ns after the edge and the registers about 1.3 ns after it (4,177 ps of setup skew). The data paths cross the core as well. The read address goes from the port through one select to the address of every macro, and the read data of 64 macros is selected into ``o_rd_data``. After placement, with ideal clocks, the worst setup slack was already -2,468 ps, from ``i_rd_sc`` to a macro address whose last two nets had slews of 1.6 and 2.7 ns. The setup repair after clock tree synthesis ended at -3,654 ps, and the hold repair stopped at -2,031 ps after 472 buffers. Two remedies are likely to be needed, and neither has been tried: channels between the macros wide enough for buffers (a larger ``MACRO_PLACE_HALO`` in a variant of the unit in ``syn/config.mk``), and a register stage for the address and the read data next to each group of macros in the RTL.
+The symbol store misses, and its run was stopped in global routing. Its 64 macros of 20 x 167 um take 45 % of a core 697 um square, with 2 um halos. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reaches the macros about 5.5 ns after the edge and the flip-flops about 1.3 ns after it (4,177 ps of setup skew). The data paths cross the core as well. The read address goes from the port through one select to the address of every macro, and the read data of 64 macros is selected into ``o_rd_data``. After placement, with ideal clocks, the worst setup slack was already -2,468 ps, from ``i_rd_sc`` to a macro address whose last two nets had slews of 1.6 and 2.7 ns. The setup repair after clock tree synthesis ended at -3,654 ps, and the hold repair stopped at -2,031 ps after 472 buffers. Two remedies are likely to be needed, and neither has been tried: channels between the macros wide enough for buffers (a larger ``MACRO_PLACE_HALO`` in a variant of the unit in ``syn/config.mk``), and a register stage for the address and the read data next to each group of macros in the RTL.
 
 Not laid out
 ~~~~~~~~~~~~
