@@ -275,15 +275,15 @@ Setup and hold after routing         not finished                   not reached
 Unrouted nets                        not finished                   not reached
 Router violations                    not finished                   not reached
 Wall time                            1 h 35 min to global routing   1 h 36 min to the end of CTS
-Peak memory                          0.87 GB up to global routing   2.7 GB (global placement)
-Result                               detailed routing not finished  miss
+Peak memory                          4.7 GB so far (routing)        2.7 GB (global placement)
+Result                               running (detailed routing)     miss
 ==================================== ============================== ==============================
 
-That commit took the reference from every register, macros included. For ``bnc_dma``, which has no macros, the current SDC picks the same flip-flop (``_41479_``). The symbol store's reference was the clock pin of a macro, so its port paths after clock tree synthesis count from the macros' late clock. The run of ``bnc_dma`` was interrupted at the start of detailed routing and resumed from that step with the flow's own make targets, which left every earlier result as it was. In the flow's hold repair after clock tree synthesis no endpoint failed, and the global router's repair found no setup or hold violation.
+That commit took the reference from every register, macros included. For ``bnc_dma``, which has no macros, the current SDC picks the same flip-flop (``_41479_``). The symbol store's reference was the clock pin of a macro, so its port paths after clock tree synthesis count from the macros' late clock. The run of ``bnc_dma`` was interrupted at the start of detailed routing and resumed from that step with the flow's own make targets, which left every earlier result as it was. In the flow's hold repair after clock tree synthesis no endpoint failed, and the global router's repair found no setup or hold violation. When these figures were taken the detailed router was in its first iteration, 30 % through with 1,154 violations open, so the routed figures, the violation count and the result of ``syn/pnr_check.py`` for ``bnc_dma`` are not available.
 
 The symbol store misses, and its run was stopped in global routing. Its 64 macros of 20 x 167 um take 45 % of a core 697 um square, with 2 um halos. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reaches the macros about 5.5 ns after the edge and the flip-flops about 1.3 ns after it (4,177 ps of setup skew). The data paths cross the core as well. The read address goes from the port through one select to the address of every macro, and the read data of 64 macros is selected into ``o_rd_data``. After placement, with ideal clocks, the worst setup slack was already -2,468 ps, from ``i_rd_sc`` to a macro address whose last two nets had slews of 1.6 and 2.7 ns. The setup repair after clock tree synthesis ended at -3,654 ps, and the hold repair stopped at -2,031 ps after 472 buffers. Two remedies are likely to be needed, and neither has been tried: channels between the macros wide enough for buffers (a larger ``MACRO_PLACE_HALO`` in a variant of the unit in ``syn/config.mk``), and a register stage for the address and the read data next to each group of macros in the RTL.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``bnc_channel_ring`` was still in its run when these figures were taken. ``bnc_soft_store`` has the symbol store's structure, an input that drives the address of all 100 macros, and has not been laid out, nor have ``bnc_remapper`` (60,945 cells) and ``bnc_weight_ring``. The host, the Gram unit, the detector and the scheduler were being changed and have not been laid out. The other units (ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
+A run of ``bnc_channel_ring`` at commit ``f3363bc`` (208 macros in a core of 143,579 um^2) was in macro placement when these figures were taken. An earlier run with the former reference was stopped in the same step when the SDC changed. ``bnc_soft_store`` has the symbol store's structure, an input that drives the address of all 100 macros, and has not been laid out, nor have ``bnc_remapper`` (60,945 cells) and ``bnc_weight_ring``. The host, the Gram unit, the detector and the scheduler were being changed and have not been laid out. The other units (ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
