@@ -37,11 +37,27 @@ module bnc_drr_fv
   logic [NUM_USERS-1:0][DEFICIT_W-1:0] deficit;
   user_t position;
   logic [2:0] stage;
+  logic [NUM_USERS-1:0] eligible;
+  logic [NUM_USERS-1:0] weighted;
+  logic [NUM_USERS-1:0][3:0] taken_weight;
+  logic [NUM_USERS-1:0][3:0] rounds;
+  logic win_valid;
+  user_t win_user;
+  user_t win_offset;
+  logic [3:0] win_rounds;
 
 `ifndef FORMAL_PROBES
-  assign deficit  = u_drr.deficit_r;
-  assign position = u_drr.position_r;
-  assign stage    = u_drr.stage_r;
+  assign deficit      = u_drr.deficit_r;
+  assign position     = u_drr.position_r;
+  assign stage        = u_drr.stage_r;
+  assign eligible     = u_drr.eligible_r;
+  assign weighted     = u_drr.weighted_r;
+  assign taken_weight = u_drr.weight_r;
+  assign rounds       = u_drr.rounds_r;
+  assign win_valid    = u_drr.win_valid_r;
+  assign win_user     = u_drr.win_user_r;
+  assign win_offset   = u_drr.win_offset_r;
+  assign win_rounds   = u_drr.win_rounds_r;
 `endif
 
   // reset in the first cycle only
@@ -147,6 +163,24 @@ module bnc_drr_fv
           weight_r
       ) - 1'b1);
       assert (!waiting_r || weight_r != '0);
+
+      // a lost decision has already lowered the measure when it is done
+      assert (!(waiting_r && done && !tracked_granted) || lost_r + remaining <= decision_bound(
+          weight_r
+      ) - 2'd2);
+
+      // one decision stage at a time
+      assert ((stage & (stage - 1'b1)) == '0);
+
+      // the tracked user in the snapshot of a decision in progress
+      assert (!((stage[0] || stage[1]) && waiting_r) ||
+              (eligible[tracked_r] && weighted[tracked_r] && taken_weight[tracked_r] == weight_r &&
+               count_t'(rounds[tracked_r]) + 1'b1 == visits(deficit[tracked_r], weight_r)));
+
+      // the registered winner reaches the cost no later than the tracked user
+      assert (!(stage[1] && waiting_r) || (win_valid &&
+              {win_rounds, win_offset} <= {rounds[tracked_r], user_t'(tracked_r - position)}));
+      assert (!(stage[1] && win_valid) || win_offset == user_t'(win_user - position));
     end
   end
 
