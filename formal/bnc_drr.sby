@@ -26,6 +26,9 @@ select -add bnc_drr_fv/w:win_valid %ci1 t:$buf %i
 select -add bnc_drr_fv/w:win_user %ci1 t:$buf %i
 select -add bnc_drr_fv/w:win_offset %ci1 t:$buf %i
 select -add bnc_drr_fv/w:win_rounds %ci1 t:$buf %i
+select -add bnc_drr_fv/w:held %ci1 t:$buf %i
+select -add bnc_drr_fv/w:held_deficit %ci1 t:$buf %i
+select -add bnc_drr_fv/w:held_position %ci1 t:$buf %i
 delete %
 select -clear
 hierarchy -top bnc_drr_fv
@@ -42,6 +45,9 @@ connect -nounset -set win_valid u_drr.win_valid_r
 connect -nounset -set win_user u_drr.win_user_r
 connect -nounset -set win_offset u_drr.win_offset_r
 connect -nounset -set win_rounds u_drr.win_rounds_r
+connect -nounset -set held u_drr.held_r
+connect -nounset -set held_deficit u_drr.held_deficit_r
+connect -nounset -set held_position u_drr.held_position_r
 prep -top bnc_drr_fv
 setundef -zero -init
 

@@ -4,6 +4,7 @@ module bnc_drr_fv
 (
     input logic                       i_clk,
     input logic                       i_start,
+    input logic                       i_commit,
     input logic  [NUM_USERS-1:0]      i_candidate,
     input logic  [NUM_USERS-1:0][3:0] i_weight,
     input user_t                      i_tracked
@@ -19,11 +20,13 @@ module bnc_drr_fv
   logic  done;
   logic  granted;
   user_t user;
+  logic  commit;
 
   bnc_drr u_drr (
       .i_clk      (i_clk),
       .i_rst_n    (rst_n),
       .i_start    (i_start),
+      .i_commit   (commit),
       .i_candidate(i_candidate),
       .i_weight   (i_weight),
       .o_busy     (busy),
@@ -45,6 +48,9 @@ module bnc_drr_fv
   user_t win_user;
   user_t win_offset;
   logic [3:0] win_rounds;
+  logic held;
+  logic [NUM_USERS-1:0][DEFICIT_W-1:0] held_deficit;
+  user_t held_position;
 
 `ifndef FORMAL_PROBES
   assign deficit      = u_drr.deficit_r;
@@ -58,6 +64,9 @@ module bnc_drr_fv
   assign win_user     = u_drr.win_user_r;
   assign win_offset   = u_drr.win_offset_r;
   assign win_rounds   = u_drr.win_rounds_r;
+  assign held          = u_drr.held_r;
+  assign held_deficit  = u_drr.held_deficit_r;
+  assign held_position = u_drr.held_position_r;
 `endif
 
   // reset in the first cycle only
@@ -92,6 +101,10 @@ module bnc_drr_fv
 
   assign accepted = i_start && !busy;
 
+  // The pass select commits a granted decision at most once, and never in the
+  // cycle it starts the next one.
+  assign commit = i_commit && held && !accepted;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       phase_r <= '0;
@@ -109,7 +122,7 @@ module bnc_drr_fv
   logic tracked_granted;
 
   assign tracked_eligible = i_candidate[tracked_r] && i_weight[tracked_r] != '0;
-  assign tracked_granted  = done && granted && user == tracked_r;
+  assign tracked_granted  = commit && user == tracked_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -125,7 +138,7 @@ module bnc_drr_fv
         weight_r  <= i_weight[tracked_r];
         lost_r    <= '0;
       end
-    end else if (done && waiting_r) begin
+    end else if (commit && waiting_r) begin
       if (tracked_granted) begin
         waiting_r <= 1'b0;
       end else begin
@@ -140,10 +153,14 @@ module bnc_drr_fv
   // measure below, 16 (visits - 1) plus the distance from the position, falls
   // by one or more per lost decision.
   count_t remaining;
+  count_t held_remaining;
 
   assign remaining = count_t'(PASS_COST) * (visits(
       deficit[tracked_r], weight_r
   ) - 1'b1) + count_t'(user_t'(tracked_r - position));
+  assign held_remaining = count_t'(PASS_COST) * (visits(
+      held_deficit[tracked_r], weight_r
+  ) - 1'b1) + count_t'(user_t'(tracked_r - held_position));
 
   // properties, in the form the proof takes
   always_comb begin
@@ -159,15 +176,17 @@ module bnc_drr_fv
     if (rst_n) begin
       assert (stage == phase_r);
       assert (!granted || done);
+      assert (!granted || held);
       assert (!(waiting_r && !tracked_granted) || lost_r + remaining <= decision_bound(
           weight_r
       ) - 1'b1);
       assert (!waiting_r || weight_r != '0);
 
-      // a lost decision has already lowered the measure when it is done
-      assert (!(waiting_r && done && !tracked_granted) || lost_r + remaining <= decision_bound(
-          weight_r
-      ) - 2'd2);
+      // a decision held for its commit has lowered the measure unless it
+      // grants the tracked user
+      assert (!(waiting_r && held && user != tracked_r) ||
+              lost_r + held_remaining <= decision_bound(weight_r) - 2'd2);
+      assert (!held || (!stage[0] && !stage[1]));
 
       // one decision stage at a time
       assert ((stage & (stage - 1'b1)) == '0);
@@ -194,7 +213,7 @@ module bnc_drr_fv
   ));
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
-      done && waiting_r && !tracked_granted |=> lost_r == $past(
+      commit && waiting_r && !tracked_granted |=> lost_r == $past(
       lost_r
   ) + 1'b1);
 `endif

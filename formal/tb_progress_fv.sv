@@ -15,6 +15,7 @@ module tb_progress_fv;
 
   // round robin
   logic drr_start;
+  logic drr_commit;
   logic [NUM_USERS-1:0] drr_candidate;
   logic [NUM_USERS-1:0][3:0] drr_weight;
   user_t drr_tracked;
@@ -22,6 +23,7 @@ module tb_progress_fv;
   bnc_drr_fv u_drr_fv (
       .i_clk      (clk),
       .i_start    (drr_start),
+      .i_commit   (drr_commit),
       .i_candidate(drr_candidate),
       .i_weight   (drr_weight),
       .i_tracked  (drr_tracked)
@@ -128,7 +130,8 @@ module tb_progress_fv;
   // Inputs change slowly, so that a user or job stays eligible for long
   // enough to reach the bounds.
   task automatic drive();
-    drr_start = chance(700);
+    drr_start  = chance(700);
+    drr_commit = chance(300);
     for (int user = 0; user < NUM_USERS; user++) begin
       if (chance(20)) drr_candidate[user] = !drr_candidate[user];
       if (chance(5)) drr_weight[user] = 4'($urandom % 16);
