@@ -7,13 +7,14 @@ mkdir -p "$out"
 # task, proof file
 proofs="drr_prove:bnc_drr dispatch_prove:bnc_dispatch watchdog_prove:bnc_job_table
 completion_prove:bnc_job_account unique_prove:bnc_completion queue_prove:bnc_pass_queue
+owner_prove:bnc_codeword_owner owner_bmc:bnc_codeword_owner owner_cover:bnc_codeword_owner
 watchdog_long_prove:bnc_job_table drr_cover:bnc_drr dispatch_cover:bnc_dispatch
 completion_cover:bnc_job_account unique_cover:bnc_completion queue_cover:bnc_pass_queue
 bmc:bnc_scheduler bmc_one:bnc_scheduler cover:bnc_scheduler
 cover_pass:bnc_scheduler cover_one:bnc_scheduler progress:bnc_scheduler"
-ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove unique_prove queue_prove"
+ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove unique_prove queue_prove owner_bmc"
 full_tasks="bmc bmc_one cover cover_pass $ci_tasks watchdog_long_prove drr_cover dispatch_cover
-completion_cover unique_cover queue_cover"
+completion_cover unique_cover queue_cover owner_prove owner_cover"
 
 case "${1:-}" in
   ci)
@@ -26,8 +27,10 @@ case "${1:-}" in
     tasks=$* limit=${FORMAL_LIMIT:-600} progress_seeds=0 unique_seeds=0 scheduler_seeds=0
     ;;
 esac
-# the scheduler-wide tasks read and prepare the whole scheduler, so they get a limit of their own
+# the scheduler-wide tasks and the ownership tasks read and prepare the whole scheduler, so they get
+# limits of their own
 scheduler_limit=${SCHEDULER_LIMIT:-1800}
+owner_limit=${OWNER_LIMIT:-600}
 status=0
 
 run_task() {
@@ -49,8 +52,11 @@ for task in $tasks; do
     status=1
   else
     task_limit=$limit
-    if [ "$file" = bnc_scheduler ] && [ -z "${FORMAL_LIMIT:-}" ]; then
-      task_limit=$scheduler_limit
+    if [ -z "${FORMAL_LIMIT:-}" ]; then
+      case "$file" in
+        bnc_scheduler) task_limit=$scheduler_limit ;;
+        bnc_codeword_owner) task_limit=$owner_limit ;;
+      esac
     fi
     jobs="$jobs $task $file $task_limit"
   fi
@@ -121,7 +127,8 @@ if simulate scheduler_sim "$scheduler_seeds" tb_scheduler_fv \
     rtl/control/bnc_frame_table.sv rtl/control/bnc_edf_select.sv rtl/control/bnc_drr.sv \
     rtl/control/bnc_cw_table.sv rtl/control/bnc_pass_select.sv rtl/control/bnc_pass_control.sv \
     rtl/control/bnc_dispatch.sv rtl/control/bnc_job_table.sv rtl/control/bnc_job_account.sv \
-    rtl/control/bnc_scheduler.sv formal/bnc_scheduler_fv.sv formal/tb_scheduler_fv.sv &&
+    rtl/control/bnc_scheduler.sv formal/bnc_codeword_owner_sva.sv formal/bnc_scheduler_fv.sv \
+    formal/tb_scheduler_fv.sv &&
     [ "$scheduler_seeds" -gt 0 ]; then
   # the seeds together must grant extra passes, or the pass properties were never exercised
   extra=$(cat "$out"/scheduler_sim_*.log | awk '/^extra passes/ { total += $3 } END { print total + 0 }')
