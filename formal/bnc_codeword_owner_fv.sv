@@ -44,7 +44,8 @@ module bnc_codeword_owner_fv
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [CW_W+1:0] span_t;
 
-  // layout of a frame record in bnc_frame_table, for the probe of its records
+  // Layout of a frame record in bnc_frame_table, for the probe of its records.
+  // It must follow the RTL, and a mismatch shows as failing invariants.
   typedef struct packed {
     logic                started;
     logic                orphan;
@@ -65,12 +66,7 @@ module bnc_codeword_owner_fv
   } frame_record_t;
 
   logic rst_n;
-  logic job_ready;
   job_alloc_t [NUM_JOBS-1:0] jobs;
-  logic decode_valid;
-  decode_cmd_t decode;
-  logic pass_valid;
-  pass_cmd_t pass;
 
   bnc_scheduler #(
       .CODEWORDS(CODEWORDS)
@@ -82,7 +78,7 @@ module bnc_codeword_owner_fv
       .i_latency_budget  (cycle_t'(0)),
       .i_users           ('0),
       .i_job_valid       (i_job_valid),
-      .o_job_ready       (job_ready),
+      .o_job_ready       (),
       .i_job             (i_job),
       .i_abort_valid     (i_abort_valid),
       .i_abort_tag       (i_abort_tag),
@@ -96,9 +92,9 @@ module bnc_codeword_owner_fv
       .o_jobs            (jobs),
       .i_cw_ready_valid  (i_cw_ready_valid),
       .i_cw_ready        (i_cw_ready),
-      .o_decode_valid    (decode_valid),
+      .o_decode_valid    (),
       .i_decode_ready    (i_decode_ready),
-      .o_decode          (decode),
+      .o_decode          (),
       .i_result_valid    (i_result_valid),
       .o_result_ready    (),
       .i_result          (i_result),
@@ -107,9 +103,9 @@ module bnc_codeword_owner_fv
       .i_publish_valid   (i_publish_valid),
       .i_publish         (i_publish),
       .o_cw_soft         (),
-      .o_pass_valid      (pass_valid),
+      .o_pass_valid      (),
       .i_pass_ready      (i_pass_ready),
-      .o_pass            (pass),
+      .o_pass            (),
       .i_pass_done_valid (i_pass_done_valid),
       .i_pass_done       (i_pass_done),
       .o_abort_job_valid (),

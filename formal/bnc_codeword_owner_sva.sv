@@ -106,7 +106,7 @@ module bnc_codeword_owner_sva
           if (i_retire && i_record[job] == i_retire_record && !freed[index]) freed_whole = 1'b0;
         end
         // a count past the table size would hold every index more than once
-        if (i_num_cw[job] > NUM_CW_JOB_W'(CODEWORDS)) exclusive = 1'b0;
+        if ((CW_W + 1)'(i_num_cw[job]) > (CW_W + 1)'(CODEWORDS)) exclusive = 1'b0;
       end
     end
 
