@@ -3,32 +3,32 @@ module bnc_codeword_owner_fv
 #(
     parameter int CODEWORDS = 4
 ) (
-    input logic                                  i_clk,
-    input cycle_t                                i_cycle,
-    input cycle_t                                i_watchdog_limit,
-    input logic                                  i_job_valid,
-    input host_job_t                             i_job,
-    input logic                                  i_abort_valid,
-    input logic            [             15:0]   i_abort_tag,
-    input frame_event_t                          i_event,
-    input chan_frame_t                           i_chan_frame,
-    input logic                                  i_sweep_done_valid,
-    input sweep_done_t                           i_sweep_done,
-    input logic                                  i_cw_ready_valid,
-    input cw_ready_t                             i_cw_ready,
-    input logic                                  i_decode_ready,
-    input logic            [  NUM_ENGINES-1:0]   i_result_valid,
-    input decode_result_t  [  NUM_ENGINES-1:0]   i_result,
-    input logic                                  i_dma_done_valid,
-    input dma_done_t                             i_dma_done,
-    input logic                                  i_publish_valid,
-    input publish_t                              i_publish,
-    input logic                                  i_pass_ready,
-    input logic                                  i_pass_done_valid,
-    input pass_cmd_t                             i_pass_done,
-    input logic                                  i_compl_ready,
-    input job_t                                  i_first,
-    input job_t                                  i_second
+    input logic                             i_clk,
+    input cycle_t                           i_cycle,
+    input cycle_t                           i_watchdog_limit,
+    input logic                             i_job_valid,
+    input host_job_t                        i_job,
+    input logic                             i_abort_valid,
+    input logic           [           15:0] i_abort_tag,
+    input frame_event_t                     i_event,
+    input chan_frame_t                      i_chan_frame,
+    input logic                             i_sweep_done_valid,
+    input sweep_done_t                      i_sweep_done,
+    input logic                             i_cw_ready_valid,
+    input cw_ready_t                        i_cw_ready,
+    input logic                             i_decode_ready,
+    input logic           [NUM_ENGINES-1:0] i_result_valid,
+    input decode_result_t [NUM_ENGINES-1:0] i_result,
+    input logic                             i_dma_done_valid,
+    input dma_done_t                        i_dma_done,
+    input logic                             i_publish_valid,
+    input publish_t                         i_publish,
+    input logic                             i_pass_ready,
+    input logic                             i_pass_done_valid,
+    input pass_cmd_t                        i_pass_done,
+    input logic                             i_compl_ready,
+    input job_t                             i_first,
+    input job_t                             i_second
 );
 
   import bnc_control_pkg::*;
@@ -244,23 +244,28 @@ module bnc_codeword_owner_fv
     if (rst_n) begin
       for (int index = 0; index < CODEWORDS; index++) begin
         // no two valid jobs hold one index
-        assert (first_r == second_r || !holds(first_r, index_t'(index)) ||
-                !holds(second_r, index_t'(index)));
+        assert (first_r == second_r || !holds(
+            first_r, index_t'(index)
+        ) || !holds(
+            second_r, index_t'(index)
+        ));
         // an index is allocated only while free
         assert (!(admit && in_range(index_t'(index), alloc_pos_r, admit_count) && held_r[index]));
         // an index is freed only while held, and only by the job that holds it,
         // which leaves the job table in the same cycle
-        assert (!(retire && in_range(index_t'(index), oldest_pos_r, freed_count)) ||
-                (held_r[index] && valid[owner_r[index]] &&
-                 job_record[owner_r[index]] == retire_record));
+        assert (!(retire && in_range(
+            index_t'(index), oldest_pos_r, freed_count
+        )) || (held_r[index] && valid[owner_r[index]] &&
+               job_record[owner_r[index]] == retire_record));
         // a valid job holds only indices allocated to it and not yet freed
         assert (!holds(first_r, index_t'(index)) || (held_r[index] && owner_r[index] == first_r));
-        assert (!holds(second_r, index_t'(index)) ||
-                (held_r[index] && owner_r[index] == second_r));
+        assert (!holds(second_r, index_t'(index)) || (held_r[index] && owner_r[index] == second_r));
         // a job that leaves gives back all of its indices in that cycle
-        assert (!(retire && holds(first_r, index_t'(index)) &&
-                  job_record[first_r] == retire_record) ||
-                in_range(index_t'(index), oldest_pos_r, freed_count));
+        assert (!(retire && holds(
+            first_r, index_t'(index)
+        ) && job_record[first_r] == retire_record) || in_range(
+            index_t'(index), oldest_pos_r, freed_count
+        ));
       end
     end
   end
@@ -306,10 +311,13 @@ module bnc_codeword_owner_fv
       // job that has it in its range and in the run of the job's record
       for (int index = 0; index < CODEWORDS; index++) begin
         assert (held_r[index] == in_range(index_t'(index), oldest_pos_r, span_t'(used)));
-        assert (!held_r[index] || (holds(owner_r[index], index_t'(index)) &&
-                record_valid[job_record[owner_r[index]]] && in_range(
-            index_t'(index), record_base_r[job_record[owner_r[index]]],
-            span_t'(total[job_record[owner_r[index]]]))));
+        assert (!held_r[index] || (holds(
+            owner_r[index], index_t'(index)
+        ) && record_valid[job_record[owner_r[index]]] && in_range(
+            index_t'(index),
+            record_base_r[job_record[owner_r[index]]],
+            span_t'(total[job_record[owner_r[index]]])
+        )));
       end
     end
   end

@@ -3,24 +3,24 @@ module bnc_codeword_owner_sva
 #(
     parameter int CODEWORDS = NUM_CW
 ) (
-    input logic                                    i_clk,
-    input logic                                    i_rst_n,
-    input logic                                    i_admit,
-    input job_t                                    i_slot,
-    input cw_t                                     i_alloc,
-    input logic            [  NUM_CW_JOB_W-1:0]    i_admit_count,
-    input logic                                    i_retire,
-    input logic            [               3:0]    i_retire_record,
-    input logic            [            CW_W:0]    i_retire_count,
-    input logic            [            CW_W:0]    i_free_count,
-    input logic            [      NUM_JOBS-1:0]    i_valid,
-    input logic            [      NUM_JOBS-1:0][3:0] i_record,
-    input cw_t             [      NUM_JOBS-1:0]    i_cw_base,
-    input logic            [      NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] i_num_cw,
-    input logic                                    i_decode_valid,
-    input decode_cmd_t                             i_decode,
-    input logic                                    i_pass_valid,
-    input pass_cmd_t                               i_pass
+    input logic                                             i_clk,
+    input logic                                             i_rst_n,
+    input logic                                             i_admit,
+    input job_t                                             i_slot,
+    input cw_t                                              i_alloc,
+    input logic        [NUM_CW_JOB_W-1:0]                   i_admit_count,
+    input logic                                             i_retire,
+    input logic        [             3:0]                   i_retire_record,
+    input logic        [          CW_W:0]                   i_retire_count,
+    input logic        [          CW_W:0]                   i_free_count,
+    input logic        [    NUM_JOBS-1:0]                   i_valid,
+    input logic        [    NUM_JOBS-1:0][             3:0] i_record,
+    input cw_t         [    NUM_JOBS-1:0]                   i_cw_base,
+    input logic        [    NUM_JOBS-1:0][NUM_CW_JOB_W-1:0] i_num_cw,
+    input logic                                             i_decode_valid,
+    input decode_cmd_t                                      i_decode,
+    input logic                                             i_pass_valid,
+    input pass_cmd_t                                        i_pass
 );
 
   localparam int INDEX_W = $clog2(CODEWORDS);
@@ -92,8 +92,8 @@ module bnc_codeword_owner_sva
       end
     end
 
-    exclusive = 1'b1;
-    holds_own = 1'b1;
+    exclusive   = 1'b1;
+    holds_own   = 1'b1;
     freed_whole = 1'b1;
     for (int job = 0; job < NUM_JOBS; job++) begin
       if (i_valid[job]) begin
@@ -111,7 +111,7 @@ module bnc_codeword_owner_sva
     end
 
     decode_own = held_r[index_t'(i_decode.cw)] && owner_r[index_t'(i_decode.cw)] == i_decode.job;
-    pass_own = held_r[index_t'(i_pass.cw)] && owner_r[index_t'(i_pass.cw)] == i_pass.job;
+    pass_own   = held_r[index_t'(i_pass.cw)] && owner_r[index_t'(i_pass.cw)] == i_pass.job;
   end
 
   // exclusive ownership of codeword indices

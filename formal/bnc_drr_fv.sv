@@ -53,17 +53,17 @@ module bnc_drr_fv
   user_t held_position;
 
 `ifndef FORMAL_PROBES
-  assign deficit      = u_drr.deficit_r;
-  assign position     = u_drr.position_r;
-  assign stage        = u_drr.stage_r;
-  assign eligible     = u_drr.eligible_r;
-  assign weighted     = u_drr.weighted_r;
-  assign taken_weight = u_drr.weight_r;
-  assign rounds       = u_drr.rounds_r;
-  assign win_valid    = u_drr.win_valid_r;
-  assign win_user     = u_drr.win_user_r;
-  assign win_offset   = u_drr.win_offset_r;
-  assign win_rounds   = u_drr.win_rounds_r;
+  assign deficit       = u_drr.deficit_r;
+  assign position      = u_drr.position_r;
+  assign stage         = u_drr.stage_r;
+  assign eligible      = u_drr.eligible_r;
+  assign weighted      = u_drr.weighted_r;
+  assign taken_weight  = u_drr.weight_r;
+  assign rounds        = u_drr.rounds_r;
+  assign win_valid     = u_drr.win_valid_r;
+  assign win_user      = u_drr.win_user_r;
+  assign win_offset    = u_drr.win_offset_r;
+  assign win_rounds    = u_drr.win_rounds_r;
   assign held          = u_drr.held_r;
   assign held_deficit  = u_drr.held_deficit_r;
   assign held_position = u_drr.held_position_r;
@@ -103,7 +103,7 @@ module bnc_drr_fv
 
   // The pass select commits a granted decision at most once, and never in the
   // cycle it starts the next one.
-  assign commit = i_commit && held && !accepted;
+  assign commit   = i_commit && held && !accepted;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -185,7 +185,9 @@ module bnc_drr_fv
       // a decision held for its commit has lowered the measure unless it
       // grants the tracked user
       assert (!(waiting_r && held && user != tracked_r) ||
-              lost_r + held_remaining <= decision_bound(weight_r) - 2'd2);
+              lost_r + held_remaining <= decision_bound(
+          weight_r
+      ) - 2'd2);
       assert (!held || (!stage[0] && !stage[1]));
 
       // one decision stage at a time
@@ -194,7 +196,9 @@ module bnc_drr_fv
       // the tracked user in the snapshot of a decision in progress
       assert (!((stage[0] || stage[1]) && waiting_r) ||
               (eligible[tracked_r] && weighted[tracked_r] && taken_weight[tracked_r] == weight_r &&
-               count_t'(rounds[tracked_r]) + 1'b1 == visits(deficit[tracked_r], weight_r)));
+               count_t'(rounds[tracked_r]) + 1'b1 == visits(
+          deficit[tracked_r], weight_r
+      )));
 
       // the registered winner reaches the cost no later than the tracked user
       assert (!(stage[1] && waiting_r) || (win_valid &&
