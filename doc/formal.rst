@@ -5,7 +5,7 @@ The scheduler (``bnc_scheduler`` with ``bnc_frame_table``, ``bnc_dispatch``, ``b
 
 The RTL is read with ``read_slang --ignore-assertions -G CODEWORDS=4``, because Yosys takes only a clocked assertion of one expression and the units' own assertions use implication. The wrapper is then read on its own, with its assertions, and its instance of the scheduler refers to the module already read. Its CODEWORDS parameter must therefore equal the value in the first read, and the override warning of that second read is switched off. Registers without a reset start at zero in the proofs (``setundef -zero -init``).
 
-Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. Completion uniqueness is proved the same way on the two units that own jobs and completions together (``formal/bnc_completion_fv.sv``), and so is the pass queue of the dispatcher (``formal/bnc_pass_queue_fv.sv``), as described under Completion uniqueness and the pass queue. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
+Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. Completion uniqueness is proved the same way on the two units that own jobs and completions together (``formal/bnc_completion_fv.sv``), and so is the pass queue of the dispatcher (``formal/bnc_pass_queue_fv.sv``), as described under Completion uniqueness and the pass queue. Exclusive ownership of codeword indices is checked on the scheduler with its dispatcher, pass control and job accounting cut away (``formal/bnc_codeword_owner_fv.sv``). Its k-induction has not finished, so the CI subset runs it bounded to depth 6, as described under Codeword ownership. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
 
 Outside the scheduler, SymbiYosys also proves mutant M10 equivalent to the product from reset, by k-induction on a miter of the two FFT delay lines. That proof is run by ``make mutants-equiv``, not by ``make formal``, and is described in ``doc/verification.rst`` under Mutants.
 
@@ -89,7 +89,7 @@ Cover points show that the tracked job can complete with STATUS_OK, STATUS_WATCH
 Progress bounds
 ---------------
 
-Each progress property is a monitor counter in the wrapper and an immediate assertion on it, which is the form Yosys proves, and the same property written as a concurrent assertion for Verilator. A wrapper reads registers inside its unit through probe signals. The proof drives them with ``connect -set`` after flattening, because the RTL is read apart from the wrapper, and simulation drives them by hierarchical reference. The strengthening invariants that the induction needs are assertions in the same wrappers, so they are proved with the bound and also checked in simulation.
+Each progress property is a monitor counter in the wrapper and an immediate assertion on it, which is the form Yosys proves, and the same property written as a concurrent assertion for Verilator. A wrapper reads registers inside its unit through probe signals. The proof drives them with ``connect -set`` after flattening, because the RTL is read apart from the wrapper, and simulation drives them by hierarchical reference. read_slang drives a variable that is never assigned from a buffer of constant x, and a plain ``connect -set`` also cuts the aliases through which a process reads the probe. The round robin and ownership proofs therefore delete that buffer before ``proc`` and connect with ``connect -nounset -set``, and their prepared models contain no undriven net. In the latest CI run the other unit proofs' logs show no driver conflict, and their prepared models no undriven net. The strengthening invariants that the induction needs are assertions in the same wrappers, so they are proved with the bound and also checked in simulation.
 
 A wrapper's inputs are free apart from rules that the rest of the scheduler keeps, which are built into the wrapper: a job is admitted only into a free slot, a frame record is released only when its jobs are stopped, a per-codeword pass is queued only while the queue has room, a decode result comes only for a command taken on that engine, and a slot is DONE once per admission. Two waits on neighbouring units are assumed, and each is named below with its proof.
 
@@ -101,7 +101,7 @@ A wrapper's inputs are free apart from rules that the rest of the scheduler keep
      - Bound
      - Condition
    * - ``bnc_drr``
-     - granted at the latest in decision 16 ceil(16 / w)
+     - granted at the latest in committed decision 16 ceil(16 / w)
      - the user is a candidate with the same weight w > 0 at the start of every decision
    * - ``bnc_dispatch``
      - reserved, or its dropped codeword passed over, at the latest in cycle DECODE_WAIT + 7 of the condition
@@ -113,7 +113,11 @@ A wrapper's inputs are free apart from rules that the rest of the scheduler keep
      - loaded into the output register at the latest in cycle ACCEPT_WAIT + 1 of the condition
      - the job is DONE and no lower slot is DONE
 
-The round robin has the only bound that counts decisions rather than cycles. A user that is a candidate needs v = ceil((16 - d) / w) more visits, at most ceil(16 / w), and lies p places (0 to 15) after the visit position. If it loses a decision in which it was visited k times, v falls by k and stays at least 1. If it was not visited, the winner reached 16 in its first round and lies between the position and the user, and the position moves past the winner, so p falls while v is unchanged. The measure 16 (v - 1) + p therefore falls by at least one per lost decision, and it starts below 16 ceil(16 / w). The wrapper counts lost decisions and asserts that the count plus the measure, taken from the deficit and position registers, stays below the bound. A change of the user's weight restarts the count. A decision is done three cycles after the cycle that starts it, and the round robin is busy in those three cycles, so back-to-back decisions are four cycles apart. In the scheduler ``bnc_pass_select`` starts a decision only when it is idle, no pass is held on ``o_pass`` and the engines have room, and a granted decision spends three more cycles finding and committing the codeword, so decisions are at least seven cycles apart. Retries go ahead of the round robin, and the time that ``o_pass`` waits for the detector and the engine room waits for decodes come from the neighbouring units, so no bound in cycles is proved for an extra pass.
+The round robin has the only bound that counts decisions rather than cycles. A decision's deficits and visit position are held until ``bnc_pass_select`` commits its grant (``i_commit``), and a decision that is dropped at its commit step changes neither, so the bound counts committed decisions. The wrapper commits a held decision from a free input, never in the cycle that starts the next one, as ``bnc_drr`` asserts. A user that is a candidate needs v = ceil((16 - d) / w) more visits, at most ceil(16 / w), and lies p places (0 to 15) after the visit position. If it loses a committed decision in which it was visited k times, v falls by k and stays at least 1. If it was not visited, the winner reached 16 in its first round and lies between the position and the user, and the position moves past the winner, so p falls while v is unchanged. The measure 16 (v - 1) + p therefore falls by at least one per lost decision, and it starts below 16 ceil(16 / w). The wrapper counts lost decisions at their commit and asserts that the count plus the measure, taken from the deficit and position registers, stays below the bound. A change of the user's weight restarts the count.
+
+The snapshot and winner registers of a decision in progress, and the held result of a decision waiting for its commit, are free in an induction step unless invariants tie them to the state they came from. Before the commit step was added, the proof needed depth 6 to reach back to the start of a decision. The invariants are: one stage is active at a time, the tracked user's snapshot holds it as a weighted candidate with its weight and with the rounds that its deficit gives, the registered winner's key (rounds, then distance from the visit position) is no larger than the tracked user's, and a held decision that grants another user has already lowered the measure by one in its held deficits and position. The induction then closes at depth 2. Only the tracked user's entries are constrained, because the other users' rounds enter the argument only through the winner's key.
+
+A decision is done three cycles after the cycle that starts it, and the round robin is busy in those three cycles, so back-to-back decisions are four cycles apart. In the scheduler ``bnc_pass_select`` starts a decision only when it is idle, no pass is held on ``o_pass`` and the engines have room, and a granted decision spends three more cycles finding and committing the codeword, so decisions are at least seven cycles apart. Retries go ahead of the round robin, and the time that ``o_pass`` waits for the detector and the engine room waits for decodes come from the neighbouring units, so no bound in cycles is proved for an extra pass.
 
 The dispatcher's choice is three cycles old. In the first three cycles of the condition it can still reserve another job, at the latest in the third. That command is read and addressed in the next two cycles, offered from the cycle after and taken within DECODE_WAIT more, and the dispatcher is idle again in the next cycle, where the choice names the tracked job. Per-codeword passes are taken from the queue only while no job is a candidate, so they cannot start while the tracked job waits. The cover task reaches the worst case. The proof assumes that a decoder takes an offered command within DECODE_WAIT cycles. The specification sets no such limit, so the bound is in terms of it. Jobs with earlier deadlines go first, as the specification allows, and each of their codewords keeps the dispatcher from one reservation to the next for at most DECODE_WAIT + 4 cycles. The invariants say that after three cycles of the condition the earliest-deadline choice names the job, and they limit the count for each dispatcher state.
 
@@ -166,7 +170,39 @@ The invariants give the queue's count against its pointers and ready and valid r
 
 Both proofs were run on faulty copies to show that they can fail. A job table that can keep a slot DONE after its completion is loaded fails ``unique_prove`` (the induction step fails at depth 3, and a bounded run to depth 8 finds a second completion of the slot), and a queue that skips a read-pointer advance fails a bounded run of ``queue_prove``. The random run fails on both copies as well.
 
-Exclusive ownership of a codeword index is not proved by induction. The index ring and its release in record order are spread over ``bnc_scheduler`` and ``bnc_frame_table``, and the scheduler wrapper states the property at the ports instead (exclusive codeword, above), so it is bounded like the wrapper's other properties.
+Codeword ownership
+------------------
+
+Codeword indices are allocated in ``bnc_scheduler`` (the ring registers ``alloc_r`` and ``free_cw_r``), held in ``bnc_job_table`` (each valid slot's ``cw_base`` and ``num_cw``) and freed when ``bnc_frame_table`` releases the oldest record, whose total is the sum of its jobs' counts. ``formal/bnc_codeword_owner_fv.sv`` therefore instantiates ``bnc_scheduler`` itself with CODEWORDS = 4. After the RTL is read, the outputs of ``bnc_dispatch``, ``bnc_pass_control`` and ``bnc_job_account`` and the job table's phases are cut into free values (``cutpoint``), so counts, reports, completion pushes and job phases take any value in any cycle, and a record is released whenever the frame table's own conditions and a free busy flag allow it. Every scheduler input is free. What remains is the ring, the frame table, the job table's slots and the admission rule (a free slot, enough free indices, closed in the cycle of a frame start), so the check covers every release timing and every job outcome.
+
+One assumption is made. A frame start that finds no record of its frame comes only while the frame table has room, because a new record would otherwise overwrite the oldest one. ``bnc_frame_table`` asserts this, ``bnc_scheduler`` asserts the stronger rule that no frame start comes while the table is full, and both assertions run in the unit and top-level tests. The specification does not bound the number of frames in flight, so the rule rests on those simulated assertions.
+
+The harness keeps ghost state: for each index, whether it is held and by which slot, set by an admission for the indices from ``alloc_r`` on and cleared by a release for the indices from the oldest held one on. Ring positions carry one bit above the index, so that a full ring and an empty one differ, and each record's first position is recorded when the record is created.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement in the harness
+   * - exclusive
+     - no index lies in the ranges of two valid slots (``cw_base`` and ``num_cw`` of ``o_jobs``, modulo CODEWORDS)
+   * - allocated while free
+     - an admission takes only indices that are not held
+   * - freed once, by the owner
+     - a release frees only held indices, each held by a valid job of the released record
+   * - freed whole
+     - every index of a valid job of the released record lies in the freed part, so the job leaves the job table with all of its indices in the release cycle
+   * - no use after free
+     - every index in a valid job's range is held, with that job as its owner
+
+The invariants written for the induction relate ``alloc_r`` and ``free_cw_r`` to the ghost positions, the frame table's count to its head, tail and valid records, each valid record to a contiguous run of indices that starts where the one before it ends (the oldest at the oldest held index, the newest ending at ``alloc_r``), and the held indices to the allocated part of the ring, each owned by a valid job that has it in its range and lies in that job's record's run. Runs of valid records are also asserted in order, pairwise, so that a freed index cannot lie in a later record's run. Only two tracked slots, free values taken in reset, carry the properties that name a slot (exclusive, no use after free, freed whole), and they stand for every pair because their choice is free. The per-index properties and invariants cover all 32 slots through the owner.
+
+``owner_prove`` runs the k-induction at depth 2 with the invariants, and ``owner_bmc`` checks the properties alone from reset to depth 6, which ``formal/run.sh ci`` runs with a limit of 600 seconds (``OWNER_LIMIT``). Within depth 6 the four indices can be allocated, their record started, reported and released, and freed indices allocated again: the cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 4. The induction has not finished on this host. Its base case passes, and its induction step was still undecided after 38 minutes of wall time and 13 minutes of CPU time at a load average of about 20 to 30. Why it does not close was not found. The frame table's start, orphan and release logic over 16 records stays in the model, and a bounded run from reset also slows down sharply after depth 6. Two variants were tried for about eight minutes each at a load average of about 30 without an answer: the release cut as well, with the frame table's own condition (only a valid oldest record that has started or is an orphan leaves) as an assumption, and abc pdr in place of k-induction. ``owner_prove`` is therefore only in ``make formal``, where it fails on its limit.
+
+Decode commands and passes name their codeword on ``o_decode`` and ``o_pass``, which come from the cut units. That they use only held indices of their own job follows from the no-use-after-free property together with the scheduler's own codeword assertion (a decode command's codeword lies in its valid job's range), which the scheduler wrapper proves to its depth and the unit tests simulate. The simulation counterpart below checks the uses directly.
+
+A copy of ``bnc_scheduler`` whose ring advances one index short per admission fails ``owner_bmc`` at step 3 on the exclusive property, when the second job's range overlaps the first's. With an earlier version of the harness, which stated the slot properties for all 32 slots, its invariants failed at step 2 of a bounded run and its induction step failed. The random run below fails on the same copy in seeds 1 to 5, on the allocated-while-free assertion.
 
 Results
 -------
@@ -183,8 +219,8 @@ Results
    * - ``drr_prove``
      - round robin bound, decision timing
      - 16 users, free candidates, weights and starts
-     - smtbmc yices, k-induction, depth 6
-     - proved, unbounded (85 s)
+     - smtbmc yices, k-induction, depth 2
+     - proved, unbounded (124 s in the ``formal/run.sh ci`` run below. Before the commit step, 112 s and 20 s of CPU against 292 s and 81 s at depth 6 in one run side by side)
    * - ``dispatch_prove``
      - first-pass dispatch bound
      - 32 jobs, CODEWORDS 4, deadlines within 8 of 0xFFFFFFFC, DECODE_WAIT 4
@@ -215,6 +251,21 @@ Results
      - queue of 4, 32 jobs, CODEWORDS 4, one tracked entry at a time
      - smtbmc yices, k-induction, depth 3
      - proved, unbounded (71 s, 11 s of CPU)
+   * - ``owner_bmc``
+     - exclusive, allocated while free, freed once by the owner, freed whole, no use after free
+     - scheduler with CODEWORDS 4, 32 slots, 16 records, two tracked slots, free inputs, phases and unit outputs
+     - smtbmc yices
+     - passed, bounded to depth 6 (203 s)
+   * - ``owner_prove``
+     - as ``owner_bmc``, with the invariants
+     - as ``owner_bmc``
+     - smtbmc yices, k-induction, depth 2
+     - base case passed, induction step undecided after 38 minutes, 13 minutes of CPU time (not proved)
+   * - ``owner_cover``
+     - a release and an admission in one cycle, both with indices
+     - as ``owner_bmc``
+     - smtbmc yices
+     - reached at step 4
    * - ``unique_cover``, ``queue_cover``
      - a tracked slot admitted again after its completion was taken, and the tracked entry taken with five entries held
      - as the proofs
@@ -256,9 +307,11 @@ Results
      - abc bmc3
      - not run on this harness and never proved. Before the codeword table joined the scheduler, step 67 had not finished after 9 minutes
 
-``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, the four scheduler-wide tasks first, and then the three random runs described below. A scheduler-wide task is stopped at 1,800 seconds (``SCHEDULER_LIMIT``) and every other task at 600, because each scheduler-wide task reads and prepares the whole scheduler before its solver starts. ``formal/run.sh ci`` runs the six unbounded proofs (the four progress bounds, completion uniqueness and the pass queue) with a limit of 300 seconds each, 20 seeds of the progress and uniqueness random runs and 10 seeds of the scheduler wrapper's. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets one limit in seconds for every task.
+``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, the four scheduler-wide tasks first, and then the three random runs described below. A scheduler-wide task is stopped at 1,800 seconds (``SCHEDULER_LIMIT``) and every other task at 600, because each scheduler-wide task reads and prepares the whole scheduler before its solver starts. ``formal/run.sh ci`` runs the six unbounded proofs (the four progress bounds, completion uniqueness and the pass queue) with a limit of 300 seconds each, ``owner_bmc`` with a limit of 600 seconds (``OWNER_LIMIT``, which also applies to the other ownership tasks), 20 seeds of the progress and uniqueness random runs and 10 seeds of the scheduler wrapper's. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets one limit in seconds for every task.
 
-The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host. The next run of ``formal/run.sh ci``, held to two cores with ``taskset -c 0,1`` at a load average of about 20, passed in 354 s of wall time and 325 s of CPU time, with ``drr_prove`` at 182 s, ``unique_prove`` at 33 s and ``queue_prove`` at 25 s, and its 10 scheduler seeds granted 46 extra passes.
+The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host. The next run of ``formal/run.sh ci``, held to two cores with ``taskset -c 0,1`` at a load average of about 20, passed in 354 s of wall time and 325 s of CPU time, with ``drr_prove`` at 182 s, ``unique_prove`` at 33 s and ``queue_prove`` at 25 s, and its 10 scheduler seeds granted 46 extra passes. Those runs predate the round robin's depth-2 proof, its commit step and the ownership tasks.
+
+The round robin's depth-6 proof and its depth-2 proof were run side by side on the round robin of before the commit step, under ``taskset -c 0-5`` at a load average of about 35: 292 s of wall time and 81 s of CPU time against 112 s and 20 s. The latest ``formal/run.sh ci``, on the round robin with its commit step and with the ownership tasks, passed every proof and random run under ``taskset -c 0-5`` at a load average of about 30 in 924 s of wall time and 351 s of CPU time: ``drr_prove`` 124 s, ``dispatch_prove`` 84 s, ``watchdog_prove`` 78 s, ``completion_prove`` 37 s, ``unique_prove`` 88 s, ``queue_prove`` 67 s and ``owner_bmc`` 203 s, with 46 extra passes in the 10 scheduler seeds. Held to two cores with ``taskset -c 0,1`` at a load average of about 28, ``owner_bmc`` alone passed in 143 s of wall time and 40 s of CPU time. No complete ``make formal`` has been run since the commit step and the ownership tasks were added.
 
 The wrapper's own progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission, as ``watchdog_prove`` shows. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
 
@@ -269,9 +322,11 @@ The wrapper's properties and assumptions are concurrent assertions, so they also
 
 The run passed seeds 1 to 100. Seeds 1 to 50 granted 196 extra passes and 424 retries together, and the nothing-lost check was met in 34 of them. Seed 1 completes 285 jobs, among them 49 with STATUS_OK, 12 with STATUS_DECODE_FAIL, 6 with STATUS_QUOTA, 15 by the watchdog, 36 by abort, 35 with an input error, 60 LATE and 56 INVALID, and it grants 9 extra passes and 17 retries. With the exclusive-codeword assertion added, seeds 1 to 50 pass again with the same 196 extra passes, and a copy of the scheduler whose index ring never advances fails that assertion in seeds 1, 2 and 3.
 
-``formal/tb_progress_fv.sv`` drives the four progress wrappers together for 20,000 cycles with random inputs that change slowly, so that a user or job stays eligible long enough to approach its bound. Their environments are built into the wrappers from free inputs, so every random input keeps to them. A seed fails unless every wrapper met its condition at least once. Seeds 1 to 50 passed (``make formal``). Each seed granted the tracked user 331 to 554 times, after at most 52 lost decisions, far inside the bound for its weight at the time. The preferred job was reserved after at most 10 cycles, a job stayed open for at most 40 cycles with LIMIT 8, and the tracked completion was loaded after at most 4 cycles, which are the three bounds exactly.
+``formal/tb_progress_fv.sv`` drives the four progress wrappers together for 20,000 cycles with random inputs that change slowly, so that a user or job stays eligible long enough to approach its bound. Their environments are built into the wrappers from free inputs, so every random input keeps to them. A seed fails unless every wrapper met its condition at least once. The round robin's commit input is driven at random, so that many decisions are dropped before their commit. Seeds 1 to 20 passed in the ``formal/run.sh ci`` run below, and each granted and committed the tracked user 161 to 231 times, after at most 17 lost committed decisions, far inside the bound for its weight at the time. The other figures in this paragraph come from seeds 1 to 50 of a ``make formal`` before the commit step. The preferred job was reserved after at most 10 cycles, a job stayed open for at most 40 cycles with LIMIT 8, and the tracked completion was loaded after at most 4 cycles, which are the three bounds exactly.
 
 ``formal/tb_unique_fv.sv`` drives the completion and pass-queue harnesses together for 20,000 cycles with random inputs. Slots and records are drawn from a few values, so that the tracked slot is admitted, started, finished, completed and released many times, and the queue is held full often. A seed fails unless the tracked slot's completion was taken, the slot was admitted again, a tracked queue entry was taken and the queue and dispatcher held five entries at once. Seed 1 takes 198 completions of the tracked slot and 409 tracked queue entries, with five entries held in 5,519 cycles.
+
+``formal/bnc_codeword_owner_sva.sv`` holds the ownership properties as concurrent assertions, in a module that the file binds into every ``bnc_scheduler`` of a build that lists it. It keeps the held and owner state of every index (512 in the product) and walks only the ranges that a cycle admits, frees or holds. Besides the five properties of the harness it checks that every command on ``o_decode`` and every pass on ``o_pass`` names a held index owned by the command's job. The scheduler wrapper's random run lists it (``formal/run.sh``), and its 10 seeds of the ``formal/run.sh ci`` run below passed with it. The same run with the wrapper's CODEWORDS set to 512 passed seeds 1 to 10 on a copy of the testbench. A copy of ``bnc_scheduler`` whose ring advances one index short per admission fails it in seeds 1 to 5. ``dv/unit/scheduler`` and the top-level testbench do not list the file. A run of the scheduler's unit test with the file added stopped at its first admission on a fault in the file itself (the table size compared at the 9-bit width of a count, where 512 reads as 0), which is fixed, and the fixed file has not run there.
 
 The same properties are also written per job slot as concurrent assertions at the end of ``bnc_scheduler``, so that ``dv/unit/scheduler`` checks them against its own traffic. They are left out of synthesis.
 
@@ -306,8 +361,8 @@ The proofs and the random run do not cover the following.
 * The decoders hold one command at a time, the detector one pass, no HARQ reads are reported, a publish report never arrives before its result, and a write response never arrives before the result that announces it, so the signed write count never goes below zero.
 * Registers without a reset start at zero.
 * The watchdog limit is fixed.
-* A proof bounded to depth N says nothing about traces longer than N cycles. Only the four progress proofs are unbounded.
+* A proof bounded to depth N says nothing about traces longer than N cycles. The scheduler-wide tasks and ``owner_bmc`` are bounded, and the other tasks of ``formal/run.sh ci`` are unbounded.
 * The uniqueness proof reduces the counters that decide when a job finishes or drains to one free bit per slot, and the pass-queue proof takes the dispatcher with its first-pass candidates free. Neither covers a second tracked slot or entry at the same time, which the single tracked one stands for because its choice is free.
-* Exclusive ownership of a codeword index is checked only in the scheduler wrapper, over slots 0 and 1 and four indices, to the wrapper's depth and in its random run.
+* Exclusive ownership of codeword indices is checked with four indices and to depth 6, and its induction has not finished. It rests on the assumption that a frame start finding no record comes only while the frame table has room, which is asserted in simulation only. That decode commands and passes use only their own held indices is proved only together with the wrapper's bounded own-codeword property, and is otherwise simulated.
 * The progress proofs take one unit each, with its neighbours replaced by free inputs and the rules stated above. The bounds that join them (DRAIN to DONE, the wait behind lower DONE slots, frame record release) are argued, not proved, and no bound in cycles is proved for an extra pass or for a whole job.
 * The dispatch proof keeps deadlines within 8 cycles of one another and cuts the parameter RAM's read data and the two offset multipliers into free values, because they only form the command's addresses.

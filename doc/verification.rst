@@ -196,7 +196,7 @@ In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and O
 Requirements not yet covered
 ----------------------------
 
-The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, a coverage run of the complete suite (see Coverage below), and the scheduler-wide formal tasks in CI (only the unit proofs of the scheduler and the wrapper's random run are there). The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
+The following have no test yet, because the logic they need is not built or the run has not been written: the Murphi counterexamples of the soft-symbol protocol as top-level directed tests (they are directed tests at the unit level), a HARQ retransmission whose first transmission fails for noise rather than for its CRC polynomial, a coverage run of the complete suite (see Coverage below), the scheduler-wide formal tasks in CI (only the unit proofs of the scheduler, the ownership check bounded to depth 6 and the wrapper's random run are there), and a finished induction for the ownership of codeword indices (``doc/formal.rst``, Codeword ownership). The pass, fairness, isolation and load tests exist, and those that fail on the design as it stands are listed with their reasons in ``dv/known_failures.txt``.
 
 Continuous integration
 ----------------------
