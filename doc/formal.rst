@@ -198,7 +198,7 @@ The harness keeps ghost state: for each index, whether it is held and by which s
 
 The invariants written for the induction relate ``alloc_r`` and ``free_cw_r`` to the ghost positions, the frame table's count to its head, tail and valid records, each valid record to a contiguous run of indices that starts where the one before it ends (the oldest at the oldest held index, the newest ending at ``alloc_r``), and the held indices to the allocated part of the ring, each owned by a valid job that has it in its range and lies in that job's record's run. Runs of valid records are also asserted in order, pairwise, so that a freed index cannot lie in a later record's run. Only two tracked slots, free values taken in reset, carry the properties that name a slot (exclusive, no use after free, freed whole), and they stand for every pair because their choice is free. The per-index properties and invariants cover all 32 slots through the owner.
 
-``owner_prove`` runs the k-induction at depth 2 with the invariants, and ``owner_bmc`` checks the properties alone from reset to depth 6, which ``formal/run.sh ci`` runs with a limit of 600 seconds (``OWNER_LIMIT``). Within depth 6 the four indices can be allocated, their record started, reported and released, and freed indices allocated again: the cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 4. The induction has not finished on this host. Its base case passes, and its induction step was still undecided after 38 minutes of wall time and 13 minutes of CPU time at a load average of about 20 to 30. Why it does not close was not found. The frame table's start, orphan and release logic over 16 records stays in the model, and a bounded run from reset also slows down sharply after depth 6. Two variants were tried for about eight minutes each at a load average of about 30 without an answer: the release cut as well, with the frame table's own condition (only a valid oldest record that has started or is an orphan leaves) as an assumption, and abc pdr in place of k-induction. ``owner_prove`` is therefore only in ``make formal``, where it fails on its limit.
+``owner_prove`` runs the k-induction at depth 2 with the invariants, and ``owner_bmc`` checks the properties alone from reset to depth 6, which ``formal/run.sh ci`` runs with a limit of 600 seconds (``OWNER_LIMIT``). Within depth 6 the four indices can be allocated, their record started, reported and released, and freed indices allocated again: the cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 4. The induction has not finished on this host. Its base case passes, and its induction step was still undecided after 42 minutes of wall time and 16 minutes of CPU time at a load average of about 20 to 30. Why it does not close was not found. The frame table's start, orphan and release logic over 16 records stays in the model, and a bounded run from reset also slows down sharply after depth 6. Two variants were tried for about eight minutes each at a load average of about 30 without an answer: the release cut as well, with the frame table's own condition (only a valid oldest record that has started or is an orphan leaves) as an assumption, and abc pdr in place of k-induction. ``owner_prove`` is therefore only in ``make formal``, where it fails on its limit.
 
 Decode commands and passes name their codeword on ``o_decode`` and ``o_pass``, which come from the cut units. That they use only held indices of their own job follows from the no-use-after-free property together with the scheduler's own codeword assertion (a decode command's codeword lies in its valid job's range), which the scheduler wrapper proves to its depth and the unit tests simulate. The simulation counterpart below checks the uses directly.
 
@@ -260,7 +260,7 @@ Results
      - as ``owner_bmc``, with the invariants
      - as ``owner_bmc``
      - smtbmc yices, k-induction, depth 2
-     - base case passed, induction step undecided after 38 minutes, 13 minutes of CPU time (not proved)
+     - base case passed, induction step undecided after 42 minutes, 16 minutes of CPU time (not proved)
    * - ``owner_cover``
      - a release and an admission in one cycle, both with indices
      - as ``owner_bmc``
@@ -311,7 +311,7 @@ Results
 
 The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host. The next run of ``formal/run.sh ci``, held to two cores with ``taskset -c 0,1`` at a load average of about 20, passed in 354 s of wall time and 325 s of CPU time, with ``drr_prove`` at 182 s, ``unique_prove`` at 33 s and ``queue_prove`` at 25 s, and its 10 scheduler seeds granted 46 extra passes. Those runs predate the round robin's depth-2 proof, its commit step and the ownership tasks.
 
-The round robin's depth-6 proof and its depth-2 proof were run side by side on the round robin of before the commit step, under ``taskset -c 0-5`` at a load average of about 35: 292 s of wall time and 81 s of CPU time against 112 s and 20 s. The latest ``formal/run.sh ci``, on the round robin with its commit step and with the ownership tasks, passed every proof and random run under ``taskset -c 0-5`` at a load average of about 30 in 924 s of wall time and 351 s of CPU time: ``drr_prove`` 124 s, ``dispatch_prove`` 84 s, ``watchdog_prove`` 78 s, ``completion_prove`` 37 s, ``unique_prove`` 88 s, ``queue_prove`` 67 s and ``owner_bmc`` 203 s, with 46 extra passes in the 10 scheduler seeds. Held to two cores with ``taskset -c 0,1`` at a load average of about 28, ``owner_bmc`` alone passed in 143 s of wall time and 40 s of CPU time. No complete ``make formal`` has been run since the commit step and the ownership tasks were added.
+The round robin's depth-6 proof and its depth-2 proof were run side by side on the round robin of before the commit step, under ``taskset -c 0-5`` at a load average of about 35: 292 s of wall time and 81 s of CPU time against 112 s and 20 s. The latest ``formal/run.sh ci``, on the round robin with its commit step and with the ownership tasks, passed every proof and random run under ``taskset -c 0-5`` at a load average of about 30 in 924 s of wall time and 351 s of CPU time: ``drr_prove`` 124 s, ``dispatch_prove`` 84 s, ``watchdog_prove`` 78 s, ``completion_prove`` 37 s, ``unique_prove`` 88 s, ``queue_prove`` 67 s and ``owner_bmc`` 203 s, with 46 extra passes in the 10 scheduler seeds. A second run on the final sources passed in 198 s of wall time and 166 s of CPU time at a load average of about 19, with ``drr_prove`` at 39 s and ``owner_bmc`` at 66 s and the Verilator builds taken from ccache. Held to two cores with ``taskset -c 0,1`` at a load average of about 28, ``owner_bmc`` alone passed in 143 s of wall time and 40 s of CPU time. No complete ``make formal`` has been run since the commit step and the ownership tasks were added.
 
 The wrapper's own progress bound follows from the pipeline. With LIMIT 1, the watchdog decides a WAIT or RUN job at most LIMIT + 33 cycles after admission, as ``watchdog_prove`` shows. A command reserved just before the decision then needs up to 3 cycles to be offered, up to 3 to be taken and up to 3 for its result, and each of its two writes ends within 3 cycles of the previous response. The completion waits at most for one record already in the output register and is then taken within 3 cycles. This adds up to about 59 cycles, and the ``progress`` task checks BOUND 64. The estimate has not been confirmed by a finished proof, and a granted per-codeword pass adds its detection and report to the bound.
 
