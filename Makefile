@@ -13,7 +13,7 @@ COVERAGE   ?= 1
 UNIT_TESTS := $(sort $(notdir $(patsubst %/tb.f,%,$(wildcard dv/unit/*/tb.f))))
 TOP_TESTS  := $(sort $(notdir $(basename $(wildcard dv/tests/top/case_*.py))))
 
-.PHONY: all lint test coverage elab model formal formal-ci mutants mutants-equiv load synth pnr chest-compare clean unit-%
+.PHONY: all lint test coverage elab model formal formal-ci mutants mutants-equiv load synth pnr netlist chest-compare clean unit-%
 
 all: lint test elab
 
@@ -83,6 +83,11 @@ synth:
 # outside CI: the OpenROAD flow's layout of units, with its checks of routing and timing
 pnr:
 	@syn/pnr.sh
+
+# outside CI: top-level runs with units as their synthesized netlists, and each
+# netlist started from X in Icarus (NETLIST_DIR names the synthesis run folders)
+netlist:
+	@dv/netlist/run.sh
 
 chest-compare:
 	$(PYTHON) dv/model/chest_compare.py
