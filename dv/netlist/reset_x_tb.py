@@ -79,7 +79,7 @@ def main():
              "  import bnc_pkg::*;", "  import bnc_front_pkg::*;", "  import bnc_weights_pkg::*;",
              "  import bnc_detect_pkg::*;", "  import bnc_decode_pkg::*;", "  import bnc_ldpc_pkg::*;",
              "  import bnc_remap_pkg::*;", "  import bnc_rr_pkg::*;", "",
-             "  int reset_cycles;", "  int check_cycles;", "  int unknown_count;", "  int cycle;", "",
+             "  int reset_cycles;", "  int check_cycles;", "  int unknown_count;", "  int cycle;", "  bit trace;", "",
              "  logic i_clk;", "  logic i_rst_n;"]
 
     # idle and known inputs
@@ -127,12 +127,14 @@ def main():
         if "[index]" in expression:
             port = check.split("[")[0]
             lines.append(f"    for (int index = 0; index < $size(typed_{port}); index++) begin")
+            lines.append(f'      if (trace) $display("V cycle %0d {check} index %0d value %b", cycle, index, {expression});')
             lines.append(f"      if ($isunknown({expression})) begin")
             lines.append("        unknown_count++;")
             lines.append(f'        $display("X cycle %0d {check} index %0d value %b", cycle, index, {expression});')
             lines.append("      end")
             lines.append("    end")
         else:
+            lines.append(f'    if (trace) $display("V cycle %0d {check} value %b", cycle, {expression});')
             lines.append(f"    if ($isunknown({expression})) begin")
             lines.append("      unknown_count++;")
             lines.append(f'      $display("X cycle %0d {check} value %b", cycle, {expression});')
@@ -145,9 +147,14 @@ def main():
         "  initial begin",
         "    if (!$value$plusargs(\"reset_cycles=%d\", reset_cycles)) reset_cycles = 1;",
         "    if (!$value$plusargs(\"check_cycles=%d\", check_cycles)) check_cycles = 256;",
+        "    trace = $test$plusargs(\"trace\");",
         "    unknown_count = 0;",
         "    i_clk = 1'b0;",
         "    i_rst_n = 1'b0;",
+        "    #1;",
+        "    if (trace) begin",
+    ] + [f'      $display("R {name} %h", {name});' for direction, name, _ in ports if direction == "output"] + [
+        "    end",
         "    for (cycle = 1 - reset_cycles; cycle <= check_cycles; cycle++) begin",
         "      @(posedge i_clk);",
         "      #0.1;",
