@@ -193,6 +193,103 @@ In the eight measured frames ``make load`` counted 571 extra-pass grants in each
 
 In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and OVERFLOW_COUNT zero, so no first-pass LLR was dropped for an extra pass. The scheduler granted 432 extra passes, every one of them matched the model's round robin, and the worst first-pass latency was 2.62 T.
 
+Gate-level netlist
+------------------
+
+``make netlist`` runs the synthesized netlists of ``make synth`` in simulation, outside CI. ``NETLIST_DIR`` lists the folders that hold them, each either a run folder of ``make synth`` (``SYNTH_WORK``), where a unit's netlist is ``results/asap7/bancroft/<unit>/1_2_yosys.v``, or a folder of ``<unit>.v`` files. The first folder that holds a unit's netlist is used. The target runs every line of ``dv/netlist/top_runs.txt`` and then starts every unit of ``dv/netlist/control_outputs.txt`` from X, or only the units in ``NETLIST_UNITS``. A run whose netlist is missing fails, and a failure listed in ``dv/known_failures.txt`` is reported without failing the target. The results are in ``build/netlist/summary.txt``.
+
+Netlists in top-level tests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line of ``dv/netlist/top_runs.txt`` names a test of ``dv/tests/top`` and the units that run as netlists. ``dv/netlist/run_top.sh`` builds ``tb_top`` from ``rtl/bnc_top.f`` without those units' own files, together with their netlists, the macro models of ``syn/models.f`` and the standard-cell models of the PDK, read unchanged from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (``ASAP7_VERILOG`` names another folder). Every other unit stays RTL with behavioural RAMs. Verilator 5.052 runs the cell models' UDP tables, the flip-flops' tables included, and ignores their specify blocks, which hold zero delays only. The test then runs through ``dv/run_top.sh`` in a run folder whose ``build/top/obj`` is this build, so its generator, its checks against the model and its post-checks are those of the RTL run.
+
+A netlist keeps the unit's module and port names, and the flow flattens struct and packed-array ports into vectors of the same width and bit order, so it connects to ``bnc_top`` as the RTL does. The build keeps Verilator's width and pin warnings, and any of them on a line of ``rtl/top/bnc_top.sv`` fails the run. Three registers inside units are read by testbench monitors by hierarchical name, and ``dv/netlist/internal_signals.txt`` lists them (``u_remapper.u_output.cw_r``, ``u_detector.owner_rd_data`` and ``u_detector.prior``). For such a unit ``dv/netlist/wrapper.py`` renames the netlist to ``<unit>_netlist`` and writes a wrapper with the unit's name and ports that rebuilds each listed register from the netlist's nets or flip-flops of that name. A missing bit or a width that differs from the RTL type fails the run. The wrapper only reads nets, so the unit behaves as its netlist.
+
+The LDPC engine cannot run this way as the testbench stands. ``bnc_top`` sets its ``ENGINE`` parameter, which the netlist of engine 0 does not have, and ``bnc_top_monitor`` reads the state of its drain.
+
+Start from X
+~~~~~~~~~~~~
+
+``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the same cell and macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, which is idle for every unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
+
+The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check.
+
+``dv/netlist/reset_random.sh <unit>`` runs the same testbench in Verilator from four random two-valued initial states (seeds 1 to 4) and compares the control outputs of the seeds cycle by cycle. It tells a register that reset does not reach from an X that only the gate structure of the netlist keeps.
+
+Netlists
+~~~~~~~~
+
+================================== ==================================================================================
+Netlist                            Source
+================================== ==================================================================================
+bnc_dma, bnc_symbol_store,         ``make synth`` with ``SYNTH_UNITS`` set to these units, from commit b773b29
+bnc_soft_store, bnc_weight_ring,
+bnc_remapper
+bnc_demapper                       ``make synth`` of a batch of larger units, from commit b773b29
+bnc_backsub, bnc_chest_bridge      an earlier ``make synth`` run whose sources of these units and of every module and
+                                   type they use are those of b773b29
+================================== ==================================================================================
+
+The host, the scheduler, the Gram unit and the detector change on other branches, so their netlists, once made from b773b29, may no longer match their RTL.
+
+Results
+~~~~~~~
+
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis and other builds (load 25 to 35 on eight cores). The top-level builds used two compile jobs and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
+
+================== ========= ====================================== ====== ======= =====
+Run                Test      Units as netlists                      Result Build   Run
+================== ========= ====================================== ====== ======= =====
+netlist_stores     top_small bnc_dma, bnc_symbol_store,             PASS   991 s   219 s
+                             bnc_soft_store
+netlist_ring       top_small bnc_weight_ring                        PASS   966 s   123 s
+netlist_remap      top_small bnc_remapper                           PASS   1205 s  198 s
+================== ========= ====================================== ====== ======= =====
+
+Each run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. The RTL build of the same testbench takes 0.45 GB, and the builds with netlists peaked at 1.3 GB (weight ring, 41,839 cells) and 1.7 GB (remapper, 60,945 cells).
+
+============================ ================ ======== ======================================================
+Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
+============================ ================ ======== ======================================================
+bnc_dma                      10               FAIL     26 s
+bnc_symbol_store             none             none     
+bnc_soft_store               1                PASS     6 s
+bnc_weight_ring              2                FAIL     42 s
+bnc_remapper                 3                PASS     49 s
+bnc_demapper                 2                PASS     90 s
+bnc_backsub                  3                PASS     316 s (4.5 GB)
+bnc_chest_bridge             3                PASS     109 s
+============================ ================ ======== ======================================================
+
+The soft store, remapper, demapper, back substitution and the estimator's bridge leave reset with every listed output known.
+
+Two units fail, and both are listed in ``dv/known_failures.txt``. In each the netlist holds one register whose next state takes the synchronous reset through a gate whose other input is the register's own X, so Icarus keeps the X through reset, although the reset sets the same register in every two-valued state. ``dv/netlist/reset_random.sh`` passed for both units (four seeds give the same control outputs in every cycle from the reset edge on, after different values at time zero). The DMA fails with 16 cycles of reset as well. The weight ring passes with two or more cycles, because the first reset edge clears the other bits of ``used_r`` and the second then clears bit 6, but the specification allows a reset of one cycle.
+
+================== ================== =========================================================================
+Unit               Output             Register behind it
+================== ================== =========================================================================
+bnc_dma            ``o_done_valid``   ``done_valid_r`` of ``u_read`` (``bnc_dma_read``), known at the reset edge
+                                      and X from the next cycle. Its next state is an OAI21 of the inverted
+                                      register, a clear term and the set term, and the clear term, which carries
+                                      the reset, is itself gated by the register through the done arbiter's
+                                      request.
+bnc_weight_ring    ``o_wr_ready``     bit 6 of ``used_r``, X after the reset edge while its other bits are 0.
+                                      The reset gates one term of the bit's next state and not the carry term
+                                      of the counter, and the carries spread the X to bits 7 and 9 to 11, which
+                                      ``o_wr_ready`` compares with the ring size.
+================== ================== =========================================================================
+
+A fix belongs in the synthesis flow or in the RTL (a reset that is applied at the register's input after all other logic), and neither has been made.
+
+Not run
+~~~~~~~
+
+Every line of ``dv/netlist/top_runs.txt`` from ``netlist_demap`` on has not been run, and ``make netlist`` has not been run as a whole.
+
+* The demapper's build (118,482 cells) reached 4 GB after 23 minutes in Verilator's front end without finishing, and it was stopped twice to keep the shared machine's memory free. At that rate the back substitution (439,534 cells) would need more than 13 GB.
+* The detector, scheduler, rate recovery, ingress, channel ring and the estimator's layer transforms were still being synthesized from b773b29, so they were neither run in a top-level test nor started from X. The host, the Gram unit, the QR and the LDPC engine had no netlist from these sources, and the estimator has netlists of parts only.
+* The detector's entries in ``dv/netlist/internal_signals.txt`` have not been tried on a netlist. The remapper's entry has, and its register is rebuilt from the flip-flops named ``u_output.cw_r``, because their outputs took the names of ``o_publish`` bits.
+
 Requirements not yet covered
 ----------------------------
 

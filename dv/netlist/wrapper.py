@@ -28,6 +28,7 @@ def main():
 
     ports = []
     bits = {}
+    flops = {}
     inside = False
     renamed = outdir / f"{unit}_netlist.v"
     with open(args.netlist) as netlist, open(renamed, "w") as copy:
@@ -47,6 +48,13 @@ def main():
             match = re.match(r"^\s*wire \\(\S+?)(\[(\d+)\])? ;", line)
             if match:
                 bits.setdefault(match.group(1), set()).add(int(match.group(3)) if match.group(2) else None)
+                continue
+
+            # a register whose output net took a port's name keeps its name on the flip-flop
+            match = re.match(r"^\s*(DFF\w+) \\(\S+?)(\[(\d+)\])?(\$\S*)\s+\(", line)
+            if match:
+                index = int(match.group(4)) if match.group(3) else None
+                flops.setdefault(match.group(2), {})[index] = (match.group(1), match.group(2) + (match.group(3) or "") + match.group(5))
 
     lines = [f"module {unit}", "("]
     declarations = []
@@ -60,16 +68,23 @@ def main():
     lines.append(",\n".join(f"      .{name}({name})" for _, name, _ in ports))
     lines.append("  );")
     for path, type_name in signals:
-        found = bits.get(path)
-        if not found:
-            sys.exit(f"{args.netlist}: no net {path} in {unit}")
+        if path in bits:
+            found = bits[path]
+            bit = {index: f"u_netlist.\\{path}" + (f"[{index}] " if index is not None else " ") for index in found}
+        elif path in flops:
+            found = set(flops[path])
+            bit = {}
+            for index, (cell, name) in flops[path].items():
+                bit[index] = f"u_netlist.\\{name} .Q" if cell.startswith("DFFHQx") else f"~u_netlist.\\{name} .QN"
+        else:
+            sys.exit(f"{args.netlist}: no net or flip-flop {path} in {unit}")
         if found == {None}:
-            value = f"u_netlist.\\{path} "
+            value = bit[None]
         else:
             top = max(index for index in found if index is not None)
             if found != set(range(top + 1)):
                 sys.exit(f"{args.netlist}: {path} lacks bits {sorted(set(range(top + 1)) - found)}")
-            value = "{" + ", ".join(f"u_netlist.\\{path}[{index}] " for index in range(top, -1, -1)) + "}"
+            value = "{" + ", ".join(bit[index] for index in range(top, -1, -1)) + "}"
         scopes = path.split(".")
         lines.append("")
         for depth, scope in enumerate(scopes[:-1]):
