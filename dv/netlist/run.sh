@@ -21,14 +21,16 @@ done < dv/netlist/top_runs.txt
 
 dv/netlist/reset_x.sh $units
 for unit in $units; do
-  echo "$(cat build/netlist/reset_x/$unit/result 2> /dev/null || echo FAIL) reset_x_$unit" >> "$summary"
+  echo "$(cat build/netlist/reset_x/$unit/result 2> /dev/null || echo FAIL) reset_x_$unit" \
+    "($(grep -m1 -E '^no netlist|^FAIL' build/netlist/reset_x/$unit/run.log 2> /dev/null))" >> "$summary"
 done
 
-# a failure listed in dv/known_failures.txt is reported and does not fail the target
+# a failure listed in dv/known_failures.txt is reported and does not fail the
+# target, unless its netlist was missing
 status=0
 while read -r result name rest; do
   if [ "$result" = FAIL ]; then
-    if grep -q "^$name\b" "$known"; then
+    if grep -q "^$name\b" "$known" && ! echo "$rest" | grep -q "no netlist"; then
       echo "known failure: $name"
     else
       status=1
