@@ -225,7 +225,7 @@ Netlist                            Source
 bnc_dma, bnc_symbol_store,         ``make synth`` with ``SYNTH_UNITS`` set to these units, from commit b773b29
 bnc_soft_store, bnc_weight_ring,
 bnc_remapper
-bnc_demapper                       ``make synth`` of a batch of larger units, from commit b773b29
+bnc_demapper, bnc_detector         ``make synth`` of a batch of larger units, from commit b773b29
 bnc_backsub, bnc_chest_bridge      an earlier ``make synth`` run whose sources of these units and of every module and
                                    type they use are those of b773b29
 ================================== ==================================================================================
@@ -259,9 +259,10 @@ bnc_remapper                 3                PASS     49 s
 bnc_demapper                 2                PASS     90 s
 bnc_backsub                  3                PASS     316 s (4.5 GB)
 bnc_chest_bridge             3                PASS     109 s
+bnc_detector                 8                PASS     109 s
 ============================ ================ ======== ======================================================
 
-The soft store, remapper, demapper, back substitution and the estimator's bridge leave reset with every listed output known.
+The soft store, remapper, demapper, detector, back substitution and the estimator's bridge leave reset with every listed output known.
 
 Two units fail, and both are listed in ``dv/known_failures.txt``. In each the netlist holds one register whose next state takes the synchronous reset through a gate whose other input is the register's own X, so Icarus keeps the X through reset, although the reset sets the same register in every two-valued state. ``dv/netlist/reset_random.sh`` passed for both units (four seeds give the same control outputs in every cycle from the reset edge on, after different values at time zero). The DMA fails with 16 cycles of reset as well. The weight ring passes with two or more cycles, because the first reset edge clears the other bits of ``used_r`` and the second then clears bit 6, but the specification allows a reset of one cycle.
 
@@ -287,8 +288,8 @@ Not run
 Every line of ``dv/netlist/top_runs.txt`` from ``netlist_demap`` on has not been run, and ``make netlist`` has not been run as a whole.
 
 * The demapper's build (118,482 cells) reached 4 GB after 23 minutes in Verilator's front end without finishing, and it was stopped twice to keep the shared machine's memory free. At that rate the back substitution (439,534 cells) would need more than 13 GB.
-* The detector, scheduler, rate recovery, ingress, channel ring and the estimator's layer transforms were still being synthesized from b773b29, so they were neither run in a top-level test nor started from X. The host, the Gram unit, the QR and the LDPC engine had no netlist from these sources, and the estimator has netlists of parts only.
-* The detector's entries in ``dv/netlist/internal_signals.txt`` have not been tried on a netlist. The remapper's entry has, and its register is rebuilt from the flip-flops named ``u_output.cw_r``, because their outputs took the names of ``o_publish`` bits.
+* The scheduler, rate recovery, ingress, channel ring and the estimator's layer transforms were still being synthesized from b773b29, so they were neither run in a top-level test nor started from X. The host, the Gram unit, the QR and the LDPC engine had no netlist from these sources, and the estimator has netlists of parts only.
+* The detector cannot run in ``tb_top`` as a netlist until the soft checker takes its two signals from elsewhere. Its flat netlist keeps neither ``owner_rd_data`` nor ``prior``, because both are combinational (the first is selected from the owner map's macro outputs), so ``dv/netlist/wrapper.py`` stops. The remapper's entry works, and its register is rebuilt from the flip-flops named ``u_output.cw_r``, because their outputs took the names of ``o_publish`` bits.
 
 Requirements not yet covered
 ----------------------------
