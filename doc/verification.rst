@@ -244,9 +244,12 @@ netlist_stores     top_small bnc_dma, bnc_symbol_store,             PASS   991 s
                              bnc_soft_store
 netlist_ring       top_small bnc_weight_ring                        PASS   966 s   123 s
 netlist_remap      top_small bnc_remapper                           PASS   1205 s  198 s
+netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   1879 s  244 s
+                             bnc_soft_store, bnc_weight_ring,
+                             bnc_remapper
 ================== ========= ====================================== ====== ======= =====
 
-Each run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. A copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) takes the next value of bit 47 (antenna 1's) was run the same way, and ``top_small`` failed at the job's completion record, which differed from the model's, so the netlist is what the test exercises. The RTL build of the same testbench takes 0.45 GB, and the builds with netlists peaked at 1.3 GB (weight ring, 41,839 cells) and 1.7 GB (remapper, 60,945 cells).
+Each run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. A copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) takes the next value of bit 47 (antenna 1's) was run the same way, and ``top_small`` failed at the job's completion record, which differed from the model's, so the netlist is what the test exercises. The RTL build of the same testbench takes 0.45 GB, and the builds with netlists peaked at 1.3 GB (weight ring, 41,839 cells), 1.7 GB (remapper, 60,945 cells) and 3.4 GB (the five units of ``netlist_small``, 137,000 cells).
 
 ============================ ================ ======== ======================================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -285,7 +288,7 @@ A fix belongs in the synthesis flow or in the RTL (a reset that is applied at th
 Not run
 ~~~~~~~
 
-Every line of ``dv/netlist/top_runs.txt`` from ``netlist_demap`` on has not been run, and ``make netlist`` has not been run as a whole.
+The lines of ``dv/netlist/top_runs.txt`` from ``netlist_demap`` on have not been run, and ``make netlist`` has not been run as a whole.
 
 * The demapper's build (118,482 cells) reached 4 GB after 23 minutes in Verilator's front end without finishing, and it was stopped twice to keep the shared machine's memory free. At that rate the back substitution (439,534 cells) would need more than 13 GB.
 * The scheduler, rate recovery, ingress, channel ring and the estimator's layer transforms were still being synthesized from b773b29, so they were neither run in a top-level test nor started from X. The host, the Gram unit, the QR and the LDPC engine had no netlist from these sources, and the estimator has netlists of parts only.
