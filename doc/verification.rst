@@ -249,7 +249,7 @@ netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   1879 
                              bnc_remapper
 ================== ========= ====================================== ====== ======= =====
 
-Each run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. A copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) takes the next value of bit 47 (antenna 1's) was run the same way, and ``top_small`` failed at the job's completion record, which differed from the model's, so the netlist is what the test exercises. The RTL build of the same testbench takes 0.45 GB, and the builds with netlists peaked at 1.3 GB (weight ring, 41,839 cells), 1.7 GB (remapper, 60,945 cells) and 3.4 GB (the five units of ``netlist_small``, 137,000 cells).
+Each run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. A copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) takes the next value of bit 47 (antenna 1's) was run the same way, and ``top_small`` failed at the job's completion record, which differed from the model's, so the netlist is what the test exercises. The RTL build of the same testbench takes 0.45 GB, and the builds with netlists peaked at 1.3 GB (weight ring, 41,839 cells), 1.7 GB (remapper, 60,945 cells) and 3.4 GB (the five units of ``netlist_small``, about 137,000 cells).
 
 ============================ ================ ======== ======================================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
