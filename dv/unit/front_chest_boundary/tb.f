@@ -1,24 +1,2 @@
-rtl/pkg/bnc_pkg.sv
-rtl/front/bnc_front_pkg.sv
-rtl/lib/bnc_ram_1p.sv
-rtl/lib/bnc_ram_1r1w.sv
-rtl/lib/bnc_fifo.sv
-rtl/front/bnc_sincos_table.sv
-rtl/front/bnc_fft_delay.sv
-rtl/front/bnc_fft_twiddle.sv
-rtl/front/bnc_fft_stage.sv
-rtl/front/bnc_fft.sv
-rtl/front/bnc_chest_zc.sv
-rtl/front/bnc_chest_deficit.sv
-rtl/front/bnc_chest_input.sv
-rtl/front/bnc_chest_intervals.sv
-rtl/front/bnc_chest_horner.sv
-rtl/front/bnc_chest_bridge.sv
-rtl/front/bnc_chest_taps.sv
-rtl/front/bnc_chest_layers.sv
-rtl/front/bnc_chest_lane.sv
-rtl/front/bnc_chest_noise.sv
-rtl/front/bnc_chest_interval_noise.sv
-rtl/front/bnc_chest.sv
-rtl/front/bnc_channel_ring.sv
+-f rtl/front/bnc_chest.f
 dv/unit/front_chest_boundary/tb_front_chest_boundary.sv

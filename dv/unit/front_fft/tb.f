@@ -1,10 +1,3 @@
-rtl/pkg/bnc_pkg.sv
-rtl/front/bnc_front_pkg.sv
-rtl/lib/bnc_ram_1p.sv
-rtl/front/bnc_sincos_table.sv
-rtl/front/bnc_fft_delay.sv
-rtl/front/bnc_fft_twiddle.sv
-rtl/front/bnc_fft_stage.sv
-rtl/front/bnc_fft.sv
+-f rtl/front/bnc_fft.f
 dv/unit/front_fft/tb_front_fft_lane.sv
 dv/unit/front_fft/tb_front_fft.sv

@@ -1,19 +1,7 @@
-rtl/pkg/bnc_pkg.sv
-rtl/weights/bnc_weights_pkg.sv
-rtl/lib/bnc_ram_1r1w.sv
-rtl/lib/bnc_ram_1p.sv
-rtl/lib/bnc_fifo.sv
-rtl/lib/bnc_lzc.sv
-rtl/lib/bnc_recip_seed.sv
-rtl/lib/bnc_recip.sv
+-f rtl/weights/bnc_backsub.f
 rtl/weights/bnc_cordic.sv
 rtl/weights/bnc_qr_sub.sv
 rtl/weights/bnc_qr_rot.sv
 rtl/weights/bnc_qr.sv
 rtl/weights/bnc_gram.sv
-rtl/weights/bnc_backsub_boundary.sv
-rtl/weights/bnc_backsub_cell.sv
-rtl/weights/bnc_backsub_post.sv
-rtl/weights/bnc_backsub.sv
-rtl/weights/bnc_weight_ring.sv
 dv/unit/weights_chain/tb_weights_chain.sv
