@@ -41,11 +41,11 @@ if [ -d dv/model/tests ]; then
   ) &
 fi
 
-# The pool takes the longest jobs first, so the last ones to finish are short.
-# The top-level tests follow the unit tests, which keep the pool busy while
-# the top-level build runs.
-long_units="scheduler bfm front_chest"
-long_tops="top_full top_load_short top_fair_short top_ic top_release"
+# The pool takes the longest jobs first (by their CPU time in CI), so the last
+# ones to finish are short. The top-level tests follow the unit tests, which
+# keep the pool busy while the top-level build runs.
+long_units="scheduler front_ingress host front_chest_noise front_chest_spread lib_recip front_chest_spread_n64 front_chest"
+long_tops="top_slot_reuse top_quota_admission top_err_channel_lost top_slot_reuse_short top_harq_rv top_harq_retx top_err_overflow top_fair_short"
 run_one() {
   if [ "$1" = unit ]; then
     dv/run_unit.sh "$2" "${SEED:-1}"

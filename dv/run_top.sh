@@ -23,7 +23,7 @@ coverage_run=()
 if [ "${COVERAGE:-0}" != 0 ]; then
   obj=build/top/obj_cov
   build_log=build/top/build_cov.log
-  coverage_build="--coverage-line --coverage-expr --coverage-user dv/coverage/coverage.vlt"
+  coverage_build="--coverage-line --coverage-user dv/coverage/coverage.vlt"
   coverage_run=(+verilator+coverage+file+"$out/coverage.dat")
 fi
 if [ "$name" != --build ]; then

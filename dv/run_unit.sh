@@ -26,26 +26,47 @@ step() {
 # build costs far more CPU time than its run. UNIT_CXX_OPT=-Os restores
 # Verilator's default. ccache, where installed, keeps the runtime library and
 # the files a mutant leaves unchanged, as long as the files are not joined.
+# At -O0 the fast and slow files get the same flags, so the second precompiled
+# header comes from the cache instead of another compile.
 cxx_opt=${UNIT_CXX_OPT:--O0}
+slow_opt=
+[ "$cxx_opt" = -O0 ] && slow_opt=-O0
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
 fi
 
-# COVERAGE=1 builds an instrumented copy beside the plain one
+# COVERAGE=1 builds an instrumented copy beside the plain one. Expression
+# coverage is not collected, because it has no target and made up most of the
+# points and of the instrumentation's cost.
 coverage_build=()
 coverage_run=()
 if [ "${COVERAGE:-0}" != 0 ]; then
   obj=$out/obj_cov
-  coverage_build=(--coverage-line --coverage-expr --coverage-user dv/coverage/coverage.vlt)
+  coverage_build=(--coverage-line --coverage-user dv/coverage/coverage.vlt)
   coverage_run=(+verilator+coverage+file+"$out/coverage.dat")
   rm -f "$out/coverage.dat"
 fi
 
+# UNIT_GEN_FROM names the folder of an earlier run of the same generator,
+# whose inputs are copied instead of generated again (the mutant runs)
+generate() {
+  if [ -n "${UNIT_GEN_FROM:-}" ] && [ -f "$UNIT_GEN_FROM/gen.files" ]; then
+    local target=$PWD/$out
+    (cd "$UNIT_GEN_FROM" && cp --parents $(cat gen.files) "$target/") \
+      && cp "$UNIT_GEN_FROM/gen.files" "$out/" && echo "inputs copied from $UNIT_GEN_FROM" > "$out/gen.log"
+    return
+  fi
+  rm -f "$out/gen.files"
+  touch "$out/gen.start"
+  step "unit_gen $name" $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1 || return 1
+  (cd "$out" && find . -type f -newer gen.start ! -name gen.log ! -name gen.start ! -name gen.files | sed 's|^\./||' | sort > gen.files)
+}
+
 status=FAIL
-if [ -f "$dir/gen.py" ] && ! step "unit_gen $name" $python "$dir/gen.py" "$out" > "$out/gen.log" 2>&1; then
+if [ -f "$dir/gen.py" ] && ! generate; then
   echo "gen.py failed" >> "$out/gen.log"
 elif ! step "unit_build $name" verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style -j ${VERILATOR_JOBS:-2} \
-    --output-groups 0 -MAKEFLAGS "OPT_FAST=$cxx_opt" "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
+    --output-groups 0 -MAKEFLAGS "OPT_FAST=$cxx_opt" -MAKEFLAGS "OPT_SLOW=$slow_opt" "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
     > "$out/build.log" 2>&1; then
   echo "build failed" >> "$out/build.log"
 elif built=$SECONDS && ! (step "unit_run $name" timeout 1800 "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \

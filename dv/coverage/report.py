@@ -170,16 +170,19 @@ def main():
         if count == 0 and kind in ("line", "branch"):
             missed[name].append(line)
 
+    # expression points are there only when the builds were made with --coverage-expr
+    columns = (0, 2, 4) if expr else (0, 2)
     totals = [0, 0, 0, 0, 0, 0]
-    print(f"{'file':44} {'lines':>15} {'branches':>15} {'expressions':>15}")
+    heading = f"{'file':44} {'lines':>15} {'branches':>15}"
+    print(heading + (f" {'expressions':>15}" if expr else ""))
     for name in sorted(set(line_hits) | set(branch)):
         hit_lines = sum(line_hits[name].values())
         all_lines = len(line_hits[name])
         row = [hit_lines, all_lines, *branch[name], *expr[name]]
         totals = [a + b for a, b in zip(totals, row)]
-        cells = [f"{row[i]:5}/{row[i + 1]:<5} {percent(row[i], row[i + 1]):3.0f}%" for i in (0, 2, 4)]
+        cells = [f"{row[i]:5}/{row[i + 1]:<5} {percent(row[i], row[i + 1]):3.0f}%" for i in columns]
         print(f"{name:44} {' '.join(cells)}")
-    cells = [f"{totals[i]:5}/{totals[i + 1]:<5} {percent(totals[i], totals[i + 1]):5.1f}%" for i in (0, 2, 4)]
+    cells = [f"{totals[i]:5}/{totals[i + 1]:<5} {percent(totals[i], totals[i + 1]):5.1f}%" for i in columns]
     print(f"{'total':44} {' '.join(cells)}")
 
     print("\nlargest gaps (uncovered line and branch points per file)")

@@ -41,7 +41,13 @@ run_one() {
     "$copy/$file" > "$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
   local timer=()
   [ -x /usr/bin/time ] && timer=(/usr/bin/time -a -o "$root/build/steps.log" -f "mutant $id $test %e %U %S %M")
-  (cd "$copy" && "${timer[@]}" dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
+
+  # the inputs of the unit's own run are reused while no generator or model source is newer
+  local inputs=$root/build/unit/$test
+  if [ ! -f "$inputs/gen.files" ] || [ -n "$(find "$root/dv" -name '*.py' -newer "$inputs/gen.files" | head -1)" ]; then
+    inputs=
+  fi
+  (cd "$copy" && UNIT_GEN_FROM=$inputs "${timer[@]}" dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
   if [ -f "$copy/build/unit/$test/build.log" ] && grep -q "build failed" "$copy/build/unit/$test/build.log"; then
     echo "$id NO_BUILD"
   elif [ "$(cat "$copy/build/unit/$test/result" 2>/dev/null)" = PASS ]; then
@@ -62,7 +68,7 @@ fi
 export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
 
 # rows whose test builds longest go first
-long_tests="scheduler"
+long_tests="scheduler front_ingress"
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   rank=9
   if grep -qw -- "$test" <<< "$long_tests"; then
