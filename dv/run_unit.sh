@@ -50,10 +50,11 @@ fi
 # UNIT_GEN_FROM names the folder of an earlier run of the same generator,
 # whose inputs are copied instead of generated again (the mutant runs)
 generate() {
-  if [ -n "${UNIT_GEN_FROM:-}" ] && [ -f "$UNIT_GEN_FROM/gen.files" ]; then
-    local target=$PWD/$out
-    (cd "$UNIT_GEN_FROM" && cp --parents $(cat gen.files) "$target/") \
-      && cp "$UNIT_GEN_FROM/gen.files" "$out/" && echo "inputs copied from $UNIT_GEN_FROM" > "$out/gen.log"
+  local target=$PWD/$out
+  if [ -n "${UNIT_GEN_FROM:-}" ] && [ -s "$UNIT_GEN_FROM/gen.files" ] \
+      && (cd "$UNIT_GEN_FROM" && cp --parents $(cat gen.files) "$target/"); then
+    cp "$UNIT_GEN_FROM/gen.files" "$out/"
+    echo "inputs copied from $UNIT_GEN_FROM" > "$out/gen.log"
     return
   fi
   rm -f "$out/gen.files"
