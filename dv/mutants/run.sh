@@ -67,7 +67,7 @@ if [ -n "$memory" ] && [ "$memory" -lt "$slots" ]; then
 fi
 export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
 
-# rows whose test builds longest go first
+# rows whose test takes longest go first
 long_tests="scheduler front_ingress"
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line kind old new test; do
   rank=9
