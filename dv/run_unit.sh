@@ -63,6 +63,11 @@ generate() {
   (cd "$out" && find . -type f -newer gen.start ! -name gen.log ! -name gen.start ! -name gen.files | sed 's|^\./||' | sort > gen.files)
 }
 
+# The wall-clock limit only catches a hang that the testbench's own cycle
+# watchdog misses. A run stopped by it is reported as TIMEOUT, never as a
+# test failure, because a mutant must not count as killed by it.
+limit=${UNIT_TIMEOUT:-3600}
+
 status=FAIL
 if [ -f "$dir/gen.py" ] && ! generate; then
   echo "gen.py failed" >> "$out/gen.log"
@@ -70,9 +75,15 @@ elif ! step "unit_build $name" verilator --binary --timing --assert -Wno-fatal -
     --output-groups 0 -MAKEFLAGS "OPT_FAST=$cxx_opt" -MAKEFLAGS "OPT_SLOW=$slow_opt" "${coverage_build[@]}" -f "$dir/tb.f" --top-module "tb_$name" -Mdir "$obj" -o "tb_$name" \
     > "$out/build.log" 2>&1; then
   echo "build failed" >> "$out/build.log"
-elif built=$SECONDS && ! (step "unit_run $name" timeout 1800 "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
-    +seed="$seed" "${coverage_run[@]}" > "$out/run.log" 2>&1); then
-  :
+elif built=$SECONDS
+  step "unit_run $name" timeout "$limit" "$obj/tb_$name" +outdir="$out" +verilator+seed+"$seed" \
+    +seed="$seed" "${coverage_run[@]}" > "$out/run.log" 2>&1
+  run_status=$?
+  [ $run_status -ne 0 ]; then
+  if [ $run_status -eq 124 ]; then
+    status=TIMEOUT
+    echo "stopped at the wall-clock limit of $limit s" >> "$out/run.log"
+  fi
 elif grep -q '^TEST PASSED' "$out/run.log"; then
   status=PASS
 fi

@@ -50,6 +50,8 @@ run_one() {
   (cd "$copy" && UNIT_GEN_FROM=$inputs "${timer[@]}" dv/run_unit.sh "$test" 1 > /dev/null 2>&1)
   if [ -f "$copy/build/unit/$test/build.log" ] && grep -q "build failed" "$copy/build/unit/$test/build.log"; then
     echo "$id NO_BUILD"
+  elif [ "$(cat "$copy/build/unit/$test/result" 2>/dev/null)" = TIMEOUT ]; then
+    echo "$id TIMEOUT"
   elif [ "$(cat "$copy/build/unit/$test/result" 2>/dev/null)" = PASS ]; then
     echo "$id SURVIVED"
   else
@@ -102,4 +104,4 @@ for id in $survivors; do
   fi
 done
 echo "mutants run: $total, killed: $killed, survivors: $(echo $survivors | wc -w), of which unlisted: $unwaived"
-[ "$unwaived" -eq 0 ] && ! grep -q -e ' NO_BUILD$' -e ' LINE_GONE$' "$work/results.txt"
+[ "$unwaived" -eq 0 ] && ! grep -q -e ' NO_BUILD$' -e ' LINE_GONE$' -e ' TIMEOUT$' "$work/results.txt"
