@@ -14,13 +14,21 @@ if [ -f dv/tests/top/tests.txt ]; then
   done < dv/tests/top/tests.txt
 fi
 
-# One pool slot per core, fewer where memory is short, because a slot can
-# hold a C++ compile or a simulation of up to about 1.5 GB.
-memory=$(awk '/^MemAvailable:/ { print int($2 / 1500000) }' /proc/meminfo 2> /dev/null)
+# One pool slot per core. A job starts only once 1.5 GB of memory is free,
+# the most that a C++ compile or a simulation takes, or after ten minutes of
+# waiting, so that a short shortage at the start does not hold the whole run
+# to fewer slots.
 slots=$jobs
-if [ -n "$memory" ] && [ "$memory" -lt "$slots" ]; then
-  slots=$((memory > 0 ? memory : 1))
-fi
+wait_for_memory() {
+  local waited=0 available
+  while [ "$waited" -lt 600 ]; do
+    available=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo 2> /dev/null)
+    [ "${available:-1500000}" -ge 1500000 ] && return
+    sleep 5
+    waited=$((waited + 5))
+  done
+}
+export -f wait_for_memory
 export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
 
 # The shared top-level build is the longest single step, so it starts at once
@@ -47,6 +55,7 @@ fi
 long_units="scheduler front_ingress host front_chest_noise front_chest_spread lib_recip front_chest_spread_n64 front_chest"
 long_tops="top_slot_reuse top_quota_admission top_err_channel_lost top_slot_reuse_short top_harq_rv top_harq_retx top_err_overflow top_fair_short"
 run_one() {
+  wait_for_memory
   if [ "$1" = unit ]; then
     dv/run_unit.sh "$2" "${SEED:-1}"
   else

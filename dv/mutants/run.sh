@@ -19,6 +19,7 @@ if [ ! -f "$table" ]; then
 fi
 
 run_one() {
+  wait_for_memory
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local copy=$work/$id
   rm -rf "$copy"
@@ -61,12 +62,19 @@ run_one() {
 export -f run_one
 export work root
 
-# one slot per core, fewer where memory is short, and one compiler per build
-memory=$(awk '/^MemAvailable:/ { print int($2 / 1500000) }' /proc/meminfo 2> /dev/null)
+# one slot per core, each job waiting for 1.5 GB of free memory as in
+# dv/run_tests.sh, and one compiler per build
 slots=$jobs
-if [ -n "$memory" ] && [ "$memory" -lt "$slots" ]; then
-  slots=$((memory > 0 ? memory : 1))
-fi
+wait_for_memory() {
+  local waited=0 available
+  while [ "$waited" -lt 600 ]; do
+    available=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo 2> /dev/null)
+    [ "${available:-1500000}" -ge 1500000 ] && return
+    sleep 5
+    waited=$((waited + 5))
+  done
+}
+export -f wait_for_memory
 export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
 
 # rows whose test takes longest go first
@@ -84,7 +92,7 @@ done | sort -s -t$'\t' -k1,1n | cut -f2- | while IFS=$'\t' read -r id file line 
   if grep -qx "$test" "$enabled" 2>/dev/null; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 6 -P "$slots" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
+done | xargs -0 -r -n 6 -P "$slots" bash -c 'run_one "$@"' _ | sort > "$work/results.txt"
 
 cat "$work/results.txt"
 total=$(wc -l < "$work/results.txt")
@@ -104,4 +112,4 @@ for id in $survivors; do
   fi
 done
 echo "mutants run: $total, killed: $killed, survivors: $(echo $survivors | wc -w), of which unlisted: $unwaived"
-[ "$unwaived" -eq 0 ] && ! grep -q -e ' NO_BUILD$' -e ' LINE_GONE$' -e ' TIMEOUT$' "$work/results.txt"
+[ "$total" -gt 0 ] && [ "$unwaived" -eq 0 ] && ! grep -q -e ' NO_BUILD$' -e ' LINE_GONE$' -e ' TIMEOUT$' "$work/results.txt"
