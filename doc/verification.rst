@@ -201,16 +201,20 @@ The following have no test yet, because the logic they need is not built or the 
 Continuous integration
 ----------------------
 
-``.ci/run`` installs its tools, then starts ``make lint`` and ``make elab`` in the background and runs ``make test``, ``make coverage``, ``make mutants`` and ``make formal-ci`` in turn beside them. It exports ``COVERAGE=1``, so the tests are built with coverage once, the coverage stage only reports from their files, and the mutant builds share objects with the instrumented unit builds in ccache. Elab is one single-threaded Yosys process, so starting it first keeps it off the end of the run. Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
+``.ci/run`` installs its tools, then starts ``make elab`` and ``make lint`` in the background and runs ``make test``. When the tests end, ``make coverage`` and ``make formal-ci`` start in the background and ``make mutants`` runs beside them. It exports ``COVERAGE=1``, so the tests are built with coverage once, the coverage stage only reports from their files, and the mutant builds share objects with the instrumented unit builds in ccache. Elab is one single-threaded Yosys process, so it starts first to stay off the end of the run. The proofs wait for the mutant stage, where fewer jobs compete with them than in the test stage, because every proof has a wall-clock limit (300 s in CI). Every stage runs to the end, its log is kept in ``build/ci_<stage>.log`` with its result and wall time in ``build/ci_<stage>.result``, and the run fails if any stage failed.
 
-Every step (a generator, a build, a simulation, a check, the model self-tests, a mutant, lint and elab) appends one line to ``build/steps.log`` with its label, wall time, user and system CPU seconds and peak memory in kilobytes, taken with ``/usr/bin/time``. ``.ci/run`` ends with the CPU seconds of each kind of step and their total, which is the figure to compare with the cores of a CI host.
+Every step (a generator, a build, a simulation, a check, the model self-tests, a mutant, and each stage as a whole) appends one line to ``build/steps.log`` with its label, wall time, user and system CPU seconds and peak memory in kilobytes, taken with ``/usr/bin/time``. ``.ci/run`` ends with the wall time and CPU seconds of each stage and their total, and then the CPU seconds of each kind of step. A stage's CPU time includes that of every process it started.
+
+Each stage was made to fail once on a copy of the tree with a planted fault, never in the product: a narrowed assignment in ``bnc_skid`` (lint, Verilator ``WIDTHEXPAND``), the same module with the default assignment of ``load_skid`` removed, which Yosys reports as a combinational loop (elab), a skid flag set where it is cleared (test, ``make test UNIT_TESTS=lib_fifo`` with no top-level tests listed), a coverage list without top-level data (coverage), an added mutant row that swaps the operands of an AND (mutants, reported as an unlisted survivor), and ``o_done`` of ``bnc_drr`` tied low (formal, ``formal/run.sh drr_prove``). Each of these runs failed: lint on four ``WIDTHEXPAND`` warnings, elab on six problems in ``check -assert``, test with ``lib_fifo`` failing its skid assertion, coverage on the missing top-level data, mutants on the unlisted survivor, and the proof in its base case.
 
 Scheduling
 ~~~~~~~~~~
 
-``JOBS`` sets the number of cores and defaults to ``nproc``, which follows ``taskset``. ``dv/run_tests.sh`` and ``dv/mutants/run.sh`` run one job per core, but no more than one per 1.5 GB of available memory at their start, and each unit build in their pools compiles with one process (``VERILATOR_JOBS=1``). The shared top-level build starts first, beside the pool, with ``JOBS`` compilers, because every top-level test waits for it. The pools take the longest jobs first: the scheduler, bus-functional model and channel estimator unit tests, then the remaining unit tests, then the full-size, load, fairness and interference-cancellation top-level tests ahead of the others, and in the mutant stage the scheduler's rows.
+``JOBS`` sets the number of cores and defaults to ``nproc``, which follows ``taskset``. ``dv/run_tests.sh`` and ``dv/mutants/run.sh`` run one job per core, but no more than one per 1.5 GB of available memory at their start, and each unit build in their pools compiles with one process (``VERILATOR_JOBS=1``). The shared top-level build starts first, beside the pool, with ``JOBS`` compilers, because every top-level test waits for it. The pools take first the jobs that took the most CPU time in CI: the unit tests of the scheduler, the ingress, the host and the longer estimator cases, then the remaining unit tests, then ``top_slot_reuse``, ``top_quota_admission``, ``top_err_channel_lost`` and the other long top-level tests ahead of the rest, and in the mutant stage the rows of the scheduler and the ingress.
 
-A C++ compile of the generated model peaks at about 650 MB, the top-level build at 430 MB (780 MB at ``-O0``), and ``make elab`` at more than 2 GB. On two cores the pool, the top-level build and elab are expected to need about 6 GB together.
+A mutant's run copies the generated inputs of its unit's own run (listed in ``gen.files`` in the unit's build folder) instead of running the generator again, unless a Python source under ``dv/`` is newer than that list.
+
+A C++ compile of the generated model peaks at about 650 MB, the instrumented top-level build at 1.7 GB, and ``make elab`` at 3 GB. On two cores the pool, the top-level build and elab are expected to need about 7 GB together.
 
 C++ optimization
 ~~~~~~~~~~~~~~~~
@@ -219,86 +223,55 @@ Unit models are compiled at ``-O0`` (``UNIT_CXX_OPT``), because a unit test's bu
 
 ccache keeps every compiled object of the generated model under ``build/ccache``. A mutant's copy is built with the same flags and relative paths as its unit test, so only the files that hold the mutated line are compiled again. Verilator would join its C++ files into one per compile job (one in all for a unit build in the pool), which would leave nothing to reuse, so every build passes ``--output-groups 0``. For the ``detect_pass`` row M41 the build took 10.5 s of CPU time against 48 s for the first build of the unit (12 of its 14 objects came from the cache).
 
-Figures
-~~~~~~~
+Verilator builds its precompiled header twice, once with the flags of the fast files and once with those of the slow ones. A unit build passes ``-O0`` for both, so the two compiles are the same and, when the build runs with one compiler as in the pools, ccache gives the second one (about 6 s of CPU time for an estimator testbench).
 
-The figures below are CPU seconds (user and system) from ``build/steps.log`` and ``/usr/bin/time``, taken on a host whose load average stayed between 35 and 55 on 8 cores with less than 5 GB of memory free. Wall times there were 3 to 20 times the CPU times and are not given. System time was inflated by memory pressure, so the user time is given beside it where the difference matters.
-
-=================================== ========================= ========================================
-Step                                CPU time                  Note
-=================================== ========================= ========================================
-``make lint``                       34 s
-``make elab``                       more than 225 s           killed by the host's out-of-memory handler in ``check``
-model self-tests (pytest)           49 s                      215 cases
-Verilator runtime library           20 s                      once per cache, ``-Os``
-unit builds at ``-Os``              30 to 94 s user           bfm 94, front_chest 87, front_chest_boundary 77, detect_demap 47, dma 44, detect_pass 30, detect_sweep 30
-unit runs at ``-Os``                0 to 27 s each            scheduler 27, front_ingress 11, ldpc 8, all others under 4
-unit generators                     0 to 6 s each             detect_demap 6, front_chest 4
-scheduler unit, ``-Os``             720 s build, 20 s run     27 MB of generated C++, one file alone more than 240 s
-scheduler unit, ``-O0``             112 s build, 108 s run
-front_chest build, ``-O0``          46 s
-detect_pass build, ``-O0``          48 s                      28 s without the runtime library
-mutant build of M41, ``-O0``        10.5 s                    with the cache of its unit build
-top-level build, ``-Os``            733 s                     55 MB of generated C++, peak 430 MB
-top-level build, ``-O0``            207 s                     files joined per job
-top-level generators                0.4 to 3 s each
-top-level simulations, ``-Os``      8 to 27 s each            top_small 8, top_iso_invalid 9.5, and nine tests in the logs of an earlier build
-top_small simulation, ``-O0``       55 s
-=================================== ========================= ========================================
-
-``top_full``, ``top_fair_short`` and ``top_release`` were not timed. Apart from ``top_small`` and ``top_iso_invalid``, the top-level simulation figures come from an earlier build of the design.
-
-Two cores
+Run times
 ~~~~~~~~~
 
-From the figures above, one ``.ci/run`` needs about 4,900 s of CPU time: the top-level build 730 s, the 28 unit tests about 1,650 s (builds 1,200 s and runs 400 s), the 39 top-level tests about 600 s, the 40 mutants about 1,550 s, and lint, elab and the model self-tests about 360 s. The mutant figure assumes that every mutant runs its test to the end, and the seven ``front_ingress`` rows (about 420 s) and the two scheduler rows (about 220 s) are most of its runs. On two cores this is about 41 minutes if both stay busy, inside the 120-minute limit but far from the ten-minute aim.
+The CPU seconds below come from ``build/steps.log`` of the ``.ci/run`` of the previous revision (commit ``441020b``), made on a clean clone with an empty HOME on six cores of this machine beside other work. It took 53 min 40 s and 11,719 CPU seconds without its proofs (308 s), which the summary of that version did not count.
 
-A complete ``.ci/run`` was then made on a clean clone restricted to two cores of this machine (``taskset -c 0,1``, with synthesis jobs on the other six cores). It took 41 min 40 s of wall time and 4,700 CPU seconds, with 77 tests passed and the formal subset passed. Its mutant stage failed on one survivor, M48, which was drawn in that tree and is now killed (see Mutants).
+=================================== =============== ======================================
+Kind of step                        CPU seconds     Largest single steps
+=================================== =============== ======================================
+top-level simulations               3,088           ``top_slot_reuse`` 394, ``top_err_channel_lost`` 167
+mutants                             2,162           M47 (scheduler) 711, M19 205
+unit builds                         2,161           scheduler 299, host 183
+top-level build                     1,935           one build, instrumented, ``-Os``
+unit runs                           1,428           scheduler 768, ``lib_recip`` 126
+top-level generators                388             ``top_quota_admission`` 103
+formal-ci                           308             ``drr_prove`` 49 s of wall time
+elab                                235             one Yosys process
+unit generators                     147             ldpc 40
+model self-tests                    66
+top-level checks                    65
+lint                                43
+=================================== =============== ======================================
 
-The last ``.ci/run`` on a clean clone, with six jobs on this machine beside three synthesis runs, took 17 min 7 s and 4,226 CPU seconds. Every stage passed, with 77 tests, 40 mutants of which 34 were killed and the 6 survivors listed, and the four progress proofs.
+Builds took 4,096 CPU seconds and the runs of tests, generators and checks 5,182, so the instrumented top-level build was the largest single step and the scheduler's unit test, once in the test stage and again for M47, the longest chain. The changes made since are these: expression coverage is no longer collected, a mutant reuses its unit's generated inputs, a unit build gets its second precompiled header from ccache, the pools start the longest tests first, and the proofs run beside the mutants instead of after them. Nothing runs twice: every testbench is built once, instrumented, and the coverage stage only merges files.
 
-=================== ============
-Step                CPU seconds
-=================== ============
-unit builds         1,029
-mutants             1,023
-top simulations     915
-top build           891
-unit runs           404
-elab                189
-unit generators     89
-top generators      63
-model self-tests    52
-lint                39
-top checks          5
-total               4,700
-=================== ============
-
-
-Compiled at ``-Os`` throughout, the unit tests would cost about 500 s more and the mutants about the same, because a mutant compiles only the files of its line again and its run is then the larger share. ``-O0`` takes the scheduler unit test, the longest job in the pool, from 740 s to 220 s of one core. The largest single costs are the top-level build, which the ten-minute aim cannot absorb on two cores, and the scheduler unit, whose codeword table yields 27 MB of generated C++.
+Elab was measured apart with ``yosys -t`` on this revision: 213 CPU seconds and 3.0 GB at its peak, of which the slang frontend took 40 %, ``proc`` 16 %, ``opt_clean`` 17 % and ``check`` 27 % of the wall time. Reading the design with ``--best-effort-hierarchy`` and flattening it before the same checks took 290 CPU seconds and 3.7 GB, so elab keeps the flat read. It runs beside the test stage from the start and is not on the critical path of the run.
 
 Coverage
 --------
 
-``make test`` builds every unit testbench and the top-level testbench with Verilator line coverage (which also gives the branch points), expression coverage and user cover points, unless it is called with ``COVERAGE=0``. The instrumented builds sit beside the plain ones (``obj_cov`` instead of ``obj``), and every test that reaches its end writes ``coverage.dat`` in its build folder. ``dv/run_tests.sh`` then lists every test of the run with its result and coverage file in ``build/coverage/tests.txt``. ``make coverage`` runs no test. It merges the files of that list with ``verilator_coverage`` into ``build/coverage/merged.dat``, prints a table per RTL file and the cover points from ``dv/coverage/report.py`` and writes annotated sources to ``build/coverage/annotated``. CI calls ``make test`` and then ``make coverage``, so the suite runs once.
+``make test`` builds every unit testbench and the top-level testbench with Verilator line coverage (which also gives the branch points) and user cover points, unless it is called with ``COVERAGE=0``. The instrumented builds sit beside the plain ones (``obj_cov`` instead of ``obj``), and every test that reaches its end writes ``coverage.dat`` in its build folder. ``dv/run_tests.sh`` then lists every test of the run with its result and coverage file in ``build/coverage/tests.txt``. ``make coverage`` runs no test. It merges the files of that list with ``verilator_coverage`` into ``build/coverage/merged.dat``, prints a table per RTL file and the cover points from ``dv/coverage/report.py`` and writes annotated sources to ``build/coverage/annotated``. CI calls ``make test`` and then ``make coverage``, so the suite runs once.
 
 ``make coverage`` fails when there is no list (``make test`` has not run with coverage), when a test that passed left no coverage file, when no data came from the top-level build, when line or branch coverage of the RTL is below 90 %, when a cover point is missed or is missing from the plan, or when an exclusion has no reason. A test that fails or times out writes no coverage file. The report names it, and its coverage is not counted, so a failing test can only lower the figures.
 
-Points are counted by source location, merged over parameter sets and testbenches. A line counts as covered when every line point that spans it was reached. Verilator places line points in procedural blocks only, so a continuous assignment has no line, but the arms of its ``?:`` count as branches and its conditions as expressions. The branches are the arms of every ``if``, ``case`` and ``?:``, including the implicit ``else`` of an ``if`` without one. Expression figures are reported but have no target.
+Points are counted by source location, merged over parameter sets and testbenches. A line counts as covered when every line point that spans it was reached. Verilator places line points in procedural blocks only, so a continuous assignment has no line, but the arms of its ``?:`` count as branches. The branches are the arms of every ``if``, ``case`` and ``?:``, including the implicit ``else`` of an ``if`` without one. Expression coverage has no target and is not collected, because it was the larger part of the instrumentation's cost (see Cost of the instrumented suite).
 
 Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each group under a comment that gives its reason. The testbench, bus-functional models and monitors are excluded, and so are the three generated constant tables (``bnc_sincos_table``, ``bnc_chest_deficit`` and ``bnc_recip_seed``), whose case arms are table entries rather than logic. No RTL line is excluded otherwise. The functions of ``bnc_qr`` that check the rotation schedule at elaboration never run in simulation and are counted as missed lines and branches.
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below come from one ``.ci/run`` of this revision on a clean clone, whose ``make test`` wrote the coverage files of 96 of its 97 tests (``front_chest_spread``, a known failure, writes none), and from a second instrumented run of ``top_reset_host_busy`` alone, made after the testbench gained ``+reset_host`` because the CI run's reset fell between two host reads and missed ``c_reset_host_busy``. ``make coverage`` merged the files of both runs and passed.
+The figures below come from one ``.ci/run`` of the previous revision (commit ``441020b``, whose RTL this revision does not change) on a clean clone, whose ``make test`` wrote the coverage files of 96 of its 97 tests (``front_chest_spread``, a known failure, writes none), and from a second instrumented run of ``top_reset_host_busy`` alone, made after the testbench gained ``+reset_host`` because the CI run's reset fell between two host reads and missed ``c_reset_host_busy``. ``make coverage`` merged the files of both runs and passed. Those builds still held expression coverage (80.9 % of 14,514 points), which is no longer collected.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
 Lines           3,617 of 3,711        97.5 %
 Branches        2,767 of 2,888        95.8 %
-Expressions     11,743 of 14,514      80.9 %
 Cover points    134 of 134            100 %
 =============== ===================== =====================
 
@@ -321,7 +294,17 @@ top-level simulations (12 tests)    376 s            646 s             1.72
 
 The plain top-level build is that of another worktree at the same RTL and testbench, and the plain simulations ran on its binary. The instrumented top-level build was restarted after a first attempt was stopped, and ccache then supplied the objects that the first attempt had compiled, so its figure leaves those out. The instrumented build holds 1.7 GB at its peak against 0.8 GB. The 12 simulations are eight of the new tests (the first version of top_err_stages among them) and top_small, top_err_abort, top_iso_window and top_dead, and their ratios range from 1.58 to 2.17.
 
-Scaled with these ratios, the CPU time of the last ``.ci/run`` (4,700 s, see Continuous integration) grows by about 300 s for the unit builds, 620 s for the top-level build, 660 s for the top-level simulations and 440 s for the unit runs. The ten new tests add 735 s instrumented, and the mutant runs, which are instrumented too, an estimated 500 s more (not measured), for about 8,000 s in all. That is about 32 minutes at the rate of the last measured run (six jobs beside three synthesis runs) and about 20 minutes with 8 cores kept busy, against the half-hour aim. Running the suite twice, plain for ``make test`` and instrumented for ``make coverage``, would cost about 3,400 s more, the CPU time of the plain test stage. A mutant's build is instrumented as well, so ccache gives it the objects of its unit's test build: rebuilding ``detect_demap`` after its mutant M12 took 10.7 s of CPU time against 57.8 s without the cache. A complete ``.ci/run`` with the coverage stage has not been made.
+These builds also held expression coverage, which the suite no longer collects. A top-level coverage file of the previous revision held 17,225 expression points against 2,435 line, 4,210 branch and 134 cover points, and without ``--coverage-expr`` Verilator writes 80 MB of C++ for the top-level model instead of 117 MB (121 files instead of 147). One unit was measured in all three forms, built at ``-O0`` with one compiler and without ccache, while the host carried a load average of 30 to 40:
+
+=================================== ================ ================= =================
+``lib_recip``                       Plain            Lines, branches   With expressions
+                                                     and cover points
+=================================== ================ ================= =================
+build                               45.1 s           57.0 s            58.7 s
+run                                 99.6 s           105.0 s           128.3 s
+=================================== ================ ================= =================
+
+Its line and branch points and their counts are the same with and without expression coverage. Running the suite twice, plain for ``make test`` and instrumented for ``make coverage``, would cost a second build of every testbench and a second run of every test, far more than the instrumentation. A mutant's build is instrumented as well, so ccache gives it the objects of its unit's test build: rebuilding ``detect_demap`` after its mutant M12 took 10.7 s of CPU time against 57.8 s without the cache.
 
 Cover points
 ~~~~~~~~~~~~
