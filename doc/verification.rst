@@ -249,6 +249,23 @@ lint                                43
 
 Builds took 4,096 CPU seconds and the runs of tests, generators and checks 5,182, so the instrumented top-level build was the largest single step and the scheduler's unit test, once in the test stage and again for M47, the longest chain. The changes made since are these: expression coverage is no longer collected, a mutant reuses its unit's generated inputs, a unit build gets its second precompiled header from ccache, the pools start the longest tests first, and the proofs run beside the mutants instead of after them. Nothing runs twice: every testbench is built once, instrumented, and the coverage stage only merges files.
 
+The ``.ci/run`` of this revision (commit ``75d7cf3``) ran on a clean clone with an empty HOME, restricted to two cores of this machine (``env -i PATH=$PATH HOME= taskset -c 6,7 .ci/run``). The other six cores carried other work throughout, and the processes of a synthesis batch at nice 10, allowed on all eight cores, also ran on these two. Two earlier attempts on the same cores were stopped, the first because the scheduler's unit run was heading for the former 1,800 s wall-clock limit and the second because the pools had taken one slot from the memory free at their start. Both were fixed before this run.
+
+=================== =============== =============== ======================================
+Stage               Wall time       CPU seconds     Result
+=================== =============== =============== ======================================
+lint                155 s           45              passed
+elab                490 s           195             passed
+test                2,854 s         5,416           97 passed, 0 failed, 2 known failures
+coverage            22 s            8               passed, 97.4 % of lines, 95.8 % of
+                                                    branches, 134 of 134 cover points
+formal-ci           350 s           335             passed
+mutants             884 s           1,373           42 run, 38 killed, 4 survivors listed
+whole run           62 min 37 s     7,390           passed, 1.96 cores busy on average
+=================== =============== =============== ======================================
+
+Lint and elab ran beside the test stage, and coverage and formal-ci beside the mutants. Against the previous revision's run, the unit builds took 1,351 CPU seconds instead of 2,161, the unit runs 811 instead of 1,428, the top-level build 1,342 instead of 1,935 and the top-level simulations 1,460 instead of 3,088. The scheduler's unit run took 411 s of one core instead of 768, and mutant M47, which runs it again, 414 s instead of 711. The two runs were made under different loads, and the top-level generators, which no change touched, took 227 s instead of 388, so part of each difference comes from the host rather than from the changes.
+
 Elab was measured apart with ``yosys -t`` on this revision: 213 CPU seconds and 3.0 GB at its peak, of which the slang frontend took 40 %, ``proc`` 16 %, ``opt_clean`` 17 % and ``check`` 27 % of the wall time. Reading the design with ``--best-effort-hierarchy`` and flattening it before the same checks took 290 CPU seconds and 3.7 GB, so elab keeps the flat read. It runs beside the test stage from the start and is not on the critical path of the run.
 
 Coverage
@@ -265,12 +282,12 @@ Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each grou
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below come from one ``.ci/run`` of the previous revision (commit ``441020b``, whose RTL this revision does not change) on a clean clone, whose ``make test`` wrote the coverage files of 96 of its 97 tests (``front_chest_spread``, a known failure, writes none), and from a second instrumented run of ``top_reset_host_busy`` alone, made after the testbench gained ``+reset_host`` because the CI run's reset fell between two host reads and missed ``c_reset_host_busy``. ``make coverage`` merged the files of both runs and passed. Those builds still held expression coverage (80.9 % of 14,514 points), which is no longer collected.
+The figures below come from the ``.ci/run`` of this revision on two cores (commit ``75d7cf3``, see Run times), whose ``make test`` wrote the coverage files of 97 of its 98 tests (``front_chest_spread``, a known failure, writes none). ``make coverage`` passed. The previous revision's run, whose builds also held expression coverage (80.9 % of 14,514 points), counted 3,711 line points over the same RTL and the same 2,888 branch points. The cause of the difference in line points has not been looked into.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,617 of 3,711        97.5 %
+Lines           3,580 of 3,674        97.4 %
 Branches        2,767 of 2,888        95.8 %
 Cover points    134 of 134            100 %
 =============== ===================== =====================
