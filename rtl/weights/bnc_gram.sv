@@ -45,6 +45,11 @@ module bnc_gram
   localparam logic [2:0] H_CAPTURE = 3'd6;
   localparam int A_PIPE = 16;
 
+  // steps start in phase 3, entries 0 to 4 complete in phase 7 and entries 5 to 9 in phase 3
+  localparam int STEP_PHASE = 3;
+  localparam logic [2:0] FIRST_COMPLETE = 3'd7;
+  localparam logic [2:0] SECOND_COMPLETE = 3'd3;
+
   // gram entries in lane order, two per lane
   localparam int ROW_OF[ENTRIES] = '{0, 1, 2, 3, 0, 0, 0, 1, 1, 2};
   localparam int COLUMN_OF[ENTRIES] = '{0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
@@ -295,66 +300,88 @@ module bnc_gram
   end
 
   // five multiply-accumulate lanes, one antenna per step
-  logic [2:0] step;
   product_t product_re_a_r[LANES];
   product_t product_re_b_r[LANES];
   product_t product_im_a_r[LANES];
   product_t product_im_b_r[LANES];
-  logic [2:0] product_step_r;
-  gram_t acc_re_r[ENTRIES];
-  gram_t acc_im_r[ENTRIES];
+  logic [2:0] step_r;
 
-  assign step = phase_r - 3'd3;
+  // step counter
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= 3'(-STEP_PHASE);
+    end else begin
+      step_r <= step_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       chan_t x;
       chan_t y;
-      x = h_r[step[1:0]][ROW_OF[lane+LANES*int'(step[2])]];
-      y = h_r[step[1:0]][COLUMN_OF[lane+LANES*int'(step[2])]];
+      x = h_r[step_r[1:0]][ROW_OF[lane+LANES*int'(step_r[2])]];
+      y = h_r[step_r[1:0]][COLUMN_OF[lane+LANES*int'(step_r[2])]];
       product_re_a_r[lane] <= x.re * y.re;
       product_re_b_r[lane] <= x.im * y.im;
       product_im_a_r[lane] <= x.re * y.im;
       product_im_b_r[lane] <= x.im * y.re;
     end
-    product_step_r <= step;
+  end
+
+  // The partial sum restarts behind the adder, in the cycle that completes an entry, so the
+  // clear and its fanout stay off the adder path.
+  gram_t sum_re[LANES];
+  gram_t sum_im[LANES];
+  gram_t partial_re_r[LANES];
+  gram_t partial_im_r[LANES];
+  gram_t gram_re_r[ENTRIES];
+  gram_t gram_im_r[ENTRIES];
+  logic sum_complete;
+
+  assign sum_complete = phase_r == FIRST_COMPLETE || phase_r == SECOND_COMPLETE;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      sum_re[lane] = partial_re_r[lane] + gram_t'(product_re_a_r[lane])
+          + gram_t'(product_re_b_r[lane]);
+      sum_im[lane] = partial_im_r[lane] + gram_t'(product_im_a_r[lane])
+          - gram_t'(product_im_b_r[lane]);
+    end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [3:0] index;
-      gram_t base_re;
-      gram_t base_im;
-      index   = 4'(lane + LANES * int'(product_step_r[2]));
-      base_re = product_step_r[1:0] == 2'd0 ? '0 : acc_re_r[index];
-      base_im = product_step_r[1:0] == 2'd0 ? '0 : acc_im_r[index];
-      acc_re_r[index] <= base_re + gram_t'(product_re_a_r[lane]) + gram_t'(product_re_b_r[lane]);
-      acc_im_r[index] <= base_im + gram_t'(product_im_a_r[lane]) - gram_t'(product_im_b_r[lane]);
+      partial_re_r[lane] <= sum_complete ? '0 : sum_re[lane];
+      partial_im_r[lane] <= sum_complete ? '0 : sum_im[lane];
+      if (phase_r == FIRST_COMPLETE) begin
+        gram_re_r[lane] <= sum_re[lane];
+        gram_im_r[lane] <= sum_im[lane];
+      end
+      if (phase_r == SECOND_COMPLETE) begin
+        gram_re_r[LANES+lane] <= sum_re[lane];
+        gram_im_r[LANES+lane] <= sum_im[lane];
+      end
     end
   end
 
   // largest diagonal element plus the noise
   localparam logic [2:0] N1 = 3'd4;
 
-  gram_t gram_re_r[ENTRIES];
-  gram_t gram_im_r[ENTRIES];
   logic [TOTAL_W-1:0] total_r;
   logic [DIAG_RAW_W-1:0] diag_max;
 
   always_comb begin
     diag_max = '0;
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      if (DIAG_RAW_W'(acc_re_r[layer]) > diag_max) begin
-        diag_max = DIAG_RAW_W'(acc_re_r[layer]);
+      if (DIAG_RAW_W'(gram_re_r[layer]) > diag_max) begin
+        diag_max = DIAG_RAW_W'(gram_re_r[layer]);
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (phase_r == N1) begin
-      gram_re_r <= acc_re_r;
-      gram_im_r <= acc_im_r;
-      total_r   <= (TOTAL_W'(diag_max) << NOISE_VAR_FRAC) + TOTAL_W'(noise_n_r);
+      total_r <= (TOTAL_W'(diag_max) << NOISE_VAR_FRAC) + TOTAL_W'(noise_n_r);
     end
   end
 
@@ -567,6 +594,7 @@ module bnc_gram
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(a_read_r && h_read_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !a_read_r || (phase_r == 3'd0));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !h_read_r || (phase_r == 3'd4));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r == phase_r - 3'(STEP_PHASE));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_chan_frame.valid && !i_chan_frame.lost) || (i_chan_frame.cfg.num_sc != '0));
 
