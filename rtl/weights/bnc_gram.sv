@@ -45,16 +45,17 @@ module bnc_gram
   localparam logic [2:0] H_CAPTURE = 3'd6;
   localparam int A_PIPE = 16;
 
-  // steps start in phase 3, entries 0 to 4 complete in phase 7 and entries 5 to 9 in phase 3
+  // steps start in phase 3, entries 0 to 4 complete in phase 0 and entries 5 to 9 in phase 4
   localparam int STEP_PHASE = 3;
-  localparam logic [2:0] FIRST_COMPLETE = 3'd7;
-  localparam logic [2:0] SECOND_COMPLETE = 3'd3;
+  localparam logic [2:0] FIRST_COMPLETE = 3'd0;
+  localparam logic [2:0] SECOND_COMPLETE = 3'd4;
 
   // gram entries in lane order, two per lane
   localparam int ROW_OF[ENTRIES] = '{0, 1, 2, 3, 0, 0, 0, 1, 1, 2};
   localparam int COLUMN_OF[ENTRIES] = '{0, 1, 2, 3, 1, 2, 3, 2, 3, 3};
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [PRODUCT_W:0] term_t;
   typedef logic signed [GRAM_W-1:0] gram_t;
   typedef logic signed [WIDE_W-1:0] wide_t;
   typedef logic signed [MANT_W-1:0] mant_t;
@@ -328,6 +329,17 @@ module bnc_gram
     end
   end
 
+  // complex product terms
+  term_t term_re_r[LANES];
+  term_t term_im_r[LANES];
+
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      term_re_r[lane] <= term_t'(product_re_a_r[lane]) + term_t'(product_re_b_r[lane]);
+      term_im_r[lane] <= term_t'(product_im_a_r[lane]) - term_t'(product_im_b_r[lane]);
+    end
+  end
+
   // The partial sum restarts behind the adder, in the cycle that completes an entry, so the
   // clear and its fanout stay off the adder path.
   gram_t sum_re[LANES];
@@ -342,10 +354,8 @@ module bnc_gram
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      sum_re[lane] = partial_re_r[lane] + gram_t'(product_re_a_r[lane])
-          + gram_t'(product_re_b_r[lane]);
-      sum_im[lane] = partial_im_r[lane] + gram_t'(product_im_a_r[lane])
-          - gram_t'(product_im_b_r[lane]);
+      sum_re[lane] = partial_re_r[lane] + gram_t'(term_re_r[lane]);
+      sum_im[lane] = partial_im_r[lane] + gram_t'(term_im_r[lane]);
     end
   end
 
@@ -364,24 +374,25 @@ module bnc_gram
     end
   end
 
-  // largest diagonal element plus the noise
+  // Largest diagonal element plus the noise. The diagonal is complete three cycles before the
+  // total is taken, so the maximum runs free over two register stages.
   localparam logic [2:0] N1 = 3'd4;
 
   logic [TOTAL_W-1:0] total_r;
-  logic [DIAG_RAW_W-1:0] diag_max;
-
-  always_comb begin
-    diag_max = '0;
-    for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      if (DIAG_RAW_W'(gram_re_r[layer]) > diag_max) begin
-        diag_max = DIAG_RAW_W'(gram_re_r[layer]);
-      end
-    end
-  end
+  logic [DIAG_RAW_W-1:0] pair_max_r[2];
+  logic [DIAG_RAW_W-1:0] diag_max_r;
 
   always_ff @(posedge i_clk) begin
+    for (int pair = 0; pair < 2; pair++) begin
+      logic [DIAG_RAW_W-1:0] even;
+      logic [DIAG_RAW_W-1:0] odd;
+      even = DIAG_RAW_W'(gram_re_r[2*pair]);
+      odd  = DIAG_RAW_W'(gram_re_r[2*pair+1]);
+      pair_max_r[pair] <= odd > even ? odd : even;
+    end
+    diag_max_r <= pair_max_r[1] > pair_max_r[0] ? pair_max_r[1] : pair_max_r[0];
     if (phase_r == N1) begin
-      total_r <= (TOTAL_W'(diag_max) << NOISE_VAR_FRAC) + TOTAL_W'(noise_n_r);
+      total_r <= (TOTAL_W'(diag_max_r) << NOISE_VAR_FRAC) + TOTAL_W'(noise_n_r);
     end
   end
 
