@@ -126,7 +126,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from a run after its multiplies were split (below). The Gram row comes from a run after its normalization was narrowed (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints), and a run without it was stopped after 48 minutes in Yosys to free memory and a core for the Gram unit. Changes under way elsewhere touch the channel estimator, the ingress, the detector, the Gram unit's noise input and the shared package, so those rows and the estimator's parts will be out of date once the changes are merged.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from a run after its multiplies were split (below). The Gram row comes from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints), and a run without it was stopped after 48 minutes in Yosys to free memory and a core for the Gram unit. Changes under way elsewhere touch the channel estimator, the ingress, the detector and the shared package, so those rows and the estimator's parts will be out of date once the changes are merged.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -138,7 +138,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        changed
 ``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
 ``bnc_host``          1      70,592  9,624       12     +1339               +1219                0                 -30           10:58          current
-``bnc_gram``          1      112,499 15,103      2      +545                +191                 0                 +11           53:46          changed
+``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
 ``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           changed
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
@@ -149,7 +149,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,622,640 cells and 1,482,984 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,617,411 cells and 1,482,479 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
 
 ======================== =======
 Macro                    Count
@@ -179,7 +179,11 @@ Margin
 
 Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The back substitution and the detector (+249 ps each) have the smallest margins that meet it.
 
-The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. The Gram unit now has 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths have between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group. The unit's worst path is now the accumulator of the multiply-accumulate lanes, at +191 ps from ``product_step_r``, which selects one of two entries per lane for the next sum, to ``acc_im_r``. It misses the +200 ps target by 9 ps and is a known issue.
+The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. That run gave 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths had between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group.
+
+The worst path of that run after buffering was the accumulator of the multiply-accumulate lanes, at +191 ps from ``product_step_r`` to ``acc_im_r``. Each lane added into one of two entries, which ``product_step_r`` chose for the read, the clear and the write of the sum, so one of its bits drove about 1,050 selects and enables, and ``repair_design`` placed about 1.9 ns of buffers in front of the adder. Each lane now keeps one running sum, which is cleared behind its adder in the cycle that completes an entry. The completed sums are registered straight into A, entries 0 to 4 and entries 5 to 9 each in the cycle that completes them, so the clear and the write enables reach register inputs only, and the stage that copied the accumulators into A is gone. A run with this change alone gave +203 ps after buffering, on the three-input addition of the running sum (``product_re_a_r`` to ``partial_re_r``), and +251 ps from the diagonal of A to ``total_r``. The two real products of each complex product are therefore added in a register stage of their own (``term_re_r`` and ``term_im_r``), and the largest diagonal element, which is complete three cycles before ``total_r`` takes it, is found over two free-running register stages. The operand selection of the multipliers reads a step counter of its own instead of the phase counter minus three. Every latency at the ports is unchanged. ``make unit-weights_chain`` measures 521 cycles from the first channel read to the first weight write and 8.000 cycles per subcarrier, as before, and compares A, H^H and the H pass with the model bit for bit. ``top_small``, ``top_corner_dead_antenna`` and ``top_corner_zero_element`` pass, and ``top_small`` reports its completion in the same cycle as before the change.
+
+The run of the current Gram unit (the Results table) has +349 ps after buffering, from ``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``. Every endpoint other than the product registers has at least +537 ps, the accumulator paths included.
 
 Hold slack at the fast corner is at worst -30 ps in ten units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis. In rate recovery it is the path from the ``i_llr`` port (20 ps minimum input delay) to the read address of the gather macros (50 ps macro hold time), because a group's read is issued as its last column arrives.
 
