@@ -185,6 +185,21 @@ The worst path of that run after buffering was the accumulator of the multiply-a
 
 The run of the current Gram unit (the Results table) has +349 ps after buffering, from ``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``. Every endpoint other than the product registers has at least +537 ps, the accumulator paths included.
 
+The detector's data-slot guard forms the ring-read valid in the cycle of the read, from a 16-to-1 selection of the slot marks and a compare of sequence numbers, in the pass (``bnc_detect_pass``) and in the sweep (``bnc_detect_sequencer``). The detector row of Results predates the guard. Both modules were synthesized alone from the same ``syn/config.mk`` and ``syn/asap7.sdc``, so their ports carry the 100 ps budgets of a unit, and the figures below are those of the sub-blocks, not of the detector. The guard paths were read by hand from each netlist after ``repair_design``.
+
+============================================== ====================== ========================
+Figure                                         ``bnc_detect_pass``    ``bnc_detect_sequencer``
+============================================== ====================== ========================
+Cells                                          21,950                 21,728
+Worst slack, netlist                           +1474 ps               +1147 ps
+Worst slack, buffered                          +1330 ps               +779 ps
+Slot marks to the read valid, buffered         +1986 ps               +2016 ps
+Registers to the read valid, buffered          +1844 ps               +1827 ps
+Slot marks to a register, buffered             +2036 ps               +2104 ps
+============================================== ====================== ========================
+
+Neither module's worst path runs through the guard. In the detector the pass's read valid also selects the read addresses of the symbol store and the weight ring before the output ports, which the sub-block runs leave out.
+
 Hold slack at the fast corner is at worst -30 ps in ten units. It is measured with ideal clocks and without hold buffers, which the layout flow inserts after clock tree synthesis. In rate recovery it is the path from the ``i_llr`` port (20 ps minimum input delay) to the read address of the gather macros (50 ps macro hold time), because a group's read is issued as its last column arrives.
 
 Channel estimator
