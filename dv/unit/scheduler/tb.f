@@ -18,4 +18,5 @@ rtl/control/bnc_job_table.sv
 rtl/control/bnc_job_account.sv
 rtl/control/bnc_scheduler.sv
 dv/bfm/bnc_watchdog.sv
+formal/bnc_codeword_owner_sva.sv
 dv/unit/scheduler/tb_scheduler.sv
