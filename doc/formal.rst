@@ -326,7 +326,7 @@ The run passed seeds 1 to 100. Seeds 1 to 50 granted 196 extra passes and 424 re
 
 ``formal/tb_unique_fv.sv`` drives the completion and pass-queue harnesses together for 20,000 cycles with random inputs. Slots and records are drawn from a few values, so that the tracked slot is admitted, started, finished, completed and released many times, and the queue is held full often. A seed fails unless the tracked slot's completion was taken, the slot was admitted again, a tracked queue entry was taken and the queue and dispatcher held five entries at once. Seed 1 takes 198 completions of the tracked slot and 409 tracked queue entries, with five entries held in 5,519 cycles.
 
-``formal/bnc_codeword_owner_sva.sv`` holds the ownership properties as concurrent assertions, in a module that the file binds into every ``bnc_scheduler`` of a build that lists it. It keeps the held and owner state of every index (512 in the product) and walks only the ranges that a cycle admits, frees or holds. Besides the five properties of the harness it checks that every command on ``o_decode`` and every pass on ``o_pass`` names a held index owned by the command's job. The scheduler wrapper's random run lists it (``formal/run.sh``), and its 10 seeds of the ``formal/run.sh ci`` run below passed with it. The same run with the wrapper's CODEWORDS set to 512 passed seeds 1 to 10 on a copy of the testbench. A copy of ``bnc_scheduler`` whose ring advances one index short per admission fails it in seeds 1 to 5. ``dv/unit/scheduler`` and the top-level testbench do not list the file. A run of the scheduler's unit test with the file added stopped at its first admission on a fault in the file itself (the table size compared at the 9-bit width of a count, where 512 reads as 0), which is fixed, and the fixed file has not run there.
+``formal/bnc_codeword_owner_sva.sv`` holds the ownership properties as concurrent assertions, in a module that the file binds into every ``bnc_scheduler`` of a build that lists it. It keeps the held and owner state of every index (512 in the product) and walks only the ranges that a cycle admits, frees or holds. Besides the five properties of the harness it checks that every command on ``o_decode`` and every pass on ``o_pass`` names a held index owned by the command's job. The scheduler wrapper's random run lists it (``formal/run.sh``), and its 10 seeds of the ``formal/run.sh ci`` run below passed with it. The same run with the wrapper's CODEWORDS set to 512 passed seeds 1 to 10 on a copy of the testbench. A copy of ``bnc_scheduler`` whose ring advances one index short per admission fails it in seeds 1 to 5. ``dv/unit/scheduler`` lists the file and passes with it (``make unit-scheduler``). An earlier version of the file stopped that test at its first admission on a fault in the file itself (the table size compared at the 9-bit width of a count, where 512 reads as 0). The top-level testbench does not list it.
 
 The same properties are also written per job slot as concurrent assertions at the end of ``bnc_scheduler``, so that ``dv/unit/scheduler`` checks them against its own traffic. They are left out of synthesis.
 
