@@ -56,12 +56,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Extra-pass detection was granted far faster than the decoders could take it, waiting passes filled every quota, and the sweep dropped first-pass LLRs.
      - An extra pass needs engine room (at most one detected but undecoded extra pass per engine) and must leave quota for the sweep's next pages.
-     - ``scheduler`` (at most two undecoded per-codeword passes, quota room per user). The top-level ``top_load_fail`` in ``make load`` is written and stops on the detector's owner-map assertion, a listed known issue.
+     - ``scheduler`` (at most two undecoded per-codeword passes, quota room per user). The top-level ``top_load_fail`` in ``make load`` (every codeword failing at full load with D = 13: no first-pass LLR dropped for quota, no overflow, latency within 4 T) passes.
    * - DR-10
      - high
      - Deficit round robin with a quantum equal to the weight grants up to 15 passes per visit, and shares missed the 10% target by up to 22%.
      - Replaced by the R2-3 rule below.
-     - ``scheduler`` (every round robin decision against a reference, shares of weights 15, 10, 5 and 1 within 10%). The top-level ``top_fair`` and ``top_fair_equal`` in ``make load`` stop on the detector's owner-map assertion, a listed known issue.
+     - ``scheduler`` (every round robin decision against a reference, shares of weights 15, 10, 5 and 1 within 10%). The top-level ``top_fair`` and ``top_fair_equal`` in ``make load`` pass, with every grant replayed against the model and the shares within 10 %.
    * - DR-11
      - medium
      - The four-row target code shares most columns between consecutive layers, so one codeword at a time costs about 1.36 cycles per circulant.
