@@ -19,7 +19,7 @@ Front end                            slang, with ``BNC_ASAP7_MACROS`` defined
 Corners                              WC (SS, 0.63 V, 100 C) for setup and BC (FF, 0.77 V, 25 C) for hold
 Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the nine shapes below
 ``SYNTH_MEMORY_MAX_BITS``            32,768
-``SYNTH_HIERARCHICAL``               1 for ``bnc_chest``, ``bnc_qr`` and ``bnc_rate_recovery``, with the flow's keep size of 1,000 NAND2 equivalents, and 0 for every other unit and every shell variant
+``SYNTH_HIERARCHICAL``               1 for ``bnc_chest``, ``bnc_qr``, ``bnc_rate_recovery`` and ``bnc_scheduler``, with the flow's keep size of 1,000 NAND2 equivalents, and 0 for every other unit and every shell variant
 ==================================== ========================================================================
 
 Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are ROMs of up to 30,720 bits that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
@@ -135,9 +135,9 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_weight_ring``   1      41,909  197,593     70     +1153               +1830                0                 +9            1:54           current
 ``bnc_detector``      1      191,858 103,076     120    +62                 +249                 0                 -30           1:49:58        changed
 ``bnc_ingress``       1      136,079 52,387      26     +737                +580                 0                 +11           12:10          changed
-``bnc_demapper``      1      118,219 15,743      0      +906                +533                 0                 +33           1:15:18        changed
+``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
 ``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
-``bnc_host``          1      70,592  9,624       12     +1339               +1219                0                 -30           10:58          current
+``bnc_host``          1      73,755  9,999       12     +1349               +1237                0                 -30           26:35          current
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
 ``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           changed
@@ -165,7 +165,7 @@ Macro                    Count
 ``fakeregfile_32x46``    226
 ======================== =======
 
-Rate recovery, the QR and the channel estimator are mapped hierarchically. The LDPC engine needed the most memory of a finished unit, 1.6 GB, and a hierarchical run of the channel estimator about 4 GB.
+Rate recovery, the QR, the scheduler and the channel estimator are mapped hierarchically. The LDPC engine needed the most memory of a finished unit, 1.6 GB, and a hierarchical run of the channel estimator about 4 GB.
 
 Failing paths
 ~~~~~~~~~~~~~
