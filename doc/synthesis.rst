@@ -91,6 +91,7 @@ Wrapper instance                                              Count Macro       
 Ingress FFT delay banks of 256 and 512 words                  4     ``fakeram_256x64``     1
 Ingress FFT delay banks of 128 words                          2     ``fakeram7_128x64``    1
 ``u_channel_ring`` banks (3200 x 32, fold 2)                  16    ``fakeregfile_128x64`` 13
+``u_channel_ring.u_noise`` (noise bank)                       1     ``fakeregfile_128x64`` 13
 ``u_qr.g_row_ram[*].u_ram``                                   4     ``fakeregfile_64x64``  6
 ``u_backsub.u_out_fifo``                                      1     ``fakeregfile_32x46``  28
 LDPC ``u_banks.g_bank[*].u_input`` (40 x 1024)                4     ``fakeram7_64x256``    4
@@ -126,21 +127,21 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished (a run of the current scheduler was in ABC after 90 minutes). The back substitution row comes from a run after its multiplies were split (below). The Gram row comes from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints), and a run without it was stopped after 48 minutes in Yosys to free memory and a core for the Gram unit. Changes under way elsewhere touch the channel estimator, the ingress, the detector and the shared package, so those rows and the estimator's parts will be out of date once the changes are merged.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished. A hierarchical run of the scheduler from this revision's sources before the round robin's commit input was added had not finished after four hours. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints). A run without it, from this revision's sources, had not finished when these figures were recorded. The ingress and rate recovery rows come from runs before the data-slot guard, and their runs from this revision's sources had not finished either.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
 ``bnc_weight_ring``   1      41,909  197,593     70     +1153               +1830                0                 +9            1:54           current
-``bnc_detector``      1      191,858 103,076     120    +62                 +249                 0                 -30           1:49:58        changed
+``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
 ``bnc_ingress``       1      136,079 52,387      26     +737                +580                 0                 +11           12:10          changed
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
 ``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
 ``bnc_host``          1      73,755  9,999       12     +1349               +1237                0                 -30           26:35          current
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
-``bnc_channel_ring``  1      25,709  59,688      208    -103779             +1994                0                 -30           2:36           changed
+``bnc_channel_ring``  1      26,673  63,402      221    -103779             +2014                0                 -30           3:28           current
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
 ``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
@@ -149,7 +150,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,617,411 cells and 1,482,479 um^2, of which 1,151,305 um^2 are macros. They use 1,214 macros with 26,657,664 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,630,533 cells and 1,487,614 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -160,7 +161,7 @@ Macro                    Count
 ``fakeram_256x128``      16
 ``fakeram_256x64``       118
 ``fakeram7_128x64``      2
-``fakeregfile_128x64``   250
+``fakeregfile_128x64``   263
 ``fakeregfile_64x64``    306
 ``fakeregfile_32x46``    226
 ======================== =======
@@ -172,7 +173,7 @@ Failing paths
 
 The back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
 
-Four units have negative slack on the netlist, all on unbuffered nets to many loads that buffering repairs. In the channel ring the low write address bit selects the half-word mask of all 208 fakeregfile macros through one net of 13,312 pins (+1994 ps after buffering). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). In rate recovery 7,377 endpoints fail on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and 5,052 of them from the gather stage's beat register to the prefetch of its record queue (+445 ps after buffering, from the gather stage's job register into the record queue).
+Four units have negative slack on the netlist, all on unbuffered nets to many loads that buffering repairs. In the channel ring the low write address bit selects the half-word mask of the 208 fakeregfile macros of its banks through one net of 13,312 pins, as read in the run before the noise bank was added (+2014 ps after buffering in this revision's run). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). In rate recovery 7,377 endpoints fail on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and 5,052 of them from the gather stage's beat register to the prefetch of its record queue (+445 ps after buffering, from the gather stage's job register into the record queue).
 
 Margin
 ~~~~~~
@@ -240,14 +241,14 @@ The shell and the divider add up to 12,978 cells against 12,985 for the whole mo
 Part                      Instances Cells     Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 ``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
-``bnc_chest_layers``      2         290,434   51,258      28     -8223               +442                 -30           1:50:35        changed
+``bnc_chest_layers``      2         262,048   48,266      28     -8223               +264                 -30           2:55:24        current
 ``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           1:00:54        current
 ``bnc_chest_lane.shell1`` 1         126,332   19,707      4      +567                +335                 +12           1:29:01        current
 ``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           1:31:40        current
-Estimator                           1,195,463 221,163     186
+Estimator                           1,138,691 215,179     186
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
-The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +442 ps after buffering, in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
+The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +264 ps after buffering, from the ramp rotation's ``first_r`` into its first product register (``re_first_r``). The former run, from sources before the last changes of the estimator, had +442 ps in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
 
 The shell rows were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
 
@@ -277,7 +278,7 @@ The budget holds only where a black box's outputs come from registers and its in
 
 Lane 0's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in ``bnc_chest_lane.shell0``. One path misses the +200 ps target at +140 ps. It starts at the lane's stream start, which is decided in the cycle from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), selects the bridge's set (``i_set``, +1271 ps in the lane shell), picks the set's reciprocal (``recip_r``) and adds it to the bridge's ``t_r`` (+1273 ps in the bridge's run). The next worst are the end-value read data into the bridge (+350 ps) and the bridge's class (+454 ps). In lane 1 the path to the bridge's ``i_set`` has +1275 ps in the lane shell's timing log, so the same path across lane 1's bridge has +144 ps. The other ports of lane 1 and the ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side.
 
-The sum is 1,195,463 cells and 221,163 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
+The sum is 1,138,691 cells and 215,179 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
 Not finished
 ~~~~~~~~~~~~
