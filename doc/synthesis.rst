@@ -127,7 +127,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row comes from a run before its job, codeword and pass tables and the round robin were finished. A hierarchical run of the scheduler from this revision's sources before the round robin's commit input was added had not finished after four hours. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run with the former ``i_advance`` exception in the SDC, which matched no port of the unit (see Constraints). A run without it, from this revision's sources, had not finished when these figures were recorded. The ingress and rate recovery rows come from runs before the data-slot guard, and their runs from this revision's sources had not finished either.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row comes from a hierarchical run of its sources before the round robin's commit input was added (see Failing paths). The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -135,9 +135,9 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
 ``bnc_weight_ring``   1      41,909  197,593     70     +1153               +1830                0                 +9            1:54           current
 ``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
-``bnc_ingress``       1      136,079 52,387      26     +737                +580                 0                 +11           12:10          changed
+``bnc_ingress``       1      137,162 52,554      26     +733                +571                 0                 +11           1:22:59        current
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
-``bnc_scheduler``     1      113,732 15,460      4      +1252               +1132                0                 -30           11:17          changed
+``bnc_scheduler``     1      464,741 54,222      4      -722                -996                 548               -30           3:21:13        changed
 ``bnc_host``          1      73,755  9,999       12     +1349               +1237                0                 -30           26:35          current
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
@@ -145,12 +145,12 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
 ``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
-``bnc_rate_recovery`` 1      298,218 150,197     204    -1301               +445                 0                 -30           38:38          changed
-``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           1:14:13        current
+``bnc_rate_recovery`` 1      300,929 150,553     204    -1321               +405                 0                 -30           1:45:36        current
+``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           3:32:36        current
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,630,533 cells and 1,487,614 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,985,336 cells and 1,526,899 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -171,7 +171,9 @@ Rate recovery, the QR, the scheduler and the channel estimator are mapped hierar
 Failing paths
 ~~~~~~~~~~~~~
 
-The back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
+The scheduler fails setup after buffering, at 548 endpoints, at worst -996 ps and -197 ns in total, in the run of its sources before the round robin's commit input was added. Every listed path starts at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ends at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table forms each record's slot distance from ``ring_next_r``, the commit step compares the distance of the committing job's record with the pass's bound and catch-up charge, and the result decides whether the grant's pages enter the hold of its user, which adds up to four changes for each of the 16 users. The path must be cut in the RTL, for example by registering the records' slot distances and letting the commit step wait one more cycle after a data symbol, as it already does for the catch-up charge. That change has not been made, and the scheduler has not been synthesized since.
+
+In the runs before this revision, the back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
 
 Four units have negative slack on the netlist, all on unbuffered nets to many loads that buffering repairs. In the channel ring the low write address bit selects the half-word mask of the 208 fakeregfile macros of its banks through one net of 13,312 pins, as read in the run before the noise bank was added (+2014 ps after buffering in this revision's run). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). In rate recovery 7,377 endpoints fail on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and 5,052 of them from the gather stage's beat register to the prefetch of its record queue (+445 ps after buffering, from the gather stage's job register into the record queue).
 
