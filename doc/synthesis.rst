@@ -180,7 +180,7 @@ Four units have negative slack on the netlist, all on unbuffered nets to many lo
 Margin
 ~~~~~~
 
-Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The back substitution and the detector (+249 ps each) have the smallest margins that meet it.
+Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The scheduler misses it (see Failing paths), and so does a path across the bridge ports of the estimator's lanes (see Channel estimator). Of the units that meet it, the back substitution (+249 ps) has the smallest margin.
 
 The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. That run gave 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths had between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group.
 
@@ -188,7 +188,7 @@ The worst path of that run after buffering was the accumulator of the multiply-a
 
 The run of the current Gram unit (the Results table) has +349 ps after buffering, from ``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``. Every endpoint other than the product registers has at least +537 ps, the accumulator paths included.
 
-The detector's data-slot guard forms the ring-read valid in the cycle of the read, from a 16-to-1 selection of the slot marks and a compare of sequence numbers, in the pass (``bnc_detect_pass``) and in the sweep (``bnc_detect_sequencer``). The detector row of Results predates the guard. Both modules were synthesized alone from the same ``syn/config.mk`` and ``syn/asap7.sdc``, so their ports carry the 100 ps budgets of a unit, and the figures below are those of the sub-blocks, not of the detector. The guard paths were read by hand from each netlist after ``repair_design``.
+The detector's data-slot guard forms the ring-read valid in the cycle of the read, from a 16-to-1 selection of the slot marks and a compare of sequence numbers, in the pass (``bnc_detect_pass``) and in the sweep (``bnc_detect_sequencer``). The detector's run in Results contains the guard, and its worst path (+427 ps) lies elsewhere, from the sequencer's ``o_half_routes`` to the codeword-start lanes. Before that run finished, both modules were synthesized alone from the same ``syn/config.mk`` and ``syn/asap7.sdc``, so their ports carry the 100 ps budgets of a unit, and the figures below are those of the sub-blocks, not of the detector. The guard paths were read by hand from each netlist after ``repair_design``.
 
 ============================================== ====================== ========================
 Figure                                         ``bnc_detect_pass``    ``bnc_detect_sequencer``
@@ -287,7 +287,7 @@ Not finished
 
 The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
 
-The scheduler was not run again after its admission rules changed. The units marked ``changed`` above were run before the per-interval noise variance (estimator, channel ring and the Gram's noise input), the data-slot guard (ingress, detector, demapper and rate recovery) and the FFT's qualified block start entered their sources, and the frame table's catch-up charge has not been through synthesis. The estimator's interval-noise module has been synthesized as a unit and as part of the estimator shell (see Channel estimator). The rerun of the QR without the ``i_advance`` exception was stopped (see Results).
+Every unit but the scheduler has a run from this revision's sources. The scheduler's run (3 hours 21 minutes, hierarchical) read its sources before the round robin's commit input was added, and it fails setup (see Failing paths). The runs of this revision were made in groups on a machine shared with other work, five units at a time, and took between 3 and 212 minutes each.
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
