@@ -188,7 +188,7 @@ The worst path of that run after buffering was the accumulator of the multiply-a
 
 The run of the current Gram unit (the Results table) has +349 ps after buffering, from ``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``. Every endpoint other than the product registers has at least +537 ps, the accumulator paths included.
 
-The detector's data-slot guard forms the ring-read valid in the cycle of the read, from a 16-to-1 selection of the slot marks and a compare of sequence numbers, in the pass (``bnc_detect_pass``) and in the sweep (``bnc_detect_sequencer``). The detector's run in Results contains the guard, and its worst path (+427 ps) lies elsewhere, from the sequencer's ``o_half_routes`` to the codeword-start lanes. Before that run finished, both modules were synthesized alone from the same ``syn/config.mk`` and ``syn/asap7.sdc``, so their ports carry the 100 ps budgets of a unit, and the figures below are those of the sub-blocks, not of the detector. The guard paths were read by hand from each netlist after ``repair_design``.
+The detector's data-slot guard forms the ring-read valid in the cycle of the read, from a 16-to-1 selection of the slot marks and a compare of sequence numbers, in the pass (``bnc_detect_pass``) and in the sweep (``bnc_detect_sequencer``). The detector's run in Results contains the guard, and its worst path (+427 ps) lies elsewhere, from the datapath's ``half_r`` to its cancellation products (``cancel_ri_r``). Before that run finished, both modules were synthesized alone from the same ``syn/config.mk`` and ``syn/asap7.sdc``, so their ports carry the 100 ps budgets of a unit, and the figures below are those of the sub-blocks, not of the detector. The guard paths were read by hand from each netlist after ``repair_design``.
 
 ============================================== ====================== ========================
 Figure                                         ``bnc_detect_pass``    ``bnc_detect_sequencer``
