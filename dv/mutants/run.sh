@@ -24,7 +24,7 @@ run_one() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  cp -r "$root/rtl" "$root/dv" "$copy/"
+  cp -r "$root/rtl" "$root/dv" "$root/formal" "$copy/"
   # a line that moved is found again by its text, when the text is unique in the file
   local current matches
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
