@@ -14,21 +14,9 @@ if [ -f dv/tests/top/tests.txt ]; then
   done < dv/tests/top/tests.txt
 fi
 
-# One pool slot per core. A job starts only once 1.5 GB of memory is free,
-# the most that a C++ compile or a simulation takes, or after ten minutes of
-# waiting, so that a short shortage at the start does not hold the whole run
-# to fewer slots.
+# one pool slot per core, each job waiting for free memory
 slots=$jobs
-wait_for_memory() {
-  local waited=0 available
-  while [ "$waited" -lt 600 ]; do
-    available=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo 2> /dev/null)
-    [ "${available:-1500000}" -ge 1500000 ] && return
-    sleep 5
-    waited=$((waited + 5))
-  done
-}
-export -f wait_for_memory
+source "$(dirname "$0")/memory_wait.sh"
 export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
 
 # The shared top-level build is the longest single step, so it starts at once

@@ -62,19 +62,9 @@ run_one() {
 export -f run_one
 export work root
 
-# one slot per core, each job waiting for 1.5 GB of free memory as in
-# dv/run_tests.sh, and one compiler per build
+# one slot per core, each job waiting for free memory, and one compiler per build
 slots=$jobs
-wait_for_memory() {
-  local waited=0 available
-  while [ "$waited" -lt 600 ]; do
-    available=$(awk '/^MemAvailable:/ { print $2 }' /proc/meminfo 2> /dev/null)
-    [ "${available:-1500000}" -ge 1500000 ] && return
-    sleep 5
-    waited=$((waited + 5))
-  done
-}
-export -f wait_for_memory
+source "$root/dv/memory_wait.sh"
 export VERILATOR_JOBS=${VERILATOR_JOBS:-1}
 
 # rows whose test takes longest go first
