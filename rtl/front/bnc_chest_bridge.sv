@@ -84,6 +84,7 @@ module bnc_chest_bridge
   logic [STEPS_W:0] remainder_r[4];
 
   // evaluation
+  logic block_set_r;
   logic [FRACTION_W-1:0] t_r[4];
   logic [FRACTION_W-1:0] t_next;
   logic e1_valid_r;
@@ -303,20 +304,24 @@ module bnc_chest_bridge
   end
 
   // evaluation: t = j R per class, then Horner from b5 down to b0
-  assign t_next = t_r[i_class] + recip_r[i_set][i_class];
+  // The step fractions are read with the set registered at the block's start, because i_set is
+  // decided late in the start cycle. A block's bridge samples begin a cycle after its start.
+  assign t_next = t_r[i_class] + recip_r[block_set_r][i_class];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < 4; c++) begin
         t_r[c] <= '0;
       end
-      e1_valid_r <= 1'b0;
+      e1_valid_r  <= 1'b0;
+      block_set_r <= 1'b0;
     end else begin
       e1_valid_r <= i_valid;
       if (i_valid && i_start) begin
         for (int c = 0; c < 4; c++) begin
           t_r[c] <= '0;
         end
+        block_set_r <= i_set;
       end else if (i_valid && i_bridge) begin
         t_r[i_class] <= t_next;
       end
@@ -395,5 +400,7 @@ module bnc_chest_bridge
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_bridge |-> !(dividing_r && i_set == set_r));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && i_bridge |-> i_set == block_set_r);
 
 endmodule
