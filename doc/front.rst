@@ -599,4 +599,4 @@ Known issues
 - At N = 512, single draws of the pooled noise_var can miss the 1 dB target (+1.48 and +1.62 dB in the model tests at 40 dB SNR, marked as expected failures), because of the scatter and the leakage bias described under Accuracy. ``front_chest_noise`` runs N = 512 at K = 400, where it stays within 0.40 dB.
 - Against the true channel the estimate costs 0.7 to 3.7 dB of detector SINR with four layers at 40 dB SNR, about 1.5 dB in blocks of 256 points and about 3 dB in blocks of 64, and one codeword of the shared-channel eight-user case fails with the estimate alone (Accuracy).
 - The window-store room rule counts a block's taps from its entry into the inverse FFT, 1071 cycles before they are written, which is stricter than necessary. It never delayed a block in the cases searched.
-- The bridge has been synthesized alone at the slow corner (+263 ps after buffering, ``doc/synthesis.rst``), but the per-interval noise sums and their division (``bnc_chest_interval_noise``) have not been through synthesis.
+- The bridge has been synthesized alone at the slow corner (+338 ps after buffering, ``make synth``, ``doc/synthesis.rst``), but the per-interval noise sums and their division (``bnc_chest_interval_noise``) have not been through synthesis.

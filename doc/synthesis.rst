@@ -180,7 +180,7 @@ Four units have negative slack on the netlist, all on unbuffered nets to many lo
 Margin
 ~~~~~~
 
-Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The scheduler misses it (see Failing paths), and so does a path across the bridge ports of the estimator's lanes (see Channel estimator). Of the units that meet it, the back substitution (+249 ps) has the smallest margin.
+Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The scheduler misses it (see Failing paths). Of the units that meet it, the back substitution (+249 ps) has the smallest margin.
 
 The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. That run gave 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths had between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group.
 
@@ -242,15 +242,15 @@ The shell and the divider add up to 12,978 cells against 12,985 for the whole mo
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 Part                      Instances Cells     Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
-``bnc_chest_bridge``      2         144,093   18,199      0      +561                +263                 +12           52:29          current
+``bnc_chest_bridge``      2         137,551   17,491      0      +549                +338                 +12           19:48          current
 ``bnc_chest_layers``      2         262,048   48,266      28     -8223               +264                 -30           2:55:24        current
-``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           1:00:54        current
-``bnc_chest_lane.shell1`` 1         126,332   19,707      4      +567                +335                 +12           1:29:01        current
+``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           11:41          current
+``bnc_chest_lane.shell1`` 1         126,332   19,707      4      +567                +335                 +12           12:12          current
 ``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           1:31:40        current
-Estimator                           1,138,691 215,179     186
+Estimator                           1,125,607 213,763     186
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
-The bridge and layer runs are hierarchical, the shells flat. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +264 ps after buffering, from the ramp rotation's ``first_r`` into its first product register (``re_first_r``). The former run, from sources before the last changes of the estimator, had +442 ps in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
+The bridge and layer runs are hierarchical, the shells flat. The bridge row comes from a run after its step fractions were given a registered set (below), and its worst path is now in the coefficient arithmetic of the preparation (``v1_r`` to ``coef_r``). The lane shells read the bridge only as a black box, so that change leaves their netlists as they were, and their runs from this revision gave the same figures as the runs before it. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +264 ps after buffering, from the ramp rotation's ``first_r`` into its first product register (``re_first_r``). The former run, from sources before the last changes of the estimator, had +442 ps in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
 
 The shell rows were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
 
@@ -278,9 +278,34 @@ Every shell meets the +200 ps target after buffering. Lane 0's worst endpoints h
 
 The budget holds only where a black box's outputs come from registers and its inputs reach registers without much logic. The lane breaks that rule at its despread read port: the read, select and address are chosen, and the address added, in the cycle of the stream start (``o_despread_addr`` has +1015 ps inside lane 0's shell, where a registered output has about +2400 ps). For lane 0 the two halves of every path across the lane's ports were therefore added up, once, from the slack at each port after buffering in ``bnc_chest_lane.shell0`` and at the matching abstract pin in ``bnc_chest.shell``. Since each half was given the other's 100 ps budget, the whole path has the sum of the two slacks less 2,404 ps. The worst sums are +856 ps (the noise energy, registered in the lane) and +877 ps (the despread address), so no path across lane 0's ports falls below +200 ps. This was read by hand with one timing query per pin (88 bits of ``i_frames`` that the lane does not use have no path) and is not part of ``make synth``.
 
-Lane 0's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in ``bnc_chest_lane.shell0``. One path misses the +200 ps target at +140 ps. It starts at the lane's stream start, which is decided in the cycle from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), selects the bridge's set (``i_set``, +1271 ps in the lane shell), picks the set's reciprocal (``recip_r``) and adds it to the bridge's ``t_r`` (+1273 ps in the bridge's run). The next worst are the end-value read data into the bridge (+350 ps) and the bridge's class (+454 ps). In lane 1 the path to the bridge's ``i_set`` has +1275 ps in the lane shell's timing log, so the same path across lane 1's bridge has +144 ps. The other ports of lane 1 and the ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side.
+Each lane's bridge was added up in the same way, from the bridge's own run in the table and the bridge's abstract pins in the lane's shell, after buffering in both runs. The lane decides its stream start in the cycle, from ``ready_r``, ``stream_set_r`` and the window reservation (``reserved_r`` plus the prepared width against the window), and the start selects the set at the bridge's ``i_set``. The bridge registers that set at the block's start (``block_set_r``) and reads the step fractions (``recip_r``) for the step adder (``t_r``) with the registered copy. A block's bridge samples begin a cycle after its start and keep its set, which an assertion checks for every bridge sample, so the fills are unchanged. Before this change the set went on from ``i_set`` through the selection of ``recip_r`` into the adder, with +1273 ps at ``i_set`` in the bridge's run, and the path had +140 ps across lane 0's bridge and +144 ps across lane 1's, below the +200 ps target. ``i_set`` now reaches registers only. Every latency is unchanged. The estimator's unit tests compare every estimate with the model bit for bit, and ``front_chest``, ``front_chest_boundary``, ``front_chest_isolation``, ``front_chest_layers``, ``front_chest_noise``, ``front_chest_sizes`` and ``front_chest_spread_n64`` pass with the change, as do ``top_small`` and ``top_iso_pilot_root``. ``front_chest_spread`` fails on the same three intervals and figures as before (see the README's known issues).
 
-The sum is 1,138,691 cells and 215,179 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
+The table gives the worst setup slack through each pin of the bridge after buffering, in the bridge's run and in each lane's shell, and each sum is the two slacks less 2,404 ps.
+
+==================== =============== ================= ================= ================ ================
+Bridge pin           Bridge run (ps) Lane 0 shell (ps) Lane 1 shell (ps) Sum, lane 0 (ps) Sum, lane 1 (ps)
+==================== =============== ================= ================= ================ ================
+``i_set``            +2400           +1271             +1275             +1267            +1271
+``i_class``          +1275           +1540             +1576             +411             +447
+``i_valid``          +2202           +1330             +1285             +1128            +1083
+``i_start``          +2202           +1263             +1313             +1061            +1111
+``i_bridge``         +2262           +1133             +1102             +991             +960
+``i_end_data``       +485            +2240             +2240             +321             +321
+``i_prep_start``     +2241           +1593             +1810             +1430            +1648
+``i_prep_set``       +2436           +2370             +2370             +2402            +2401
+``i_prep_slot``      +2440           +2368             +2367             +2404            +2404
+``i_prep_length``    +1814           +2402             +2403             +1812            +1813
+``i_prep_log2_size`` +1865           +2369             +2368             +1830            +1829
+``o_fill``           +2406           +1267             +1214             +1269            +1216
+``o_end_addr``       +1656           +2404             +2404             +1656            +1656
+``o_end_read``       +2405           +2404             +2404             +2405            +2405
+``o_prep_busy``      +2405           +2117             +2045             +2118            +2046
+``o_prep_done``      +2405           +2390             +2390             +2392            +2392
+==================== =============== ================= ================= ================ ================
+
+The worst sums are the end-value read data into the bridge's end sums (``running_r``, +321 ps in both lanes) and the bridge's class, through the selection of ``t_r`` and ``recip_r`` into the step adder (+411 ps in lane 0 and +447 ps in lane 1). With the bridge's run before the change they had +350 ps and +454 ps in lane 0. Every figure in the table was read by hand with one timing query per pin in the run folders of ``make synth`` and is not part of ``make synth``. The ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side. The bridge's end-value read address is formed from ``slot_r`` and the read position without a register and leaves the lane without one, so its path runs on into the estimator shell. That path and the end-value read data, which come from the store's output register in the estimator shell, were added up at the bridge's ports only.
+
+The sum is 1,125,607 cells and 213,763 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
 Not finished
 ~~~~~~~~~~~~

@@ -228,8 +228,9 @@ bnc_dma, bnc_symbol_store,         ``make synth`` with ``SYNTH_UNITS`` set to th
 bnc_soft_store, bnc_weight_ring,
 bnc_remapper
 bnc_demapper, bnc_detector         ``make synth`` of a batch of larger units, from commit b773b29
-bnc_backsub, bnc_chest_bridge      an earlier ``make synth`` run whose sources of these units and of every module and
-                                   type they use are those of b773b29
+bnc_backsub                        an earlier ``make synth`` run whose sources of this unit and of every module and
+                                   type it uses are those of b773b29
+bnc_chest_bridge                   ``make synth`` with ``SYNTH_UNITS`` set to this unit, from commit 2f9ec48
 ================================== ==================================================================================
 
 The host, the scheduler, the Gram unit and the detector change on other branches, so their netlists, once made from b773b29, may no longer match their RTL.
@@ -263,7 +264,7 @@ bnc_weight_ring              2                FAIL     42 s
 bnc_remapper                 3                PASS     49 s
 bnc_demapper                 2                PASS     90 s
 bnc_backsub                  3                PASS     316 s (4.5 GB)
-bnc_chest_bridge             3                PASS     109 s
+bnc_chest_bridge             3                PASS     50 s
 bnc_detector                 8                PASS     109 s
 ============================ ================ ======== ======================================================
 
