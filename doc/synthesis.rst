@@ -246,11 +246,11 @@ Part                      Instances Cells     Area (um^2) Macros Slack, netlist 
 ``bnc_chest_layers``      2         262,048   48,266      28     -8223               +264                 -30           2:55:24        current
 ``bnc_chest_lane.shell0`` 1         130,669   20,149      4      +574                +260                 +11           11:41          current
 ``bnc_chest_lane.shell1`` 1         126,332   19,707      4      +567                +335                 +12           12:12          current
-``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           1:31:40        current
+``bnc_chest.shell``       1         69,408    42,393      122    -29560              +826                 -30           5:29           current
 Estimator                           1,125,607 213,763     186
 ========================= ========= ========= =========== ====== =================== ==================== ============= ============== =======
 
-The bridge and layer runs are hierarchical, the shells flat. The bridge row comes from a run after its step fractions were given a registered set (below), and its worst path is now in the coefficient arithmetic of the preparation (``v1_r`` to ``coef_r``). The lane shells read the bridge only as a black box, so that change leaves their netlists as they were, and their runs from this revision gave the same figures as the runs before it. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +264 ps after buffering, from the ramp rotation's ``first_r`` into its first product register (``re_first_r``). The former run, from sources before the last changes of the estimator, had +442 ps in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
+The bridge and layer runs are hierarchical, the shells flat. The bridge row comes from a run after its step fractions were given a registered set (below), and its worst path is now in the coefficient arithmetic of the preparation (``v1_r`` to ``coef_r``). The lane shells and the estimator shell read the bridge only inside black boxes, so that change leaves their netlists as they were, and their runs from this revision gave the same figures as the runs before it. The layer transforms' netlist slack comes from unbuffered nets with many loads and is +264 ps after buffering, from the ramp rotation's ``first_r`` into its first product register (``re_first_r``). The former run, from sources before the last changes of the estimator, had +442 ps in the twiddle rotation of FFT stage 6. The lane shells hold the inverse FFT, the tap window, the deficit table, the tag queue and the lane's sequencing, and ``LANE`` 1 is smaller because only lane 0 weighs its blocks' noise. The estimator shell's 122 macros are the despread and end-value stores and the interval sums (``fakeregfile_128x64``). It has 12,990 more cells than in the former run, about the size of the interval-noise module (12,985 cells as a unit), which has entered it since.
 
 The shell rows were timed with their abstracts, on copies of their run folders, by the flow's ``synth`` target (which ran only the abstract step and the database) and ``syn/sta_synth.tcl``:
 
@@ -303,7 +303,7 @@ Bridge pin           Bridge run (ps) Lane 0 shell (ps) Lane 1 shell (ps) Sum, la
 ``o_prep_done``      +2405           +2390             +2390             +2392            +2392
 ==================== =============== ================= ================= ================ ================
 
-The worst sums are the end-value read data into the bridge's end sums (``running_r``, +321 ps in both lanes) and the bridge's class, through the selection of ``t_r`` and ``recip_r`` into the step adder (+411 ps in lane 0 and +447 ps in lane 1). With the bridge's run before the change they had +350 ps and +454 ps in lane 0. Every figure in the table was read by hand with one timing query per pin in the run folders of ``make synth`` and is not part of ``make synth``. The ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side. The bridge's end-value read address is formed from ``slot_r`` and the read position without a register and leaves the lane without one, so its path runs on into the estimator shell. That path and the end-value read data, which come from the store's output register in the estimator shell, were added up at the bridge's ports only.
+The worst sums are the end-value read data into the bridge's end sums (``running_r``, +321 ps in both lanes) and the bridge's class, through the selection of ``t_r`` and ``recip_r`` into the step adder (+411 ps in lane 0 and +447 ps in lane 1). With the bridge's run before the change they had +350 ps and +454 ps in lane 0. Every figure in the table was read by hand with one timing query per pin in the run folders of ``make synth`` and is not part of ``make synth``. The ports of the layer transforms were not added up, so a path across them is known only to meet the budget on each side. The bridge's end-value read address is formed from ``slot_r`` and the read position without a register, and it leaves the lane without one, as does the read enable, so their paths run on into the estimator shell. The read data come from the end-value store's output register there. These paths were added up across both boundaries, as the three slacks (the bridge's pin, the lane shell and the lane's abstract pin in ``bnc_chest.shell``) less 4,808 ps: the read address has +1527 ps in lane 0 and +1479 ps in lane 1, the read enable +2236 ps and +2241 ps, and the read data +320 ps in both lanes.
 
 The sum is 1,125,607 cells and 213,763 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
