@@ -93,7 +93,7 @@ module bnc_frame_table
   // ring slots and weight-ring room
   logic data_event;
   slot_t ring_next_r;
-  logic [RECORDS-1:0][SLOT_W-1:0] slot_distance;
+  logic [RECORDS-1:0][SLOT_W-1:0] slot_distance_r;
   logic [RECORDS-1:0] weight_holder;
   logic chan_store;
   logic chan_record_started;
@@ -106,7 +106,7 @@ module bnc_frame_table
   logic [1:0][BACKLOG_W-1:0] half_r;
   logic [BACKLOG_W-1:0] backlog;
   logic [SLOTS_W-1:0] catchup_r;
-  logic [2:0] symbol_d_r;
+  logic [3:0] symbol_d_r;
 
   // deadline pipeline
   logic span_valid_r;
@@ -195,16 +195,32 @@ module bnc_frame_table
 
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      slot_distance[index] = records_r[index].first_slot - ring_next_r;
       weight_holder[index] = valid_r[index] && records_r[index].started &&
           records_r[index].chan_done && !records_r[index].lost;
       o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due;
       o_slot_reused[index] = valid_r[index] && records_r[index].has_slot &&
-          records_r[index].first_slot == ring_next_r;
+          slot_distance_r[index] == '0;
       o_swept[index] = records_r[index].started &&
           (records_r[index].lost || records_r[index].swept >= records_r[index].expected);
       o_slots_left[index] = (!records_r[index].has_slot) ? '1 :
-          (o_release_due[index] ? '0 : SLOTS_W'(slot_distance[index]));
+          (o_release_due[index] ? '0 : SLOTS_W'(slot_distance_r[index]));
+    end
+  end
+
+  // The distances are registered from the event itself, so they change in the
+  // same cycle as ring_next_r and keep the subtraction off the grant path. A
+  // record that takes its first slot with this symbol is symbol slots away.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_distance_r <= '0;
+    end else if (data_event) begin
+      for (int index = 0; index < RECORDS; index++) begin
+        if (event_hit[index] && !records_r[index].has_slot) begin
+          slot_distance_r[index] <= SLOT_W'(0) - SLOT_W'(i_event.symbol);
+        end else begin
+          slot_distance_r[index] <= records_r[index].first_slot - i_event.slot - 1'b1;
+        end
+      end
     end
   end
 
@@ -280,7 +296,7 @@ module bnc_frame_table
           records_r[index].has_slot   <= 1'b1;
           records_r[index].first_slot <= i_event.slot - slot_t'(i_event.symbol) + 1'b1;
         end
-        if (valid_r[index] && records_r[index].has_slot && slot_distance[index] <= SLOT_W'(1)) begin
+        if (valid_r[index] && records_r[index].has_slot && slot_distance_r[index] <= SLOT_W'(1)) begin
           records_r[index].slot_due <= 1'b1;
         end
         if (event_hit[index] && cut_event) begin
@@ -367,12 +383,15 @@ module bnc_frame_table
       end else begin
         catchup_r <= '0;
       end
-      symbol_d_r <= {symbol_d_r[1:0], data_event};
+      symbol_d_r <= {symbol_d_r[2:0], data_event};
     end
   end
 
   assign backlog = half_r[0] + half_r[1];
   assign o_catchup = catchup_r;
+
+  // The charge takes in a data symbol in the fourth cycle after its event, and
+  // the grant's slot tests are registered from it one cycle later.
   assign o_catchup_settling = symbol_d_r != '0;
 
   // deadline, end of the last data symbol plus the latency budget
@@ -467,5 +486,12 @@ module bnc_frame_table
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (symbol_event || cut_event) |-> event_hit != '0);
+
+  // every slotted record's distance against the slot registers as they stand
+  for (genvar index = 0; index < RECORDS; index++) begin : g_distance_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[index] && records_r[index].has_slot |->
+        slot_distance_r[index] == SLOT_W'(records_r[index].first_slot - ring_next_r));
+  end
 
 endmodule

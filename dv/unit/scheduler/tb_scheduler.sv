@@ -1048,7 +1048,7 @@ module tb_scheduler;
 
   // The slot rule for a grant made in cycle grant: the fixed bound plus the
   // sweep's catch-up charge from the symbols received and swept before it,
-  // within the slots that remain, and no data symbol in the three cycles before.
+  // within the slots that remain, and no data symbol in the four cycles before.
   int catchup_grants;
   int room_race_user;
   cycle_t room_race_admit;
@@ -1097,7 +1097,7 @@ module tb_scheduler;
       if (symbol_log[entry].when < grant) begin
         latest = symbol_log[entry].when;
         next_slot = (symbol_log[entry].slot + 1) % NUM_SLOTS;
-        if (grant - latest <= 3) settling = 1;
+        if (grant - latest <= 4) settling = 1;
       end
     end
     left = 31;
@@ -1111,7 +1111,7 @@ module tb_scheduler;
                             index, grant, left, needed, charge));
     end
     if (settling) begin
-      rule_failed($sformatf("pass of job %0d granted in cycle %0d, within three cycles of a data symbol at %0d",
+      rule_failed($sformatf("pass of job %0d granted in cycle %0d, within four cycles of a data symbol at %0d",
                             index, grant, latest));
     end
   endtask
