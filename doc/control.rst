@@ -117,7 +117,7 @@ A record is created by the first admission for a frame, or by a frame start that
 
 The oldest record is released when none of its jobs is waiting for its completion to be formed, and either it is an orphan, its channel estimate was lost, or its estimate was stored and every data symbol has been swept (the count from the cut event for a cut frame). ``o_weight_release`` pulses when a record whose estimate was stored is released.
 
-A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record leaves. While the sum exceeds the ring's 3200 entries, the oldest record is due if it holds weights. ``o_jobs[j].release_due`` shows the flag of the job's record.
+A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record leaves. While the sum exceeds the ring's 3200 entries, the oldest record is due if it holds weights. ``o_jobs[j].release_due`` shows the flag of the job's record.
 
 Dispatch
 ~~~~~~~~
@@ -158,9 +158,9 @@ Allocation sets the state to SOFT_NONE and keeps the version bit. A publish repo
 
 A pass is in flight from its grant, or from the first-pass report, until its result arrives with ``extrinsic_sent`` = 0, or until both its result and its publish report have arrived, in either order or together. At its end the codeword becomes waiting when its CRC has not passed, the pass was flipped, pass + 1 is below MAX_PASSES and its job is open for extra passes. Otherwise the codeword is final. A first-pass report with ``dropped`` set makes the codeword wait for a retry, and a retry whose LLRs are dropped again waits again. An extra pass whose LLRs are dropped ends the codeword with its previous outcome and counts in DROP_COUNT.
 
-A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
+A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below, registered, so this condition closes the job a cycle after the distance shrinks), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
 
-``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The commit step waits while the user's room or the catch-up charge is settling (at most three cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
+``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The codeword's job and user are registered when it is found and read again in every cycle of the commit step, so the commit step selects the job's flags and the user's room by register. An index changes owner only at its allocation, which clears its pass flags, so a registered owner that is one cycle old never meets a commit. The grant's pages and counts are added last, as a select between two sums formed without it. The commit step waits while the user's room or the slot rule is settling (at most four cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
 
 Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. A job's n enters n_max two cycles after its admission, when ``pages_r`` has followed the job table, because the slot can still show a former job's n before then. Room is registered, so it follows n_max one cycle later. For those three cycles the user's room is held low, and the same per-user flags (``i_user_settling`` of ``bnc_pass_select``) hold a choice of the user in its commit step rather than judge it there. The estimate never falls below the pages rate recovery holds, because pages are freed before the result. Assertions check that every live job's n is within its user's n_max once admission has settled, and that every commit meets the room rule recomputed from the job table's own columns and modulation.
 
@@ -180,7 +180,7 @@ The data-symbol ring cannot wait, so a pass is granted only if its detection end
 
 The fixed bound covers one symbol of sweep work ahead of the pass. At a frame start the sweep trails the weights (8 cycles per subcarrier against its 2) and then sweeps the symbols that arrived meanwhile back to back with priority, so the backlog can reach several symbols. The frame table counts, per record, the data symbols received (EVENT_SYMBOL_DONE, up to the expected count) and swept, and the sweep backlog P = sum of K (received - swept) over started records whose estimate is not lost. A grant needs ceil((4 C + 3328) / 2048) + 1 + X <= d with the catch-up charge X = ceil((P - 1600) / 512) for P > 1600 and 0 otherwise. The detection then ends within 4 C + 3328 + 2 E cycles of the grant, where E = 2 (P - 1600) is the backlog's sweep time beyond one full-band symbol: the symbol in progress and the yield hold the pass for at most 3328 cycles, a backlog of E cycles is cleared within 2 E because new symbols bring less than half the detector's time, and the pass's own 2 C cycles of steps take at most 4 C cycles after that. X is ceil(2 E / 2048), so the slots that remain cover the whole time.
 
-Only the fixed part closes a job. X is charged while the backlog lasts, so a job that fits without it stays open, its waiting codewords drop out of the eligible set (the per-job fit is applied to every codeword through its job) and they return when the backlog shrinks. X is formed in four register stages: the record counts, K times each record's backlog, two half sums and the charge. A data symbol reaches X in the fourth cycle after its event, and the commit step waits in the three cycles before (``o_catchup_settling``), so no grant uses a charge without the newest symbol. Sweep reports only lower X, so a charge that lags them is conservative. Assertions check that X, once settled, is never below the charge recomputed from the frame records as they stand, and that every commit fits with X and comes outside the settling cycles.
+Only the fixed part closes a job. X is charged while the backlog lasts, so a job that fits without it stays open, its waiting codewords drop out of the eligible set (the per-job fit is applied to every codeword through its job) and they return when the backlog shrinks. X is formed in four register stages: the record counts, K times each record's backlog, two half sums and the charge. ``bnc_pass_control`` registers each job's two slot tests (d below the fixed bound, and the fit with X) to keep the frame table's distances and X off the grant path, so a grant is judged on the tests of the cycle before. A data symbol reaches X in the fourth cycle after its event and the registered fit in the fifth, and the commit step waits in the four cycles after the event (``o_catchup_settling``), so no grant is judged on a distance or a charge without the newest symbol. Nothing else raises X or lowers d, and a release that becomes due closes the job in its own cycle. Sweep reports only lower X, so a charge that lags them is conservative. Assertions check that every slotted record's registered distance equals (f - next slot) mod 16, that X, once settled, is never below the charge recomputed from the frame records as they stand, and that every commit fits with the distance and X as they stand and comes outside the settling cycles.
 
 A record's slot or weight region is reused only after its jobs have completed, and a job completes only after every granted pass of it, started or not, has its ``i_pass_done``. Codeword indices are freed when the record leaves, so only after every job of the frame has completed.
 
@@ -264,7 +264,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - ``dv/unit/host``
      - reset value and access type of every register (the per-user words of users 0, 5, 10 and 15) and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, the slot-drop counters with their saturation and clear, the noise status with a lost frame and the count's wrap, interrupts, abort forwarding and miss, reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the three cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 

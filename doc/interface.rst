@@ -834,7 +834,7 @@ Requests that meet
    * - job admission and a grant of a pass of the same user
      - the grant is judged with the new job's pages only from the fourth cycle after the admission, and the user has no quota room in the three cycles before that (Pass scheduling)
    * - data symbol received and a grant of a pass
-     - no pass is granted in the three cycles after a data symbol is received, while the sweep's catch-up charge takes it in (Pass scheduling)
+     - no pass is granted in the four cycles after a data symbol is received, while the slot rule takes it in (Pass scheduling)
    * - HARQ read against an outstanding HARQ write-back to an overlapping range
      - the read waits until every response of the write has arrived, except for a write accepted within two cycles of the read (Memory master)
    * - two jobs naming one output or HARQ buffer
@@ -952,7 +952,7 @@ Room is judged on settled state. A grant made in cycle c (the pass is first offe
 
 The release of a frame becomes due when a later frame needs its weight region or one of its data slots. The weight ring is needed when the frames whose channel estimate was stored take more than its 3200 entries together, and the oldest frame is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
 
-The fixed bound allows for one full-band symbol of sweep work waiting ahead of the pass. At each frame start the sweep first trails the weights and then sweeps the data symbols that arrived meanwhile back to back, with priority over passes, so for a while more sweep work waits than one symbol. That work is charged to every grant while it waits, and only then. The sweep backlog P is the sum, over started frames whose channel estimate has not been lost, of K times the number of the frame's data symbols that have been received (written to the data-symbol ring, up to the frame's number of data symbols or the count of a cut) and not yet swept. The catch-up charge is X = ceil((P - 1600) / 512) slots when P exceeds 1600, and 0 otherwise, which is twice the backlog's sweep time beyond one full-band symbol (2 x 2 (P - 1600) cycles) in 2048-cycle slots. A pass is granted only when ceil((4 C + 3328) / 2048) + 1 + X slots remain. A codeword whose passes do not fit only because of X is not made final. It takes no part in the round robin (and a retry is not chosen) until the backlog has shrunk enough. The charge of cycle c counts the symbols received and the sweep reports made before cycle c - 3. No pass is granted in the three cycles after a data symbol is received, and a choice whose grant falls in them waits and is judged in the fourth cycle, so every grant counts every symbol received before it. A sweep report lowers the charge only from the fourth cycle after it.
+The fixed bound allows for one full-band symbol of sweep work waiting ahead of the pass. At each frame start the sweep first trails the weights and then sweeps the data symbols that arrived meanwhile back to back, with priority over passes, so for a while more sweep work waits than one symbol. That work is charged to every grant while it waits, and only then. The sweep backlog P is the sum, over started frames whose channel estimate has not been lost, of K times the number of the frame's data symbols that have been received (written to the data-symbol ring, up to the frame's number of data symbols or the count of a cut) and not yet swept. The catch-up charge is X = ceil((P - 1600) / 512) slots when P exceeds 1600, and 0 otherwise, which is twice the backlog's sweep time beyond one full-band symbol (2 x 2 (P - 1600) cycles) in 2048-cycle slots. A pass is granted only when ceil((4 C + 3328) / 2048) + 1 + X slots remain. A codeword whose passes do not fit only because of X is not made final. It takes no part in the round robin (and a retry is not chosen) until the backlog has shrunk enough. A grant in cycle c counts the symbols received and the sweep reports made before cycle c - 4. No pass is granted in the four cycles after a data symbol is received, and a choice whose grant falls in them waits and is judged in the fifth cycle, so every grant counts every symbol received before it, in its slots and in its charge. A sweep report lowers the charge only from the fifth cycle after it.
 
 In steady state the sweep of a data symbol (2K cycles) ends before the next one arrives, so P stays at most 1600 and X is 0, and passes are granted with the fixed bound alone. While a frame's sweep catches up with, for example, three full-band symbols waiting (P = 4800), X is 7, and a codeword of 256-QAM with E = 3072 (C = 384) is granted only while 11 slots remain. A pass granted under this rule ends its detection before the first write to its frame's first slot (the bound is derived in the control section), so the detector's check of the slot's write mark never drops a pass in legal operation.
 

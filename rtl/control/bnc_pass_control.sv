@@ -108,7 +108,10 @@ module bnc_pass_control
   logic [NUM_JOBS-1:0] extra_open;
   logic [NUM_JOBS-1:0] retry_open;
   logic [NUM_JOBS-1:0] retry_candidate;
+  logic [NUM_JOBS-1:0] slot_short;
   logic [NUM_JOBS-1:0] fits;
+  logic [NUM_JOBS-1:0] slot_short_r;
+  logic [NUM_JOBS-1:0] fits_r;
 
   // per-user state
   logic [NUM_USERS-1:0][3:0] weight_r;
@@ -120,6 +123,7 @@ module bnc_pass_control
   logic [OPEN_W:0] pending_total_r;
   logic [OPEN_W:0] pending_total_next;
   logic engine_room;
+  held_t [NUM_USERS-1:0] user_held_rest;
   held_t [NUM_USERS-1:0] user_held_next;
   logic [1:0] admit_d_r;
   job_t [1:0] admit_slot_d_r;
@@ -166,22 +170,40 @@ module bnc_pass_control
 
   // Closing a job for further passes is sticky and uses the fixed bound alone.
   // The catch-up charge only holds grants back while the sweep is behind.
+  // Both slot tests are registered to keep the frame table off the grant path.
+  // They change only after a data symbol, and the commit step waits out the
+  // settling cycles, so no grant is judged on a test one cycle old.
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      slot_short[job] = needed_r[job] > i_slots_left[job];
+      fits[job] = (SLOTS_W + 1)'(needed_r[job]) + (SLOTS_W + 1)'(i_catchup) <=
+          (SLOTS_W + 1)'(i_slots_left[job]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_short_r <= '0;
+      fits_r <= '0;
+    end else begin
+      slot_short_r <= slot_short;
+      fits_r <= fits;
+    end
+  end
+
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       logic started;
-      logic slot_short;
       logic quota_short;
       started = i_valid[job] && !i_wait[job];
-      slot_short = needed_r[job] > i_slots_left[job];
-      fits[job] = (SLOTS_W + 1)'(needed_r[job]) + (SLOTS_W + 1)'(i_catchup) <=
-          (SLOTS_W + 1)'(i_slots_left[job]);
       quota_short = !i_users[i_user[job]].enable ||
           held_t'(pages_r[job]) > held_t'(i_users[i_user[job]].quota);
-      retry_close[job] = started && (!i_run[job] || i_release_due[job] || slot_short || quota_short);
+      retry_close[job] = started &&
+          (!i_run[job] || i_release_due[job] || slot_short_r[job] || quota_short);
       extra_close[job] = retry_close[job] ||
           (started && (weight_r[i_user[job]] == '0 || max_r[job] <= 4'd1));
-      extra_open[job] = !extra_closed_r[job] && !extra_close[job] && fits[job];
-      retry_open[job] = !retry_closed_r[job] && !retry_close[job] && fits[job];
+      extra_open[job] = !extra_closed_r[job] && !extra_close[job] && fits_r[job];
+      retry_open[job] = !retry_closed_r[job] && !retry_close[job] && fits_r[job];
       retry_candidate[job] = retry_r[job] != '0 && retry_open[job] && i_deadline_valid[job] &&
           room_r[i_user[job]];
     end
@@ -296,13 +318,17 @@ module bnc_pass_control
               retry_done_r[job] <= 1'b1;
             end
           end else begin
-            parked_r[job] <= parked_r[job] -
-                count_t'(commit_here && !commit_retry) +
+            // the grant comes last, as a select between two sums
+            count_t parked_rest;
+            count_t retry_rest;
+            parked_rest = parked_r[job] +
                 count_t'(end_valid[0] && !end_final[0] && end_job[0] == job_t'(job)) +
                 count_t'(end_valid[1] && !end_final[1] && end_job[1] == job_t'(job));
-            retry_r[job] <= retry_r[job] - count_t'(commit_here && commit_retry) +
+            retry_rest = retry_r[job] +
                 count_t'((first_dropped || retry_dropped) && i_cw_ready.job == job_t'(job) &&
                 !retry_close[job] && !retry_closed_r[job] && !i_cw_ready.rewritten);
+            parked_r[job] <= (commit_here && !commit_retry) ? parked_rest - 1'b1 : parked_rest;
+            retry_r[job]  <= (commit_here && commit_retry) ? retry_rest - 1'b1 : retry_rest;
           end
 
           // Extrinsic streams whose publish report is still due, negative while
@@ -327,8 +353,9 @@ module bnc_pass_control
           if (!counting[job]) begin
             held_r[job] <= '0;
           end else begin
-            held_r[job] <= held_r[job] + (held_add[job] ? held_t'(pages_r[job]) : '0) -
-                (held_sub[job] ? held_t'(pages_r[job]) : '0);
+            held_t held_rest;
+            held_rest = held_r[job] - (held_sub[job] ? held_t'(pages_r[job]) : '0);
+            held_r[job] <= held_add[job] ? held_rest + held_t'(pages_r[job]) : held_rest;
           end
         end
       end
@@ -365,7 +392,9 @@ module bnc_pass_control
     end
   end
 
-  // at most five page events in a cycle, each for one job and so one user
+  // At most five page events in a cycle, each for one job and so one user.
+  // The grant's pages are added last, as a select between two sums, because
+  // the commit is the latest signal of the cycle.
   always_comb begin
     job_t report_job;
     job_t notice_job;
@@ -374,9 +403,6 @@ module bnc_pass_control
     for (int user = 0; user < NUM_USERS; user++) begin
       held_t change;
       change = '0;
-      if (pending_add[commit_job] && counting[commit_job] && i_user[commit_job] == user_t'(user)) begin
-        change = change + held_t'(pages_r[commit_job]);
-      end
       if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
         if (i_first_ready && !i_cw_ready.dropped) begin
           change = change + held_t'(pages_r[report_job]);
@@ -391,7 +417,9 @@ module bnc_pass_control
       if (i_notice_valid && !noticed_r[notice_job] && i_user[notice_job] == user_t'(user)) begin
         change = change - held_r[notice_job];
       end
-      user_held_next[user] = user_held_r[user] + change;
+      user_held_rest[user] = user_held_r[user] + change;
+      user_held_next[user] = (commit && counting[commit_job] && i_user[commit_job] == user_t'(user)) ?
+          user_held_rest[user] + held_t'(pages_r[commit_job]) : user_held_rest[user];
     end
   end
 
@@ -562,6 +590,7 @@ module bnc_pass_control
   assign unused_signals = ^{in_flight, i_pass_done.cw, i_pass_done.pass};
 
   // assertions
+  // the slot rule of every commit, from the frame table's registers as they stand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> needed_r[commit_job] <= i_slots_left[commit_job] && !i_release_due[commit_job]);
 

@@ -80,6 +80,8 @@ module bnc_pass_select
   logic found_r;
   cw_t found_cw_r;
   index_t found_index;
+  job_t found_job_r;
+  user_t found_user_r;
   logic commit_hold;
   logic commit_ok;
   logic pass_valid_r;
@@ -196,16 +198,30 @@ module bnc_pass_select
 
   assign found_index = index_t'(found_cw_r);
 
+  // Owner of the chosen codeword, registered so that the commit step selects
+  // by register. It is read again in every cycle of the commit step. An index
+  // changes owner only at allocation, which also clears its pass flags, so a
+  // commit never meets a stale owner.
+  always_ff @(posedge i_clk) begin
+    if (state_r == SELECT_PICK) begin
+      found_job_r  <= i_cw_job[index_t'(found_cw)];
+      found_user_r <= i_cw_user[index_t'(found_cw)];
+    end else if (state_r == SELECT_COMMIT) begin
+      found_job_r  <= i_cw_job[found_index];
+      found_user_r <= i_cw_user[found_index];
+    end
+  end
+
   // The codeword is checked again, because its job can have closed or the
   // codeword been granted while the choice was made. The check waits while
   // the user's room or the catch-up charge has not yet taken in an admission
   // or a data symbol.
   assign commit_hold = state_r == SELECT_COMMIT && found_r &&
-      (i_settling || i_user_settling[i_cw_user[found_index]]);
+      (i_settling || i_user_settling[found_user_r]);
   assign commit_ok = state_r == SELECT_COMMIT && found_r && !commit_hold && i_engine_room &&
-      i_user_room[i_cw_user[found_index]] &&
-      (retry_mode_r ? i_retry[found_index] && i_retry_open[i_cw_job[found_index]] :
-      i_wait_extra[found_index] && i_extra_open[i_cw_job[found_index]]);
+      i_user_room[found_user_r] &&
+      (retry_mode_r ? i_retry[found_index] && i_retry_open[found_job_r] :
+      i_wait_extra[found_index] && i_extra_open[found_job_r]);
 
   assign drr_commit = commit_ok && !retry_mode_r;
 
@@ -244,7 +260,7 @@ module bnc_pass_select
           if (commit_ok) begin
             pass_valid_r <= 1'b1;
             pass_r.cw <= found_cw_r;
-            pass_r.job <= i_cw_job[found_index];
+            pass_r.job <= found_job_r;
             pass_r.pass <= retry_mode_r ? '0 : i_grant_pass;
           end
         end
@@ -258,7 +274,7 @@ module bnc_pass_select
 
   assign o_commit = commit_ok;
   assign o_commit_cw = found_cw_r;
-  assign o_commit_job = i_cw_job[found_index];
+  assign o_commit_job = found_job_r;
   assign o_commit_retry = retry_mode_r;
   assign o_pass_valid = pass_valid_r && i_rst_n;
   assign o_pass = pass_r;
@@ -279,5 +295,8 @@ module bnc_pass_select
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit_ok |-> !i_settling && !i_user_settling[i_cw_user[found_index]] &&
       i_user_room[i_cw_user[found_index]]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      commit_ok |-> found_job_r == i_cw_job[found_index] && found_user_r == i_cw_user[found_index]);
 
 endmodule

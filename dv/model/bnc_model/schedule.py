@@ -20,8 +20,8 @@ CATCH_UP_STEP = 512
 # cycles after an admission in which its user has no quota room, after a data symbol in which no
 # pass is granted, and before a grant in which a sweep report does not yet lower the charge
 ADMISSION_SETTLE = 3
-SYMBOL_SETTLE = 3
-SWEEP_SETTLE = 3
+SYMBOL_SETTLE = 4
+SWEEP_SETTLE = 4
 
 
 @dataclass
