@@ -29,11 +29,11 @@ ifneq ($(filter $(DESIGN_NAME),$(BNC_HIERARCHICAL_UNITS)),)
 export SYNTH_HIERARCHICAL = 1
 endif
 
-# Parts of the channel estimator, synthesized as units of their own. A shell
-# variant holds a module's own logic with the parts named in SYNTH_BLACKBOXES
-# left as black boxes, which are synthesized in runs of their own. Shells are
-# mapped flat, because the flow's hierarchical mapping needs a cost for every
-# black box and fails without one.
+# Parts of the channel estimator and the scheduler, synthesized as units of
+# their own. A shell variant holds a module's own logic with the parts named in
+# SYNTH_BLACKBOXES left as black boxes, which are synthesized in runs of their
+# own. The estimator's shells are mapped flat, because the flow's hierarchical
+# mapping needs a cost for every black box and fails without one.
 ifeq ($(FLOW_VARIANT),bnc_chest.shell)
 export SYNTH_BLACKBOXES = bnc_chest_lane
 export SYNTH_HIERARCHICAL = 0
@@ -49,6 +49,13 @@ export VERILOG_TOP_PARAMS = LANE 1
 endif
 ifeq ($(FLOW_VARIANT),bnc_chest_interval_noise.shell)
 export SYNTH_BLACKBOXES = bnc_chest_noise
+endif
+# The scheduler's shell was too large for one ABC run, so it keeps every module,
+# which needs no cost for its black box.
+ifeq ($(FLOW_VARIANT),bnc_scheduler.shell)
+export SYNTH_BLACKBOXES = bnc_cw_table
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE =
 endif
 
 export CORNER = WC

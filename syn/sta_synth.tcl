@@ -29,8 +29,9 @@ proc report_paths { stage count } {
   }
 }
 
-# the black boxes of a shell, as cells written by syn/blackbox_abstract.py
-set boxes [get_cells -quiet -filter "ref_name =~ *_abstract*" *]
+# the black boxes of a shell, as cells written by syn/blackbox_abstract.py, at
+# any level of a hierarchical shell
+set boxes [get_cells -hierarchical -quiet -filter "ref_name =~ *_abstract*" *]
 puts "bnc_abstracts [llength $boxes]"
 
 proc report_box_paths { stage count } {
