@@ -8,7 +8,7 @@ Flow
 
 ``syn/synth.sh`` copies ``rtl/`` and ``syn/`` to a run folder outside the repository (``/tmp/bnc_synth`` unless ``SYNTH_WORK`` names another), lints the macro build with Verilator ``-Wall`` and slang, runs the flow's ``synth`` target for each unit, up to three units at a time on one core each, and then ``syn/sta_synth.tcl`` through the flow's ``run`` target. ``syn/synth_report.py`` reads the flow's cell statistics, its list of inferred memories and the timing log of every unit and prints the tables below. It fails when a unit's cell count, area or slack is missing or cannot be parsed, and when an array of a RAM wrapper, recognized by its source file, is held in flip-flops above 4,096 bits or outside the wrapper's flip-flop branch (which catches a build without the macro define), and when a shell was not timed with its black-box abstracts (see Channel estimator).
 
-A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator and a shell of its interval-noise module (see Channel estimator), and the report reads each one's figures under its full name.
+A name in ``SYNTH_UNITS`` is a module name, or a module name and a variant of ``syn/config.mk`` after a dot (``bnc_chest.shell``). The variants are the parts of the channel estimator, a shell of its interval-noise module (see Channel estimator) and a shell of the scheduler (see Scheduler), and the report reads each one's figures under its full name.
 
 ==================================== ========================================================================
 Setting                              Value
@@ -19,7 +19,7 @@ Front end                            slang, with ``BNC_ASAP7_MACROS`` defined
 Corners                              WC (SS, 0.63 V, 100 C) for setup and BC (FF, 0.77 V, 25 C) for hold
 Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the nine shapes below
 ``SYNTH_MEMORY_MAX_BITS``            32,768
-``SYNTH_HIERARCHICAL``               1 for ``bnc_chest``, ``bnc_qr``, ``bnc_rate_recovery`` and ``bnc_scheduler``, with the flow's keep size of 1,000 NAND2 equivalents, and 0 for every other unit and every shell variant
+``SYNTH_HIERARCHICAL``               1 for ``bnc_chest``, ``bnc_qr``, ``bnc_rate_recovery`` and ``bnc_scheduler``, with the flow's keep size of 1,000 NAND2 equivalents, 1 with every module kept for ``bnc_scheduler.shell``, and 0 for every other unit and the estimator's shells
 ==================================== ========================================================================
 
 Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram unit without finishing, so it is turned off with ``-noshare``. The sine tables of the FFTs and the channel estimator are ROMs of up to 30,720 bits that become logic. The flow's memory limit is therefore set above them, and the report script applies the 4,096-bit limit to the RAM wrappers instead.
@@ -127,7 +127,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row comes from a hierarchical run of its sources before the round robin's commit input was added (see Failing paths). The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs, which partly overlapped. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -137,7 +137,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
 ``bnc_ingress``       1      137,162 52,554      26     +733                +571                 0                 +11           1:22:59        current
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
-``bnc_scheduler``     1      464,741 54,222      4      -722                -996                 548               -30           3:21:13        changed
+``bnc_scheduler``     1      475,983 55,117      4      +369                +303                 0                 -30           1:06:41        current
 ``bnc_host``          1      73,755  9,999       12     +1349               +1237                0                 -30           26:35          current
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
@@ -150,7 +150,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,985,336 cells and 1,526,899 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,996,578 cells and 1,527,794 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -166,12 +166,12 @@ Macro                    Count
 ``fakeregfile_32x46``    226
 ======================== =======
 
-Rate recovery, the QR, the scheduler and the channel estimator are mapped hierarchically. The LDPC engine needed the most memory of a finished unit, 1.6 GB, and a hierarchical run of the channel estimator about 4 GB.
+Rate recovery, the QR, the scheduler's shell and the channel estimator are mapped hierarchically. The LDPC engine needed the most memory of a finished unit, 1.6 GB, and a hierarchical run of the channel estimator about 4 GB.
 
 Failing paths
 ~~~~~~~~~~~~~
 
-The scheduler fails setup after buffering, at 548 endpoints, at worst -996 ps and -197 ns in total, in the run of its sources before the round robin's commit input was added. Every listed path starts at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ends at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table forms each record's slot distance from ``ring_next_r``, the commit step compares the distance of the committing job's record with the pass's bound and catch-up charge, and the result decides whether the grant's pages enter the hold of its user, which adds up to four changes for each of the 16 users. The path must be cut in the RTL, for example by registering the records' slot distances and letting the commit step wait one more cycle after a data symbol, as it already does for the catch-up charge. That change has not been made, and the scheduler has not been synthesized since.
+The scheduler failed setup after buffering in the run of its sources before the round robin's commit input was added, at 548 endpoints, at worst -996 ps and -197 ns in total. Every listed path started at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ended at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table formed each record's slot distance from ``ring_next_r``, the commit step compared the distance of the committing job's record with the pass's bound and catch-up charge, selected the job through a 512-way read of the codeword table, and the result decided whether the grant's pages entered the hold of its user, which adds up to four other changes for each of the 16 users. The RTL now cuts that path in three places (Control units, Passes beyond the first and Release and slot reuse). Each record's distance is a register, loaded from the data symbol's event in the same cycle as ``ring_next_r``. Each job's two slot tests are registered, and the commit step waits four cycles after a data symbol instead of three. The chosen codeword's job and user are registered when it is found, and the grant's pages are added as a select between two sums formed without it. ``make unit-scheduler``, ``make formal-ci`` and the top-level tests ``top_slot_reuse``, ``top_slot_reuse_short``, ``top_quota_admission``, ``top_fair_short``, ``top_release``, ``top_small`` and ``top_abort_publish_m2`` pass with the change. The scheduler's parts from this revision's sources have no failing endpoint, and the worst path after buffering has +303 ps (see Scheduler).
 
 In the runs before this revision, the back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
 
@@ -180,7 +180,7 @@ Four units have negative slack on the netlist, all on unbuffered nets to many lo
 Margin
 ~~~~~~
 
-Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. The scheduler misses it (see Failing paths), and so does a path across the bridge ports of the estimator's lanes (see Channel estimator). Of the units that meet it, the back substitution (+249 ps) has the smallest margin.
+Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. A path across the bridge ports of the estimator's lanes misses it, and so do paths through the scheduler's codeword table (see Channel estimator and Scheduler). Of the units that meet it, the back substitution (+249 ps) has the smallest margin.
 
 The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. That run gave 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths had between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group.
 
@@ -282,12 +282,49 @@ Lane 0's bridge was added up in the same way, from the bridge's own run in the t
 
 The sum is 1,138,691 cells and 215,179 um^2, with 186 macros. It leaves out the optimization across the black-box boundaries that a whole run would make, and it times the paths through them in two halves against the port budget (see above). The estimator's logic (393 multipliers for two lanes) has not been reduced.
 
+Scheduler
+~~~~~~~~~
+
+A run of the whole scheduler does not fit the time this build may use (the last one took 3 hours 21 minutes, see Not finished), so the scheduler is synthesized in two parts, each from the same ``syn/config.mk`` and ``syn/asap7.sdc``, and the parts are added up. ``bnc_cw_table`` is the codeword table, whose 512 entries are registers, as a unit. The scheduler sets none of its parameters, so its run builds exactly the scheduler's instance. ``bnc_scheduler.shell`` is the scheduler with the codeword table as a black box, timed with the table's abstract as the estimator's shells are (see Channel estimator). A flat run of the shell reached ABC with 357,761 gates in one netlist, almost three times the codeword table's 127,190, and was stopped there. The shell therefore keeps every module (``SYNTH_HIERARCHICAL`` 1 with no keep size, so the black box needs no cost), and ABC maps each module in a run of its own. No optimization crosses a kept module, as in the hierarchical units. The timing step links the shell flat and finds the abstract inside ``u_pass_control``. Both runs are ``make synth`` with ``SYNTH_UNITS`` set to the part, from this revision's sources, and they partly overlapped on a machine with a load average of about 16 on eight cores. The codeword table's run read its sources before the last changes to the frame table and the pass selection and control, which it does not contain.
+
+======================= ========= ======= =========== ====== =================== ==================== ============= ============== =======
+Part                    Instances Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
+======================= ========= ======= =========== ====== =================== ==================== ============= ============== =======
+``bnc_cw_table``        1         160,870 18,154      0      +1385               +1185                +43           37:34          current
+``bnc_scheduler.shell`` 1         315,113 36,963      4      +369                +303                 -30           29:07          current
+Scheduler                         475,983 55,117      4
+======================= ========= ======= =========== ====== =================== ==================== ============= ============== =======
+
+Neither part has a failing endpoint. The shell's four macros are the job parameter RAM of the dispatcher (``fakeregfile_32x46``), and its hold slack of -30 ps is the path from the ``i_job`` port, 20 ps after the edge at the fast corner, to that RAM's write data (50 ps hold time), the port-to-macro case of the other units (see Margin).
+
+======================= ============================================================================ ==========
+Part                    Worst path after buffering                                                   Slack (ps)
+======================= ============================================================================ ==========
+``bnc_scheduler.shell`` a frame record's sweep count (``records_r``, swept against expected)         +303
+                        through the job's sweeping flag and the user's reserve of 2 n_max into
+                        the user's quota room (``room_r``)
+``bnc_scheduler.shell`` a job table register (``o_jobs``) through the job's open flags and the       +345
+                        commit into the quota holds (``user_held_r``), the former failing path
+``bnc_scheduler.shell`` into the black box: the commit to the table's ``i_grant_valid``              +901
+``bnc_scheduler.shell`` out of the black box: ``o_wait_extra`` through the commit step into          +1259
+                        the quota holds
+``bnc_cw_table``        a decode result's codeword number (``i_result``) through the reads of        +1185
+                        the codeword's CRC, flip, pass count and job to the end of its pass
+                        (``o_end_final``)
+======================= ============================================================================ ==========
+
+The table's outputs are registers, except ``o_end_valid``, ``o_end_job``, ``o_end_final``, ``o_ready_pass``, ``o_grant_pass`` and ``o_result_pass``, which it forms in the cycle from its inputs through 512-way reads. The port budget therefore does not hold for them, and the halves of every path across the table's ports were added up from the slack after buffering at each port in ``bnc_cw_table`` and at the matching abstract pin in ``bnc_scheduler.shell``. A path into or out of a register of the table has the sum of its two slacks less 2,404 ps. A path through a combinational port has the sum of the slack into the input pin in the shell, the slack from the input to the output port in the table and the slack out of the output pin in the shell, less 4,808 ps. The worst path into a register of the table is the commit at +476 ps (``i_grant_valid``, +901 ps in the shell and +1979 ps in the table), and the worst path out of one is ``o_wait_extra`` at +1259 ps.
+
+Paths through the table miss the +200 ps target. Added up bit by bit, 22 pairs of an input bit and an ``o_end_final`` bit fall below it, all ending at the final counts of ``bnc_job_account`` (``o_final``, +1571 ps from ``o_end_final[0]`` in the shell). The worst is +106 ps, from the scheduler's result arbitration through ``i_result[17]`` (+2158 ps in the shell), a bit of the codeword number, and the table's reads to ``o_end_final[0]`` (+1185 ps in the table). Bits 16 to 20 of ``i_result`` give +106 to +184 ps. The job stop flags (``i_stopping``), decided in the cycle from the frame events at the scheduler's ports (+1474 ps in the shell at worst), give +120 ps and more to ``o_end_final[0]`` and +179 ps and more to ``o_end_final[1]``, through the publish report's flip. The other combinational ports have at least +213 ps when the worst slack of each of their parts is added, the stop flags' closing counterpart ``i_extra_closed`` the least. These sums were read by hand with one timing query per port group in each run, and per bit for ``i_result``, ``i_stopping`` and the combinational outputs, and are not part of ``make synth``.
+
+The sum is 475,983 cells and 55,117 um^2, with 4 macros. It leaves out the optimization across the black box that a whole run would make, and it times the paths through the table in halves against the port budget.
+
 Not finished
 ~~~~~~~~~~~~
 
 The channel estimator has no figures from a run of the whole unit, only the sum of its parts (see Channel estimator). Before its tables were cut, a flat run stopped after 72 minutes in ABC, a second one was ended by the machine's out-of-memory handler at 5.1 GB, and a hierarchical run was ended after two hours in ABC. A hierarchical run of the reduced unit reached ABC after 80 minutes and had mapped three of its 319 kept modules, about seven minutes for each bridge, when it was stopped.
 
-Every unit but the scheduler has a run from this revision's sources. The scheduler's run (3 hours 21 minutes, hierarchical) read its sources before the round robin's commit input was added, and it fails setup (see Failing paths). The runs of this revision were made in groups on a machine shared with other work, five units at a time, and took between 3 and 212 minutes each.
+Every unit has figures from this revision's sources, the estimator and the scheduler as the sums of their parts. A run of the whole scheduler was not made, because the last one, from the sources before the round robin's commit input was added, took 3 hours 21 minutes (hierarchical). The runs of this revision were made in groups on a machine shared with other work, five units at a time, and took between 3 and 212 minutes each.
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
