@@ -94,10 +94,13 @@ top_reset_traffic        reset with a memory burst open and decodes in flight, a
 top_reset_first_write    as top_reset_traffic, with CTRL.ENABLE written in the first cycle after reset and read back
 top_rand_init_small      top_small from random initial state
 top_rand_init_multi      top_multi from random initial state
-top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers
+top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers,
+                         sigma^2 at NOISE_FLOOR on every subcarrier, NOISE_FRAME and NOISE_VAR against the model
 top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
-                         exact zero between layers 0 and 1 (22 of 384, counted by the generator, which fails below 1)
-top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
+                         exact zero between layers 0 and 1 (15 of 384, counted by the generator, which fails below 1),
+                         NOISE_FRAME and NOISE_VAR against the model
+top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes, and NOISE_FRAME
+                         and NOISE_VAR of each frame against the model while the later frames arrive
 top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames: one user on the first and last 32
                          subcarriers next to the guard band and one between them, decoded, and ranges with LAST at or
                          above K (into the guard band) refused with reason RANGES, NOISE_FRAME and NOISE_VAR of each
@@ -156,7 +159,7 @@ In the two pilot-fault cases the other users' pilot values still differ between 
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
 
-The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. In the dead-antenna case the generator prints the estimated noise variance, 2815 with 8 fraction bits, which stays above NOISE_FLOOR because the estimator's own leakage sets it, so the floor itself is not reached at the top level.
+The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. The corner cases build their expected results from the per-interval estimate of the model (``bnc_model.chest_interval``), with each subcarrier's sigma^2 taken from its own interval's noise variance, as in the other top-level tests. The per-interval values are not seen at the ports, so a test sees them only through the decoded data, where a codeword that decodes with margin does not show a small error in them, and NOISE_VAR, which the specification defines bit for bit, is read as a consistent pair with NOISE_FRAME. The generators print every interval's noise variance. In the dead-antenna case they are 3302 and 3738 with 8 fraction bits, and the channel's power gives every subcarrier a scale exponent of 13, where these values come to 0.40 to 0.46 Q3.21 LSBs against a NOISE_FLOOR of 4, so the floor sets sigma^2 on all 384 subcarriers. In ``top_corner_fft_change`` the report of the 2048-point frame comes after the 512-point frame has started, because the pilot of four antennas takes 8192 cycles of the shared FFT, so the test polls each report only after every frame has been armed.
 
 Pass tests
 ----------

@@ -8,8 +8,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from bnc_model import channel, detect, frame, front, host, receiver, scenario  # noqa: E402
-from gen_errors import (LEAD, POLL_TIMEOUT, SETUP_TIMEOUT, TAP_WINDOW, Case, FramePlan, expect_reason,  # noqa: E402
+from bnc_model import channel, frame, host, receiver  # noqa: E402
+from gen_errors import (POLL_TIMEOUT, SETUP_TIMEOUT, Case, FramePlan, expect_reason,  # noqa: E402
                         plan, range_word)
 
 
@@ -21,30 +21,33 @@ class CornerCase(Case):
         self.snr_db = snr_db
         self.fixed_taps = taps
         self.dead = dead
-        self.estimates = {}
 
-    def transmit(self, frames):
-        self.frames = frames
-        signals = []
-        for plan_entry in frames:
-            on_air = [job.job for job in plan_entry.jobs if job.on_air]
-            grid, transmissions = frame.data_grid(plan_entry.config, on_air, self.rng)
-            taps = self.fixed_taps if self.fixed_taps is not None else channel.kronecker_taps(self.rng)
-            plan_entry.signal = frame.FrameSignal(plan_entry.config, taps, grid, transmissions)
-            signals.append(plan_entry.signal)
-        self.stream = frame.build_stream(signals, 10 ** (-self.snr_db / 10), self.rng, lead=LEAD)
+    def frame_taps(self):
+        return self.fixed_taps if self.fixed_taps is not None else super().frame_taps()
+
+    def receive(self, stream):
         for antenna in self.dead:
-            self.stream.samples[antenna] = 0
-        for plan_entry in frames:
-            config = plan_entry.config
-            spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
-            estimate = front.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc, config.root,
-                                      TAP_WINDOW)
-            self.estimates[plan_entry.frame_id] = estimate
-            sigma2 = receiver.floored_noise(estimate.channel, estimate.noise_var, host.NOISE_FLOOR_RESET)
-            entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
-            outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
-            plan_entry.detected = (np.stack([output.s for output in outputs]), outputs[0].bias, outputs[0].noise)
+            stream.samples[antenna] = 0
+
+
+def noise_report(script, plan_entry, count, timeout=None):
+    """NOISE_FRAME and NOISE_VAR of one frame against the model, read as a consistent pair."""
+    word = host.noise_frame_word(plan_entry.frame_id, count)
+    script.comment(f"pooled noise variance of frame {plan_entry.frame_id}, {plan_entry.noise_var} in the model")
+    if timeout is None:
+        script.read(host.NOISE_FRAME, word)
+    else:
+        script.poll(host.NOISE_FRAME, 0xFFFFFFFF, word, timeout)
+    script.read(host.NOISE_VAR, plan_entry.noise_var)
+    script.read(host.NOISE_FRAME, word)
+
+
+def print_intervals(plan_entry):
+    estimate = plan_entry.estimate
+    for block in estimate.blocks:
+        print(f"frame {plan_entry.frame_id} interval {block.first} to {block.first + block.length - 1}: "
+              f"noise_var {block.noise_var}")
+    print(f"frame {plan_entry.frame_id} pooled noise_var {estimate.noise_var}")
 
 
 def one_frame(case, config, jobs):
@@ -60,7 +63,9 @@ def one_frame(case, config, jobs):
     case.setup.read(host.ERR_STATUS, 0)
     case.setup.write(host.CTRL, 1)
     case.check_any_order(case.run, jobs, POLL_TIMEOUT)
+    noise_report(case.run, frames[0], 1)
     case.finish()
+    print_intervals(frames[0])
     return frames
 
 
@@ -74,11 +79,14 @@ def case_dead_antenna(seed):
     config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=2, num_layers=3, nzc=389, root=5)
     jobs = [plan("two layers, dead antenna", 5, 1, 0x5D01, [(0, 191)], 0b011, 2, 2, 768),
             plan("third layer, dead antenna", 6, 1, 0x6D02, [(0, 383)], 0b100, 2, 2, 768)]
-    one_frame(case, config, jobs)
-    estimate = case.estimates[1]
+    frames = one_frame(case, config, jobs)
+    estimate = frames[0].estimate
     if np.any(estimate.channel[:, 3, :]):
         raise ValueError("the estimate of the dead antenna is not zero")
-    print(f"noise_var estimate {estimate.noise_var}, floor {host.NOISE_FLOOR_RESET}")
+    sigma2 = receiver.floored_noise(estimate.channel, estimate.subcarrier_noise_var, host.NOISE_FLOOR_RESET)
+    unfloored = estimate.subcarrier_noise_var * 2.0 ** -receiver.NOISE_VAR_FRAC
+    floored = int(np.sum(sigma2 > unfloored))
+    print(f"{floored} of {config.k} subcarriers have sigma^2 at NOISE_FLOOR {host.NOISE_FLOOR_RESET}")
     return case
 
 
@@ -90,8 +98,8 @@ def case_zero_element(seed):
     case = CornerCase({5: host.BUDGET_OFF}, seed, snr_db=200.0, taps=channel.flat_taps(matrix))
     config = frame.FrameConfig(n=512, ncp=32, k=384, symbols=2, num_layers=2, nzc=389, root=5)
     jobs = [plan("layer 0 beside an empty layer 1", 5, 1, 0x5D11, [(0, 383)], 0b01, 2, 2, 768)]
-    one_frame(case, config, jobs)
-    layer = case.estimates[1].channel[:, :, 1]
+    frames = one_frame(case, config, jobs)
+    layer = frames[0].estimate.channel[:, :, 1]
     zero_columns = int(np.sum(np.all(layer == 0, axis=1)))
     print(f"{zero_columns} subcarriers with an all-zero layer-1 estimate, "
           f"{int(np.sum(layer == 0))} zero elements in H")
@@ -128,9 +136,17 @@ def case_fft_change(seed):
         expect_reason(case, jobs[index], configs[index], host.REASON_NONE)
         case.push(run, jobs[index])
         case.wait_queue(run)
+
+    # The 2048-point pilot leaves the FFT after the 512-point frame has started, so the
+    # reports are polled only once every frame is armed, to avoid making frame 3 late.
+    noise_report(run, frames[0], 1, POLL_TIMEOUT)
     run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 3, SETUP_TIMEOUT * 4)
+    noise_report(run, frames[1], 2, POLL_TIMEOUT)
     case.check_any_order(run, jobs, POLL_TIMEOUT)
+    noise_report(run, frames[2], 3)
     case.finish()
+    for plan_entry in frames:
+        print_intervals(plan_entry)
     return case
 
 

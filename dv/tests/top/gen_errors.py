@@ -88,8 +88,9 @@ class FramePlan:
     gap: int = 0
     signal: frame.FrameSignal = None
     detected: tuple = None
-    # the model's pooled noise variance of the frame
+    # the model's pooled noise variance of the frame and its per-interval estimate
     noise_var: int = None
+    estimate: chest_interval.IntervalEstimate = None
 
 
 class Case:
@@ -125,20 +126,28 @@ class Case:
         for plan_entry in frames:
             on_air = [job.job for job in plan_entry.jobs if job.on_air]
             grid, transmissions = frame.data_grid(plan_entry.config, on_air, self.rng)
-            taps = channel.kronecker_taps(self.rng)
+            taps = self.frame_taps()
             plan_entry.signal = frame.FrameSignal(plan_entry.config, taps, grid, transmissions)
             signals.append(plan_entry.signal)
         self.stream = frame.build_stream(signals, 10 ** (-self.snr_db / 10), self.rng, lead=LEAD)
+        self.receive(self.stream)
         for plan_entry in frames:
             config = plan_entry.config
             spectra = scenario.fixed_spectra(config, self.stream.samples, plan_entry.signal.start)
             estimate = chest_interval.estimate(spectra[0], config.n, config.k, config.num_layers, config.nzc,
                                                config.root, TAP_WINDOW, self.estimated_ranges(plan_entry))
+            plan_entry.estimate = estimate
             plan_entry.noise_var = estimate.noise_var
             sigma2 = receiver.floored_noise(estimate.channel, estimate.subcarrier_noise_var, host.NOISE_FLOOR_RESET)
             entry = detect.weight_entry(receiver.mmse_weights(estimate.channel, sigma2))
             outputs = [detect.detect(entry, spectrum.T, config.num_layers) for spectrum in spectra[1:]]
             plan_entry.detected = (np.stack([output.s for output in outputs]), outputs[0].bias, outputs[0].noise)
+
+    def frame_taps(self):
+        return channel.kronecker_taps(self.rng)
+
+    def receive(self, stream):
+        """Changes to the antenna samples after the channel, none by default."""
 
     def estimated_ranges(self, plan_entry):
         """Ranges of the jobs that the frame admits before its pilot, as the estimator sees them."""
