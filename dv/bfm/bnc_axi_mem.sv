@@ -137,6 +137,7 @@ module bnc_axi_mem #(
   int unsigned            r_gap_max;
   bit                     interleave;
   bit                     fatal_on_violation;
+  longint unsigned        b_hold_until;
 
   // counters
   longint unsigned        cycle;
@@ -207,6 +208,12 @@ module bnc_axi_mem #(
     r_delay_min = r_min;
     r_delay_max = r_max;
     r_gap_max   = gap_max;
+  endtask
+
+  // No write response is chosen for the given number of cycles from now. The bursts stay open
+  // and keep their own latency after it.
+  task automatic hold_responses(input longint unsigned cycles);
+    b_hold_until = cycle + cycles;
   endtask
 
   task automatic set_interleave(input bit enable);
@@ -659,6 +666,7 @@ module bnc_axi_mem #(
   function automatic void choose_response();
     int candidates[$];
     int pick;
+    if (cycle < b_hold_until) return;
     foreach (write_response_queue[i])
     if (write_response_queue[i].due <= cycle && oldest_of_id(write_response_queue, i))
       candidates.push_back(i);
@@ -712,6 +720,7 @@ module bnc_axi_mem #(
     set_latency(0, 8, 2, 16, 2);
     set_interleave(1);
     set_fatal(1);
+    b_hold_until         = 0;
     cycle                = 0;
     read_tag_next        = '0;
     aw_count             = 0;

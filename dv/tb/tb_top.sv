@@ -114,6 +114,7 @@ module tb_top;
   int unsigned                                               mem_strict;
   int unsigned                                               mem_ready;
   int unsigned                                               mem_b_delay;
+  int unsigned                                               mem_b_hold;
   int unsigned                                               dropped_pushes;
   int                                                        expect_reads;
   int unsigned                                               read_bursts;
@@ -537,6 +538,7 @@ module tb_top;
     // stream can reach its limit of open bursts
     if ($value$plusargs("mem_b_delay=%d", mem_b_delay))
       u_mem.set_latency(mem_b_delay, mem_b_delay + 8, 2, 16, 2);
+    if (!$value$plusargs("mem_b_hold=%d", mem_b_hold)) mem_b_hold = 0;
     u_watchdog.set_limit(watchdog_limit);
 
     // memory contents
@@ -555,6 +557,9 @@ module tb_top;
     $asserton(0, u_dut);
 
     u_host.run_script({outdir, "/setup.regs"});
+    // +mem_b_hold gives no write response for that many cycles from the first antenna sample,
+    // so that no job of the first frames can end before then
+    if (mem_b_hold != 0) u_mem.hold_responses(mem_b_hold);
     fork
       play_antennas();
       u_host.run_script({outdir, "/run.regs"});
