@@ -30,6 +30,7 @@ FRAME_DROPS = 0x0060
 OVERFLOWS = 0x0064
 NOISE_FRAME = 0x0068
 NOISE_VAR = 0x006C
+FRAME_REFUSALS = 0x0074
 JOB_DESC = 0x0200
 JOB_PUSH = 0x0240
 JOB_LEVEL = 0x0244
@@ -385,6 +386,67 @@ def bind(frame_id, armed_id=None, last_started=None):
     if last_started is None or newer(frame_id, last_started):
         return BIND_WAIT
     return BIND_LATE
+
+
+# frame records
+
+STATUS_JOB_WAIT = 1 << 4
+STATUS_RECORDS_FULL = 1 << 6
+ERR_FRAME_REFUSED = 1 << 11
+
+FRAME_RECORDS = 16
+# admission creates a record only while at most this many are in use
+ADMISSION_RECORDS = 14
+
+START_RUN = "start"
+START_REFUSED = "refused"
+START_DROPPED = "dropped"
+
+
+class FrameRecords:
+    """The scheduler's frame records as seen at the ports: which jobs are admitted and which
+    frame starts are refused. Records leave oldest first, when the caller says a frame is done."""
+
+    def __init__(self):
+        # [FRAME_ID, started], oldest first
+        self.records = []
+
+    @property
+    def full(self):
+        return len(self.records) == FRAME_RECORDS
+
+    def admit(self, frame_id):
+        """True when a job of frame_id can be admitted now, False when it waits for a record."""
+        if self.records and self.records[-1] == [frame_id, False]:
+            return True
+        if len(self.records) > ADMISSION_RECORDS:
+            return False
+        self.records.append([frame_id, False])
+        return True
+
+    def start(self, frame_id, armed=True):
+        if not armed:
+            return START_DROPPED
+        if self.full:
+            return START_REFUSED
+        # unstarted records of other frames are orphans, and leave with their jobs
+        for record in self.records:
+            if not record[1] and record[0] != frame_id:
+                record[1] = True
+        mine = [record for record in self.records if record == [frame_id, False]]
+        if mine:
+            mine[0][1] = True
+        else:
+            self.records.append([frame_id, True])
+        return START_RUN
+
+    def release(self, frame_id):
+        """Release every record up to and including frame_id's, oldest first."""
+        while self.records:
+            record = self.records.pop(0)
+            if record[0] == frame_id:
+                return
+        raise ValueError(f"frame {frame_id} holds no record")
 
 
 # scheduler decisions

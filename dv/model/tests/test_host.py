@@ -219,6 +219,35 @@ def test_frame_binding():
     assert host.bind(5 + 128, last_started=5) == host.BIND_LATE
 
 
+def test_frame_records_refuse_the_seventeenth_start():
+    records = host.FrameRecords()
+    assert records.admit(1)
+    assert records.start(1) == host.START_RUN
+    for frame_id in range(2, 15):
+        assert records.start(frame_id) == host.START_RUN
+    # a job that joins its frame's unstarted record needs no new one
+    assert records.admit(15) and records.admit(15)
+    assert records.start(15) == host.START_RUN
+    assert not records.admit(16)
+    assert records.start(16) == host.START_RUN
+    assert records.full and not records.admit(17)
+    assert records.start(17) == host.START_REFUSED
+    assert records.start(18, armed=False) == host.START_DROPPED
+    assert len(records.records) == host.FRAME_RECORDS
+    records.release(16)
+    assert not records.records
+    assert records.admit(18) and records.start(18) == host.START_RUN
+
+
+def test_frame_records_orphan_unstarted_records():
+    records = host.FrameRecords()
+    assert records.admit(3)
+    assert records.start(4) == host.START_RUN
+    assert records.records == [[3, True], [4, True]]
+    assert records.admit(5)
+    assert records.records[-1] == [5, False]
+
+
 def test_completion_line_masks_unchecked_fields():
     completion = host.Completion(tag=0x0A05, user=2, status=host.WINDOW, frame_id=17, num_cw=3, window_count=1,
                                  done_time=0x1234)
