@@ -153,7 +153,19 @@ top_quota_admission      a job of two-page codewords admitted one cycle before a
                          codewords, placed from a calibration run (DR-15): no grant of the user in the three cycles
                          after the admission, every grant with room for the largest codeword of the user's admitted
                          jobs, no first-pass LLR dropped
+top_frames_full          19 back-to-back 512-point frames (K = 128, D = 1) with every write response held from the
+                         first sample until 2000 cycles after frame 17 starts (``+mem_b_hold``), so that frame 1's job
+                         keeps its record: jobs of frames 1, 2, 8 and 15 admitted and held, frame 16's job waiting
+                         with 15 records in use and LATE at its frame start, STATUS.RECORDS_FULL, frame 17 refused
+                         (FRAME_REFUSALS 1, ERR_STATUS.FRAME_REFUSED, FRAME_ARMED.VALID 0, FRAME_DROPS 0) with its
+                         job LATE, the held jobs decoded once the responses come, frames 18 and 19 decoded, and one
+                         channel report fewer than frames in NOISE_FRAME
+top_frames_full_repeat   the same with frame 16 cut by frame 17's start, frames 17 and 18 refused, frame 19 started
+                         with nothing armed while the records are full and dropped (FRAME_DROPS 1), then frames 20
+                         and 21 decoded, and ERR_STATUS showing exactly FRAME_CUT, FRAME_DROP and FRAME_REFUSED
 ======================== =================================================================================================
+
+The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a frame start finding 16 in use is refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
 
 In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 
@@ -574,10 +586,10 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - host write
      - top_err_stages, top_err_abort, top_err_abort_decode, top_regs_map
    * - ``cg_err_status.cp_bit``
-     - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost``
+     - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost`` ``frame_refused``
      - each ERR_STATUS bit read as 1
      - host read
-     - top_regs_map, top_regs_shadow, top_err_overflow, top_err_cut, top_err_channel_lost
+     - top_regs_map, top_regs_shadow, top_err_overflow, top_err_cut, top_err_channel_lost, top_frames_full
    * - ``c_commit_invalid``
      - 
      - FRAME_COMMIT with a pending configuration that breaks a rule of the frame configuration
@@ -603,6 +615,11 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - COMPL_LEVEL read as 0 after a completion was read
      - host read
      - top_small
+   * - ``c_records_full``
+     - 
+     - STATUS.RECORDS_FULL read as 1
+     - host read
+     - top_frames_full
    * - ``c_host_write_slverr``
      - 
      - a host write answered SLVERR
@@ -730,16 +747,18 @@ top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers,
 
 ``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
+The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full`` and ``top_frames_full_repeat`` can hit them, and both fail on the design as it stands (``dv/known_failures.txt``), so ``make coverage`` reports both as missed until the design refuses such a frame start.
+
 =============================== ============= =============
 Group                           Points        Hit
 =============================== ============= =============
 frames and antennas             28            28
 decoded jobs                    27            27
 completion records              43            43
-host port                       21            21
+host port                       23            21
 memory port                     9             9
 reset                           6             6
-total                           134           134
+total                           136           134
 =============================== ============= =============
 
 Deliberate test bugs

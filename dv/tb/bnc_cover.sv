@@ -76,6 +76,8 @@ module bnc_cover (
 
   localparam int unsigned STATUS_JOB_FULL = 2;
   localparam int unsigned STATUS_COMPL_FULL = 5;
+  localparam int unsigned STATUS_RECORDS_FULL = 6;
+  localparam int unsigned ERR_BITS = 12;
   localparam int unsigned JOB_LEVEL_FULL = 16;
   localparam int unsigned COMPL_LEVEL_FULL = 32;
 
@@ -191,6 +193,7 @@ module bnc_cover (
   logic                                     ev_job_queue_full;
   logic                                     ev_compl_ring_full;
   logic                                     ev_compl_ring_empty;
+  logic                                     ev_records_full;
   logic                                     ev_write_limit;
   logic                                     ev_read_limit;
   logic                                     ev_split_4k;
@@ -345,6 +348,7 @@ module bnc_cover (
       bins frame_cut = {8};
       bins overflow = {9};
       bins channel_lost = {10};
+      bins frame_refused = {11};
     }
   endgroup
 
@@ -656,7 +660,7 @@ module bnc_cover (
 
   task automatic host_read(input logic [15:0] address, input logic [31:0] data);
     if (address == ERR_STATUS) begin
-      for (int bit_index = 0; bit_index < 11; bit_index++) begin
+      for (int bit_index = 0; bit_index < ERR_BITS; bit_index++) begin
         if (data[bit_index]) begin
           cv_err_bit = bit_index;
           u_cg_err_status.sample();
@@ -667,6 +671,7 @@ module bnc_cover (
     if (address == STATUS && data[STATUS_JOB_FULL]) ev_job_queue_full <= 1'b1;
     if (address == COMPL_LEVEL && data[5:0] == 6'(COMPL_LEVEL_FULL)) ev_compl_ring_full <= 1'b1;
     if (address == STATUS && data[STATUS_COMPL_FULL]) ev_compl_ring_full <= 1'b1;
+    if (address == STATUS && data[STATUS_RECORDS_FULL]) ev_records_full <= 1'b1;
     if (address == COMPL_LEVEL && data[5:0] == 0 && completions_seen != 0)
       ev_compl_ring_empty <= 1'b1;
 
@@ -738,6 +743,7 @@ module bnc_cover (
     ev_job_queue_full    <= 1'b0;
     ev_compl_ring_full   <= 1'b0;
     ev_compl_ring_empty  <= 1'b0;
+    ev_records_full      <= 1'b0;
     ev_write_limit       <= 1'b0;
     ev_read_limit        <= 1'b0;
     ev_split_4k          <= 1'b0;
@@ -864,6 +870,8 @@ module bnc_cover (
   cover property (@(posedge i_clk) ev_compl_ring_full);
   c_compl_ring_empty :
   cover property (@(posedge i_clk) ev_compl_ring_empty);
+  c_records_full :
+  cover property (@(posedge i_clk) ev_records_full);
   c_host_write_slverr :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       o_s_axil_bvalid && i_s_axil_bready && o_s_axil_bresp != 2'b00);
