@@ -157,15 +157,17 @@ top_frames_full          19 back-to-back 512-point frames (K = 128, D = 1) with 
                          first sample until 2000 cycles after frame 17 starts (``+mem_b_hold``), so that frame 1's job
                          keeps its record: jobs of frames 1, 2, 8 and 15 admitted and held, frame 16's job waiting
                          with 15 records in use and LATE at its frame start, STATUS.RECORDS_FULL, frame 17 refused
-                         (FRAME_REFUSALS 1, ERR_STATUS.FRAME_REFUSED, FRAME_ARMED.VALID 0, FRAME_DROPS 0) with its
-                         job LATE, the held jobs decoded once the responses come, frames 18 and 19 decoded, and one
-                         channel report fewer than frames in NOISE_FRAME
-top_frames_full_repeat   the same with frame 16 cut by frame 17's start, frames 17 and 18 refused, frame 19 started
+                         (FRAME_REFUSALS 1, ERR_STATUS.FRAME_REFUSED, FRAME_ARMED.VALID 0, FRAME_DROPS 0), its
+                         waiting job and one pushed after the refusal completing at once with INPUT_ERROR, the held
+                         jobs decoded once the responses come, frames 18 and 19 decoded, and one channel report
+                         fewer than frames in NOISE_FRAME
+top_frames_full_repeat   the same with frame 16 cut by frame 17's start, frames 17 and 18 refused (a job pushed after
+                         each refusal an input error), frame 19 started
                          with nothing armed while the records are full and dropped (FRAME_DROPS 1), then frames 20
                          and 21 decoded, and ERR_STATUS showing exactly FRAME_CUT, FRAME_DROP and FRAME_REFUSED
 ======================== =================================================================================================
 
-The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a frame start finding 16 in use is refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
+The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a frame start finding 16 in use is refused and marks its FRAME_ID, a job that reaches binding after its frame has started is LATE, or INPUT_ERROR with INPUT_ERROR 1 when the FRAME_ID is marked refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
 
 In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 

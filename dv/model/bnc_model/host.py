@@ -410,6 +410,8 @@ class FrameRecords:
     def __init__(self):
         # [FRAME_ID, started], oldest first
         self.records = []
+        # FRAME_IDs whose last frame start was refused, so that their late jobs are input errors
+        self.refused = set()
 
     @property
     def full(self):
@@ -424,11 +426,20 @@ class FrameRecords:
         self.records.append([frame_id, False])
         return True
 
+    def commit(self, frame_id):
+        self.refused.discard(frame_id)
+
+    def late_status(self, frame_id):
+        """STATUS of a job that reaches binding after its frame has started or been refused."""
+        return INPUT_ERROR if frame_id in self.refused else LATE
+
     def start(self, frame_id, armed=True):
         if not armed:
             return START_DROPPED
         if self.full:
+            self.refused.add(frame_id)
             return START_REFUSED
+        self.refused.discard(frame_id)
         # unstarted records of other frames are orphans, and leave with their jobs
         for record in self.records:
             if not record[1] and record[0] != frame_id:

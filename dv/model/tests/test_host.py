@@ -231,12 +231,16 @@ def test_frame_records_refuse_the_seventeenth_start():
     assert not records.admit(16)
     assert records.start(16) == host.START_RUN
     assert records.full and not records.admit(17)
+    assert records.late_status(16) == host.LATE
     assert records.start(17) == host.START_REFUSED
+    assert records.late_status(17) == host.INPUT_ERROR
     assert records.start(18, armed=False) == host.START_DROPPED
     assert len(records.records) == host.FRAME_RECORDS
     records.release(16)
     assert not records.records
     assert records.admit(18) and records.start(18) == host.START_RUN
+    records.commit(17)
+    assert records.late_status(17) == host.LATE
 
 
 def test_frame_records_orphan_unstarted_records():

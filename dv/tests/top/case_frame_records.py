@@ -41,8 +41,9 @@ class Stimulus:
 
 # A job is admitted while at most 14 records are in use, so with frame 1 held frame 15's job is
 # the last that finds room and frame 16's waits and is late. Frame 17 is refused with its job
-# waiting. In "repeat" frame 17 also cuts frame 16, frame 18 is refused and frame 19, armed with
-# nothing, is dropped while the records are still full.
+# waiting, so that job and one pushed after the refusal are input errors. In "repeat" frame 17
+# also cuts frame 16, frame 18 is refused and frame 19, armed with nothing, is dropped while
+# the records are still full.
 CASES = {
     "hold": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 18: 7, 19: 8}, [17]),
     "repeat": Stimulus(21, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 20: 7, 21: 8}, [17, 18], [19], 16),
@@ -97,16 +98,25 @@ def build(stimulus, seed):
     if stimulus.cut:
         start = frames[stimulus.cut - 1].signal.start
         case.left_out = (start + config().symbol_length + CUT_KEPT, start + config().length)
-    return case, frames, jobs, late, outcome
+
+    # a job that reaches binding after its frame was refused is an input error, otherwise late
+    statuses = {frame_id: records.late_status(frame_id) for frame_id in late + stimulus.refused}
+    return case, frames, jobs, late, outcome, statuses
 
 
-def push(case, script, plan_entry, job, late):
-    """Arm the frame and push its job, which is validated now or completes as late at the frame start."""
+def late_job(case, job, status):
+    case.late(job)
+    job.completion.status = status
+    job.completion.input_error = int(status == host.INPUT_ERROR)
+
+
+def push(case, script, plan_entry, job, status):
+    """Arm the frame and push its job, which is validated now or, with a status, completes at the frame start."""
     case.commit(script, plan_entry)
     if job is None:
         return
-    if late:
-        case.late(job)
+    if status is not None:
+        late_job(case, job, status)
         case.push(script, job)
         script.comment("the job waits at the head of the queue for a frame record")
         script.poll(host.STATUS, host.STATUS_JOB_WAIT | 0x8, host.STATUS_JOB_WAIT, SETUP_TIMEOUT)
@@ -116,10 +126,10 @@ def push(case, script, plan_entry, job, late):
 
 
 def generate(stimulus, seed):
-    case, frames, jobs, late, outcome = build(stimulus, seed)
+    case, frames, jobs, late, outcome, statuses = build(stimulus, seed)
     case.base_setup()
     setup = case.setup
-    push(case, setup, frames[0], jobs[1], False)
+    push(case, setup, frames[0], jobs[1], None)
     case.wait_queue(setup)
     setup.read(host.ERR_STATUS, 0)
     setup.write(host.CTRL, 1)
@@ -154,10 +164,16 @@ def generate(stimulus, seed):
             run.read(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL)
             if previous in jobs:
                 case.check(run, jobs[previous].completion)
+            run.comment(f"a job pushed for frame {previous} after the refusal completes at once")
+            after = plan(f"frame {previous} after its refusal", 9, previous, 0x7200 + previous, [(0, 127)], 0b1111,
+                         2, 1, 1024, on_air=False)
+            late_job(case, after, statuses[previous])
+            case.push(run, after)
+            case.check(run, after.completion)
         if frame_id in stimulus.unarmed:
             continue
         run.comment(f"frame {frame_id} is armed")
-        push(case, run, frames[frame_id - 1], jobs.get(frame_id), frame_id in late)
+        push(case, run, frames[frame_id - 1], jobs.get(frame_id), statuses.get(frame_id) if frame_id in late else None)
         if frame_id in jobs and frame_id not in late:
             if frame_id == stimulus.release_before:
                 run.comment(f"frame {frame_id}'s job waits until the held writes are answered and the records freed")
