@@ -95,7 +95,8 @@ top_reset_first_write    as top_reset_traffic, with CTRL.ENABLE written in the f
 top_rand_init_small      top_small from random initial state
 top_rand_init_multi      top_multi from random initial state
 top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers,
-                         sigma^2 at NOISE_FLOOR on every subcarrier, NOISE_FRAME and NOISE_VAR against the model
+                         sigma^2 at NOISE_FLOOR on every subcarrier in the model, NOISE_FRAME and NOISE_VAR against
+                         the model
 top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
                          exact zero between layers 0 and 1 (15 of 384, counted by the generator, which fails below 1),
                          NOISE_FRAME and NOISE_VAR against the model
