@@ -33,6 +33,10 @@ class Stimulus:
     refused: list
     unarmed: list = field(default_factory=list)
     cut: int = None
+    # frames whose job waits for a record and is not admitted
+    late: list = field(default_factory=lambda: [16, 17])
+    # hold the records with a full completion ring instead of held write responses
+    ring: bool = False
 
     @property
     def release_before(self):
@@ -43,11 +47,19 @@ class Stimulus:
 # the last that finds room and frame 16's waits and is late. Frame 17 is refused with its job
 # waiting, so that job and one pushed after the refusal are input errors. In "repeat" frame 17
 # also cuts frame 16, frame 18 is refused and frame 19, armed with nothing, is dropped while
-# the records are still full.
+# the records are still full. In "ring" software fills the completion ring before frame 1, so
+# no admitted job can form its completion, and pops eight entries after frame 17 is refused.
 CASES = {
     "hold": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 18: 7, 19: 8}, [17]),
     "repeat": Stimulus(21, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 20: 7, 21: 8}, [17, 18], [19], 16),
+    "ring": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 18: 7, 19: 8}, [17], late=[], ring=True),
 }
+
+RING_ENTRIES = 32
+QUEUE_ENTRIES = 16
+RING_POPS = 8
+# a user whose USER_CTRL.ENABLE is 0, so that its jobs complete at once as INVALID
+DISABLED_USER = 10
 
 
 def config():
@@ -90,7 +102,7 @@ def build(stimulus, seed):
     if refused != stimulus.refused or dropped != stimulus.unarmed:
         raise ValueError(f"the model refuses frames {refused} and drops {dropped}")
     late = [frame_id for frame_id, result in admitted.items() if not result]
-    if late != [16, 17]:
+    if late != stimulus.late:
         raise ValueError(f"the model makes the jobs of frames {late} late")
     for frame_id in late:
         jobs[frame_id].late = True
@@ -129,7 +141,24 @@ def generate(stimulus, seed):
     case, frames, jobs, late, outcome, statuses = build(stimulus, seed)
     case.base_setup()
     setup = case.setup
-    push(case, setup, frames[0], jobs[1], None)
+    filler = []
+    if stimulus.ring:
+        case.commit(setup, frames[0])
+        setup.comment("the completion ring filled with INVALID completions")
+        for index in range(RING_ENTRIES):
+            job = plan(f"filler {index}", DISABLED_USER, 1, 0x7300 + index, [(0, 127)], 0b1111, 2, 1, 1024,
+                       on_air=False)
+            expect_reason(case, job, frames[0].config, host.REASON_USER)
+            case.push(setup, job)
+            filler.append(job)
+            if index % QUEUE_ENTRIES == QUEUE_ENTRIES - 1:
+                case.wait_queue(setup)
+        setup.read(host.COMPL_LEVEL, RING_ENTRIES, 0x3F)
+        setup.read(host.STATUS, host.STATUS_COMPL_FULL, host.STATUS_COMPL_FULL)
+        expect_reason(case, jobs[1], frames[0].config, host.REASON_NONE)
+        case.push(setup, jobs[1])
+    else:
+        push(case, setup, frames[0], jobs[1], None)
     case.wait_queue(setup)
     setup.read(host.ERR_STATUS, 0)
     setup.write(host.CTRL, 1)
@@ -149,8 +178,9 @@ def generate(stimulus, seed):
             run.comment(f"frame {previous} has started or been refused")
             run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | previous, POLL_TIMEOUT)
         if previous == 16:
-            run.comment("16 records in use: the job of frame 16 is late, a frame start now is refused")
-            case.check(run, jobs[16].completion)
+            run.comment("16 records in use: a frame start now is refused")
+            if 16 in late:
+                case.check(run, jobs[16].completion)
             run.poll(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL, SETUP_TIMEOUT)
         if previous in stimulus.refused:
             run.comment(f"frame {previous} refused: counted, its configuration used up")
@@ -164,18 +194,28 @@ def generate(stimulus, seed):
             run.read(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL)
             if previous in jobs:
                 case.check(run, jobs[previous].completion)
-            run.comment(f"a job pushed for frame {previous} after the refusal completes at once")
-            after = plan(f"frame {previous} after its refusal", 9, previous, 0x7200 + previous, [(0, 127)], 0b1111,
-                         2, 1, 1024, on_air=False)
-            late_job(case, after, statuses[previous])
-            case.push(run, after)
-            case.check(run, after.completion)
+            if not stimulus.ring:
+                # with the ring full its completion could not be read here
+                run.comment(f"a job pushed for frame {previous} after the refusal completes at once")
+                after = plan(f"frame {previous} after its refusal", 9, previous, 0x7200 + previous, [(0, 127)],
+                             0b1111, 2, 1, 1024, on_air=False)
+                late_job(case, after, statuses[previous])
+                case.push(run, after)
+                case.check(run, after.completion)
         if frame_id in stimulus.unarmed:
             continue
         run.comment(f"frame {frame_id} is armed")
         push(case, run, frames[frame_id - 1], jobs.get(frame_id), statuses.get(frame_id) if frame_id in late else None)
         if frame_id in jobs and frame_id not in late:
-            if frame_id == stimulus.release_before:
+            if frame_id == stimulus.release_before and stimulus.ring:
+                run.comment(f"{RING_POPS} entries popped, so the held jobs form their completions and the records "
+                            f"are freed before frame {frame_id}'s job is admitted")
+                for job in filler[:RING_POPS]:
+                    case.check(run, job.completion)
+                run.poll(host.JOB_LEVEL, 0x1F, 0, POLL_TIMEOUT)
+                run.poll(host.STATUS, 0x18, 0, SETUP_TIMEOUT)
+                run.read(host.STATUS, 0, host.STATUS_RECORDS_FULL)
+            elif frame_id == stimulus.release_before:
                 run.comment(f"frame {frame_id}'s job waits until the held writes are answered and the records freed")
                 run.poll(host.JOB_LEVEL, 0x1F, 0, POLL_TIMEOUT)
                 run.poll(host.STATUS, 0x18, 0, SETUP_TIMEOUT)
@@ -184,6 +224,8 @@ def generate(stimulus, seed):
             else:
                 case.wait_queue(run)
     decoded = [job for frame_id, job in jobs.items() if frame_id >= stimulus.release_before]
+    if stimulus.ring:
+        decoded += held + filler[RING_POPS:]
     case.check_any_order(run, decoded, POLL_TIMEOUT)
 
     # refused and dropped frames have no channel report
@@ -195,9 +237,10 @@ def generate(stimulus, seed):
     run.read(host.FRAME_DROPS, len(stimulus.unarmed))
     run.read(host.OVERFLOWS, 0)
     case.finish(err_status=errors)
-    last_held = frames[stimulus.release_before - 2]
-    hold = case.cycle_of(last_held.signal.start) + RELEASE_AFTER
-    print(f"write responses held for {hold} cycles from the first sample (+mem_b_hold={hold})")
+    if not stimulus.ring:
+        last_held = frames[stimulus.release_before - 2]
+        hold = case.cycle_of(last_held.signal.start) + RELEASE_AFTER
+        print(f"write responses held for {hold} cycles from the first sample (+mem_b_hold={hold})")
     return case
 
 
