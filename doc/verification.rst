@@ -158,7 +158,8 @@ top_frames_full          19 back-to-back 512-point frames (K = 128, D = 1) with 
                          first sample until 2000 cycles after frame 17 starts (``+mem_b_hold``), so that frame 1's job
                          keeps its record: jobs of frames 1, 2, 8 and 15 admitted and held, frame 16's job waiting
                          with 15 records in use and LATE at its frame start, STATUS.RECORDS_FULL, frame 17 refused
-                         (FRAME_REFUSALS 1, ERR_STATUS.FRAME_REFUSED, FRAME_ARMED.VALID 0, FRAME_DROPS 0), its
+                         (FRAME_REFUSALS 1, ERR_STATUS.FRAME_REFUSED, IRQ_STATUS.FRAME_START, FRAME_ARMED.VALID 0,
+                         FRAME_DROPS 0), its
                          waiting job and one pushed after the refusal completing at once with INPUT_ERROR, the held
                          jobs decoded once the responses come, frames 18 and 19 decoded, and one channel report
                          fewer than frames in NOISE_FRAME

@@ -14,6 +14,7 @@ from gen_errors import POLL_TIMEOUT, SETUP_TIMEOUT, FramePlan, expect_reason, pl
 SAMPLE_CYCLES = 4
 FRAME_CUT = 1 << 8
 FRAME_DROP = 1 << 7
+IRQ_FRAME_START = 1 << 2
 
 # The memory gives no write response until this long after the start of the last frame that
 # must find 16 records in use. The next frame starts 4352 cycles after it, and by then the held
@@ -137,6 +138,11 @@ def push(case, script, plan_entry, job, status):
     case.push(script, job)
 
 
+def clear_frame_start(script):
+    script.write(host.IRQ_STATUS, IRQ_FRAME_START)
+    script.read(host.IRQ_STATUS, 0, IRQ_FRAME_START)
+
+
 def generate(stimulus, seed):
     case, frames, jobs, late, outcome, statuses = build(stimulus, seed)
     case.base_setup()
@@ -182,6 +188,7 @@ def generate(stimulus, seed):
             if 16 in late:
                 case.check(run, jobs[16].completion)
             run.poll(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL, SETUP_TIMEOUT)
+            clear_frame_start(run)
         if previous in stimulus.refused:
             run.comment(f"frame {previous} refused: counted, its configuration used up")
             run.poll(host.FRAME_REFUSALS, 0xFFFFFFFF, stimulus.refused.index(previous) + 1, SETUP_TIMEOUT)
@@ -192,6 +199,8 @@ def generate(stimulus, seed):
             run.read(host.FRAME_ARMED, 0, host.FRAME_VALID)
             run.read(host.FRAME_DROPS, len([item for item in stimulus.unarmed if item < previous]))
             run.read(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL)
+            run.read(host.IRQ_STATUS, IRQ_FRAME_START, IRQ_FRAME_START)
+            clear_frame_start(run)
             if previous in jobs:
                 case.check(run, jobs[previous].completion)
             if not stimulus.ring:
