@@ -390,6 +390,7 @@ def bind(frame_id, armed_id=None, last_started=None):
 
 # frame records
 
+STATUS_JOB_BUSY = 1 << 3
 STATUS_JOB_WAIT = 1 << 4
 STATUS_COMPL_FULL = 1 << 5
 STATUS_RECORDS_FULL = 1 << 6

@@ -131,8 +131,9 @@ def push(case, script, plan_entry, job, status):
     if status is not None:
         late_job(case, job, status)
         case.push(script, job)
-        script.comment("the job waits at the head of the queue for a frame record")
-        script.poll(host.STATUS, host.STATUS_JOB_WAIT | 0x8, host.STATUS_JOB_WAIT, SETUP_TIMEOUT)
+        script.comment("the job waits at the head of the queue for a frame record, JOB_BUSY and JOB_WAIT")
+        waiting = host.STATUS_JOB_WAIT | host.STATUS_JOB_BUSY
+        script.poll(host.STATUS, waiting, waiting, SETUP_TIMEOUT)
         return
     expect_reason(case, job, plan_entry.config, host.REASON_NONE)
     case.push(script, job)
