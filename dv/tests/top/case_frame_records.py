@@ -93,7 +93,7 @@ def build(stimulus, seed):
     outcome = {}
     for frame_id in range(1, stimulus.frames + 1):
         if frame_id == stimulus.release_before:
-            # the hold ends, and every frame held by frame 1 is then done
+            # the held responses or the full ring end, and every frame that frame 1 held is done
             records.release(max(identifier for identifier, started in records.records))
         if frame_id in jobs:
             admitted[frame_id] = records.admit(frame_id)
