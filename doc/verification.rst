@@ -167,14 +167,15 @@ top_frames_full_repeat   the same with frame 16 cut by frame 17's start, frames 
                          each refusal an input error), frame 19 started
                          with nothing armed while the records are full and dropped (FRAME_DROPS 1), then frames 20
                          and 21 decoded, and ERR_STATUS showing exactly FRAME_CUT, FRAME_DROP and FRAME_REFUSED
-top_frames_full_ring     the frames of top_frames_full with no write response held: the completion ring is filled with
-                         32 INVALID completions (COMPL_LEVEL 32, STATUS.COMPL_FULL) before frame 1's job is admitted,
-                         jobs of frames 1, 2, 8 and 15 admitted and none in frames 16 and 17, STATUS.RECORDS_FULL
-                         after frame 16 starts, frame 17 refused, eight entries popped so that the held jobs form
-                         their completions, then frames 18 and 19 decoded and every completion read
+top_frames_full_ring     20 such frames with no write response held: the completion ring is filled with 32 INVALID
+                         completions (COMPL_LEVEL 32, STATUS.COMPL_FULL) before frame 1's job is admitted, jobs of
+                         frames 1, 2, 8 and 15 admitted and none in frames 16 to 18, frame 1's completion formed in
+                         the output stage in front of the ring so that its record leaves, STATUS.RECORDS_FULL after
+                         frame 17 starts, frame 18 refused, eight entries popped so that the waiting jobs form their
+                         completions, then frames 19 and 20 decoded and every completion read
 ======================== =================================================================================================
 
-The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a frame start finding 16 in use is refused and marks its FRAME_ID, a job that reaches binding after its frame has started is LATE, or INPUT_ERROR with INPUT_ERROR 1 when the FRAME_ID is marked refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
+The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a record leaves once its frame's completions are formed (with the completion ring full, one of them in the output stage in front of it), a frame start finding 16 in use is refused and marks its FRAME_ID, a job that reaches binding after its frame has started is LATE, or INPUT_ERROR with INPUT_ERROR 1 when the FRAME_ID is marked refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
 
 In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 
@@ -756,7 +757,7 @@ top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers,
 
 ``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
-The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring`` can hit them, and all three fail on the design as it stands (``dv/known_failures.txt``), so ``make coverage`` reports both as missed until the design refuses such a frame start.
+The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring`` can hit them, and all three fail on the design as it stands (``dv/known_failures.txt``), so ``make coverage`` reports both as missed until the design refuses such a frame start. On RTL that refuses it, an instrumented run of ``top_frames_full`` (``COVERAGE=1 dv/run_top.sh``) hit ``c_records_full`` 10 times and ``frame_refused`` twice.
 
 =============================== ============= =============
 Group                           Points        Hit

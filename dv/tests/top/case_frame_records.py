@@ -38,6 +38,8 @@ class Stimulus:
     late: list = field(default_factory=lambda: [16, 17])
     # hold the records with a full completion ring instead of held write responses
     ring: bool = False
+    # a frame whose record leaves before this frame starts, because its completion is formed
+    formed_before: dict = field(default_factory=dict)
 
     @property
     def release_before(self):
@@ -48,12 +50,13 @@ class Stimulus:
 # the last that finds room and frame 16's waits and is late. Frame 17 is refused with its job
 # waiting, so that job and one pushed after the refusal are input errors. In "repeat" frame 17
 # also cuts frame 16, frame 18 is refused and frame 19, armed with nothing, is dropped while
-# the records are still full. In "ring" software fills the completion ring before frame 1, so
-# no admitted job can form its completion, and pops eight entries after frame 17 is refused.
+# the records are still full. In "ring" software fills the completion ring before frame 1. The
+# output stage in front of the ring still forms one completion, frame 1's, so frame 1's record
+# leaves and frame 18 is the one refused. Eight entries are popped after that.
 CASES = {
     "hold": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 18: 7, 19: 8}, [17]),
     "repeat": Stimulus(21, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 20: 7, 21: 8}, [17, 18], [19], 16),
-    "ring": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 18: 7, 19: 8}, [17], late=[], ring=True),
+    "ring": Stimulus(20, {1: 1, 2: 2, 8: 3, 15: 4, 19: 7, 20: 8}, [18], late=[], ring=True, formed_before={5: 1}),
 }
 
 RING_ENTRIES = 32
@@ -95,6 +98,8 @@ def build(stimulus, seed):
         if frame_id == stimulus.release_before:
             # the held responses or the full ring end, and every frame that frame 1 held is done
             records.release(max(identifier for identifier, started in records.records))
+        if frame_id in stimulus.formed_before:
+            records.release(stimulus.formed_before[frame_id])
         if frame_id in jobs:
             admitted[frame_id] = records.admit(frame_id)
         outcome[frame_id] = records.start(frame_id, armed=frame_id not in stimulus.unarmed)
@@ -184,10 +189,10 @@ def generate(stimulus, seed):
         else:
             run.comment(f"frame {previous} has started or been refused")
             run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | previous, POLL_TIMEOUT)
-        if previous == 16:
+        if previous == stimulus.refused[0] - 1:
             run.comment("16 records in use: a frame start now is refused")
-            if 16 in late:
-                case.check(run, jobs[16].completion)
+            if previous in late:
+                case.check(run, jobs[previous].completion)
             run.poll(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL, SETUP_TIMEOUT)
             clear_frame_start(run)
         if previous in stimulus.refused:
