@@ -94,10 +94,14 @@ top_reset_traffic        reset with a memory burst open and decodes in flight, a
 top_reset_first_write    as top_reset_traffic, with CTRL.ENABLE written in the first cycle after reset and read back
 top_rand_init_small      top_small from random initial state
 top_rand_init_multi      top_multi from random initial state
-top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers
+top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers,
+                         sigma^2 at NOISE_FLOOR on every subcarrier in the model, NOISE_FRAME and NOISE_VAR against
+                         the model
 top_corner_zero_element  layer 1 reaching no antenna, so that subcarriers whose layer-1 estimate rounds to zero give an
-                         exact zero between layers 0 and 1 (22 of 384, counted by the generator, which fails below 1)
-top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes
+                         exact zero between layers 0 and 1 (15 of 384, counted by the generator, which fails below 1),
+                         NOISE_FRAME and NOISE_VAR against the model
+top_corner_fft_change    back-to-back frames of 2048, 512 and 1024 points, each with a job that decodes, and NOISE_FRAME
+                         and NOISE_VAR of each frame against the model while the later frames arrive
 top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames: one user on the first and last 32
                          subcarriers next to the guard band and one between them, decoded, and ranges with LAST at or
                          above K (into the guard band) refused with reason RANGES, NOISE_FRAME and NOISE_VAR of each
@@ -150,13 +154,34 @@ top_quota_admission      a job of two-page codewords admitted one cycle before a
                          codewords, placed from a calibration run (DR-15): no grant of the user in the three cycles
                          after the admission, every grant with room for the largest codeword of the user's admitted
                          jobs, no first-pass LLR dropped
+top_frames_full          19 back-to-back 512-point frames (K = 128, D = 1) with every write response held from the
+                         first sample until 2000 cycles after frame 17 starts (``+mem_b_hold``), so that frame 1's job
+                         keeps its record: jobs of frames 1, 2, 8 and 15 admitted and held, frame 16's job waiting
+                         with 15 records in use and LATE at its frame start, STATUS.RECORDS_FULL, frame 17 refused
+                         (FRAME_REFUSALS 1, ERR_STATUS.FRAME_REFUSED, IRQ_STATUS.FRAME_START, FRAME_ARMED.VALID 0,
+                         FRAME_DROPS 0), its
+                         waiting job and one pushed after the refusal completing at once with INPUT_ERROR, the held
+                         jobs decoded once the responses come, frames 18 and 19 decoded, and one channel report
+                         fewer than frames in NOISE_FRAME
+top_frames_full_repeat   the same with frame 16 cut by frame 17's start, frames 17 and 18 refused (a job pushed after
+                         each refusal an input error), frame 19 started
+                         with nothing armed while the records are full and dropped (FRAME_DROPS 1), then frames 20
+                         and 21 decoded, and ERR_STATUS showing exactly FRAME_CUT, FRAME_DROP and FRAME_REFUSED
+top_frames_full_ring     20 such frames with no write response held: the completion ring is filled with 32 INVALID
+                         completions (COMPL_LEVEL 32, STATUS.COMPL_FULL) before frame 1's job is admitted, jobs of
+                         frames 1, 2, 8 and 15 admitted and none in frames 16 to 18, frame 1's completion formed in
+                         the output stage in front of the ring so that its record leaves, STATUS.RECORDS_FULL after
+                         frame 17 starts, frame 18 refused, eight entries popped so that the waiting jobs form their
+                         completions, then frames 19 and 20 decoded and every completion read
 ======================== =================================================================================================
+
+The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a record leaves once its frame's completions are formed (with the completion ring full, one of them in the output stage in front of it), a frame start finding 16 in use is refused and marks its FRAME_ID, a job that reaches binding after its frame has started is LATE, or INPUT_ERROR with INPUT_ERROR 1 when the FRAME_ID is marked refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
 
 In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 
 The testbench matches completions by TAG, compares every field except the two times, and checks from the ports that every pushed job has exactly one completion and that no write to a job's buffers is still open when its completion is read or issued after it. Where the outcome of a codeword depends on timing (abort, watchdog, overflow), its counts and decoded data are not predicted, and the test checks the status, the flags and that no write follows the completion.
 
-The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. In the dead-antenna case the generator prints the estimated noise variance, 2815 with 8 fraction bits, which stays above NOISE_FLOOR because the estimator's own leakage sets it, so the floor itself is not reached at the top level.
+The HARQ tests keep every pass bit-exact by sending each codeword with the reset CRC polynomial at an SNR where every LLR saturates, and checking it against another polynomial where the pass must fail. The decoder then converges to the sent codeword, its input is exact, and the HARQ output can be compared byte for byte. The corner cases build their expected results from the per-interval estimate of the model (``bnc_model.chest_interval``), with each subcarrier's sigma^2 taken from its own interval's noise variance, as in the other top-level tests. The per-interval values are not seen at the ports, so a test sees them only through the decoded data, where a codeword that decodes with margin does not show a small error in them, and NOISE_VAR, which the specification defines bit for bit, is read as a consistent pair with NOISE_FRAME. The generators print every interval's noise variance. In the dead-antenna case they are 3302 and 3738 with 8 fraction bits, and the channel's power gives every subcarrier a scale exponent of 13, where these values come to 0.40 to 0.46 Q3.21 LSBs against a NOISE_FLOOR of 4, so the floor sets sigma^2 on all 384 subcarriers. In ``top_corner_fft_change`` the report of the 2048-point frame comes after the 512-point frame has started, because the pilot of four antennas takes 8192 cycles of the shared FFT, so the test polls each report only after every frame has been armed.
 
 Pass tests
 ----------
@@ -572,10 +597,10 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - host write
      - top_err_stages, top_err_abort, top_err_abort_decode, top_regs_map
    * - ``cg_err_status.cp_bit``
-     - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost``
+     - ``commit_invalid`` ``commit_refused`` ``job_overflow`` ``compl_underflow`` ``abort_miss`` ``code_write_dropped`` ``code_refused`` ``frame_drop`` ``frame_cut`` ``overflow`` ``channel_lost`` ``frame_refused``
      - each ERR_STATUS bit read as 1
      - host read
-     - top_regs_map, top_regs_shadow, top_err_overflow, top_err_cut, top_err_channel_lost
+     - top_regs_map, top_regs_shadow, top_err_overflow, top_err_cut, top_err_channel_lost, top_frames_full
    * - ``c_commit_invalid``
      - 
      - FRAME_COMMIT with a pending configuration that breaks a rule of the frame configuration
@@ -601,6 +626,11 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - COMPL_LEVEL read as 0 after a completion was read
      - host read
      - top_small
+   * - ``c_records_full``
+     - 
+     - STATUS.RECORDS_FULL read as 1
+     - host read
+     - top_frames_full
    * - ``c_host_write_slverr``
      - 
      - a host write answered SLVERR
@@ -728,16 +758,18 @@ top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers,
 
 ``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
+The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring`` can hit them, and all three fail on the design as it stands (``dv/known_failures.txt``), so ``make coverage`` reports both as missed until the design refuses such a frame start. On RTL that refuses it, an instrumented run of ``top_frames_full`` (``COVERAGE=1 dv/run_top.sh``) hit ``c_records_full`` 10 times and ``frame_refused`` twice.
+
 =============================== ============= =============
 Group                           Points        Hit
 =============================== ============= =============
 frames and antennas             28            28
 decoded jobs                    27            27
 completion records              43            43
-host port                       21            21
+host port                       23            21
 memory port                     9             9
 reset                           6             6
-total                           134           134
+total                           136           134
 =============================== ============= =============
 
 Deliberate test bugs
