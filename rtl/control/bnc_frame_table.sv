@@ -19,6 +19,7 @@ module bnc_frame_table
     output logic                                         o_admit_room,
     output logic         [    RECORD_W-1:0]              o_admit_record,
     input  logic         [     RECORDS-1:0]              i_busy,
+    input  logic         [     RECORDS-1:0]              i_reading,
     output logic                                         o_start,
     output logic         [    RECORD_W-1:0]              o_start_record,
     output logic         [     RECORDS-1:0]              o_orphan,
@@ -100,6 +101,9 @@ module bnc_frame_table
   sc_t chan_sc;
   logic [RING_W+1:0] weight_total_r;
   logic weight_short_r;
+  logic [RECORDS-1:0] weights_given_r;
+  record_t weight_head_r;
+  logic give_up;
 
   // sweep backlog and catch-up charge
   logic [RECORDS-1:0][WORK_W-1:0] work_r;
@@ -196,8 +200,9 @@ module bnc_frame_table
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
       weight_holder[index] = valid_r[index] && records_r[index].started &&
-          records_r[index].chan_done && !records_r[index].lost;
-      o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due;
+          records_r[index].chan_done && !records_r[index].lost && !weights_given_r[index];
+      o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due ||
+          weights_given_r[index];
       o_slot_reused[index] = valid_r[index] && records_r[index].has_slot &&
           slot_distance_r[index] == '0;
       o_swept[index] = records_r[index].started &&
@@ -236,15 +241,40 @@ module bnc_frame_table
       // weight-ring entries of the frames whose estimate was stored
       weight_total_r <= weight_total_r +
           ((chan_store && chan_record_started) ? (RING_W + 2)'(chan_sc) : '0) -
-          ((retire && weight_holder[head_r]) ? (RING_W + 2)'(records_r[head_r].num_sc) : '0);
+          ((give_up && weight_holder[weight_head_r]) ?
+          (RING_W + 2)'(records_r[weight_head_r].num_sc) : '0);
       weight_short_r <= weight_total_r > (RING_W + 2)'(RING_ENTRIES);
     end
   end
 
-  // oldest record leaves once its jobs and its use of the weights are over
-  assign retire = valid_r[head_r] && !i_busy[head_r] && (records_r[head_r].orphan ||
-      (records_r[head_r].started && records_r[head_r].chan_done &&
-      (records_r[head_r].lost || records_r[head_r].swept >= records_r[head_r].expected)));
+  // Weights are given up in record order once the frame is swept and no pass
+  // of it can still read them, so completions that wait hold no weight room.
+  // The record itself leaves later, once its jobs' completions are formed.
+  assign give_up = valid_r[weight_head_r] && !weights_given_r[weight_head_r] &&
+      !i_reading[weight_head_r] && (records_r[weight_head_r].orphan ||
+      (records_r[weight_head_r].started && records_r[weight_head_r].chan_done &&
+      (records_r[weight_head_r].lost ||
+      records_r[weight_head_r].swept >= records_r[weight_head_r].expected)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weights_given_r <= '0;
+      weight_head_r   <= '0;
+    end else begin
+      if (admit_new) begin
+        weights_given_r[tail_r] <= 1'b0;
+      end
+      if (start_new) begin
+        weights_given_r[start_index] <= 1'b0;
+      end
+      if (give_up) begin
+        weights_given_r[weight_head_r] <= 1'b1;
+        weight_head_r <= weight_head_r + 1'b1;
+      end
+    end
+  end
+
+  assign retire = valid_r[head_r] && weights_given_r[head_r] && !i_busy[head_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -320,8 +350,8 @@ module bnc_frame_table
       end
 
       // the oldest frame gives up its weights to a later frame short of room
-      if (weight_short_r && weight_holder[head_r]) begin
-        records_r[head_r].weight_due <= 1'b1;
+      if (weight_short_r && weight_holder[weight_head_r]) begin
+        records_r[weight_head_r].weight_due <= 1'b1;
       end
 
       // retire
@@ -440,7 +470,7 @@ module bnc_frame_table
   assign o_retire = retire;
   assign o_retire_record = head_r;
   assign o_retire_cw = records_r[head_r].cw_total;
-  assign o_weight_release = retire && records_r[head_r].started && !records_r[head_r].lost;
+  assign o_weight_release = give_up && weight_holder[weight_head_r];
   assign o_full = count_r == COUNT_W'(RECORDS);
 
   // assertions
@@ -453,6 +483,19 @@ module bnc_frame_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_admit_room);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_new |-> !o_full);
+
+  // weights are given up in record order, before the record leaves
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> valid_r[head_r]);
+
+  logic [RECORD_W:0] given_count;
+  logic [RECORD_W:0] given_span;
+
+  assign given_count = $countones(valid_r & weights_given_r);
+  assign given_span  = (RECORD_W + 1)'(record_t'(weight_head_r - head_r));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      given_count == given_span ||
+      ((valid_r & weights_given_r) == '1 && weight_head_r == head_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chan_hit));
 

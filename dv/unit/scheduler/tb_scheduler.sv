@@ -1034,6 +1034,9 @@ module tb_scheduler;
       $fatal(1, "pass %0d of codeword %0d offered at %0d after job %0d was aborted at %0d",
              pass.pass, pass.cw, cycle, index, model[index].abort_cycle);
     end
+    if (index >= 0 && frames[model[index].frame].released) begin
+      $fatal(1, "pass of job %0d granted after its frame's weights were released", index);
+    end
     if (index >= 0 && index == race_job && pass.pass == '0 && race_retry_cycle == 0) begin
       race_retry_cycle = cycle;
     end
@@ -1633,15 +1636,33 @@ module tb_scheduler;
       end
       if (frame < 0) $fatal(1, "weight release with no frame to release");
       if (!frames[frame].swept) $fatal(1, "frame %0d released before its sweep", frame);
-      for (int index = 0; index < job_count; index++) begin
-        if (model[index].frame == frame && model[index].admitted && !model[index].presented &&
-            !(model[index].slot >= 0 && jobs[model[index].slot].stopped)) begin
-          $fatal(1, "frame %0d released before job %0d (user %0d, slot %0d) completed", frame, index,
-                 model[index].user, model[index].slot);
+      // Weights go before the completions, once no pass of the frame is in
+      // detection or held on o_pass. A later grant fails in check_offer.
+      foreach (detect_list[entry]) begin
+        if (!detect_list[entry].done_sent && detect_list[entry].job >= 0 &&
+            model[detect_list[entry].job].frame == frame) begin
+          $fatal(1, "weights of frame %0d released with a pass of job %0d in detection", frame,
+                 detect_list[entry].job);
         end
+      end
+      if (pass_valid && slot_job[pass.job] >= 0 && model[slot_job[pass.job]].frame == frame) begin
+        $fatal(1, "weights of frame %0d released with a pass held on o_pass", frame);
       end
       frames[frame].released = 1;
       released_frames++;
+    end
+  end
+
+  // a record leaves only after the completion of every job of it was formed
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_frame_table.o_retire) begin
+      for (int slot = 0; slot < NUM_JOBS; slot++) begin
+        if (u_dut.valid_r[slot] && u_dut.record_r[slot] == u_dut.u_frame_table.o_retire_record &&
+            !jobs[slot].stopped) begin
+          $fatal(1, "record %0d released before the completion of slot %0d was formed",
+                 u_dut.u_frame_table.o_retire_record, slot);
+        end
+      end
     end
   end
 
@@ -2603,6 +2624,7 @@ module tb_scheduler;
       check_released();
     end
   endtask
+
 
   // Each section runs in a process of its own, in turn, so that the C++ of
   // the sequence is split into functions that the compiler optimizes in
