@@ -231,11 +231,11 @@ module bnc_codeword_owner_fv
     end
   end
 
-  // environment
+  // The frame table creates no record at a frame start while every record is
+  // in use, whatever the events, so no start overwrites the oldest record.
   always_comb begin
     if (rst_n) begin
-      // the frame table asserts this, and the scheduler a stronger form
-      assume (!(start_new && count == COUNT_W'(RECORDS)));
+      assert (!(start_new && count == COUNT_W'(RECORDS)));
     end
   end
 

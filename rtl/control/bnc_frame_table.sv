@@ -39,7 +39,8 @@ module bnc_frame_table
     output logic         [     RECORDS-1:0]              o_slot_reused,
     output logic         [     SLOTS_W-1:0]              o_catchup,
     output logic                                         o_catchup_settling,
-    output logic                                         o_full
+    output logic                                         o_full,
+    output logic                                         o_start_room
 );
 
   localparam int COUNT_W = $clog2(RECORDS + 1);
@@ -87,6 +88,8 @@ module bnc_frame_table
   logic start_match;
   record_t start_index;
   logic start_new;
+  logic start_accept;
+  logic [RECORDS-1:0] orphan_hit;
   logic retire;
   logic [RECORDS-1:0] chan_hit;
   logic [RECORDS-1:0] sweep_hit;
@@ -104,6 +107,7 @@ module bnc_frame_table
   logic [RECORDS-1:0] weights_given_r;
   record_t weight_head_r;
   logic give_up;
+  logic start_room_r;
 
   // sweep backlog and catch-up charge
   logic [RECORDS-1:0][WORK_W-1:0] work_r;
@@ -135,7 +139,7 @@ module bnc_frame_table
   always_comb begin
     start_match = 1'b0;
     start_index = tail_r;
-    o_orphan = '0;
+    orphan_hit  = '0;
     for (int index = 0; index < RECORDS; index++) begin
       if (start_event && valid_r[index] && !records_r[index].started &&
           !records_r[index].orphan) begin
@@ -143,13 +147,18 @@ module bnc_frame_table
           start_match = 1'b1;
           start_index = record_t'(index);
         end else begin
-          o_orphan[index] = 1'b1;
+          orphan_hit[index] = 1'b1;
         end
       end
     end
   end
 
-  assign start_new = start_event && !start_match;
+  // The ingress refuses a frame start while every record is in use, so a
+  // start that would need a record then is a fault of the neighbour. It is
+  // ignored, to avoid overwriting the oldest record, and asserted below.
+  assign start_accept = start_event && (start_match || !o_full);
+  assign start_new = start_accept && !start_match;
+  assign o_orphan = start_accept ? orphan_hit : '0;
 
   // reports matched by frame identifier among started records
   always_comb begin
@@ -276,6 +285,15 @@ module bnc_frame_table
 
   assign retire = valid_r[head_r] && weights_given_r[head_r] && !i_busy[head_r];
 
+  // registered for the ingress, which decides on it in the cycle of a frame start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_room_r <= 1'b1;
+    end else begin
+      start_room_r <= count_r != COUNT_W'(RECORDS);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
@@ -301,7 +319,7 @@ module bnc_frame_table
           records_r[index].input_error <= 1'b1;
         end
       end
-      if (start_event) begin
+      if (start_accept) begin
         valid_r[start_index] <= 1'b1;
         if (start_new) begin
           records_r[start_index] <= '0;
@@ -437,12 +455,12 @@ module bnc_frame_table
     if (!i_rst_n) begin
       span_valid_r <= 1'b0;
     end else begin
-      span_valid_r <= start_event;
+      span_valid_r <= start_accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (start_event) begin
+    if (start_accept) begin
       span_record_r <= start_index;
       span_start_r <= i_cycle;
       span_r <= {SPAN_W'(symbol_samples) * SPAN_W'(i_event.cfg.num_symbols + 1'b1)} << 2;
@@ -465,13 +483,14 @@ module bnc_frame_table
   assign unused_inputs = ^{i_event.overflow, i_chan_frame.base,
                            i_chan_frame.noise_var, i_chan_frame.cfg, i_sweep_done.symbol,
                            i_sweep_done.slot};
-  assign o_start = start_event;
+  assign o_start = start_accept;
   assign o_start_record = start_index;
   assign o_retire = retire;
   assign o_retire_record = head_r;
   assign o_retire_cw = records_r[head_r].cw_total;
   assign o_weight_release = give_up && weight_holder[weight_head_r];
   assign o_full = count_r == COUNT_W'(RECORDS);
+  assign o_start_room = start_room_r;
 
   // assertions
   if (RECORDS != 2 ** RECORD_W) begin : g_records_check
@@ -482,7 +501,14 @@ module bnc_frame_table
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_admit_room);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_new |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_event && !start_match |-> !o_full);
+
+  // with every record in use, none is waiting for its frame start, so no job
+  // of a frame that the ingress refuses can have been admitted
+  for (genvar index = 0; index < RECORDS; index++) begin : g_full_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_full |-> !valid_r[index] || records_r[index].started || records_r[index].orphan);
+  end
 
   // weights are given up in record order, before the record leaves
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> valid_r[head_r]);

@@ -16,6 +16,7 @@ module bnc_scheduler
     input logic [15:0] i_abort_tag,
     output logic o_abort_miss,
     input frame_event_t i_event,
+    output logic o_start_room,
     input chan_frame_t i_chan_frame,
     input weight_progress_t i_weight_progress,
     output logic o_weight_release,
@@ -278,7 +279,8 @@ module bnc_scheduler
       .o_slot_reused     (record_slot_reused),
       .o_catchup         (catchup),
       .o_catchup_settling(catchup_settling),
-      .o_full            (records_full)
+      .o_full            (records_full),
+      .o_start_room      (o_start_room)
   );
 
   // per-job events

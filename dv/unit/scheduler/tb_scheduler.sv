@@ -227,6 +227,7 @@ module tb_scheduler;
   cycle_t last_symbol_cycle;
   int publishes;
   logic pass_done_valid;
+  logic start_room;
   pass_cmd_t pass_done;
   bnc_scheduler u_dut (
       .i_clk             (clk),
@@ -242,6 +243,7 @@ module tb_scheduler;
       .i_abort_tag       (abort_tag),
       .o_abort_miss      (abort_miss),
       .i_event           (frame_event),
+      .o_start_room      (start_room),
       .i_chan_frame      (chan_frame),
       .i_weight_progress (weight_progress),
       .o_weight_release  (weight_release),
@@ -2626,11 +2628,148 @@ module tb_scheduler;
   endtask
 
 
+  // Every frame record in use. The testbench plays the ingress, which refuses
+  // a frame start while o_start_room is low, so the scheduler must see room
+  // fall two cycles after the sixteenth record is taken and come back two
+  // cycles after the first release, admission of a new frame must wait with
+  // fifteen or sixteen records in use, and a refused frame must leave every
+  // record and job as it was.
+  cycle_t full_retire_cycle;
+  int full_room_checks;
+
+  always @(posedge clk) begin
+    if (rst_n && full_retire_cycle == 0 && u_dut.u_frame_table.o_retire &&
+        u_dut.u_frame_table.count_r == 5'd16 && section_turn == 20) begin
+      full_retire_cycle = cycle;
+    end
+    if (rst_n && full_retire_cycle != 0 && cycle == full_retire_cycle + 1'b1) begin
+      if (start_room !== 1'b0) $fatal(1, "room shown in the cycle after the first release");
+      full_room_checks++;
+    end
+    if (rst_n && full_retire_cycle != 0 && cycle == full_retire_cycle + 2'd2) begin
+      if (start_room !== 1'b1) $fatal(1, "no room two cycles after the first release");
+      full_room_checks++;
+    end
+  end
+
+  task automatic wait_finished(input int index);
+    int guard;
+    guard = 0;
+    while (model[index].slot < 0 || !(u_dut.phase_r[model[index].slot] inside
+           {bnc_control_pkg::PHASE_DONE, bnc_control_pkg::PHASE_STOPPED})) begin
+      @(posedge clk);
+      if (++guard > 20000) $fatal(1, "job %0d not finished", index);
+    end
+  endtask
+
+  // a job of a new frame, shown to the scheduler without being offered
+  task automatic probe_admission(input int frame, input bit expect_ready, input string what);
+    int index;
+    while (job_valid || offer_queue.size() != 0) @(posedge clk);
+    index = new_job(frame, 4'd15, 1);
+    @(negedge clk);
+    job = job_word(index);
+    @(negedge clk);
+    if (job_ready !== expect_ready) begin
+      $fatal(1, "%s: admission ready %b with %0d records in use", what, job_ready,
+             u_dut.u_frame_table.count_r);
+    end
+    job = '0;
+    job_count--;
+  endtask
+
+  task automatic full_section();
+    int held[$];
+    int frame;
+    int refused;
+    frame_event_t word;
+    bnc_control_pkg::phase_e phases[NUM_JOBS];
+    logic [15:0] valid_before;
+    section("every frame record in use: admission waits, a refused frame changes nothing, records free up");
+    full_retire_cycle = 0;
+    full_room_checks = 0;
+    compl_ready_percent = 0;
+
+    // Completions are held, so every record stays except that of the job
+    // whose completion waits in the output register.
+    while (u_dut.u_frame_table.count_r < 5'd15) begin
+      if (start_room !== 1'b1) $fatal(1, "no room with %0d records", u_dut.u_frame_table.count_r);
+      frame = new_frame(8'(100 + frame_count % 100), FFT_512, 1);
+      index = new_job(frame, 4'(frame_count % 15), 2);
+      held.push_back(index);
+      offer_queue.push_back(index);
+      wait_admitted(frame);
+      run_frame(frame, 0);
+      sweep_frame(frame);
+      wait_finished(index);
+      if (frame_count > 200) $fatal(1, "records never filled");
+    end
+    probe_admission(new_frame(8'd230, FFT_512, 1), 1'b0, "fifteen records");
+
+    // a frame without jobs takes the sixteenth record
+    frame = new_frame(8'd231, FFT_512, 1);
+    if (start_room !== 1'b1) $fatal(1, "no room with fifteen records");
+    start_frame(frame);
+    @(negedge clk);
+    if (start_room !== 1'b1) $fatal(1, "room fell in the cycle the sixteenth record was taken");
+    @(negedge clk);
+    if (start_room !== 1'b0) $fatal(1, "room still shown with sixteen records");
+    if (u_dut.u_frame_table.count_r != 5'd16) $fatal(1, "sixteenth record not taken");
+    report_channel(frame, 1'b0);
+    report_codewords(frame);
+    end_frame(frame, 0);
+    sweep_frame(frame);
+    wait_cycles(20);
+    probe_admission(new_frame(8'd232, FFT_512, 1), 1'b0, "sixteen records");
+
+    // a refused frame, as the ingress reports it, touches no record or job
+    refused = new_frame(8'd233, FFT_512, 1);
+    for (int slot = 0; slot < NUM_JOBS; slot++) phases[slot] = u_dut.phase_r[slot];
+    valid_before = u_dut.u_frame_table.valid_r;
+    word = event_word(EVENT_FRAME_REFUSED, refused, 0, 0);
+    @(negedge clk);
+    frame_event <= word;
+    @(posedge clk);
+    frame_event <= '0;
+    wait_cycles(10);
+    if (u_dut.u_frame_table.count_r != 5'd16 || u_dut.u_frame_table.valid_r != valid_before ||
+        u_dut.u_frame_table.o_orphan != '0 || start_room !== 1'b0) begin
+      $fatal(1, "a refused frame changed the frame records");
+    end
+    for (int slot = 0; slot < NUM_JOBS; slot++) begin
+      if (u_dut.phase_r[slot] != phases[slot]) $fatal(1, "a refused frame moved slot %0d", slot);
+    end
+    frames[refused].released = 1;
+
+    // completions flow again, the records leave and room comes back
+    compl_ready_percent = 100;
+    wait_completions(40000);
+    wait_cycles(20);
+    if (full_room_checks != 2) $fatal(1, "room around the first release not checked");
+    if (start_room !== 1'b1 || u_dut.u_frame_table.count_r > 5'd1) begin
+      $fatal(1, "records not released after the completions: %0d in use",
+             u_dut.u_frame_table.count_r);
+    end
+    $display("%0d: %0d frames held their records, room checked around the first release",
+             cycle, held.size());
+
+    // and a frame with jobs runs as usual
+    compl_ready_percent = 80;
+    frame = new_frame(8'd234, FFT_512, 1);
+    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame, 4'(user), 3));
+    wait_admitted(frame);
+    run_frame(frame, 0);
+    wait_completions(20000);
+    sweep_frame(frame);
+    wait_cycles(20);
+    check_released();
+  endtask
+
   // Each section runs in a process of its own, in turn, so that the C++ of
   // the sequence is split into functions that the compiler optimizes in
   // reasonable time.
   localparam int SECTIONS_DONE = -2;
-  localparam string SECTION_NAMES[21] = '{
+  localparam string SECTION_NAMES[22] = '{
       "immediate",
       "one_frame",
       "edf",
@@ -2651,6 +2790,7 @@ module tb_scheduler;
       "abort",
       "catchup",
       "drop",
+      "full",
       "reset"
   };
 
@@ -2792,6 +2932,12 @@ module tb_scheduler;
 
   initial begin
     wait (section_turn == 20);
+    full_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 21);
     reset_section();
     next_section();
   end
@@ -2848,7 +2994,7 @@ module tb_scheduler;
     if ($value$plusargs("section=%s", only_section)) begin
       case (only_section)
         "frames", "watchdog", "indices": decode_ready_percent = 30;
-        "room", "abort", "catchup", "drop": open_users(1023);
+        "room", "abort", "catchup", "drop", "full": open_users(1023);
         "immediate", "one_frame", "edf", "random", "abort_race": ;
         default: begin
           open_users(1023);
