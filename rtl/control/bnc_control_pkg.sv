@@ -36,7 +36,8 @@ package bnc_control_pkg;
   localparam int ERR_FRAME_CUT = 8;
   localparam int ERR_OVERFLOW = 9;
   localparam int ERR_CHANNEL_LOST = 10;
-  localparam int ERR_BITS = 11;
+  localparam int ERR_FRAME_REFUSED = 11;
+  localparam int ERR_BITS = 12;
 
   // interrupt status bits
   localparam int IRQ_COMPLETION = 0;

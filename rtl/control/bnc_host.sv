@@ -29,6 +29,7 @@ module bnc_host
     output logic o_armed_valid,
     output frame_cfg_t o_armed_cfg,
     input logic i_armed_take,
+    input logic i_start_room,
     input frame_event_t i_event,
     input chan_frame_t i_chan_frame,
     output user_cfg_t [NUM_USERS-1:0] o_users,
@@ -85,6 +86,7 @@ module bnc_host
   localparam word_t WORD_OVERFLOWS = word_t'(REG_OVERFLOWS >> 2);
   localparam word_t WORD_NOISE_FRAME = word_t'(REG_NOISE_FRAME >> 2);
   localparam word_t WORD_NOISE_VAR = word_t'(REG_NOISE_VAR >> 2);
+  localparam word_t WORD_FRAME_REFUSALS = word_t'(REG_FRAME_REFUSALS >> 2);
   localparam word_t WORD_JOB_DESC = word_t'(REG_JOB_DESC >> 2);
   localparam word_t WORD_JOB_PUSH = word_t'(REG_JOB_PUSH >> 2);
   localparam word_t WORD_JOB_LEVEL = word_t'(REG_JOB_LEVEL >> 2);
@@ -119,7 +121,7 @@ module bnc_host
       WORD_FRAME_COMMIT, WORD_FRAME_ARMED, WORD_FRAME_CURRENT, WORD_WATCHDOG, WORD_LATENCY,
       WORD_CRC_POLY, WORD_JOB_ABORT, WORD_COMPL_THRESH, WORD_NOISE_FLOOR, WORD_CODE_CTRL,
       WORD_CODE_STATUS, WORD_FRAME_DROPS, WORD_OVERFLOWS, WORD_NOISE_FRAME, WORD_NOISE_VAR,
-      WORD_JOB_PUSH, WORD_JOB_LEVEL, WORD_COMPL_POP, WORD_COMPL_LEVEL:
+      WORD_FRAME_REFUSALS, WORD_JOB_PUSH, WORD_JOB_LEVEL, WORD_COMPL_POP, WORD_COMPL_LEVEL:
       return 1'b1;
       default: begin
         if (word >= WORD_JOB_DESC && word < WORD_JOB_DESC + word_t'(DESC_WORDS)) begin
@@ -190,6 +192,8 @@ module bnc_host
   logic started;
   frame_id_t current;
   logic [31:0] frame_drops;
+  logic [31:0] frame_refusals;
+  logic [FRAME_IDS-1:0] refused;
   logic [31:0] overflows;
   logic noise_valid;
   frame_id_t noise_frame_id;
@@ -394,6 +398,8 @@ module bnc_host
       .o_started       (started),
       .o_current       (current),
       .o_frame_drops   (frame_drops),
+      .o_frame_refusals(frame_refusals),
+      .o_refused       (refused),
       .o_overflows     (overflows),
       .o_noise_valid   (noise_valid),
       .o_noise_frame_id(noise_frame_id),
@@ -428,6 +434,7 @@ module bnc_host
       .i_armed_change (armed_change),
       .i_started      (started),
       .i_current      (current),
+      .i_refused      (refused),
       .i_users        (o_users),
       .i_codes        (codes),
       .i_jobs         (i_jobs),
@@ -559,6 +566,7 @@ module bnc_host
         read_data[3] = job_busy;
         read_data[4] = job_wait;
         read_data[5] = !o_compl_ready;
+        read_data[6] = !i_start_room;
       end
       WORD_IRQ_STATUS: read_data[IRQ_BITS-1:0] = irq_status_r;
       WORD_IRQ_ENABLE: read_data[IRQ_BITS-1:0] = irq_enable_r;
@@ -577,6 +585,7 @@ module bnc_host
       WORD_NOISE_FLOOR: read_data[15:0] = noise_floor_r;
       WORD_CODE_STATUS: read_data = {12'b0, code_result, code_in_use, code_valid};
       WORD_FRAME_DROPS: read_data = frame_drops;
+      WORD_FRAME_REFUSALS: read_data = frame_refusals;
       WORD_OVERFLOWS: read_data = overflows;
       WORD_NOISE_FRAME: begin
         read_data[31] = noise_valid;

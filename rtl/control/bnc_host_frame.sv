@@ -19,6 +19,8 @@ module bnc_host_frame
     output logic                                   o_started,
     output frame_id_t                              o_current,
     output logic         [             31:0]       o_frame_drops,
+    output logic         [             31:0]       o_frame_refusals,
+    output logic         [    FRAME_IDS-1:0]       o_refused,
     output logic         [             31:0]       o_overflows,
     output logic                                   o_noise_valid,
     output frame_id_t                              o_noise_frame_id,
@@ -46,12 +48,15 @@ module bnc_host_frame
   logic started_r;
   frame_id_t current_r;
   logic [31:0] frame_drops_r;
+  logic [31:0] frame_refusals_r;
+  logic [FRAME_IDS-1:0] refused_r;
   logic [31:0] overflows_r;
   logic [32:0] overflows_sum;
   logic event_start;
   logic event_end;
   logic event_cut;
   logic event_drop;
+  logic event_refused;
   logic event_symbol;
   logic noise_report;
   logic noise_valid_r;
@@ -141,6 +146,7 @@ module bnc_host_frame
   assign event_end = i_event.valid && i_event.kind == EVENT_FRAME_END;
   assign event_cut = i_event.valid && i_event.kind == EVENT_FRAME_CUT;
   assign event_drop = i_event.valid && i_event.kind == EVENT_FRAME_DROP;
+  assign event_refused = i_event.valid && i_event.kind == EVENT_FRAME_REFUSED;
   assign event_symbol = i_event.valid &&
       (i_event.kind == EVENT_PILOT_DONE || i_event.kind == EVENT_SYMBOL_DONE);
   assign overflows_sum = {1'b0, overflows_r} + 33'(i_event.overflow_count);
@@ -150,17 +156,40 @@ module bnc_host_frame
       started_r <= 1'b0;
       current_r <= '0;
       frame_drops_r <= '0;
+      frame_refusals_r <= '0;
       overflows_r <= '0;
     end else begin
-      if (event_start) begin
+      // a refused frame counts as started for the binding of its jobs
+      if (event_start || event_refused) begin
         started_r <= 1'b1;
         current_r <= i_event.cfg.frame_id;
       end
       if (event_drop && frame_drops_r != '1) begin
         frame_drops_r <= frame_drops_r + 1'b1;
       end
+      if (event_refused && frame_refusals_r != '1) begin
+        frame_refusals_r <= frame_refusals_r + 1'b1;
+      end
       if (event_symbol) begin
         overflows_r <= overflows_sum[32] ? '1 : overflows_sum[31:0];
+      end
+    end
+  end
+
+  // A refused identifier stays marked until it is committed or started again,
+  // so that its jobs still in the queue complete with an input error.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refused_r <= '0;
+    end else begin
+      if (event_refused) begin
+        refused_r[i_event.cfg.frame_id] <= 1'b1;
+      end
+      if (event_start) begin
+        refused_r[i_event.cfg.frame_id] <= 1'b0;
+      end
+      if (commit_accept) begin
+        refused_r[pending.frame_id] <= 1'b0;
       end
     end
   end
@@ -190,6 +219,7 @@ module bnc_host_frame
     o_error[ERR_FRAME_CUT] = event_cut;
     o_error[ERR_OVERFLOW] = event_symbol && i_event.overflow_count != '0;
     o_error[ERR_CHANNEL_LOST] = i_chan_frame.valid && i_chan_frame.lost;
+    o_error[ERR_FRAME_REFUSED] = event_refused;
   end
 
   logic unused_inputs;
@@ -204,12 +234,14 @@ module bnc_host_frame
   assign o_started = started_r;
   assign o_current = current_r;
   assign o_frame_drops = frame_drops_r;
+  assign o_frame_refusals = frame_refusals_r;
+  assign o_refused = refused_r;
   assign o_overflows = overflows_r;
   assign o_noise_valid = noise_valid_r;
   assign o_noise_frame_id = noise_frame_id_r;
   assign o_noise_count = noise_count_r;
   assign o_noise_var = noise_var_r;
-  assign o_frame_start = event_start;
+  assign o_frame_start = event_start || event_refused;
   assign o_frame_end = event_end || event_cut;
 
   // assertions

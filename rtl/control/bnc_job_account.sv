@@ -119,7 +119,15 @@ module bnc_job_account
       immediate_r.tag <= i_job.desc.tag;
       immediate_r.user <= i_job.desc.user;
       immediate_r.frame_id <= i_job.desc.frame_id;
-      immediate_r.status <= i_job.late ? STATUS_LATE : STATUS_INVALID;
+      // a job of a refused frame reports the frame's loss, not a late push
+      if (!i_job.late) begin
+        immediate_r.status <= STATUS_INVALID;
+      end else if (i_job.refused) begin
+        immediate_r.status <= STATUS_INPUT_ERROR;
+      end else begin
+        immediate_r.status <= STATUS_LATE;
+      end
+      immediate_r.input_error <= i_job.late && i_job.refused;
       immediate_r.num_cw <= i_job.desc.num_cw;
       immediate_r.invalid_reason <= i_job.late ? INVALID_NONE : i_job.reason;
       immediate_r.done_time <= i_cycle;

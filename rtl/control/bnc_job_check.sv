@@ -13,6 +13,7 @@ module bnc_job_check
     input  logic                       i_armed_change,
     input  logic                       i_started,
     input  frame_id_t                  i_current,
+    input  logic       [FRAME_IDS-1:0] i_refused,
     input  user_cfg_t  [NUM_USERS-1:0] i_users,
     input  code_info_t [NUM_CODES-1:0] i_codes,
     input  job_alloc_t [ NUM_JOBS-1:0] i_jobs,
@@ -58,6 +59,8 @@ module bnc_job_check
   job_desc_t desc_r;
   logic late_r;
   logic late_nxt;
+  logic refused_r;
+  logic refused_nxt;
   invalid_reason_e reason_r;
   invalid_reason_e reason_nxt;
   logic [STEP_W-1:0] step_r;
@@ -153,8 +156,9 @@ module bnc_job_check
   assign bind_wait  = !i_started || frame_newer(desc_r.frame_id, i_current);
 
   always_comb begin
-    state_nxt  = state_r;
-    late_nxt   = late_r;
+    state_nxt = state_r;
+    late_nxt = late_r;
+    refused_nxt = refused_r;
     reason_nxt = reason_r;
     case (state_r)
       CHECK_IDLE: begin
@@ -163,14 +167,16 @@ module bnc_job_check
         end
       end
       CHECK_BIND: begin
-        late_nxt   = 1'b0;
+        late_nxt = 1'b0;
+        refused_nxt = 1'b0;
         reason_nxt = INVALID_NONE;
         if (i_armed_change) begin
           state_nxt = CHECK_BIND;
         end else if (bind_match) begin
           state_nxt = CHECK_RUN;
         end else if (!bind_wait) begin
-          late_nxt  = 1'b1;
+          late_nxt = 1'b1;
+          refused_nxt = i_refused[desc_r.frame_id];
           state_nxt = CHECK_OFFER;
         end
       end
@@ -226,15 +232,17 @@ module bnc_job_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r  <= CHECK_IDLE;
-      late_r   <= 1'b0;
+      state_r <= CHECK_IDLE;
+      late_r <= 1'b0;
+      refused_r <= 1'b0;
       reason_r <= INVALID_NONE;
-      step_r   <= '0;
+      step_r <= '0;
     end else begin
-      state_r  <= state_nxt;
-      late_r   <= late_nxt;
+      state_r <= state_nxt;
+      late_r <= late_nxt;
+      refused_r <= refused_nxt;
       reason_r <= reason_nxt;
-      step_r   <= (state_r == CHECK_RUN) ? step_r + 1'b1 : '0;
+      step_r <= (state_r == CHECK_RUN) ? step_r + 1'b1 : '0;
     end
   end
 
@@ -447,6 +455,7 @@ module bnc_job_check
   assign o_job.out_beats = o_admit_pending ? 6'(out_words_r) : '0;
   assign o_job.harq_beats = o_admit_pending ? harq_words_r : '0;
   assign o_job.late = late_r;
+  assign o_job.refused = refused_r;
   assign o_job.reason = reason_r;
   assign o_busy = state_r != CHECK_IDLE;
   assign o_wait = (state_r == CHECK_BIND && !bind_match && bind_wait) ||

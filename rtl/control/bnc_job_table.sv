@@ -339,7 +339,7 @@ module bnc_job_table
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_job.out_beats, i_job.harq_beats, i_job.late, i_job.reason};
+  assign unused_inputs = ^{i_job.out_beats, i_job.harq_beats, i_job.late, i_job.refused, i_job.reason};
 
   // assertions
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks

@@ -11,6 +11,7 @@ module bnc_ingress
     output logic [NUM_ANT-1:0] o_ant_tready,
     input logic i_armed_valid,
     input frame_cfg_t i_armed_cfg,
+    input logic i_start_room,
     output logic o_armed_take,
     output frame_event_t o_event,
     output logic o_pilot_valid,
@@ -54,6 +55,7 @@ module bnc_ingress
   logic [SYMBOL_W-1:0] cut_symbols;
   logic start;
   logic start_drop;
+  logic start_refused;
   frame_cfg_t start_cfg;
 
   // reader and transform
@@ -92,30 +94,32 @@ module bnc_ingress
   frame_event_t event_r;
 
   bnc_ingress_frame u_frame (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_enable     (i_enable),
-      .i_ant_tvalid (i_ant_tvalid),
-      .i_ant_tdata  (i_ant_tdata),
-      .i_ant_tuser  (i_ant_tuser),
-      .o_ant_tready (o_ant_tready),
-      .i_armed_valid(i_armed_valid),
-      .i_armed_cfg  (i_armed_cfg),
-      .o_armed_take (o_armed_take),
-      .i_read_word  (read_word),
-      .o_write_valid(write_valid),
-      .o_write_addr (write_addr),
-      .o_write_data (write_data),
-      .i_write_done (write_done),
-      .o_desc_valid (desc_push_valid),
-      .i_desc_ready (desc_push_ready),
-      .o_desc       (desc_push),
-      .o_cut        (cut),
-      .o_cut_cfg    (cut_cfg),
-      .o_cut_symbols(cut_symbols),
-      .o_start      (start),
-      .o_start_drop (start_drop),
-      .o_start_cfg  (start_cfg)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_enable       (i_enable),
+      .i_ant_tvalid   (i_ant_tvalid),
+      .i_ant_tdata    (i_ant_tdata),
+      .i_ant_tuser    (i_ant_tuser),
+      .o_ant_tready   (o_ant_tready),
+      .i_armed_valid  (i_armed_valid),
+      .i_armed_cfg    (i_armed_cfg),
+      .i_start_room   (i_start_room),
+      .o_armed_take   (o_armed_take),
+      .i_read_word    (read_word),
+      .o_write_valid  (write_valid),
+      .o_write_addr   (write_addr),
+      .o_write_data   (write_data),
+      .i_write_done   (write_done),
+      .o_desc_valid   (desc_push_valid),
+      .i_desc_ready   (desc_push_ready),
+      .o_desc         (desc_push),
+      .o_cut          (cut),
+      .o_cut_cfg      (cut_cfg),
+      .o_cut_symbols  (cut_symbols),
+      .o_start        (start),
+      .o_start_drop   (start_drop),
+      .o_start_refused(start_refused),
+      .o_start_cfg    (start_cfg)
   );
 
   bnc_ingress_buffer u_buffer (
@@ -235,8 +239,15 @@ module bnc_ingress
     new_event[SOURCE_CUT].kind = EVENT_FRAME_CUT;
     new_event[SOURCE_CUT].cfg = cut_cfg;
     new_event[SOURCE_CUT].symbol = cut_symbols;
-    new_event[SOURCE_START].kind = start_drop ? EVENT_FRAME_DROP : EVENT_FRAME_START;
-    new_event[SOURCE_START].cfg = start_drop ? '0 : start_cfg;
+    if (start_drop) begin
+      new_event[SOURCE_START].kind = EVENT_FRAME_DROP;
+    end else if (start_refused) begin
+      new_event[SOURCE_START].kind = EVENT_FRAME_REFUSED;
+      new_event[SOURCE_START].cfg  = start_cfg;
+    end else begin
+      new_event[SOURCE_START].kind = EVENT_FRAME_START;
+      new_event[SOURCE_START].cfg  = start_cfg;
+    end
     new_event[SOURCE_PILOT].kind = EVENT_PILOT_DONE;
     new_event[SOURCE_PILOT].cfg = done_tag.cfg;
     new_event[SOURCE_PILOT].overflow = done_tag.overflow_count != '0;

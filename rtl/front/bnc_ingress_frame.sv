@@ -11,6 +11,7 @@ module bnc_ingress_frame
     output logic         [ NUM_ANT-1:0]        o_ant_tready,
     input  logic                               i_armed_valid,
     input  frame_cfg_t                         i_armed_cfg,
+    input  logic                               i_start_room,
     output logic                               o_armed_take,
     input  word_addr_t   [ NUM_ANT-1:0]        i_read_word,
     output logic         [ NUM_ANT-1:0]        o_write_valid,
@@ -25,6 +26,7 @@ module bnc_ingress_frame
     output logic         [SYMBOL_W-1:0]        o_cut_symbols,
     output logic                               o_start,
     output logic                               o_start_drop,
+    output logic                               o_start_refused,
     output frame_cfg_t                         o_start_cfg
 );
 
@@ -41,6 +43,7 @@ module bnc_ingress_frame
   logic [NUM_ANT-1:0] tuser_seen;
   logic start_now;
   logic take;
+  logic refuse;
   logic push_ready;
   logic push;
   logic queue_full_cut;
@@ -64,7 +67,8 @@ module bnc_ingress_frame
   assign window_open = since_r != '0 && since_r < SINCE_W'(JOIN_CYCLES);
   assign window_end = since_r == SINCE_W'(JOIN_CYCLES);
   assign start_now = i_enable && (|tuser_seen) && (since_r == '0 || since_r >= SINCE_W'(JOIN_CYCLES));
-  assign take = start_now && i_armed_valid;
+  assign take = start_now && i_armed_valid && i_start_room;
+  assign refuse = start_now && i_armed_valid && !i_start_room;
 
   // queueing: a symbol is complete when every antenna has stored it
   assign symbol_words = 10'(fft_points(cfg_r.fft_size) >> 2);
@@ -95,7 +99,7 @@ module bnc_ingress_frame
 
   // antenna commands
   assign open = take;
-  assign close = (start_now && !i_armed_valid) || (queue_full_cut && !start_now);
+  assign close = (start_now && !take) || (queue_full_cut && !start_now);
   // The antennas see the running configuration, also in the cycle that opens
   // a frame: that cycle only takes sample 0, which is in the cyclic prefix.
   assign antenna_cp_len = cfg_r.cp_len;
@@ -169,12 +173,15 @@ module bnc_ingress_frame
   end
 
   // events
-  assign o_armed_take = take;
+  // A refused frame still uses up the armed configuration, so that the next
+  // frame is never bound to the refused frame's identifier and jobs.
+  assign o_armed_take = take || refuse;
   assign o_cut = (start_now && active_r) || queue_full_cut;
   assign o_cut_cfg = cfg_r;
   assign o_cut_symbols = pushed_after;
   assign o_start = start_now;
   assign o_start_drop = !i_armed_valid;
+  assign o_start_refused = i_armed_valid && !i_start_room;
   assign o_start_cfg = i_armed_cfg;
 
   // assertions
@@ -183,5 +190,7 @@ module bnc_ingress_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_valid && !i_desc_ready |-> o_cut);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_armed_take |-> i_armed_valid);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse |=> !active_r);
 
 endmodule

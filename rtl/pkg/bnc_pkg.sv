@@ -22,6 +22,7 @@ package bnc_pkg;
   localparam int NUM_CW = 512;
   localparam int CW_W = 9;
   localparam int FRAME_ID_W = 8;
+  localparam int FRAME_IDS = 2 ** FRAME_ID_W;
   localparam int NUM_RANGES = 4;
   localparam int NUM_ENGINES = 2;
   localparam int CYCLE_W = 32;
@@ -145,12 +146,13 @@ package bnc_pkg;
 
   // ingress events, broadcast
   typedef enum logic [2:0] {
-    EVENT_FRAME_START = 3'd0,
-    EVENT_PILOT_DONE  = 3'd1,
-    EVENT_SYMBOL_DONE = 3'd2,
-    EVENT_FRAME_END   = 3'd3,
-    EVENT_FRAME_CUT   = 3'd4,
-    EVENT_FRAME_DROP  = 3'd5
+    EVENT_FRAME_START   = 3'd0,
+    EVENT_PILOT_DONE    = 3'd1,
+    EVENT_SYMBOL_DONE   = 3'd2,
+    EVENT_FRAME_END     = 3'd3,
+    EVENT_FRAME_CUT     = 3'd4,
+    EVENT_FRAME_DROP    = 3'd5,
+    EVENT_FRAME_REFUSED = 3'd6
   } event_kind_e;
 
   typedef struct packed {
@@ -439,6 +441,7 @@ package bnc_pkg;
     logic [5:0]      out_beats;
     logic [8:0]      harq_beats;
     logic            late;
+    logic            refused;
     invalid_reason_e reason;
   } host_job_t;
 
@@ -492,6 +495,7 @@ package bnc_pkg;
   localparam logic [15:0] REG_OVERFLOWS      = 16'h0064;
   localparam logic [15:0] REG_NOISE_FRAME    = 16'h0068;
   localparam logic [15:0] REG_NOISE_VAR      = 16'h006C;
+  localparam logic [15:0] REG_FRAME_REFUSALS = 16'h0074;
   localparam logic [15:0] REG_JOB_DESC       = 16'h0200;
   localparam logic [15:0] REG_JOB_PUSH       = 16'h0240;
   localparam logic [15:0] REG_JOB_LEVEL      = 16'h0244;

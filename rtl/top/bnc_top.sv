@@ -77,6 +77,7 @@ module bnc_top
   logic                                       armed_valid;
   frame_cfg_t                                 armed_cfg;
   logic                                       armed_take;
+  logic                                       start_room;
   user_cfg_t [NUM_USERS-1:0]                  users;
   code_write_t                                code_write;
   logic [CRC_W-1:0]                           crc_poly;
@@ -235,6 +236,7 @@ module bnc_top
       .o_ant_tready    (o_ant_tready),
       .i_armed_valid   (armed_valid),
       .i_armed_cfg     (armed_cfg),
+      .i_start_room    (start_room),
       .o_armed_take    (armed_take),
       .o_event         (frame_event),
       .o_pilot_valid   (pilot_valid),
@@ -533,6 +535,7 @@ module bnc_top
       .i_abort_tag        (abort_tag),
       .o_abort_miss       (abort_miss),
       .i_event            (frame_event),
+      .o_start_room       (start_room),
       .i_chan_frame       (chan_frame),
       .i_weight_progress  (weight_progress),
       .o_weight_release   (weight_release),
@@ -593,6 +596,7 @@ module bnc_top
       .o_armed_valid    (armed_valid),
       .o_armed_cfg      (armed_cfg),
       .i_armed_take     (armed_take),
+      .i_start_room     (start_room),
       .i_event          (frame_event),
       .i_chan_frame     (chan_frame),
       .o_users          (users),

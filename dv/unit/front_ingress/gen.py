@@ -18,7 +18,8 @@ SEED = 20260112
 NUM_SLOTS = 16
 SIZE_CODE = {512: 0, 1024: 1, 2048: 2}
 
-# frame starts of each phase; 'cut' keeps that many whole symbols, 'armed' False drops the frame
+# frame starts of each phase; 'cut' keeps that many whole symbols, 'armed' False drops the frame,
+# 'refused' True refuses it as if every frame record were in use
 PHASES = [
     [
         dict(frame_id=11, points=1024, cp_len=64, num_symbols=2, num_sc=896, gap=40),
@@ -29,8 +30,9 @@ PHASES = [
         dict(frame_id=15, points=512, cp_len=16, num_symbols=1, num_sc=448, gap=0),
         # nothing armed
         dict(frame_id=16, points=512, cp_len=32, num_symbols=2, num_sc=400, gap=30, armed=False),
-        # frame start inside a D = 13 frame (design-review DR-4)
+        # frame start inside a D = 13 frame (design-review DR-4), refused
         dict(frame_id=17, points=2048, cp_len=128, num_symbols=13, num_sc=1200, gap=50, cut=5),
+        dict(frame_id=23, points=512, cp_len=32, num_symbols=2, num_sc=400, gap=0, refused=True),
         dict(frame_id=18, points=1024, cp_len=32, num_symbols=3, num_sc=800, gap=0),
         # antennas faster than 96 Msps
         dict(frame_id=19, points=2048, cp_len=64, num_symbols=13, num_sc=1600, gap=60, period=3),
@@ -73,6 +75,7 @@ def main():
             frame.setdefault("zc_root", 25)
             frame.setdefault("tap_window", frame["points"] // 8)
             armed = frame.get("armed", True)
+            refused = frame.get("refused", False)
             period = frame.get("period", 4)
             gap = frame["gap"]
             for a in range(stim.NUM_ANT):
@@ -95,7 +98,10 @@ def main():
             if active is not None:
                 events_in.append(f"4 {active['frame_id']} {active['queued']}")
                 active = None
-            if armed:
+            if refused:
+                starts.append("refused " + cfg_line(frame))
+                events_in.append(f"6 {frame['frame_id']} 0")
+            elif armed:
                 starts.append(cfg_line(frame))
                 events_in.append(f"0 {frame['frame_id']} 0")
             else:
@@ -107,8 +113,9 @@ def main():
                     streams[a].append(f"{flag}{stim.pack(samples[a, n]):08x}")
                 symbol = n // length
                 body = int(n % length >= frame["cp_len"])
-                annotations.append(f"{frame['frame_id']} {symbol} {body}" if armed else "0 0 0")
-            if not armed:
+                annotations.append(f"{frame['frame_id']} {symbol} {body}" if armed and not refused
+                                   else "0 0 0")
+            if refused or not armed:
                 continue
             queued = min(keep, count // length)
             optional = int("reset_at" in frame)

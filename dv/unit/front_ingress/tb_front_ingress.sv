@@ -95,6 +95,7 @@ module tb_front_ingress;
   // device under test
   logic armed_valid;
   frame_cfg_t armed_cfg;
+  logic start_room;
   logic armed_take;
   frame_event_t frame_event;
   logic pilot_valid;
@@ -124,6 +125,7 @@ module tb_front_ingress;
       .o_ant_tready   (tready),
       .i_armed_valid  (armed_valid),
       .i_armed_cfg    (armed_cfg),
+      .i_start_room   (start_room),
       .o_armed_take   (armed_take),
       .o_event        (frame_event),
       .o_pilot_valid  (pilot_valid),
@@ -217,6 +219,8 @@ module tb_front_ingress;
   int phase;
   frame_cfg_t starts[$];
   bit start_armed[$];
+  bit start_refused[$];
+  int refused_starts;
   event_t events_in[$];
   event_t events_out[$];
   int spectra_re[$];
@@ -251,6 +255,7 @@ module tb_front_ingress;
     int im;
     starts.delete();
     start_armed.delete();
+    start_refused.delete();
     events_in.delete();
     events_out.delete();
     spectra_re.delete();
@@ -267,7 +272,10 @@ module tb_front_ingress;
       if (line.substr(0, 3) == "none") begin
         starts.push_back(cfg);
         start_armed.push_back(1'b0);
+        start_refused.push_back(1'b0);
       end else begin
+        start_refused.push_back(line.substr(0, 6) == "refused");
+        if (line.substr(0, 6) == "refused") line = line.substr(8, line.len() - 1);
         count = $sscanf(line, "%d %d %d %d %d %d %d %d %d", f[0], f[1], f[2], f[3], f[4], f[5],
                         f[6], f[7], f[8]);
         if (count != 9) $fatal(1, "bad start line %s", line);
@@ -359,13 +367,17 @@ module tb_front_ingress;
     for (int a = 0; a < NUM_ANT; a++) sample_index[a] = 0;
   endfunction
 
-  // arming: one configuration per frame start, none for a dropped frame
+  // Arming: one configuration per frame start, none for a dropped frame. Record
+  // room is shown for a refused start everywhere but in its TUSER cycles, and
+  // for a taken start only in them, so the ingress must decide in that cycle.
   always_comb begin
     armed_valid = 1'b0;
     armed_cfg   = '0;
+    start_room  = 1'b1;
     if (start_index < starts.size()) begin
       armed_valid = start_armed[start_index];
       armed_cfg   = starts[start_index];
+      start_room  = start_refused[start_index] ? !(|(tvalid & tuser)) : (|(tvalid & tuser));
     end
   end
 
@@ -650,7 +662,8 @@ module tb_front_ingress;
     event_t expected;
     int total;
     if (rst_n && frame_event.valid) begin
-      if (frame_event.kind inside {EVENT_FRAME_START, EVENT_FRAME_DROP, EVENT_FRAME_CUT}) begin
+      if (frame_event.kind inside {EVENT_FRAME_START, EVENT_FRAME_DROP, EVENT_FRAME_CUT,
+                                   EVENT_FRAME_REFUSED}) begin
         if (events_in.size() == 0) $fatal(1, "unexpected event %s", frame_event.kind.name());
         expected = events_in.pop_front();
         if (int'(frame_event.kind) != expected.kind ||
@@ -661,6 +674,7 @@ module tb_front_ingress;
                  expected.kind, expected.frame_id, expected.symbol);
         end
         if (frame_event.kind == EVENT_FRAME_DROP) start_index++;
+        if (frame_event.kind == EVENT_FRAME_REFUSED) refused_starts++;
         $display("[%0d] %s frame %0d symbol %0d", cycle, frame_event.kind.name(),
                  frame_event.cfg.frame_id, frame_event.symbol);
       end else begin
@@ -810,6 +824,8 @@ module tb_front_ingress;
     $display("ingress: %0d ring writes of %0d data symbols found their slot marked", mark_writes,
              mark_symbols);
     if (mark_writes == 0) $fatal(1, "no ring write seen");
+    if (refused_starts == 0) $fatal(1, "no frame start refused");
+    $display("ingress: %0d frame starts refused", refused_starts);
     $display("TEST PASSED");
     $finish;
   end

@@ -91,6 +91,7 @@ module tb_host;
   logic armed_valid;
   frame_cfg_t armed_cfg;
   logic armed_take;
+  logic start_room;
   frame_event_t frame_event;
   chan_frame_t chan_frame;
   user_cfg_t [NUM_USERS-1:0] users;
@@ -159,6 +160,7 @@ module tb_host;
       .o_armed_valid   (armed_valid),
       .o_armed_cfg     (armed_cfg),
       .i_armed_take    (armed_take),
+      .i_start_room    (start_room),
       .i_event         (frame_event),
       .i_chan_frame    (chan_frame),
       .o_users         (users),
@@ -319,6 +321,23 @@ module tb_host;
       frame_event.valid <= 1'b1;
       frame_event.kind  <= EVENT_FRAME_DROP;
     end
+    @(posedge clk);
+    armed_take  <= 1'b0;
+    frame_event <= '0;
+    @(posedge clk);
+  endtask
+
+  // a frame start that the ingress refused because every frame record was in use
+  task automatic frame_refuse();
+    @(posedge clk);
+    if (!armed_valid) $fatal(1, "refused frame start with nothing armed");
+    armed_take <= 1'b1;
+    frame_event <= '0;
+    frame_event.valid <= 1'b1;
+    frame_event.kind <= EVENT_FRAME_REFUSED;
+    frame_event.cfg <= armed_cfg;
+    started = 1;
+    started_id = int'(armed_cfg.frame_id);
     @(posedge clk);
     armed_take  <= 1'b0;
     frame_event <= '0;
@@ -590,7 +609,8 @@ module tb_host;
     push_desc(desc);
     wait_received(1);
     got = received.pop_front();
-    if (got.late !== late || got.reason !== reason || int'(got.desc.tag) != desc.tag ||
+    if (got.late !== late || got.refused !== 1'b0 || got.reason !== reason ||
+        int'(got.desc.tag) != desc.tag ||
         int'(got.desc.num_cw) != desc.num_cw || int'(got.desc.e_len) != desc.e_len ||
         got.desc.out_addr !== 40'(desc.out) || int'(got.desc.ranges[0].last) != desc.last[0]) begin
       $fatal(1, "%s: job %0d late %b reason %0d, expected late %b reason %0d", what, desc.tag,
@@ -700,6 +720,7 @@ module tb_host;
     forwarded.delete();
     compl_queue.delete();
     armed_take = 1'b0;
+    start_room = 1'b1;
     frame_event = '0;
     chan_frame = '0;
     armed_model_valid = 0;
@@ -740,6 +761,7 @@ module tb_host;
     add_register(REG_OVERFLOWS, ACCESS_RO, 0, '1);
     add_register(REG_NOISE_FRAME, ACCESS_RO, 0, '1);
     add_register(REG_NOISE_VAR, ACCESS_RO, 0, '1);
+    add_register(REG_FRAME_REFUSALS, ACCESS_RO, 0, '1);
     for (int word = 0; word < 13; word++)
       add_register(REG_JOB_DESC + 16'(word * 4), ACCESS_RW, 0, '1);
     for (int word = 13; word < 16; word++)
@@ -777,6 +799,93 @@ module tb_host;
       endcase
       if (entry.access == ACCESS_RW) write(entry.addr, entry.reset);
     end
+  endtask
+
+  task automatic refusal_checks();
+    desc_t desc;
+    host_job_t got;
+    int ready_percent;
+    ready_percent = scheduler_ready_percent;
+    expect_read(REG_STATUS, 32'h0, 32'h40, "frame records not full");
+    start_room = 1'b0;
+    expect_read(REG_STATUS, 32'h40, 32'h40, "frame records full");
+    write(REG_ERR_STATUS, '1);
+    write(REG_IRQ_STATUS, '1);
+    expect_read(REG_FRAME_REFUSALS, 32'd0, '1, "no frame refused yet");
+
+    // a job offered for the frame when it is refused goes back to binding and is late
+    commit_config(50, 2, 64, 2, 1600, 4);
+    scheduler_ready_percent = 0;
+    desc = base_desc(900, 1, 200, 10);
+    desc.frame_id = 50;
+    push_desc(desc);
+    while (!job_valid) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (received.size() != 0) $fatal(1, "job handed on while the scheduler was not ready");
+    frame_refuse();
+    scheduler_ready_percent = 100;
+    wait_received(1);
+    got = received.pop_front();
+    if (!got.late || !got.refused || got.reason != INVALID_NONE || int'(got.desc.tag) != 900) begin
+      $fatal(1, "job offered for a refused frame: tag %0d late %b refused %b reason %0d",
+             got.desc.tag, got.late, got.refused, got.reason);
+    end
+    checks++;
+    expect_read(REG_FRAME_ARMED, 32'h0000_0032, '1, "refused frame takes the configuration");
+    expect_read(REG_FRAME_CURRENT, 32'h8000_0032, '1, "refused frame is current");
+    expect_read(REG_STATUS, 32'h42, 32'h43, "started, not armed, records full");
+    expect_read(REG_FRAME_REFUSALS, 32'd1, '1, "one frame refused");
+    expect_read(REG_FRAME_DROPS, 32'd1, '1, "a refusal is not a drop");
+    expect_read(REG_ERR_STATUS, 32'h800, '1, "refusal error, and no other");
+    expect_read(REG_IRQ_STATUS, 32'h6, 32'hE, "frame start and error interrupts, no frame end");
+    if (!irq_error || !irq_frame) $fatal(1, "interrupts low after a refused frame");
+
+    // a job pushed after the refusal is marked too, one of an older frame is only late
+    desc = base_desc(901, 2, 200, 10);
+    desc.frame_id = 50;
+    push_desc(desc);
+    wait_received(1);
+    got = received.pop_front();
+    if (!got.late || !got.refused || int'(got.desc.tag) != 901) begin
+      $fatal(1, "job pushed after its frame was refused: late %b refused %b", got.late,
+             got.refused);
+    end
+    checks++;
+    desc = base_desc(902, 2, 200, 10);
+    desc.frame_id = 30;
+    check_job(desc, 1'b1, "late, older frame that was not refused");
+
+    // a second refusal counts again, and a frame start with room starts the next frame
+    write(REG_ERR_STATUS, 32'h800);
+    write(REG_IRQ_STATUS, '1);
+    commit_config(51, 2, 64, 2, 1600, 4);
+    frame_refuse();
+    expect_read(REG_FRAME_REFUSALS, 32'd2, '1, "two frames refused");
+    expect_read(REG_FRAME_CURRENT, 32'h8000_0033, '1, "second refused frame is current");
+    expect_read(REG_ERR_STATUS, 32'h800, '1, "refusal error again");
+    write(REG_ERR_STATUS, '1);
+    write(REG_IRQ_STATUS, '1);
+    start_room = 1'b1;
+    expect_read(REG_STATUS, 32'h0, 32'h40, "frame records free again");
+    commit_config(52, 2, 64, 2, 1600, 4);
+    frame_start();
+    expect_read(REG_FRAME_CURRENT, 32'h8000_0034, '1, "next frame starts");
+    expect_read(REG_FRAME_REFUSALS, 32'd2, '1, "a started frame is not counted");
+    expect_read(REG_ERR_STATUS, 32'h0, '1, "no error for a started frame");
+    write(REG_IRQ_STATUS, '1);
+
+    // committing a refused identifier again clears its mark, so its jobs bind as usual
+    commit_config(50, 2, 64, 2, 1600, 4);
+    desc = base_desc(903, 3, 200, 10);
+    desc.frame_id = 50;
+    check_job(desc, 1'b0, "refused identifier committed again");
+    commit_config(53, 2, 64, 2, 1600, 4);
+    frame_start();
+    desc = base_desc(904, 3, 200, 10);
+    desc.frame_id = 50;
+    check_job(desc, 1'b1, "late after the identifier was committed again");
+    write(REG_IRQ_STATUS, '1);
+    scheduler_ready_percent = ready_percent;
   endtask
 
   task automatic check_unmapped();
@@ -1231,6 +1340,10 @@ module tb_host;
       check_job(desc, 1'b0, "random");
     end
     jobs = '0;
+
+    // A refused frame uses up its configuration and counts as started, so a
+    // job offered for it when it is refused, and one pushed later, are late.
+    refusal_checks();
 
     // rate-matched length at and past the combining range, 66 Ncb or 61 Ncb with a prior
     load_code(4, 2, 7, 13, 4);
