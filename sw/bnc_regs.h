@@ -33,6 +33,7 @@
 #define BNC_OVERFLOWS          0x0064u
 #define BNC_NOISE_FRAME        0x0068u
 #define BNC_NOISE_VAR          0x006Cu
+#define BNC_FRAME_REFUSALS     0x0074u
 #define BNC_JOB_DESC(word)     (0x0200u + 4u * (word))
 #define BNC_JOB_PUSH           0x0240u
 #define BNC_JOB_LEVEL          0x0244u
@@ -89,6 +90,7 @@
 #define BNC_STATUS_JOB_BUSY    (1u << 3)
 #define BNC_STATUS_JOB_WAIT    (1u << 4)
 #define BNC_STATUS_COMPL_FULL  (1u << 5)
+#define BNC_STATUS_RECORDS_FULL (1u << 6)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BNC_IRQ_COMPLETION     (1u << 0)
@@ -108,6 +110,7 @@
 #define BNC_ERR_FRAME_CUT          (1u << 8)
 #define BNC_ERR_OVERFLOW           (1u << 9)
 #define BNC_ERR_CHANNEL_LOST       (1u << 10)
+#define BNC_ERR_FRAME_REFUSED      (1u << 11)
 
 /* FRAME_CFG0 to FRAME_CFG3 */
 #define BNC_CFG0_FRAME_ID_MASK     0x000000FFu

@@ -40,8 +40,8 @@ def field(name):
 GLOBAL_REGISTERS = ["ID", "CTRL", "STATUS", "IRQ_STATUS", "IRQ_ENABLE", "ERR_STATUS", "CYCLE", "FRAME_CFG0",
                     "FRAME_CFG1", "FRAME_CFG2", "FRAME_CFG3", "FRAME_COMMIT", "FRAME_ARMED", "FRAME_CURRENT",
                     "WATCHDOG", "LATENCY", "CRC_POLY", "JOB_ABORT", "COMPL_THRESH", "NOISE_FLOOR", "CODE_CTRL",
-                    "CODE_STATUS", "FRAME_DROPS", "OVERFLOWS", "NOISE_FRAME", "NOISE_VAR", "JOB_PUSH",
-                    "JOB_LEVEL", "COMPL_POP", "COMPL_LEVEL"]
+                    "CODE_STATUS", "FRAME_DROPS", "OVERFLOWS", "NOISE_FRAME", "NOISE_VAR", "FRAME_REFUSALS",
+                    "JOB_PUSH", "JOB_LEVEL", "COMPL_POP", "COMPL_LEVEL"]
 
 
 @pytest.mark.parametrize("name", GLOBAL_REGISTERS)

@@ -50,6 +50,7 @@ READ_ONLY = [
     (host.OVERFLOWS, 0),
     (host.NOISE_FRAME, 0),
     (host.NOISE_VAR, 0),
+    (host.FRAME_REFUSALS, 0),
     (host.JOB_LEVEL, 0),
     (host.COMPL_LEVEL, 0),
 ] + [(host.JOB_DESC + 4 * word, 0) for word in range(13, 16)] + \
