@@ -15,7 +15,7 @@ Host unit
    * - ``bnc_host``
      - AXI4-Lite slave, address decode, control registers, read multiplexer, error and interrupt status, completion ring
    * - ``bnc_host_frame``
-     - pending and armed frame configuration, commit checks, frame start tracking, frame drop and overflow counters, noise status from the channel estimator's frame reports
+     - pending and armed frame configuration, commit checks, frame start tracking, frame drop, refusal and overflow counters, refused marks per FRAME_ID, noise status from the channel estimator's frame reports
    * - ``bnc_job_check``
      - job queue, frame binding, validation pipeline, hand-over to the scheduler
    * - ``bnc_code_shadow``
@@ -106,18 +106,20 @@ A job slot is taken at admission and given back when the job's frame record is r
 
 A RUN job is finished when every codeword is final, every decode command has its result, every granted pass has been reported done by the detector, every extrinsic stream has its publish report and every write its result announced has ended. A DRAIN job moves on when the same holds for its passes and writes and its waiting codewords have been closed, whatever its codewords' state. Writes are counted up when a result announces them (one decoded-data write unless the result is marked dropped, and one HARQ write when ``harq_written`` is set) and down when ``i_dma_done`` reports them. The count is signed, because a write can end before its result is taken.
 
-Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record. It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
+Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one while at most 14 are in use. It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
 
 Codeword indices are allocated as a ring, each job taking the next C indices modulo 512. They are freed when the job's frame record is released. Records are released in order and jobs are admitted in frame order, so the freed indices are always the oldest ones and a count of free indices is enough.
 
 Frame records
 ~~~~~~~~~~~~~
 
-A record is created by the first admission for a frame, or by a frame start that finds none. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them.
+A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them.
 
-The oldest record is released when none of its jobs is waiting for its completion to be formed, and either it is an orphan, its channel estimate was lost, or its estimate was stored and every data symbol has been swept (the count from the cut event for a cut frame). ``o_weight_release`` pulses when a record whose estimate was stored is released.
+Weights are given up in record order, one record per cycle, by the oldest record that still holds them. It gives them up when it is an orphan, its channel estimate was lost, or its estimate was stored and every data symbol has been swept (the count from the cut event for a cut frame), and no job of it can still read the weights (``i_reading``). A job can read them while it has a granted pass without its ``i_pass_done``, or while it is in WAIT or RUN with a codeword that is not final. ``o_weight_release`` pulses when a record whose estimate was stored gives them up, and the record's release is due from the next cycle. A grant needs a waiting codeword of a running job, so none can meet the cycle in which the weights are given up. The oldest record is released when it has given up its weights and none of its jobs is waiting for its completion to be formed. Completions that are held back therefore hold records, job slots and codeword indices, but no weight-ring room.
 
-A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record leaves. While the sum exceeds the ring's 3200 entries, the oldest record is due if it holds weights. ``o_jobs[j].release_due`` shows the flag of the job's record.
+``o_start_room`` is a register that is low in the cycle after one in which all 16 records were in use. The ingress refuses a frame start in a cycle in which it is low (interface section, Frames in flight), so an EVENT_FRAME_START never needs a record while 16 are in use. One that would need a record anyway creates none, starts no job and orphans none, so that the oldest record is never overwritten, and the assertions of ``bnc_frame_table`` and ``bnc_scheduler`` report it. EVENT_FRAME_REFUSED is ignored by the scheduler.
+
+A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record gives up its weights. While the sum exceeds the ring's 3200 entries, the oldest record that still holds weights is due. ``o_jobs[j].release_due`` shows the flag of the job's record.
 
 Dispatch
 ~~~~~~~~
@@ -182,7 +184,7 @@ The fixed bound covers one symbol of sweep work ahead of the pass. At a frame st
 
 Only the fixed part closes a job. X is charged while the backlog lasts, so a job that fits without it stays open, its waiting codewords drop out of the eligible set (the per-job fit is applied to every codeword through its job) and they return when the backlog shrinks. X is formed in four register stages: the record counts, K times each record's backlog, two half sums and the charge. ``bnc_pass_control`` registers each job's two slot tests (d below the fixed bound, and the fit with X) to keep the frame table's distances and X off the grant path, so a grant is judged on the tests of the cycle before. A data symbol reaches X in the fourth cycle after its event and the registered fit in the fifth, and the commit step waits in the four cycles after the event (``o_catchup_settling``), so no grant is judged on a distance or a charge without the newest symbol. Nothing else raises X or lowers d, and a release that becomes due closes the job in its own cycle. Sweep reports only lower X, so a charge that lags them is conservative. Assertions check that every slotted record's registered distance equals (f - next slot) mod 16, that X, once settled, is never below the charge recomputed from the frame records as they stand, and that every commit fits with the distance and X as they stand and comes outside the settling cycles.
 
-A record's slot or weight region is reused only after its jobs have completed, and a job completes only after every granted pass of it, started or not, has its ``i_pass_done``. Codeword indices are freed when the record leaves, so only after every job of the frame has completed.
+A record's weight region is reused only after every granted pass of it, started or not, has its ``i_pass_done`` and no further pass of it can be granted. The slot rule above keeps its data slots from being written while a pass of it still reads them. Codeword indices are freed when the record leaves, so only after every job of the frame has completed.
 
 Outcomes
 ~~~~~~~~
@@ -208,7 +210,9 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - Signal
      - Rule
    * - ``i_armed_take``
-     - asserted once per frame start with a configuration armed, followed within a few cycles by the EVENT_FRAME_START event whose ``cfg`` is the configuration taken, before any other event of that frame
+     - asserted once per frame start with a configuration armed, followed within four cycles by the EVENT_FRAME_START or EVENT_FRAME_REFUSED event whose ``cfg`` is the configuration taken, before any other event of that frame
+   * - ``o_start_room``
+     - the ingress refuses a frame start in a cycle in which it is low and recognizes at most one frame start in 16 cycles
    * - ``i_event``
      - every event carries its frame's ``cfg``, so that events of a frame that arrive after the next frame started still find it. EVENT_PILOT_DONE and EVENT_SYMBOL_DONE carry in ``overflow_count`` the samples dropped in that symbol, and the host and scheduler add them up. EVENT_FRAME_CUT carries in ``symbol`` the number of data symbols the frame will still be swept for
    * - ``i_chan_frame``
@@ -262,9 +266,9 @@ Each unit has its own testbench with an independent model of the rules above and
    * - Testbench
      - Checks
    * - ``dv/unit/host``
-     - reset value and access type of every register (the per-user words of users 0, 5, 10 and 15) and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, the slot-drop counters with their saturation and clear, the noise status with a lost frame and the count's wrap, interrupts, abort forwarding and miss, reset in mid-traffic
+     - reset value and access type of every register (the per-user words of users 0, 5, 10 and 15) and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, the slot-drop counters with their saturation and clear, the noise status with a lost frame and the count's wrap, interrupts, abort forwarding and miss, refused frames (FRAME_REFUSALS, ERR_STATUS.FRAME_REFUSED, STATUS.RECORDS_FULL, FRAME_CURRENT and IRQ_STATUS.FRAME_START, a job offered when its frame is refused and one pushed later both marked refused, an older frame's job only late, the mark cleared by a commit of the FRAME_ID), reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, reset in mid-traffic. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, weights given up only with no pass of the frame in detection or on ``o_pass`` and no grant after, a record released only after its jobs' completions were formed, reset in mid-traffic. A section holds completions until all 16 records are in use (16 frames): admission of a new frame waits with 15 and with 16 in use, ``o_start_room`` falls two cycles after the sixteenth record is taken and rises two cycles after the first release, an EVENT_FRAME_REFUSED leaves every record, orphan flag and job phase as it was, and a frame with jobs runs normally after the records have left. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop``, ``full`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases, and a review of the window change of F9 raised F10 to F13. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
+The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases, a review of the window change of F9 raised F10 to F13, and a review of the specified refusal of a frame start with every frame record in use raised FT-1 to FT-3. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -197,6 +197,21 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The supported delay spread is N/64 in the shortest intervals, below the shortest CP (N/32). Removing one mean delay per interval before the bridge cannot raise it when the layers of an interval belong to users with different delays (layer 0 with paths at 0 and 16, layers 1 to 3 at 0, N = 512: mean 2, residue 14 against a bound of 10), because each residue class mixes all four layers.
      - The bridge stays. The front-end specification states the supported spread for every interval length and N.
      - ``make chest-compare`` (delay part) measures the table on the model. On the RTL, ``front_chest_spread_n64`` passes at N/64 in 68 intervals of every length and N, and ``front_chest_spread`` at the table's d fails in 3 of them by up to 0.9 dB (a listed known failure). At the top level, ``top_iso_pilot_delay`` runs two paths 28 samples apart in an interval of 192 at N = 512, beyond its supported 14, and the other users complete and write as without the fault.
+   * - FT-1
+     - high
+     - The refusal protects against a full frame table, but a record held its weight-ring region until every completion of its frame was formed. With write responses held back from frame 1 at N = 2048, K = 1600 and D = 13, frames 1 and 2 fill the 3200 weight entries, frame 3's back substitution and then its sweep wait, frame 3's 13 data symbols and frame 4's first three fill the detector's 16-entry symbol queue, and frame 4's fourth data symbol rewrites frame 3's first slot with only four records in use. The sweep can then lose a symbol, its frame never finishes and every later frame is refused, a hang.
+     - The oldest record that still holds weights gives them up once its frame is swept and no job of it has a pass in detection or can be granted one (it has left WAIT and RUN, or every codeword is final), and its release is due from then on. The record, its job slots and its codeword indices stay until every completion is formed. The suggested release right after the sweep was not taken, because it would stop every interference-cancellation pass, which runs after the sweep.
+     - ``scheduler``: every weight release checked against the passes in detection and on ``o_pass``, no grant after it, every record release only after its jobs' completions were formed, and section ``full``, where 16 frames give up their weights while their completions are held. The top-level case with write responses held for 20 frame periods at K = 1600 and D = 13 has not been run.
+   * - FT-2
+     - medium
+     - Jobs of a refused frame completed as LATE with every count zero, which says that software pushed them too late. A job that waited at the head for a record while its frame was refused reported a fault of software, and FRAME_CURRENT, the only other trace, is overwritten by the next frame start.
+     - The host keeps a refused mark per FRAME_ID, set by the refusal and cleared by an accepted commit or a start of that FRAME_ID and by reset. A job bound to a marked FRAME_ID completes with STATUS INPUT_ERROR and INPUT_ERROR 1.
+     - ``host``: a job offered when its frame is refused and one pushed later are marked, a job of an older frame that was not refused is only late, and a commit of the refused FRAME_ID clears the mark. The status itself is formed in ``bnc_job_account`` and is checked by the top-level tests of the refusal.
+   * - FT-3
+     - low
+     - The specification said that normal operation resumes once a record is free and that a frame started with 15 records in use runs without jobs "as today". Admission creates a record only while at most 14 are in use, so a frame whose jobs meet 15 in use starts without jobs and its jobs complete as LATE, which a verifier reading "normal operation" would not expect.
+     - Wording. The limit of 14 was already the design's rule and is unchanged. The interface section (Frames in flight) now states that a frame is decoded only when its jobs reach admission with at most 14 records in use, and what a frame started with 15 in use does.
+     - ``scheduler``, section ``full`` (admission waits with 15 and with 16 records in use, and a frame started with 15 in use takes the last record).
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

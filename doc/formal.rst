@@ -175,7 +175,7 @@ Codeword ownership
 
 Codeword indices are allocated in ``bnc_scheduler`` (the ring registers ``alloc_r`` and ``free_cw_r``), held in ``bnc_job_table`` (each valid slot's ``cw_base`` and ``num_cw``) and freed when ``bnc_frame_table`` releases the oldest record, whose total is the sum of its jobs' counts. ``formal/bnc_codeword_owner_fv.sv`` therefore instantiates ``bnc_scheduler`` itself with CODEWORDS = 4. After the RTL is read, the outputs of ``bnc_dispatch``, ``bnc_pass_control`` and ``bnc_job_account`` and the job table's phases are cut into free values (``cutpoint``), so counts, reports, completion pushes and job phases take any value in any cycle, and a record is released whenever the frame table's own conditions and a free busy flag allow it. Every scheduler input is free. What remains is the ring, the frame table, the job table's slots and the admission rule (a free slot, enough free indices, closed in the cycle of a frame start), so the check covers every release timing and every job outcome.
 
-One assumption is made. A frame start that finds no record of its frame comes only while the frame table has room, because a new record would otherwise overwrite the oldest one. ``bnc_frame_table`` asserts this, ``bnc_scheduler`` asserts the stronger rule that no frame start comes while the table is full, and both assertions run in the unit and top-level tests. The specification does not bound the number of frames in flight, so the rule rests on those simulated assertions.
+No assumption is made on frame starts. The ingress refuses a frame start while all 16 records are in use (interface section, Frames in flight), and the frame table also creates no record for a frame start that would need one then, so no start can overwrite the oldest record whatever the events. The harness asserts that no record is created by a frame start while the table is full, a property of the frame table on its own. ``bnc_frame_table`` and ``bnc_scheduler`` assert in simulation that such a start never arrives, which the ingress's refusal ensures.
 
 The harness keeps ghost state: for each index, whether it is held and by which slot, set by an admission for the indices from ``alloc_r`` on and cleared by a release for the indices from the oldest held one on. Ring positions carry one bit above the index, so that a full ring and an empty one differ, and each record's first position is recorded when the record is created.
 
@@ -363,6 +363,6 @@ The proofs and the random run do not cover the following.
 * The watchdog limit is fixed.
 * A proof bounded to depth N says nothing about traces longer than N cycles. The scheduler-wide tasks and ``owner_bmc`` are bounded, and the other tasks of ``formal/run.sh ci`` are unbounded.
 * The uniqueness proof reduces the counters that decide when a job finishes or drains to one free bit per slot, and the pass-queue proof takes the dispatcher with its first-pass candidates free. Neither covers a second tracked slot or entry at the same time, which the single tracked one stands for because its choice is free.
-* Exclusive ownership of codeword indices is checked with four indices and to depth 6, and its induction has not finished. It rests on the assumption that a frame start finding no record comes only while the frame table has room, which is asserted in simulation only. That decode commands and passes use only their own held indices is proved only together with the wrapper's bounded own-codeword property, and is otherwise simulated.
+* Exclusive ownership of codeword indices is checked with four indices and to depth 6, and its induction has not finished. It needs no assumption on frame starts, but a bounded run of depth 6 from reset cannot fill the 16 records, so the full table itself is reached only in simulation (``scheduler``, section ``full``). That decode commands and passes use only their own held indices is proved only together with the wrapper's bounded own-codeword property, and is otherwise simulated.
 * The progress proofs take one unit each, with its neighbours replaced by free inputs and the rules stated above. The bounds that join them (DRAIN to DONE, the wait behind lower DONE slots, frame record release) are argued, not proved, and no bound in cycles is proved for an extra pass or for a whole job.
 * The dispatch proof keeps deadlines within 8 cycles of one another and cuts the parameter RAM's read data and the two offset multipliers into free values, because they only form the command's addresses.

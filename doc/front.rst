@@ -13,7 +13,7 @@ Frame alignment
 
 A sample is taken from antenna a in every cycle in which ``i_ant_tvalid[a]`` is high, whatever ``o_ant_tready[a]`` shows, because the source cannot be held.
 
-A frame start is a sample with ``i_ant_tuser[a]`` set, on any antenna, while ``i_enable`` is high and no frame start was recognised in the previous 15 cycles. In that cycle the ingress takes the armed configuration. If ``i_armed_valid`` is high, ``o_armed_take`` is high for that one cycle and the frame runs with ``i_armed_cfg``. Otherwise the frame is dropped, and every sample is ignored until the next frame start. A TUSER sample within 15 cycles after a frame start belongs to that frame: it aligns its antenna if that antenna is not aligned yet, and is an ordinary sample otherwise.
+A frame start is a sample with ``i_ant_tuser[a]`` set, on any antenna, while ``i_enable`` is high and no frame start was recognised in the previous 15 cycles. In that cycle the ingress takes the armed configuration. If ``i_armed_valid`` and ``i_start_room`` are high, ``o_armed_take`` is high for that one cycle and the frame runs with ``i_armed_cfg``. If ``i_armed_valid`` is high and ``i_start_room`` is low, because all of the scheduler's frame records are in use, ``o_armed_take`` is high as well and the frame is refused. If ``i_armed_valid`` is low the frame is dropped. A dropped or refused frame has every sample ignored until the next frame start. A TUSER sample within 15 cycles after a frame start belongs to that frame: it aligns its antenna if that antenna is not aligned yet, and is an ordinary sample otherwise.
 
 Each antenna counts its own samples from its own TUSER sample, which is sample 0 of the pilot cyclic prefix. An antenna that has shown no TUSER sample 16 cycles after the frame start takes its next sample as sample 0. Symbol j of the frame (j = 0 for the pilot, 1 to D for data) occupies samples j (Ncp + N) to (j + 1)(Ncp + N) - 1 of the antenna. The first Ncp samples of each symbol are discarded and the remaining N are stored. Samples after the last data symbol, and every sample while no frame runs, are ignored.
 
@@ -94,8 +94,11 @@ Events
    * - FRAME_DROP
      - at a frame start with nothing armed
      - none
+   * - FRAME_REFUSED
+     - at a frame start with a configuration armed and ``i_start_room`` low
+     - cfg of the refused frame, symbol = 0
    * - FRAME_CUT
-     - at a frame start while a frame runs, ahead of that start's FRAME_START or FRAME_DROP; also when the symbol queue is full (below)
+     - at a frame start while a frame runs, ahead of that start's FRAME_START, FRAME_DROP or FRAME_REFUSED; also when the symbol queue is full (below)
      - cfg of the cut frame, symbol = symbols queued, pilot included
    * - PILOT_DONE
      - after ``o_pilot_last`` of antenna 3
@@ -107,7 +110,7 @@ Events
      - after the SYMBOL_DONE of data symbol D of a frame that was not cut
      - cfg, symbol = D
 
-``overflow_count`` is the number of dropped samples of the symbol over the four antennas, saturating at 65535, and ``overflow`` is set when it is not zero. Events wait in priority order CUT, START or DROP, PILOT_DONE, SYMBOL_DONE, FRAME_END and are delayed by at most four cycles. A symbol read in a cycle in which or after its SYMBOL_DONE is on ``o_event`` returns the new data. A cut frame still gets the PILOT_DONE and SYMBOL_DONE events of the symbols it had queued, after its FRAME_CUT.
+``overflow_count`` is the number of dropped samples of the symbol over the four antennas, saturating at 65535, and ``overflow`` is set when it is not zero. Events wait in priority order CUT, START or DROP or REFUSED, PILOT_DONE, SYMBOL_DONE, FRAME_END and are delayed by at most four cycles. A symbol read in a cycle in which or after its SYMBOL_DONE is on ``o_event`` returns the new data. A cut frame still gets the PILOT_DONE and SYMBOL_DONE events of the symbols it had queued, after its FRAME_CUT.
 
 Error cases
 ~~~~~~~~~~~
@@ -124,6 +127,8 @@ Error cases
      - FRAME_CUT, then the new frame starts with the armed configuration; symbols already queued are processed, the symbol in progress and the rest of the old frame produce nothing
    * - frame start with nothing armed
      - FRAME_DROP, the frame's samples are ignored
+   * - frame start with a configuration armed and ``i_start_room`` low
+     - FRAME_REFUSED with the configuration, which is taken, and the frame's samples are ignored
    * - a symbol completes while eight symbols are queued
      - the frame is cut there (FRAME_CUT with the symbols queued so far)
    * - ``i_enable`` low

@@ -73,7 +73,7 @@ Antenna streams
 
 Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's pilot or data symbols (not of a cyclic prefix) that arrives while ``o_ant_tready`` is low is lost and counted as an input overflow, whether the time buffer is full or CTRL.ENABLE was cleared during the frame. The count of a symbol is reported when the symbol has passed the FFT, so losses in a symbol that a cut abandons are not counted.
 
-TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and starts the new one. A frame start is taken from TUSER whenever CTRL.ENABLE is 1, also while ``o_ant_tready`` is low because the time buffer is full, so the frame timing holds through an input overflow although the sample itself is lost.
+TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start that finds all 16 frame records in use is refused (see Frames in flight). It takes the armed configuration, ignores the frame's samples, and is counted in FRAME_REFUSALS and reported in ERR_STATUS. A frame start inside a frame ends the current frame early (the frame is cut) and then starts, drops or refuses the new one. A frame start is taken from TUSER whenever CTRL.ENABLE is 1, also while ``o_ant_tready`` is low because the time buffer is full, so the frame timing holds through an input overflow although the sample itself is lost. The samples of a dropped or refused frame are neither stored nor counted as overflow.
 
 The FFT queues at most eight complete symbols. A stream that runs so far ahead of the FFT that a symbol completes while eight are queued also cuts its frame there. The queued symbols are processed, the rest of the frame is ignored, and its samples are neither stored nor counted as overflow. The time buffer holds 4096 samples per antenna.
 
@@ -112,7 +112,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - STATUS
      - RO
      - 0
-     - [0] ARMED, [1] STARTED (a frame has started since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (the head job is being bound, validated or handed on), [4] JOB_WAIT (the head job waits for its frame or for room in the job or codeword table), [5] COMPL_FULL
+     - [0] ARMED, [1] STARTED (a frame has started or been refused since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (the head job is being bound, validated or handed on), [4] JOB_WAIT (the head job waits for its frame or for room in the job table, the codeword table or the frame records), [5] COMPL_FULL, [6] RECORDS_FULL (a frame start now would be refused, see Frames in flight)
    * - 0x000C
      - IRQ_STATUS
      - RO, W1C
@@ -167,7 +167,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - FRAME_CURRENT
      - RO
      - 0
-     - [7:0] FRAME_ID of the last frame started, [31] VALID
+     - [7:0] FRAME_ID of the last frame started or refused, [31] VALID
    * - 0x0040
      - WATCHDOG
      - RW
@@ -228,6 +228,11 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - RO
      - 0
      - pooled noise variance of that frame, unsigned, 8 fraction bits
+   * - 0x0074
+     - FRAME_REFUSALS
+     - RO
+     - 0
+     - frames refused because all 16 frame records were in use, saturating
    * - 0x0200 to 0x0230
      - JOB_DESC0 to JOB_DESC12
      - RW
@@ -321,6 +326,9 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
    * - 10
      - CHANNEL_LOST
      - a frame was lost because the channel ring had no room
+   * - 11
+     - FRAME_REFUSED
+     - a frame start found all 16 frame records in use (see Frames in flight)
 
 User table
 ----------
@@ -414,9 +422,30 @@ A configuration is valid when every rule below holds. The host does not test whe
    * - TAP_WINDOW
      - 1 to 7N/32 samples. TAP_WINDOW is the span of channel delays that the estimator's window passes for each layer, half of it after the start of the response (front-end specification, Windows and noise). The estimator caps the window of a block of P points at 7P/32 taps, the same span as 7N/32 samples, so a larger value could not be honoured.
 
-The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
+The next frame start takes the armed configuration and clears FRAME_ARMED.VALID, whether the frame starts or is refused, and FRAME_CURRENT then shows its FRAME_ID. A commit while a configuration is armed replaces it. A commit is refused when the job table still holds a job bound to the same FRAME_ID, or such a job is being handed to it, because those jobs were validated against an earlier arming of that identifier. A refused commit leaves the armed configuration as it was and sets ERR_STATUS.COMMIT_REFUSED. The job table holds a job from its admission until its frame is released. Jobs admitted against a configuration that was replaced by one with another FRAME_ID complete with status INPUT_ERROR at the next frame start, because their frame never arrives.
 
-When a commit is accepted in the same cycle as a frame start, the frame takes the configuration that was armed before the commit and the committed configuration stays armed for the following frame.
+When a commit is accepted in the same cycle as a frame start, the frame takes the configuration that was armed before the commit and the committed configuration stays armed for the following frame. The same holds for a frame start that is refused.
+
+Frames in flight
+----------------
+
+The block keeps 16 frame records. A record is created by the first admission of a job for a frame, or by a frame start when no job of the frame was admitted. It stays in use until the frame is finished and the completion of every job of the frame has been formed. A frame is finished when its channel estimate was lost, when it was orphaned (its configuration was replaced before it started), or when its estimate was stored and every data symbol it received has been swept by the detector. A completion is formed when it leaves the block's internal completion queue, which it cannot do while the completion ring is full. Records are released oldest first, at most one per cycle, so a frame whose jobs wait keeps every later frame's record in use.
+
+A frame's weight-ring region is released earlier, in frame order, once the frame is finished and no pass of it can still read its weights: no pass of it is in detection, and every job of it has ended or has every codeword final. A frame whose completions wait therefore holds no weight-ring room, and the detector's sweep never waits for weights because completions are held back.
+
+Admission creates a record only while at most 14 records are in use. A job that needs a new record waits at the head of the queue (STATUS.JOB_WAIT) while 15 or 16 are in use. A frame is therefore decoded only when its jobs reach admission while at most 14 records are in use, and a frame whose job was admitted always finds its record at its frame start. A frame that starts while 15 records are in use takes the last record and runs without jobs: its samples are stored, estimated and swept, and its jobs complete as LATE under Frame binding.
+
+When the DMA's write responses are held back, or software leaves the completion ring full, for about 16 frame periods, all 16 records can be in use at a frame start. That frame is refused, and STATUS.RECORDS_FULL reads 1 while a frame start would be refused. A refused frame:
+
+* takes the armed configuration, clears FRAME_ARMED.VALID, sets FRAME_CURRENT to its FRAME_ID and STATUS.STARTED, and sets IRQ_STATUS.FRAME_START, as a frame start does;
+* increments FRAME_REFUSALS and sets ERR_STATUS.FRAME_REFUSED;
+* cuts the running frame first, if a frame is running, as any frame start inside a frame does;
+* has none of its samples stored, transformed or counted, takes no data-symbol ring slot and no channel-ring or weight-ring entry, is not estimated, detected or decoded, and sets no FRAME_END;
+* has no admitted job, because with 16 records in use no job is waiting for its frame start.
+
+Every job pushed for the FRAME_ID of a refused frame completes once, without admission, with STATUS INPUT_ERROR and INPUT_ERROR 1. This holds for a job that was waiting at the head for a record, a job being validated or handed on when the frame start arrived, and a job pushed later, until the FRAME_ID is committed or started again (Frame binding). No other frame, job, user, completion, counter or memory changes because a frame was refused. The first frame start that finds a record free is accepted again.
+
+The decision is made in the cycle in which the frame start is recognized (the first TUSER sample outside the 16-cycle join window), from the records in use at the start of the cycle before. A record released in cycle R is free for a frame start recognized in cycle R + 2 or later, and one released in the cycle of the frame start or the cycle before is not. STATUS.RECORDS_FULL shows the same flag. Frame starts are at least 16 cycles apart and a started frame takes its record within five cycles, so every earlier frame start is counted.
 
 Noise variance
 --------------
@@ -512,7 +541,9 @@ The job at the head of the queue is bound to a frame by its FRAME_ID. Frame iden
 
 1. If a configuration is armed and its FRAME_ID equals the job's, the job is validated against that configuration and, if valid, admitted.
 2. If no frame has started since reset, or the job's FRAME_ID is newer than the last frame started, the job waits at the head of the queue.
-3. Otherwise its frame has already started or is older, and the job completes at once with status LATE.
+3. Otherwise its frame has already started or is older. The job completes at once with status INPUT_ERROR if its FRAME_ID is marked refused, and with status LATE otherwise.
+
+A refused frame counts as started for these rules. The host keeps a refused mark for each of the 256 FRAME_ID values. The mark is set when a frame with that FRAME_ID is refused, and cleared by an accepted FRAME_COMMIT of that FRAME_ID (also one in the same cycle as the refusal), by a frame start that takes that FRAME_ID, and by reset.
 
 Admission for a frame closes at its frame start. A job that has not been admitted when its frame starts, because its validation had not finished or it was waiting for room, is treated again by the rules above and completes with status LATE. A job being validated when the armed configuration is replaced is also treated again. A valid job waits at the head while the job table (32 jobs) or the codeword table (512 codeword indices, allocated per job as one block) lacks room. Jobs behind the head wait in order.
 
@@ -642,7 +673,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - DATA_VALID, every codeword had a first pass or retry decoded and no decoded-data write had an error
    * - 4
      - [30]
-     - INPUT_ERROR, the job's frame was cut, lost, never arrived or had an input overflow
+     - INPUT_ERROR, the job's frame was cut, lost, never arrived, had an input overflow or was refused
    * - 5
      - [31:0]
      - FIRST_PASS_TIME, CYCLE when the job's decoded-data writes that have ended (with a response, or refused by the window check) first numbered C, and 0 if they never did
@@ -656,7 +687,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - [23:16]
      - SLOT_DROP_COUNT, passes and first-pass codewords dropped because a data slot that they read was rewritten (see Data-slot guard)
 
-The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count is reported whatever the status. For INVALID and LATE jobs every field other than TAG, USER, STATUS, FRAME_ID, NUM_CW, INVALID_REASON and DONE_TIME is zero. A job that ends early reports the counts of the work done before its completion was formed.
+The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count is reported whatever the status. For INVALID and LATE jobs every field other than TAG, USER, STATUS, FRAME_ID, NUM_CW, INVALID_REASON and DONE_TIME is zero, and a job of a refused frame has INPUT_ERROR 1 beside them. A job that ends early reports the counts of the work done before its completion was formed.
 
 .. list-table::
    :header-rows: 1
@@ -676,7 +707,7 @@ The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count i
      - the descriptor failed validation
    * - 3
      - LATE
-     - the job's frame had started or was older when it reached the head
+     - the job's frame had started or was older when it reached the head, and was not refused
    * - 4
      - INPUT_ERROR
      - INPUT_ERROR is 1
@@ -781,7 +812,7 @@ When several reasons apply the lowest RESULT is recorded. A command never meets 
 Interrupts
 ----------
 
-Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame starts with an armed configuration, and FRAME_END when a frame's last data symbol has passed the FFT into the data-symbol ring or the frame is cut.
+Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame start takes an armed configuration, whether the frame starts or is refused, and FRAME_END when a frame's last data symbol has passed the FFT into the data-symbol ring or the frame is cut.
 
 Memory master
 -------------
@@ -846,9 +877,19 @@ Requests that meet
    * - commit while a configuration is armed
      - replaces it, unless the job table holds jobs bound to the same FRAME_ID (refused)
    * - early frame start
-     - the current frame is cut, its jobs report INPUT_ERROR, the new frame starts with the armed configuration or is dropped if nothing is armed
+     - the current frame is cut, its jobs report INPUT_ERROR, the new frame starts with the armed configuration, is dropped if nothing is armed, or is refused if all 16 frame records are in use
    * - frame start with nothing armed
      - the frame is dropped and counted in FRAME_DROPS, ERR_STATUS.FRAME_DROP set
+   * - frame start while all 16 frame records are in use
+     - the frame is refused and counted in FRAME_REFUSALS, ERR_STATUS.FRAME_REFUSED set, its jobs complete with INPUT_ERROR (Frames in flight)
+   * - frame start and the release of a frame record
+     - a record released two or more cycles before the cycle of the frame start is free for it, one released in that cycle or the one before is not
+   * - job admission and a refused frame start
+     - a job admitted no later than the frame start holds the frame's record, so the frame is never refused, and no job is admitted for a refused frame afterwards (a job being validated or handed on returns to binding and completes with INPUT_ERROR)
+   * - abort naming a job of a refused frame
+     - the job was never admitted, so the abort matches no job of that frame and sets ERR_STATUS.ABORT_MISS unless another open job has the tag
+   * - commit and a refused frame start in one cycle
+     - the refused frame takes the old armed configuration, the new one stays armed
    * - job push into a full queue
      - push dropped, ERR_STATUS.JOB_OVERFLOW set
    * - completion pop from an empty ring
@@ -859,7 +900,7 @@ Requests that meet
      - refused, ERR_STATUS.CODE_REFUSED set, RESULT 5
    * - job validation against a job that completes at the same time
      - an admitted job counts for OVERLAP and DUPLICATE until its frame is released, so the order does not matter
-   * - jobs and the job or codeword table
+   * - jobs and the job table, the codeword table or the frame records
      - the head job waits until the release of an older frame frees room
    * - ingress write to a data slot and a detection read of the symbol it replaces
      - the read is not issued and its pass or first-pass codewords are dropped (see Data-slot guard)
@@ -889,6 +930,9 @@ Errors
    * - no channel-ring room
      - channel estimator
      - frame lost, its jobs complete with INPUT_ERROR, ERR_STATUS.CHANNEL_LOST
+   * - frame start with all 16 frame records in use
+     - ingress, from the scheduler's record count
+     - frame refused, armed configuration taken, FRAME_REFUSALS counted, ERR_STATUS.FRAME_REFUSED, its jobs complete with INPUT_ERROR
    * - invalid configuration
      - host, at commit
      - nothing armed, ERR_STATUS.COMMIT_INVALID
@@ -950,7 +994,7 @@ Quota room is judged from pages the block can account for. A codeword of a job t
 
 Room is judged on settled state. A grant made in cycle c (the pass is first offered to the detector in cycle c + 1) uses the page count after the events of cycle c - 2 and an n_max that includes every job of the user admitted before cycle c. A job admitted in cycle a enters n_max in cycle a + 3, and the user has no quota room in cycles a + 1 to a + 3, so no pass of the user is granted in those cycles, and a choice of the round robin for the user that reaches its grant in one of them waits until cycle a + 4 and is judged there. A grant in the admission cycle itself is ordered before the admission.
 
-The release of a frame becomes due when a later frame needs its weight region or one of its data slots. The weight ring is needed when the frames whose channel estimate was stored take more than its 3200 entries together, and the oldest frame is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
+The release of a frame becomes due when a later frame needs its weight region or one of its data slots, and when it has given up its weight region (Frames in flight). The weight ring is needed when the frames whose channel estimate was stored and whose region is still held take more than its 3200 entries together, and the oldest of them is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
 
 The fixed bound allows for one full-band symbol of sweep work waiting ahead of the pass. At each frame start the sweep first trails the weights and then sweeps the data symbols that arrived meanwhile back to back, with priority over passes, so for a while more sweep work waits than one symbol. That work is charged to every grant while it waits, and only then. The sweep backlog P is the sum, over started frames whose channel estimate has not been lost, of K times the number of the frame's data symbols that have been received (written to the data-symbol ring, up to the frame's number of data symbols or the count of a cut) and not yet swept. The catch-up charge is X = ceil((P - 1600) / 512) slots when P exceeds 1600, and 0 otherwise, which is twice the backlog's sweep time beyond one full-band symbol (2 x 2 (P - 1600) cycles) in 2048-cycle slots. A pass is granted only when ceil((4 C + 3328) / 2048) + 1 + X slots remain. A codeword whose passes do not fit only because of X is not made final. It takes no part in the round robin (and a retry is not chosen) until the backlog has shrunk enough. A grant in cycle c counts the symbols received and the sweep reports made before cycle c - 4. No pass is granted in the four cycles after a data symbol is received, and a choice whose grant falls in them waits and is judged in the fifth cycle, so every grant counts every symbol received before it, in its slots and in its charge. A sweep report lowers the charge only from the fifth cycle after it.
 

@@ -18,7 +18,8 @@ lib_arbiter            round-robin fairness
 bfm                    the bus-functional models against each other, with planted protocol errors
 front_fft              the shared FFT bit-exact and within its bound against numpy.fft at every size
 front_ingress          frames at every size, a 2048-to-512 change at minimum CP, a cut frame, a frame with nothing armed,
-                       overflow at one sample every 3 cycles, reset in mid-frame, the data-slot mark of every ring write
+                       a refused frame that cuts a D = 13 frame, overflow at one sample every 3 cycles, reset in
+                       mid-frame, the data-slot mark of every ring write
 front_chest            the per-interval estimate, every noise-bank entry and the pooled noise variance bit-exact over nine
                        frames, a lost frame, reset in a pilot
 front_chest_noise      each interval's and the pooled noise variance within 1 dB of the noise present from 10 to 40 dB SNR
@@ -45,8 +46,10 @@ detect_demap           demapper bit-exact for every modulation and edge value
 rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort,
                        rewritten lanes
 ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
-host                   registers, commit, every validation reason, completion ring, interrupts, reset mid-traffic
-scheduler              deadline order, one completion per job after its write responses, watchdog, abort, frame release
+host                   registers, commit, every validation reason, completion ring, interrupts, refused frames,
+                       reset mid-traffic
+scheduler              deadline order, one completion per job after its write responses, watchdog, abort, frame release,
+                       every frame record in use
 dma                    data and order against the memory model, 4 KB splits, window refusals, response errors
 ====================== ======================================================================================================
 
