@@ -112,7 +112,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - STATUS
      - RO
      - 0
-     - [0] ARMED, [1] STARTED (a frame has started or been refused since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (the head job is being bound, validated or handed on), [4] JOB_WAIT (the head job waits for its frame or for room in the job table, the codeword table or the frame records), [5] COMPL_FULL, [6] RECORDS_FULL (a frame start now would be refused, see Frames in flight)
+     - [0] ARMED, [1] STARTED (a frame has started or been refused since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (a job is at the head of the queue, being bound, validated or handed on, also while it waits), [4] JOB_WAIT (the head job waits for its frame or for room in the job table, the codeword table or the frame records, with JOB_BUSY also 1), [5] COMPL_FULL, [6] RECORDS_FULL (a frame start now would be refused, see Frames in flight)
    * - 0x000C
      - IRQ_STATUS
      - RO, W1C
