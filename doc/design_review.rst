@@ -201,12 +201,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The refusal protects against a full frame table, but a record held its weight-ring region until every completion of its frame was formed. With write responses held back from frame 1 at N = 2048, K = 1600 and D = 13, frames 1 and 2 fill the 3200 weight entries, frame 3's back substitution and then its sweep wait, frame 3's 13 data symbols and frame 4's first three fill the detector's 16-entry symbol queue, and frame 4's fourth data symbol rewrites frame 3's first slot with only four records in use. The sweep can then lose a symbol, its frame never finishes and every later frame is refused, a hang.
      - The oldest record that still holds weights gives them up once its frame is swept and no job of it has a pass in detection or can be granted one (it has left WAIT and RUN, or every codeword is final), and its release is due from then on. The record, its job slots and its codeword indices stay until every completion is formed. The suggested release right after the sweep was not taken, because it would stop every interference-cancellation pass, which runs after the sweep.
-     - ``scheduler``: every weight release checked against the passes in detection and on ``o_pass``, no grant after it, every record release only after its jobs' completions were formed, and section ``full``, where 16 frames give up their weights while their completions are held. The top-level case with write responses held for 20 frame periods at K = 1600 and D = 13 has not been run.
+     - ``scheduler``: every weight release checked against the passes in detection and on ``o_pass``, no grant after it, every record release only after its jobs' completions were formed, and section ``full``, where 16 frames give up their weights while their completions are held. A copy whose frame table gave up the weights without waiting for the frame's passes failed the ``scheduler`` test. The top-level case with write responses held for 20 frame periods at K = 1600 and D = 13 has not been run.
    * - FT-2
      - medium
      - Jobs of a refused frame completed as LATE with every count zero, which says that software pushed them too late. A job that waited at the head for a record while its frame was refused reported a fault of software, and FRAME_CURRENT, the only other trace, is overwritten by the next frame start.
      - The host keeps a refused mark per FRAME_ID, set by the refusal and cleared by an accepted commit or a start of that FRAME_ID and by reset. A job bound to a marked FRAME_ID completes with STATUS INPUT_ERROR and INPUT_ERROR 1.
-     - ``host``: a job offered when its frame is refused and one pushed later are marked, a job of an older frame that was not refused is only late, and a commit of the refused FRAME_ID clears the mark. The status itself is formed in ``bnc_job_account`` and is checked by the top-level tests of the refusal.
+     - ``host``: a job offered when its frame is refused and one pushed later are marked, a job of an older frame that was not refused is only late, and a commit of the refused FRAME_ID clears the mark. The status, formed in ``bnc_job_account``, is checked at the top level by ``top_frames_full`` and ``top_frames_full_repeat``, which passed on a copy whose wait for the head job reads STATUS.JOB_WAIT alone (README, Known issues).
    * - FT-3
      - low
      - The specification said that normal operation resumes once a record is free and that a frame started with 15 records in use runs without jobs "as today". Admission creates a record only while at most 14 are in use, so a frame whose jobs meet 15 in use starts without jobs and its jobs complete as LATE, which a verifier reading "normal operation" would not expect.
