@@ -20,6 +20,7 @@ module bnc_frame_table
     output logic         [    RECORD_W-1:0]              o_admit_record,
     input  logic         [     RECORDS-1:0]              i_busy,
     input  logic         [     RECORDS-1:0]              i_reading,
+    input  logic         [     RECORDS-1:0]              i_detecting,
     output logic                                         o_start,
     output logic         [    RECORD_W-1:0]              o_start_record,
     output logic         [     RECORDS-1:0]              o_orphan,
@@ -257,10 +258,14 @@ module bnc_frame_table
   end
 
   // Weights are given up in record order once the frame is swept and no pass
-  // of it can still read them, so completions that wait hold no weight room.
+  // of it can still read them: none in detection, and none can be granted
+  // because its codewords are final or its release is due. Completions that
+  // wait, and decodes held up by write responses, then hold no weight room.
   // The record itself leaves later, once its jobs' completions are formed.
   assign give_up = valid_r[weight_head_r] && !weights_given_r[weight_head_r] &&
-      !i_reading[weight_head_r] && (records_r[weight_head_r].orphan ||
+      !i_detecting[weight_head_r] &&
+      (!i_reading[weight_head_r] || o_release_due[weight_head_r]) &&
+      (records_r[weight_head_r].orphan ||
       (records_r[weight_head_r].started && records_r[weight_head_r].chan_done &&
       (records_r[weight_head_r].lost ||
       records_r[weight_head_r].swept >= records_r[weight_head_r].expected)));

@@ -100,6 +100,7 @@ module bnc_scheduler
   // frame records
   logic [RECORDS-1:0] record_busy;
   logic [RECORDS-1:0] record_reading;
+  logic [RECORDS-1:0] record_detecting;
   logic frame_start;
   record_t frame_start_record;
   logic [RECORDS-1:0] orphan;
@@ -226,18 +227,22 @@ module bnc_scheduler
   assign admit_param.harq_beats = i_job.harq_beats;
 
   // Frame records. A record's weights can still be read while one of its
-  // jobs has a pass in detection or can be granted one, which needs a codeword
-  // that is not final and a job still waiting or running.
+  // jobs has a pass in detection, or can be granted one, which needs a
+  // codeword that is not final and a job still waiting or running.
   always_comb begin
     record_busy = '0;
     record_reading = '0;
+    record_detecting = '0;
     for (int job = 0; job < NUM_JOBS; job++) begin
       if (valid_r[job] && phase_r[job] != PHASE_STOPPED) begin
         record_busy[record_r[job]] = 1'b1;
       end
-      if (valid_r[job] && (detect_open[job] || ((phase_r[job] == PHASE_WAIT ||
-          phase_r[job] == PHASE_RUN) && final_r[job] != num_cw_r[job]))) begin
+      if (valid_r[job] && (phase_r[job] == PHASE_WAIT || phase_r[job] == PHASE_RUN) &&
+          final_r[job] != num_cw_r[job]) begin
         record_reading[record_r[job]] = 1'b1;
+      end
+      if (valid_r[job] && detect_open[job]) begin
+        record_detecting[record_r[job]] = 1'b1;
       end
     end
   end
@@ -260,6 +265,7 @@ module bnc_scheduler
       .o_admit_record    (admit_record),
       .i_busy            (record_busy),
       .i_reading         (record_reading),
+      .i_detecting       (record_detecting),
       .o_start           (frame_start),
       .o_start_record    (frame_start_record),
       .o_orphan          (orphan),

@@ -2206,6 +2206,36 @@ module tb_scheduler;
     sweep_frame(frame_b);
     wait_cycles(20);
     check_released();
+
+    // A frame whose first passes cannot be decoded keeps its weights until its
+    // release is due, and gives them up then, long before its completions.
+    section("weights given up once the release is due, with every first-pass decode held");
+    begin
+      int decode_percent;
+      decode_percent = decode_ready_percent;
+      decode_ready_percent = 0;
+      frame_a = new_frame(8'd95, FFT_512, 2);
+      index = new_job(frame_a, 4'd9, 3);
+      offer_queue.push_back(index);
+      wait_admitted(frame_a);
+      run_frame(frame_a, 0);
+      sweep_frame(frame_a);
+      wait_cycles(50);
+      if (frames[frame_a].released) $fatal(1, "weights given up with decodes to come and no release due");
+      frame_b = new_frame(8'd96, FFT_512, 13);
+      start_frame(frame_b);
+      report_channel(frame_b, 1'b0);
+      end_frame(frame_b, 0);
+      wait_cycles(10);
+      if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
+      if (!frames[frame_a].released) $fatal(1, "weights kept with the release due and no pass in detection");
+      if (model[index].completed) $fatal(1, "job completed before its decodes");
+      decode_ready_percent = decode_percent;
+      wait_completions(100000);
+      sweep_frame(frame_b);
+      wait_cycles(20);
+      check_released();
+    end
   endtask
 
   task automatic abort_pass_section();
