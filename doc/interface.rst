@@ -431,7 +431,7 @@ Frames in flight
 
 The block keeps 16 frame records. A record is created by the first admission of a job for a frame, or by a frame start when no job of the frame was admitted. It stays in use until the frame is finished and the completion of every job of the frame has been formed. A frame is finished when its channel estimate was lost, when it was orphaned (its configuration was replaced before it started), or when its estimate was stored and every data symbol it received has been swept by the detector. A completion is formed when it enters the one-entry output stage in front of the completion ring. While the ring is full that stage holds one formed completion, so one of the completions that wait is formed and the others are not. Records are released oldest first, at most one per cycle, so a frame whose jobs wait keeps every later frame's record in use.
 
-A frame's weight-ring region is released earlier, in frame order, once the frame is finished and no pass of it can still read its weights: no pass of it is in detection, and every job of it has ended or has every codeword final. A frame whose completions wait therefore holds no weight-ring room, and the detector's sweep never waits for weights because completions are held back.
+A frame's weight-ring region is released earlier, in frame order, once the frame is finished and no pass of it can still read its weights. That is when no pass of it is in detection and no further pass of it can be granted, either because every job of it has ended or has every codeword final, or because its release is due (Pass scheduling). A frame whose completions wait, or whose decodes wait for write responses, therefore keeps its weight-ring region only until a later frame needs the room, which makes its release due.
 
 Admission creates a record only while at most 14 records are in use. A job that needs a new record waits at the head of the queue (STATUS.JOB_WAIT) while 15 or 16 are in use. A frame is therefore decoded only when its jobs reach admission while at most 14 records are in use, and a frame whose job was admitted always finds its record at its frame start. A frame that starts while 15 records are in use takes the last record and runs without jobs: its samples are stored, estimated and swept, and its jobs complete as LATE under Frame binding.
 
