@@ -19,6 +19,8 @@ module bnc_frame_table
     output logic                                         o_admit_room,
     output logic         [    RECORD_W-1:0]              o_admit_record,
     input  logic         [     RECORDS-1:0]              i_busy,
+    input  logic         [     RECORDS-1:0]              i_reading,
+    input  logic         [     RECORDS-1:0]              i_detecting,
     output logic                                         o_start,
     output logic         [    RECORD_W-1:0]              o_start_record,
     output logic         [     RECORDS-1:0]              o_orphan,
@@ -38,7 +40,8 @@ module bnc_frame_table
     output logic         [     RECORDS-1:0]              o_slot_reused,
     output logic         [     SLOTS_W-1:0]              o_catchup,
     output logic                                         o_catchup_settling,
-    output logic                                         o_full
+    output logic                                         o_full,
+    output logic                                         o_start_room
 );
 
   localparam int COUNT_W = $clog2(RECORDS + 1);
@@ -86,6 +89,8 @@ module bnc_frame_table
   logic start_match;
   record_t start_index;
   logic start_new;
+  logic start_accept;
+  logic [RECORDS-1:0] orphan_hit;
   logic retire;
   logic [RECORDS-1:0] chan_hit;
   logic [RECORDS-1:0] sweep_hit;
@@ -100,6 +105,10 @@ module bnc_frame_table
   sc_t chan_sc;
   logic [RING_W+1:0] weight_total_r;
   logic weight_short_r;
+  logic [RECORDS-1:0] weights_given_r;
+  record_t weight_head_r;
+  logic give_up;
+  logic start_room_r;
 
   // sweep backlog and catch-up charge
   logic [RECORDS-1:0][WORK_W-1:0] work_r;
@@ -131,7 +140,7 @@ module bnc_frame_table
   always_comb begin
     start_match = 1'b0;
     start_index = tail_r;
-    o_orphan = '0;
+    orphan_hit  = '0;
     for (int index = 0; index < RECORDS; index++) begin
       if (start_event && valid_r[index] && !records_r[index].started &&
           !records_r[index].orphan) begin
@@ -139,13 +148,18 @@ module bnc_frame_table
           start_match = 1'b1;
           start_index = record_t'(index);
         end else begin
-          o_orphan[index] = 1'b1;
+          orphan_hit[index] = 1'b1;
         end
       end
     end
   end
 
-  assign start_new = start_event && !start_match;
+  // The ingress refuses a frame start while every record is in use, so a
+  // start that would need a record then is a fault of the neighbour. It is
+  // ignored, to avoid overwriting the oldest record, and asserted below.
+  assign start_accept = start_event && (start_match || !o_full);
+  assign start_new = start_accept && !start_match;
+  assign o_orphan = start_accept ? orphan_hit : '0;
 
   // reports matched by frame identifier among started records
   always_comb begin
@@ -196,8 +210,9 @@ module bnc_frame_table
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
       weight_holder[index] = valid_r[index] && records_r[index].started &&
-          records_r[index].chan_done && !records_r[index].lost;
-      o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due;
+          records_r[index].chan_done && !records_r[index].lost && !weights_given_r[index];
+      o_release_due[index] = records_r[index].slot_due || records_r[index].weight_due ||
+          weights_given_r[index];
       o_slot_reused[index] = valid_r[index] && records_r[index].has_slot &&
           slot_distance_r[index] == '0;
       o_swept[index] = records_r[index].started &&
@@ -236,15 +251,53 @@ module bnc_frame_table
       // weight-ring entries of the frames whose estimate was stored
       weight_total_r <= weight_total_r +
           ((chan_store && chan_record_started) ? (RING_W + 2)'(chan_sc) : '0) -
-          ((retire && weight_holder[head_r]) ? (RING_W + 2)'(records_r[head_r].num_sc) : '0);
+          ((give_up && weight_holder[weight_head_r]) ?
+          (RING_W + 2)'(records_r[weight_head_r].num_sc) : '0);
       weight_short_r <= weight_total_r > (RING_W + 2)'(RING_ENTRIES);
     end
   end
 
-  // oldest record leaves once its jobs and its use of the weights are over
-  assign retire = valid_r[head_r] && !i_busy[head_r] && (records_r[head_r].orphan ||
-      (records_r[head_r].started && records_r[head_r].chan_done &&
-      (records_r[head_r].lost || records_r[head_r].swept >= records_r[head_r].expected)));
+  // Weights are given up in record order once the frame is swept and no pass
+  // of it can still read them: none in detection, and none can be granted
+  // because its codewords are final or its release is due. Completions that
+  // wait, and decodes held up by write responses, then hold no weight room.
+  // The record itself leaves later, once its jobs' completions are formed.
+  assign give_up = valid_r[weight_head_r] && !weights_given_r[weight_head_r] &&
+      !i_detecting[weight_head_r] &&
+      (!i_reading[weight_head_r] || o_release_due[weight_head_r]) &&
+      (records_r[weight_head_r].orphan ||
+      (records_r[weight_head_r].started && records_r[weight_head_r].chan_done &&
+      (records_r[weight_head_r].lost ||
+      records_r[weight_head_r].swept >= records_r[weight_head_r].expected)));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weights_given_r <= '0;
+      weight_head_r   <= '0;
+    end else begin
+      if (admit_new) begin
+        weights_given_r[tail_r] <= 1'b0;
+      end
+      if (start_new) begin
+        weights_given_r[start_index] <= 1'b0;
+      end
+      if (give_up) begin
+        weights_given_r[weight_head_r] <= 1'b1;
+        weight_head_r <= weight_head_r + 1'b1;
+      end
+    end
+  end
+
+  assign retire = valid_r[head_r] && weights_given_r[head_r] && !i_busy[head_r];
+
+  // registered for the ingress, which decides on it in the cycle of a frame start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      start_room_r <= 1'b1;
+    end else begin
+      start_room_r <= count_r != COUNT_W'(RECORDS);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -271,7 +324,7 @@ module bnc_frame_table
           records_r[index].input_error <= 1'b1;
         end
       end
-      if (start_event) begin
+      if (start_accept) begin
         valid_r[start_index] <= 1'b1;
         if (start_new) begin
           records_r[start_index] <= '0;
@@ -320,8 +373,8 @@ module bnc_frame_table
       end
 
       // the oldest frame gives up its weights to a later frame short of room
-      if (weight_short_r && weight_holder[head_r]) begin
-        records_r[head_r].weight_due <= 1'b1;
+      if (weight_short_r && weight_holder[weight_head_r]) begin
+        records_r[weight_head_r].weight_due <= 1'b1;
       end
 
       // retire
@@ -407,12 +460,12 @@ module bnc_frame_table
     if (!i_rst_n) begin
       span_valid_r <= 1'b0;
     end else begin
-      span_valid_r <= start_event;
+      span_valid_r <= start_accept;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (start_event) begin
+    if (start_accept) begin
       span_record_r <= start_index;
       span_start_r <= i_cycle;
       span_r <= {SPAN_W'(symbol_samples) * SPAN_W'(i_event.cfg.num_symbols + 1'b1)} << 2;
@@ -435,13 +488,14 @@ module bnc_frame_table
   assign unused_inputs = ^{i_event.overflow, i_chan_frame.base,
                            i_chan_frame.noise_var, i_chan_frame.cfg, i_sweep_done.symbol,
                            i_sweep_done.slot};
-  assign o_start = start_event;
+  assign o_start = start_accept;
   assign o_start_record = start_index;
   assign o_retire = retire;
   assign o_retire_record = head_r;
   assign o_retire_cw = records_r[head_r].cw_total;
-  assign o_weight_release = retire && records_r[head_r].started && !records_r[head_r].lost;
+  assign o_weight_release = give_up && weight_holder[weight_head_r];
   assign o_full = count_r == COUNT_W'(RECORDS);
+  assign o_start_room = start_room_r;
 
   // assertions
   if (RECORDS != 2 ** RECORD_W) begin : g_records_check
@@ -452,7 +506,27 @@ module bnc_frame_table
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_admit |-> o_admit_room);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_new |-> !o_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_event && !start_match |-> !o_full);
+
+  // with every record in use, none is waiting for its frame start, so no job
+  // of a frame that the ingress refuses can have been admitted
+  for (genvar index = 0; index < RECORDS; index++) begin : g_full_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_full |-> !valid_r[index] || records_r[index].started || records_r[index].orphan);
+  end
+
+  // weights are given up in record order, before the record leaves
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r != '0 |-> valid_r[head_r]);
+
+  logic [RECORD_W:0] given_count;
+  logic [RECORD_W:0] given_span;
+
+  assign given_count = $countones(valid_r & weights_given_r);
+  assign given_span  = (RECORD_W + 1)'(record_t'(weight_head_r - head_r));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      given_count == given_span ||
+      ((valid_r & weights_given_r) == '1 && weight_head_r == head_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chan_hit));
 

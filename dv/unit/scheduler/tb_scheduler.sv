@@ -227,6 +227,7 @@ module tb_scheduler;
   cycle_t last_symbol_cycle;
   int publishes;
   logic pass_done_valid;
+  logic start_room;
   pass_cmd_t pass_done;
   bnc_scheduler u_dut (
       .i_clk             (clk),
@@ -242,6 +243,7 @@ module tb_scheduler;
       .i_abort_tag       (abort_tag),
       .o_abort_miss      (abort_miss),
       .i_event           (frame_event),
+      .o_start_room      (start_room),
       .i_chan_frame      (chan_frame),
       .i_weight_progress (weight_progress),
       .o_weight_release  (weight_release),
@@ -1034,6 +1036,9 @@ module tb_scheduler;
       $fatal(1, "pass %0d of codeword %0d offered at %0d after job %0d was aborted at %0d",
              pass.pass, pass.cw, cycle, index, model[index].abort_cycle);
     end
+    if (index >= 0 && frames[model[index].frame].released) begin
+      $fatal(1, "pass of job %0d granted after its frame's weights were released", index);
+    end
     if (index >= 0 && index == race_job && pass.pass == '0 && race_retry_cycle == 0) begin
       race_retry_cycle = cycle;
     end
@@ -1633,15 +1638,33 @@ module tb_scheduler;
       end
       if (frame < 0) $fatal(1, "weight release with no frame to release");
       if (!frames[frame].swept) $fatal(1, "frame %0d released before its sweep", frame);
-      for (int index = 0; index < job_count; index++) begin
-        if (model[index].frame == frame && model[index].admitted && !model[index].presented &&
-            !(model[index].slot >= 0 && jobs[model[index].slot].stopped)) begin
-          $fatal(1, "frame %0d released before job %0d (user %0d, slot %0d) completed", frame, index,
-                 model[index].user, model[index].slot);
+      // Weights go before the completions, once no pass of the frame is in
+      // detection or held on o_pass. A later grant fails in check_offer.
+      foreach (detect_list[entry]) begin
+        if (!detect_list[entry].done_sent && detect_list[entry].job >= 0 &&
+            model[detect_list[entry].job].frame == frame) begin
+          $fatal(1, "weights of frame %0d released with a pass of job %0d in detection", frame,
+                 detect_list[entry].job);
         end
+      end
+      if (pass_valid && slot_job[pass.job] >= 0 && model[slot_job[pass.job]].frame == frame) begin
+        $fatal(1, "weights of frame %0d released with a pass held on o_pass", frame);
       end
       frames[frame].released = 1;
       released_frames++;
+    end
+  end
+
+  // a record leaves only after the completion of every job of it was formed
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_frame_table.o_retire) begin
+      for (int slot = 0; slot < NUM_JOBS; slot++) begin
+        if (u_dut.valid_r[slot] && u_dut.record_r[slot] == u_dut.u_frame_table.o_retire_record &&
+            !jobs[slot].stopped) begin
+          $fatal(1, "record %0d released before the completion of slot %0d was formed",
+                 u_dut.u_frame_table.o_retire_record, slot);
+        end
+      end
     end
   end
 
@@ -2183,6 +2206,36 @@ module tb_scheduler;
     sweep_frame(frame_b);
     wait_cycles(20);
     check_released();
+
+    // A frame whose first passes cannot be decoded keeps its weights until its
+    // release is due, and gives them up then, long before its completions.
+    section("weights given up once the release is due, with every first-pass decode held");
+    begin
+      int decode_percent;
+      decode_percent = decode_ready_percent;
+      decode_ready_percent = 0;
+      frame_a = new_frame(8'd95, FFT_512, 2);
+      index = new_job(frame_a, 4'd9, 3);
+      offer_queue.push_back(index);
+      wait_admitted(frame_a);
+      run_frame(frame_a, 0);
+      sweep_frame(frame_a);
+      wait_cycles(50);
+      if (frames[frame_a].released) $fatal(1, "weights given up with decodes to come and no release due");
+      frame_b = new_frame(8'd96, FFT_512, 13);
+      start_frame(frame_b);
+      report_channel(frame_b, 1'b0);
+      end_frame(frame_b, 0);
+      wait_cycles(10);
+      if (!jobs[model[index].slot].release_due) $fatal(1, "release of frame %0d not due", frame_a);
+      if (!frames[frame_a].released) $fatal(1, "weights kept with the release due and no pass in detection");
+      if (model[index].completed) $fatal(1, "job completed before its decodes");
+      decode_ready_percent = decode_percent;
+      wait_completions(100000);
+      sweep_frame(frame_b);
+      wait_cycles(20);
+      check_released();
+    end
   endtask
 
   task automatic abort_pass_section();
@@ -2604,11 +2657,149 @@ module tb_scheduler;
     end
   endtask
 
+
+  // Every frame record in use. The testbench plays the ingress, which refuses
+  // a frame start while o_start_room is low, so the scheduler must see room
+  // fall two cycles after the sixteenth record is taken and come back two
+  // cycles after the first release, admission of a new frame must wait with
+  // fifteen or sixteen records in use, and a refused frame must leave every
+  // record and job as it was.
+  cycle_t full_retire_cycle;
+  int full_room_checks;
+
+  always @(posedge clk) begin
+    if (rst_n && full_retire_cycle == 0 && u_dut.u_frame_table.o_retire &&
+        u_dut.u_frame_table.count_r == 5'd16 && section_turn == 20) begin
+      full_retire_cycle = cycle;
+    end
+    if (rst_n && full_retire_cycle != 0 && cycle == full_retire_cycle + 1'b1) begin
+      if (start_room !== 1'b0) $fatal(1, "room shown in the cycle after the first release");
+      full_room_checks++;
+    end
+    if (rst_n && full_retire_cycle != 0 && cycle == full_retire_cycle + 2'd2) begin
+      if (start_room !== 1'b1) $fatal(1, "no room two cycles after the first release");
+      full_room_checks++;
+    end
+  end
+
+  task automatic wait_finished(input int index);
+    int guard;
+    guard = 0;
+    while (model[index].slot < 0 || !(u_dut.phase_r[model[index].slot] inside
+           {bnc_control_pkg::PHASE_DONE, bnc_control_pkg::PHASE_STOPPED})) begin
+      @(posedge clk);
+      if (++guard > 20000) $fatal(1, "job %0d not finished", index);
+    end
+  endtask
+
+  // a job of a new frame, shown to the scheduler without being offered
+  task automatic probe_admission(input int frame, input bit expect_ready, input string what);
+    int index;
+    while (job_valid || offer_queue.size() != 0) @(posedge clk);
+    index = new_job(frame, 4'd15, 1);
+    @(negedge clk);
+    job = job_word(index);
+    @(negedge clk);
+    if (job_ready !== expect_ready) begin
+      $fatal(1, "%s: admission ready %b with %0d records in use", what, job_ready,
+             u_dut.u_frame_table.count_r);
+    end
+    job = '0;
+    job_count--;
+  endtask
+
+  task automatic full_section();
+    int held[$];
+    int frame;
+    int refused;
+    frame_event_t word;
+    bnc_control_pkg::phase_e phases[NUM_JOBS];
+    logic [15:0] valid_before;
+    section("every frame record in use: admission waits, a refused frame changes nothing, records free up");
+    full_retire_cycle = 0;
+    full_room_checks = 0;
+    compl_ready_percent = 0;
+
+    // Completions are held, so every record stays except that of the job
+    // whose completion waits in the output register.
+    while (u_dut.u_frame_table.count_r < 5'd15) begin
+      if (start_room !== 1'b1) $fatal(1, "no room with %0d records", u_dut.u_frame_table.count_r);
+      frame = new_frame(8'(100 + frame_count % 100), FFT_512, 1);
+      index = new_job(frame, 4'(frame_count % 15), 2);
+      held.push_back(index);
+      offer_queue.push_back(index);
+      wait_admitted(frame);
+      run_frame(frame, 0);
+      sweep_frame(frame);
+      wait_finished(index);
+      if (frame_count > 200) $fatal(1, "records never filled");
+    end
+    probe_admission(new_frame(8'd230, FFT_512, 1), 1'b0, "fifteen records");
+
+    // a frame without jobs takes the sixteenth record
+    frame = new_frame(8'd231, FFT_512, 1);
+    if (start_room !== 1'b1) $fatal(1, "no room with fifteen records");
+    start_frame(frame);
+    @(negedge clk);
+    if (start_room !== 1'b1) $fatal(1, "room fell in the cycle the sixteenth record was taken");
+    @(negedge clk);
+    if (start_room !== 1'b0) $fatal(1, "room still shown with sixteen records");
+    if (u_dut.u_frame_table.count_r != 5'd16) $fatal(1, "sixteenth record not taken");
+    report_channel(frame, 1'b0);
+    report_codewords(frame);
+    end_frame(frame, 0);
+    sweep_frame(frame);
+    wait_cycles(20);
+    probe_admission(new_frame(8'd232, FFT_512, 1), 1'b0, "sixteen records");
+
+    // a refused frame, as the ingress reports it, touches no record or job
+    refused = new_frame(8'd233, FFT_512, 1);
+    for (int slot = 0; slot < NUM_JOBS; slot++) phases[slot] = u_dut.phase_r[slot];
+    valid_before = u_dut.u_frame_table.valid_r;
+    word = event_word(EVENT_FRAME_REFUSED, refused, 0, 0);
+    @(negedge clk);
+    frame_event <= word;
+    @(posedge clk);
+    frame_event <= '0;
+    wait_cycles(10);
+    if (u_dut.u_frame_table.count_r != 5'd16 || u_dut.u_frame_table.valid_r != valid_before ||
+        u_dut.u_frame_table.o_orphan != '0 || start_room !== 1'b0) begin
+      $fatal(1, "a refused frame changed the frame records");
+    end
+    for (int slot = 0; slot < NUM_JOBS; slot++) begin
+      if (u_dut.phase_r[slot] != phases[slot]) $fatal(1, "a refused frame moved slot %0d", slot);
+    end
+    frames[refused].released = 1;
+
+    // completions flow again, the records leave and room comes back
+    compl_ready_percent = 100;
+    wait_completions(40000);
+    wait_cycles(20);
+    if (full_room_checks != 2) $fatal(1, "room around the first release not checked");
+    if (start_room !== 1'b1 || u_dut.u_frame_table.count_r > 5'd1) begin
+      $fatal(1, "records not released after the completions: %0d in use",
+             u_dut.u_frame_table.count_r);
+    end
+    $display("%0d: %0d frames held their records, room checked around the first release",
+             cycle, held.size());
+
+    // and a frame with jobs runs as usual
+    compl_ready_percent = 80;
+    frame = new_frame(8'd234, FFT_512, 1);
+    for (int user = 0; user < 3; user++) offer_queue.push_back(new_job(frame, 4'(user), 3));
+    wait_admitted(frame);
+    run_frame(frame, 0);
+    wait_completions(20000);
+    sweep_frame(frame);
+    wait_cycles(20);
+    check_released();
+  endtask
+
   // Each section runs in a process of its own, in turn, so that the C++ of
   // the sequence is split into functions that the compiler optimizes in
   // reasonable time.
   localparam int SECTIONS_DONE = -2;
-  localparam string SECTION_NAMES[21] = '{
+  localparam string SECTION_NAMES[22] = '{
       "immediate",
       "one_frame",
       "edf",
@@ -2629,6 +2820,7 @@ module tb_scheduler;
       "abort",
       "catchup",
       "drop",
+      "full",
       "reset"
   };
 
@@ -2770,6 +2962,12 @@ module tb_scheduler;
 
   initial begin
     wait (section_turn == 20);
+    full_section();
+    next_section();
+  end
+
+  initial begin
+    wait (section_turn == 21);
     reset_section();
     next_section();
   end
@@ -2826,7 +3024,7 @@ module tb_scheduler;
     if ($value$plusargs("section=%s", only_section)) begin
       case (only_section)
         "frames", "watchdog", "indices": decode_ready_percent = 30;
-        "room", "abort", "catchup", "drop": open_users(1023);
+        "room", "abort", "catchup", "drop", "full": open_users(1023);
         "immediate", "one_frame", "edf", "random", "abort_race": ;
         default: begin
           open_users(1023);
