@@ -60,7 +60,6 @@ BNC_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram_256x128 \
              fakeram_256x64 fakeram7_128x64 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(BNC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # A shell's black boxes get a LEF macro and a Liberty cell per corner, written
@@ -83,3 +82,18 @@ endif
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 export TNS_END_PERCENT = 100
+
+# ASAP7 starts the standard-cell rows 2 um from a macro, so a 2 um halo left no
+# row between neighbouring macros, and neither clock buffers nor repeaters could
+# be placed inside an array of them. A 5 um halo leaves 6 um of rows in every
+# channel.
+export MACRO_PLACE_HALO = 5 5
+
+# Units that are mostly macros get a core in which their macros, halos included,
+# fill a little over half, so that the macro placer has room for its channels.
+ifneq ($(filter $(DESIGN_NAME),bnc_symbol_store bnc_soft_store bnc_weight_ring),)
+export CORE_UTILIZATION = 35
+endif
+ifeq ($(DESIGN_NAME),bnc_channel_ring)
+export CORE_UTILIZATION = 20
+endif
