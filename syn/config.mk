@@ -91,8 +91,16 @@ export MACRO_PLACE_HALO = 5 5
 
 # Units that are mostly macros get a core in which their macros, halos included,
 # fill a little over half, so that the macro placer has room for its channels.
-ifneq ($(filter $(DESIGN_NAME),bnc_symbol_store bnc_soft_store bnc_weight_ring),)
+ifneq ($(filter $(DESIGN_NAME),bnc_soft_store bnc_weight_ring),)
 export CORE_UTILIZATION = 35
+endif
+
+# Every input of the symbol store reaches all 64 macros in one cycle, so its
+# core is sized for four rows of 16 macros with their halos and little else,
+# which keeps the farthest macro about 1,050 um from a port.
+ifeq ($(DESIGN_NAME),bnc_symbol_store)
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1.5
 endif
 ifeq ($(DESIGN_NAME),bnc_channel_ring)
 export CORE_UTILIZATION = 20
