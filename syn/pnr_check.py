@@ -36,37 +36,40 @@ def figure(text, pattern, path, convert=float):
         raise Missing(f"{path}: {error}")
 
 
-def parse_unit(work, unit):
-    base = Path("asap7") / "bancroft" / unit
+def parse_stage(work, unit, stage):
+    path = work / "logs" / "asap7" / "bancroft" / unit / f"sta_{stage}.log"
+    text = read(path)
     result = {}
-    for stage in STAGES:
-        path = work / "logs" / base / f"sta_{stage}.log"
-        text = read(path)
-        for scene in SCENES:
-            for check in ("setup", "hold"):
-                result[(stage, scene, check)] = figure(
-                    text, rf"^bnc_{check}_slack {stage} {scene} (\S+)", path)
-                result[(stage, scene, check + "_tns")] = figure(
-                    text, rf"^bnc_{check}_tns {stage} {scene} (\S+)", path)
-        for name in ("cells", "macros"):
-            result[(stage, name)] = figure(text, rf"^bnc_{name} {stage} (\d+)", path, int)
-        for name in ("area", "core_area", "utilization"):
-            result[(stage, name)] = figure(text, rf"^bnc_{name} {stage} (\S+)", path)
-    path = work / "logs" / base / "sta_final.log"
-    result["unrouted"] = figure(read(path), r"^bnc_unrouted final (\d+)", path, int)
+    for scene in SCENES:
+        for check in ("setup", "hold"):
+            result[(scene, check)] = figure(
+                text, rf"^bnc_{check}_slack {stage} {scene} (\S+)", path)
+            result[(scene, check + "_tns")] = figure(
+                text, rf"^bnc_{check}_tns {stage} {scene} (\S+)", path)
+    for name in ("cells", "macros"):
+        result[name] = figure(text, rf"^bnc_{name} {stage} (\d+)", path, int)
+    for name in ("area", "core_area", "utilization"):
+        result[name] = figure(text, rf"^bnc_{name} {stage} (\S+)", path)
+    if stage == "final":
+        result["unrouted"] = figure(text, r"^bnc_unrouted final (\d+)", path, int)
+    return result
+
+
+def parse_route(work, unit):
+    base = Path("asap7") / "bancroft" / unit
 
     # the router prints its count after every iteration, and the last one stands
     path = work / "logs" / base / "5_2_route.log"
     text = read(path)
     if "Complete detail routing" not in text:
         raise Missing(f"{path}: detailed routing did not complete")
-    result["drc"] = figure(text, r"Number of violations = (\d+)", path, int)
+    drc = figure(text, r"Number of violations = (\d+)", path, int)
     report = work / "reports" / base / "5_route_drc.rpt"
     if report.is_file():
         listed = len(re.findall(r"^\s*violation type", report.read_text(errors="replace"), re.M))
-        if listed != result["drc"]:
-            raise Missing(f"{report}: {listed} violations listed, the log reports {result['drc']}")
-    return result
+        if listed != drc:
+            raise Missing(f"{report}: {listed} violations listed, the log reports {drc}")
+    return drc
 
 
 def main():
@@ -75,37 +78,43 @@ def main():
     failures = []
     rows = []
     for unit in units:
+        # a stage that was reached is printed even when a later one is missing
+        drc = None
         try:
-            result = parse_unit(work, unit)
+            drc = parse_route(work, unit)
         except Missing as error:
             failures.append(f"{unit}: {error}")
-            continue
-        rows.append((unit, result))
-        if result["unrouted"]:
-            failures.append(f"{unit}: {result['unrouted']} nets unrouted")
-        if result["drc"]:
-            failures.append(f"{unit}: {result['drc']} router violations")
         for stage in STAGES:
+            try:
+                result = parse_stage(work, unit, stage)
+            except Missing as error:
+                failures.append(f"{unit}: {error}")
+                continue
+            rows.append((unit, stage, result, drc))
+            if result.get("unrouted"):
+                failures.append(f"{unit}: {result['unrouted']} nets unrouted")
             for scene in SCENES:
                 for check in ("setup", "hold"):
-                    slack = result[(stage, scene, check)]
+                    slack = result[(scene, check)]
                     if slack < 0:
                         failures.append(f"{unit}: {check} slack {slack:.1f} ps at {scene} after {stage}")
+        if drc:
+            failures.append(f"{unit}: {drc} router violations")
 
     print(f"{'Unit':<20} {'Cells':>8} {'Macros':>6} {'Area um^2':>10} {'Util %':>6} "
           f"{'Stage':>5} {'Setup WC':>9} {'Setup BC':>9} {'Hold WC':>8} {'Hold BC':>8} "
           f"{'Unrouted':>8} {'DRC':>4}")
-    for unit, result in rows:
-        for stage in STAGES:
-            print(f"{unit:<20} {result[(stage, 'cells')]:>8} {result[(stage, 'macros')]:>6} "
-                  f"{result[(stage, 'area')]:>10.0f} {result[(stage, 'utilization')]:>6.1f} "
-                  f"{stage:>5} {result[(stage, 'WC', 'setup')]:>9.1f} "
-                  f"{result[(stage, 'BC', 'setup')]:>9.1f} {result[(stage, 'WC', 'hold')]:>8.1f} "
-                  f"{result[(stage, 'BC', 'hold')]:>8.1f} {result['unrouted']:>8} {result['drc']:>4}")
+    for unit, stage, result, drc in rows:
+        unrouted = result.get("unrouted", "-")
+        print(f"{unit:<20} {result['cells']:>8} {result['macros']:>6} "
+              f"{result['area']:>10.0f} {result['utilization']:>6.1f} "
+              f"{stage:>5} {result[('WC', 'setup')]:>9.1f} "
+              f"{result[('BC', 'setup')]:>9.1f} {result[('WC', 'hold')]:>8.1f} "
+              f"{result[('BC', 'hold')]:>8.1f} {unrouted:>8} {'-' if drc is None else drc:>4}")
 
     for failure in failures:
         print(f"FAIL {failure}")
-    if failures or not rows:
+    if failures or not units or len(rows) != len(units) * len(STAGES):
         sys.exit(1)
 
 
