@@ -91,19 +91,14 @@ export MACRO_PLACE_HALO = 5 5
 
 # Units that are mostly macros get a core in which their macros, halos included,
 # fill a little over half, so that the macro placer has room for its channels.
-ifeq ($(DESIGN_NAME),bnc_soft_store)
+ifneq ($(filter $(DESIGN_NAME),bnc_symbol_store bnc_soft_store),)
 export CORE_UTILIZATION = 35
 endif
 
-# An input of the symbol store reaches all 64 macros in one cycle, and the read
-# entry of the weight ring reaches all 70. Their cores are sized for the macro
-# array with its halos and little more, to keep the farthest macro close to the
-# ports. The symbol store's core is shaped for four rows of 16 macros.
-ifneq ($(filter $(DESIGN_NAME),bnc_symbol_store bnc_weight_ring),)
+# The read entry of the weight ring reaches all 70 macros in one cycle, so its
+# core is sized for the macro array with its halos and little more.
+ifeq ($(DESIGN_NAME),bnc_weight_ring)
 export CORE_UTILIZATION = 50
-endif
-ifeq ($(DESIGN_NAME),bnc_symbol_store)
-export CORE_ASPECT_RATIO = 1.5
 endif
 ifeq ($(DESIGN_NAME),bnc_channel_ring)
 export CORE_UTILIZATION = 20
