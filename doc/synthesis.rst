@@ -296,15 +296,15 @@ Nothing above is placed or routed, so wire delay, clock skew and the cross-unit 
 Layout
 ------
 
-``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage.
+``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
 
 ==================================== ========================================================================
 Setting                              Value
 ==================================== ========================================================================
-``CORE_UTILIZATION``                 45 %
+``CORE_UTILIZATION``                 45 %, and 35 % for ``bnc_symbol_store`` and ``bnc_soft_store``, 50 % for ``bnc_weight_ring`` and 20 % for ``bnc_channel_ring``
 ``PLACE_DENSITY``                    0.60
 ``TNS_END_PERCENT``                  100 (timing repair works on every failing endpoint)
-``MACRO_PLACE_HALO``                 2 um on each side
+``MACRO_PLACE_HALO``                 5 um on each side
 Clock                                propagated after clock tree synthesis
 Port delays                          from the clock at the clock pin of one register of the unit
 Timing exceptions                    none, the reset is timed
@@ -331,36 +331,55 @@ The worst hold path at BC is the same in both, from ``i_m_axi_bresp[1]`` to a re
 
 The reference register stands for every register outside the unit, so the model holds for a driver with the same clock arrival. The skew within one unit's tree was 40 ps for setup in ``bnc_dma``, and the 20 ps minimum input delay covers only part of it. The skew between units is not timed by any run.
 
+Macro placement
+~~~~~~~~~~~~~~~
+
+The platform starts its standard-cell rows 2 um from every macro (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``). With the former halo of 2 um the macro placer could set neighbouring macros 4 um apart, which leaves no row between them, so no buffer can be placed inside an array of macros. The first run of ``bnc_symbol_store`` (commit ``9f1e8da``, 64 macros of 20 x 167 um in a core 697 um square at 45 %) showed the result. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reached the macros about 5.5 ns after the edge and the flip-flops about 1.3 ns after it. The address nets had slews of up to 2.7 ns, and the unit missed by -3654 ps of setup and -1990 ps of hold at WC after clock tree synthesis. That run also took its port reference from a macro clock pin, which the SDC no longer allows (see Port delays and the clock tree).
+
+The halo is now 5 um, so every channel is 10 um wide and holds 6 um of rows. With 5 um halos the symbol store's macros cover 342,802 um^2, which leaves too little of a 45 % core for the placer, so the symbol store and the soft store get a 35 % core. In the run at commit ``696cf0c`` the macro placer set the macros in four rows with 10 um channels in a core 790 um square. Clock tree synthesis gave the macros a tree of their own with 16 leaf buffers and 5 to 6 buffer levels, balanced against the 140 flip-flops, and on the worst setup path the clock reached the reference flip-flop after 1559 ps and the macro after 1564 ps at WC. The clock tree no longer limits the unit.
+
+The data paths still miss. Every input of the symbol store reaches all 64 macros in one cycle (the write data, both addresses and the slot selects), and the read data of every macro reaches the output register in the next. The port budget leaves about 2.45 ns for each of these at WC, across a core that the macros fill. After placement, with ideal clocks, the worst path ran from ``i_rd_sc[8]`` through 32 buffers and the address select of its macro to the macro's address pin in 3.36 ns (-908 ps). Its cells lay along 3,216 um of Manhattan distance in the 790 um core, and the select sat 370 um from the address pin of its macro. The repair after clock tree synthesis ended at -502 ps after 4,200 iterations, and the timing step gives -476 ps at WC on ``i_wr_data[24]`` to one macro's write data.
+
+A second run (commit ``470866f``) shaped the core to the macro array, at 50 % and an aspect ratio of 1.5 (540 x 809 um). It improved the slack after placement to -722 ps. After clock tree synthesis the worst path was the read data instead, from a macro to the output register of ``o_rd_data[25]``, with 2,866 ps of data path and a clock that reached the macro 303 ps after the flip-flop, for -573 ps at WC and -290 ps at BC. The hold repair added 1,114 buffers. ``syn/config.mk`` keeps the square core of the first run.
+
+Neither change of the floorplan closes the unit, and no further run was made. The remedy that is left is in the RTL: a register stage for the requests of each slot next to its four macros, and one for the read data of each group of macros. Each stage adds one cycle at the ports. ``SYMBOL_RD_LATENCY`` would change, and the detector would have to absorb it, because ``bnc_detect_datapath`` requires ``SYMBOL_RD_LATENCY`` to equal ``WEIGHT_RD_LATENCY`` and captures the symbol, weight and soft-store reads in one cycle. The soft store (whose read slot and subcarrier reach all 100 macros) and the weight ring (whose read entry reaches all 70 macros) have the same structure.
+
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives the runs of ``make pnr`` at commit ``9f1e8da``, each on two cores under a machine load of about 30, from ``syn/sta_layout.tcl`` and the flow's logs. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
+The table gives this revision's runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
-==================================== ============================== ==============================
-Figure                               ``bnc_dma``                    ``bnc_symbol_store``
-==================================== ============================== ==============================
-Cells                                24,042                         23,408
-Macros                               0                              64
-Area                                 2,844 um^2                     219,778 um^2
-Core area                            6,009 um^2                     482,735 um^2
-Utilization                          47.3 %                         45.5 %
-Setup slack after CTS, WC            +1297.2 ps                     -3654.3 ps
-Setup slack after CTS, BC            +1906.3 ps                     -2514.1 ps
-Hold slack after CTS, WC             +23.9 ps                       -1990.3 ps
-Hold slack after CTS, BC             +14.1 ps                       -1924.3 ps
-Setup and hold after routing         not finished                   not reached
-Unrouted nets                        not finished                   not reached
-Router violations                    not finished                   not reached
-Wall time                            1 h 35 min to global routing   1 h 36 min to the end of CTS
-Peak memory                          4.7 GB so far (routing)        2.7 GB (global placement)
-Result                               running (detailed routing)     miss
-==================================== ============================== ==============================
+==================================== ============================== ============================== ==============================
+Figure                               ``bnc_dma``                    ``bnc_symbol_store``,          ``bnc_symbol_store``,
+                                                                    ``696cf0c``                    ``470866f``
+==================================== ============================== ============================== ==============================
+Cells                                23,673                         18,002                         27,885
+Macros                               0                              64                             64
+Area                                 2,836 um^2                     219,439 um^2                   221,173 um^2
+Core area                            5,975 um^2                     620,808 um^2                   434,547 um^2
+Utilization                          47.5 %                         35.3 %                         50.9 %
+Setup slack after CTS, WC            +1202.7 ps                     -476.4 ps                      -573.0 ps
+Setup slack after CTS, BC            +1930.3 ps                     +430.5 ps                      -289.5 ps
+Hold slack after CTS, WC             +47.3 ps                       +145.4 ps                      +146.7 ps
+Hold slack after CTS, BC             +31.1 ps                       -3.0 ps                        -0.3 ps
+Setup slack after routing, WC        +1182.3 ps                     not reached                    not reached
+Setup slack after routing, BC        +1947.1 ps                     not reached                    not reached
+Hold slack after routing, WC         +42.0 ps                       not reached                    not reached
+Hold slack after routing, BC         +29.7 ps                       not reached                    not reached
+Unrouted nets                        0                              not reached                    not reached
+Router violations                    0                              not reached                    not reached
+Wall time                            1 h 54 min                     44 min to the end of CTS       28 min to the end of CTS
+Peak memory                          7.1 GB (detailed routing)      3.4 GB                         2.7 GB
+Result                               pass                           miss                           miss
+==================================== ============================== ============================== ==============================
 
-That commit took the reference from every register, macros included. For ``bnc_dma``, which has no macros, the current SDC picks the same flip-flop (``_41479_``). The symbol store's reference was the clock pin of a macro, so its port paths after clock tree synthesis count from the macros' late clock. The run of ``bnc_dma`` was interrupted at the start of detailed routing and resumed from that step with the flow's own make targets, which left every earlier result as it was. In the flow's hold repair after clock tree synthesis no endpoint failed, and the global router's repair found no setup or hold violation. When these figures were taken the detailed router was in its first iteration, 30 % through with 1,154 violations open, so the routed figures, the violation count and the result of ``syn/pnr_check.py`` for ``bnc_dma`` are not available.
+``bnc_dma`` passes ``make pnr`` (``syn/pnr_check.py`` exits with 0): every net is routed, the detailed router ended with no violation after five iterations (6,249, 778, 514, 6 and 0 violations), and setup and hold slack are positive at WC and BC after clock tree synthesis and after routing. The flow's hold repair after clock tree synthesis and the global router's repair found no violation. The figures are for this unit alone, with the port budget standing in for its neighbours.
 
-The symbol store misses, and its run was stopped in global routing. Its 64 macros of 20 x 167 um take 45 % of a core 697 um square, with 2 um halos. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reaches the macros about 5.5 ns after the edge and the flip-flops about 1.3 ns after it (4,177 ps of setup skew). The data paths cross the core as well. The read address goes from the port through one select to the address of every macro, and the read data of 64 macros is selected into ``o_rd_data``. After placement, with ideal clocks, the worst setup slack was already -2,468 ps, from ``i_rd_sc`` to a macro address whose last two nets had slews of 1.6 and 2.7 ns. The setup repair after clock tree synthesis ended at -3,654 ps, and the hold repair stopped at -2,031 ps after 472 buffers. Two remedies are likely to be needed, and neither has been tried: channels between the macros wide enough for buffers (a larger ``MACRO_PLACE_HALO`` in a variant of the unit in ``syn/config.mk``), and a register stage for the address and the read data next to each group of macros in the RTL.
+Both symbol store runs were stopped at the start of global routing, once their figures after clock tree synthesis showed the miss, to leave the machine to the other runs. Their timing after clock tree synthesis was taken with ``syn/sta_layout.tcl`` through the flow's ``run`` target, as ``syn/pnr.sh`` does, and ``syn/pnr_check.py`` lists it and fails on the negative slack and on the missing routing. The flow's own hold repair had ended at +0.2 ps (first run) and +0.1 ps (second run), before the detailed placement that follows it, and the timing step finds the small negative hold slack at BC in the table on the placed result.
+
+A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
 Not laid out
 ~~~~~~~~~~~~
 
-A run of ``bnc_channel_ring`` at commit ``f3363bc`` (208 macros in a core of 143,579 um^2) was in macro placement when these figures were taken. An earlier run with the former reference was stopped in the same step when the SDC changed. ``bnc_soft_store`` has the symbol store's structure, an input that drives the address of all 100 macros, and has not been laid out, nor have ``bnc_remapper`` (60,945 cells) and ``bnc_weight_ring``. The host, the Gram unit, the detector and the scheduler were being changed and have not been laid out. The other units (ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
+``bnc_soft_store`` has the symbol store's structure and has not been laid out, nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
