@@ -368,7 +368,7 @@ Hold slack after routing, WC         +42.0 ps                       not reached 
 Hold slack after routing, BC         +29.7 ps                       not reached                    not reached
 Unrouted nets                        0                              not reached                    not reached
 Router violations                    0                              not reached                    not reached
-Wall time                            1 h 54 min                     44 min to the end of CTS       28 min to the end of CTS
+Wall time                            1 h 52 min                     44 min to the end of CTS       28 min to the end of CTS
 Peak memory                          7.1 GB (detailed routing)      3.4 GB                         2.7 GB
 Result                               pass                           miss                           miss
 ==================================== ============================== ============================== ==============================
