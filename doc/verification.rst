@@ -761,7 +761,7 @@ top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers,
 
 ``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
-The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring`` can hit them, and all three fail on the design as it stands (``dv/known_failures.txt``), so ``make coverage`` reports both as missed until the design refuses such a frame start. On RTL that refuses it, an instrumented run of ``top_frames_full`` (``COVERAGE=1 dv/run_top.sh``) hit ``c_records_full`` 10 times and ``frame_refused`` twice.
+The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring`` can hit them. An instrumented run of ``top_frames_full`` (``COVERAGE=1 dv/run_top.sh``) hit ``c_records_full`` 10 times and ``frame_refused`` twice.
 
 =============================== ============= =============
 Group                           Points        Hit
