@@ -109,6 +109,8 @@ module bnc_dma_read
   logic take;
   logic error_r;
   logic done_valid_r;
+  logic done_valid_nxt;
+  logic done_pending;
   dma_done_t done_r;
 
   // front end
@@ -256,7 +258,7 @@ module bnc_dma_read
     o_data.data  = '0;
     o_data.error = 1'b1;
     o_data.last  = request_last;
-    if (record_valid && !(request_last && done_valid_r)) begin
+    if (record_valid && !(request_last && done_pending)) begin
       if (record_head.window) begin
         o_data_valid = 1'b1;
       end else begin
@@ -271,6 +273,18 @@ module bnc_dma_read
   assign r_ready = take && !record_head.window;
   assign record_pop = take && beat_last;
 
+  // Every reader of done_valid_r, its own hold term included, sees it masked
+  // by the reset. Otherwise the synthesized hold and arbiter grant logic can
+  // carry an unknown power-up value through the reset.
+  assign done_pending = done_valid_r && i_rst_n;
+
+  always_comb begin
+    done_valid_nxt = done_pending && !i_done_grant;
+    if (take && request_last) begin
+      done_valid_nxt = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_r <= '0;
@@ -278,25 +292,23 @@ module bnc_dma_read
       done_valid_r <= 1'b0;
       done_r <= '0;
     end else begin
+      done_valid_r <= done_valid_nxt;
       if (take) begin
         beat_r  <= beat_last ? '0 : beat_r + 1'b1;
         error_r <= !request_last && (error_r || o_data.error);
       end
       if (take && request_last) begin
-        done_valid_r <= 1'b1;
         done_r.job <= record_head.job;
         done_r.user <= record_head.user;
         done_r.is_read <= 1'b1;
         done_r.client <= '0;
         done_r.window <= record_head.window;
         done_r.error <= !record_head.window && (error_r || o_data.error);
-      end else if (i_done_grant) begin
-        done_valid_r <= 1'b0;
       end
     end
   end
 
-  assign o_done_valid = done_valid_r;
+  assign o_done_valid = done_pending;
   assign o_done = done_r;
 
   // assertions
@@ -319,6 +331,6 @@ module bnc_dma_read
       o_data
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_grant |-> done_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done_grant |-> done_pending);
 
 endmodule
