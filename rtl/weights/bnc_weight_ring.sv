@@ -106,6 +106,10 @@ module bnc_weight_ring
   logic [SC_W-1:0] frame_size;
   logic frame_pop;
   logic [FRAME_COUNT_W-1:0] release_owed_r;
+  logic [FRAME_COUNT_W-1:0] release_owed_held;
+  logic frame_pop_held;
+  logic [USED_W-1:0] used_held;
+  logic [USED_W-1:0] used_freed;
 
   assign frame_push = commit && pending_tag_r.last;
   assign frame_pop  = frame_valid && (release_owed_r != '0 || i_release);
@@ -126,6 +130,14 @@ module bnc_weight_ring
       .o_count     (frame_count)
   );
 
+  // The counters' adders read their operands masked by the reset. Otherwise
+  // the synthesized adder can carry an unknown power-up value through a
+  // one-cycle reset.
+  assign used_held = i_rst_n ? used_r : '0;
+  assign release_owed_held = i_rst_n ? release_owed_r : '0;
+  assign frame_pop_held = frame_pop && i_rst_n;
+  assign used_freed = frame_pop_held ? USED_W'(frame_size) : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pending_r <= 1'b0;
@@ -139,8 +151,8 @@ module bnc_weight_ring
       end else if (commit) begin
         pending_r <= 1'b0;
       end
-      used_r <= used_r + USED_W'(accept) - (frame_pop ? USED_W'(frame_size) : '0);
-      release_owed_r <= release_owed_r + FRAME_COUNT_W'(i_release) - FRAME_COUNT_W'(frame_pop);
+      used_r <= used_held + USED_W'(accept) - used_freed;
+      release_owed_r <= release_owed_held + FRAME_COUNT_W'(i_release) - FRAME_COUNT_W'(frame_pop_held);
     end
   end
 
