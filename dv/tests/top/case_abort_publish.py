@@ -28,7 +28,7 @@ def simulator(outdir):
     """The top-level testbench that dv/run_top.sh built before it called this generator."""
     if os.environ.get("TB_TOP"):
         return Path(os.environ["TB_TOP"])
-    build = "obj_cov" if os.environ.get("COVERAGE") else "obj"
+    build = "obj_cov" if os.environ.get("COVERAGE", "0") != "0" else "obj"
     return Path(outdir).resolve().parent / build / "tb_top"
 
 
@@ -54,7 +54,7 @@ def calibrate(plan, job, outdir):
     job.checks.clear()
     job.checks.update(saved)
     arguments = [str(simulator(outdir)), f"+outdir={directory}"]
-    if os.environ.get("COVERAGE"):
+    if os.environ.get("COVERAGE", "0") != "0":
         arguments.append(f"+verilator+coverage+file+{directory}/coverage.dat")
     with open(directory / "run.log", "w") as log:
         subprocess.run(arguments, stdout=log, stderr=subprocess.STDOUT, timeout=CALIBRATION_TIMEOUT, check=False)

@@ -253,7 +253,7 @@ def completions(outdir):
 
 def run_clean(outdir):
     """The frame without the fault, on the same testbench build as the run under check."""
-    obj = "build/top/obj_cov" if os.environ.get("COVERAGE") else "build/top/obj"
+    obj = "build/top/obj_cov" if os.environ.get("COVERAGE", "0") != "0" else "build/top/obj"
     binary = Path(obj) / "tb_top"
     clean = Path(outdir) / "clean"
     for name in ("run.log", "pass_log.txt", "write_log.txt"):

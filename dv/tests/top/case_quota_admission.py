@@ -54,7 +54,7 @@ def calibrate(plan, large, outdir):
     plan.push_delays = {large.tag: CALIBRATION_DELAY}
     pass_tests.write_files(plan, directory, pass_tests.expectations(plan))
     arguments = [str(case_abort_publish.simulator(outdir)), f"+outdir={directory}"]
-    if os.environ.get("COVERAGE"):
+    if os.environ.get("COVERAGE", "0") != "0":
         arguments.append(f"+verilator+coverage+file+{directory}/coverage.dat")
     with open(directory / "run.log", "w") as log:
         subprocess.run(arguments, stdout=log, stderr=subprocess.STDOUT,
