@@ -27,6 +27,7 @@ line=$(awk -v name="$test" '$1 == name' dv/tests/top/tests.txt dv/tests/top/load
 
 # design files with the units' RTL replaced by their netlists
 files=$run/files.f
+defines=()
 grep -v '^#' rtl/bnc_top.f | grep . > "$files.rtl"
 cp "$files.rtl" "$files"
 rtl_modules=$(grep -ho '^module [A-Za-z0-9_]*' $(cat "$files.rtl") | awk '{print $2}')
@@ -45,6 +46,10 @@ for unit in "${units[@]}"; do
   done
   grep -q "^module $unit(" "$netlist" || fail "netlist $netlist has no module $unit"
   echo "$unit $netlist $(stat -c %y "$netlist" | cut -d. -f1)" >> "$run/netlists.txt"
+  for define in $(awk -v unit="$unit" '$1 == unit {print $2}' dv/netlist/defines.txt); do
+    defines+=("+define+$define")
+    echo "define $define" >> "$run/summary.txt"
+  done
   if grep -q "^$unit " dv/netlist/internal_signals.txt; then
     ${PYTHON:-python3} dv/netlist/wrapper.py "$unit" "$netlist" dv/netlist/internal_signals.txt "$run" \
       > "$run/wrapper_$unit.log" 2>&1 || fail "no wrapper for $unit, see $run/wrapper_$unit.log"
@@ -67,7 +72,7 @@ rm -rf "$obj"
 mkdir -p "$obj"
 verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-style \
   -Wno-SPECIFYIGN -Wno-TIMESCALEMOD -j "${JOBS:-2}" --output-groups 0 -MAKEFLAGS "OPT_FAST=${TOP_CXX_OPT:--Os}" \
-  -f "$files" --top-module tb_top -Mdir "$obj" -o tb_top > "$run/build.log" 2>&1
+  "${defines[@]}" -f "$files" --top-module tb_top -Mdir "$obj" -o tb_top > "$run/build.log" 2>&1
 build_status=$?
 echo "build $((SECONDS - start)) s" >> "$run/summary.txt"
 [ $build_status -eq 0 ] && [ -x "$obj/tb_top" ] || fail "build failed, see $run/build.log"

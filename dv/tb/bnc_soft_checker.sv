@@ -1,7 +1,9 @@
 module bnc_soft_checker
   import bnc_pkg::*;
   import bnc_detect_pkg::*;
-(
+#(
+    parameter bit DETECTOR_PROBE = 1'b1
+) (
     input logic                         i_clk,
     input logic                         i_rst_n,
     input cw_soft_t    [    NUM_CW-1:0] cw_soft,
@@ -332,37 +334,47 @@ module bnc_soft_checker
   end
 
   final begin
-    $display(
-        "soft checker: %0d extra-pass reads, %0d published priors, %0d zero priors, %0d flips, %0d abandoned streams, %0d aborted-owner priors",
-        read_count, published_count, zero_count, flip_count, abandon_count, aborted_count);
+    if (DETECTOR_PROBE) begin
+      $display(
+          "soft checker: %0d extra-pass reads, %0d published priors, %0d zero priors, %0d flips, %0d abandoned streams, %0d aborted-owner priors",
+          read_count, published_count, zero_count, flip_count, abandon_count, aborted_count);
+    end else begin
+      $display(
+          "soft checker: %0d extra-pass reads, %0d flips, %0d abandoned streams, owner and prior checks off",
+          read_count, flip_count, abandon_count);
+    end
   end
 
   // assertions
-  a_soft_read_not_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_rd_valid |-> read_written == '0)
-  else
-    $error(
-        "soft-store read of slot %0d sc %0d hits a version under write (layers %b)",
-        soft_rd_slot,
-        soft_rd_sc,
-        read_written
-    );
+  // These need the detector's owner word and priors, which a netlist of the
+  // detector does not keep, so a netlist run of it turns them off.
+  if (DETECTOR_PROBE) begin : g_detector_probe
+    a_soft_read_not_written :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) soft_rd_valid |-> read_written == '0)
+    else
+      $error(
+          "soft-store read of slot %0d sc %0d hits a version under write (layers %b)",
+          soft_rd_slot,
+          soft_rd_sc,
+          read_written
+      );
 
-  a_soft_prior_published :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) prior_valid_r[1] |-> prior_wrong == '0)
-  else $error("extra-pass prior neither published nor zero prior (layers %b)", prior_wrong);
+    a_soft_prior_published :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) prior_valid_r[1] |-> prior_wrong == '0)
+    else $error("extra-pass prior neither published nor zero prior (layers %b)", prior_wrong);
 
-  // an aborted owner is never read, whatever the scheduler's state shows
-  a_soft_aborted_zero :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      soft_rd_valid |-> (lookup_used_r & lookup_aborted_r) == '0)
-  else
-    $error(
-        "soft-store read of slot %0d sc %0d takes an aborted owner as published (layers %b)",
-        soft_rd_slot,
-        soft_rd_sc,
-        lookup_used_r & lookup_aborted_r
-    );
+    // an aborted owner is never read, whatever the scheduler's state shows
+    a_soft_aborted_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        soft_rd_valid |-> (lookup_used_r & lookup_aborted_r) == '0)
+    else
+      $error(
+          "soft-store read of slot %0d sc %0d takes an aborted owner as published (layers %b)",
+          soft_rd_slot,
+          soft_rd_sc,
+          lookup_used_r & lookup_aborted_r
+      );
+  end
 
   a_soft_aborted_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (state_wrong & aborted_r) == '0)
@@ -384,7 +396,15 @@ module bnc_soft_checker
 endmodule
 
 // the soft-store write carries no codeword, so it is taken from the remapper's output stage
-bind bnc_top bnc_soft_checker u_soft_checker (
+`ifdef BNC_NETLIST_DETECTOR
+`define BNC_SOFT_CHECKER_PROBE 1'b0
+`else
+`define BNC_SOFT_CHECKER_PROBE 1'b1
+`endif
+
+bind bnc_top bnc_soft_checker #(
+    .DETECTOR_PROBE(`BNC_SOFT_CHECKER_PROBE)
+) u_soft_checker (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .cw_soft        (cw_soft),
@@ -402,8 +422,13 @@ bind bnc_top bnc_soft_checker u_soft_checker (
     .soft_rd_sc     (soft_rd_sc),
     .soft_rd_version(soft_rd_version),
     .i_write_cw     (u_remapper.u_output.cw_r),
+`ifdef BNC_NETLIST_DETECTOR
+    .i_owner        ('0),
+    .i_prior        ('0),
+`else
     .i_owner        (u_detector.owner_rd_data),
     .i_prior        (u_detector.prior),
+`endif
     .i_jobs         (u_scheduler.o_jobs),
     .i_stop_valid   (u_scheduler.o_abort_job_valid),
     .i_stop_job     (u_scheduler.o_abort_job),

@@ -118,7 +118,10 @@ module bnc_top_monitor
     end
   end
 
-  // periodic view of the decoder drain, for hangs
+  // Periodic view of the decoder drain, for hangs. It only prints, and a
+  // netlist of the engine has no drain registers of these names, so a netlist
+  // run of the engine leaves it out.
+`ifndef BNC_NETLIST_LDPC
   always_ff @(posedge i_clk) begin
     if (verbose && cycle % 50000 == 0 && cycle > 0) begin
       $display("[%0d] drain states %0d %0d crc pending %0d dma pending %0d", cycle,
@@ -128,6 +131,7 @@ module bnc_top_monitor
                bnc_top.g_engine[0].u_ldpc_engine.u_drain.dma_pending_r);
     end
   end
+`endif
 
   always_ff @(posedge i_clk) begin
     weight_complete_r <= weight_progress.valid && weight_progress.complete;
