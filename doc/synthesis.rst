@@ -127,20 +127,20 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row comes from a hierarchical run of its sources before the round robin's commit input was added (see Failing paths). The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The weight ring and symbol store gave the same figures as in their runs before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row comes from a hierarchical run of its sources before the round robin's commit input was added (see Failing paths). The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
-``bnc_weight_ring``   1      41,909  197,593     70     +1153               +1830                0                 +9            1:54           current
+``bnc_weight_ring``   1      42,038  197,605     70     +711                +1842                0                 +8            2:01           current
 ``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
 ``bnc_ingress``       1      137,162 52,554      26     +733                +571                 0                 +11           1:22:59        current
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
 ``bnc_scheduler``     1      464,741 54,222      4      -722                -996                 548               -30           3:21:13        changed
 ``bnc_host``          1      73,755  9,999       12     +1349               +1237                0                 -30           26:35          current
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
-``bnc_dma``           1      23,082  2,708       0      +1790               +1701                0                 +25           1:27           current
+``bnc_dma``           1      22,710  2,698       0      +1770               +1664                0                 +25           1:56           current
 ``bnc_channel_ring``  1      26,673  63,402      221    -103779             +2014                0                 -30           3:28           current
 ``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
@@ -150,7 +150,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,985,336 cells and 1,526,899 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,985,093 cells and 1,526,901 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count

@@ -205,9 +205,26 @@ Netlists in top-level tests
 
 A line of ``dv/netlist/top_runs.txt`` names a test of ``dv/tests/top`` and the units that run as netlists. ``dv/netlist/run_top.sh`` builds ``tb_top`` from ``rtl/bnc_top.f`` without those units' own files, together with their netlists, the macro models of ``syn/models.f`` and the standard-cell models of the PDK, read unchanged from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (``ASAP7_VERILOG`` names another folder). Every other unit stays RTL with behavioural RAMs. Verilator 5.052 runs the cell models' UDP tables, the flip-flops' tables included, and ignores their specify blocks, which hold zero delays only. The test then runs through ``dv/run_top.sh`` in a run folder whose ``build/top/obj`` is this build, so its generator, its checks against the model and its post-checks are those of the RTL run.
 
-A netlist keeps the unit's module and port names, and the flow flattens struct and packed-array ports into vectors of the same width and bit order, so it connects to ``bnc_top`` as the RTL does. The build keeps Verilator's width and pin warnings, and any of them on a line of ``rtl/top/bnc_top.sv`` fails the run. Three registers inside units are read by testbench monitors by hierarchical name, and ``dv/netlist/internal_signals.txt`` lists them (``u_remapper.u_output.cw_r``, ``u_detector.owner_rd_data`` and ``u_detector.prior``). For such a unit ``dv/netlist/wrapper.py`` renames the netlist to ``<unit>_netlist`` and writes a wrapper with the unit's name and ports that rebuilds each listed register from the netlist's nets or flip-flops of that name. A missing bit or a width that differs from the RTL type fails the run. The wrapper only reads nets, so the unit behaves as its netlist.
+A netlist keeps the unit's module and port names, and the flow flattens struct and packed-array ports into vectors of the same width and bit order, so it connects to ``bnc_top`` as the RTL does. The build keeps Verilator's width and pin warnings, and any of them on a line of ``rtl/top/bnc_top.sv`` fails the run.
 
-The LDPC engine cannot run this way as the testbench stands. ``bnc_top`` sets its ``ENGINE`` parameter, which the netlist of engine 0 does not have, and ``bnc_top_monitor`` reads the state of its drain.
+Testbench monitors read two kinds of names inside units. A register is listed in ``dv/netlist/internal_signals.txt`` (``u_remapper.u_output.cw_r``), and ``dv/netlist/wrapper.py`` renames the unit's netlist to ``<unit>_netlist`` and writes a wrapper with the unit's name and ports that rebuilds the register from the netlist's nets or flip-flops of that name. A missing bit or a width that differs from the RTL type fails the run. The wrapper only reads nets, so the unit behaves as its netlist. A name that no netlist keeps is listed in ``dv/netlist/defines.txt`` with a define, which ``dv/netlist/run_top.sh`` passes to the build of every run in which that unit is a netlist and writes into the run's ``summary.txt``.
+
+=================== ======================== ====================================================================
+Unit                Define                   Effect
+=================== ======================== ====================================================================
+``bnc_detector``    ``BNC_NETLIST_DETECTOR`` The soft checker gets zero for the owner word and the priors, and
+                                             ``a_soft_read_not_written``, ``a_soft_prior_published`` and
+                                             ``a_soft_aborted_zero`` are not checked. ``a_soft_stop_cycle`` no
+                                             longer sees a read of a stopped codeword, only its soft state. The
+                                             checker's summary line says ``owner and prior checks off`` and
+                                             gives no prior counts, so a test that reads them fails.
+``bnc_ldpc_engine`` ``BNC_NETLIST_LDPC``     ``bnc_top_monitor`` leaves out its periodic print of the decoders'
+                                             drain state, which checks nothing.
+=================== ======================== ====================================================================
+
+The detector needs the define because ``owner_rd_data`` (selected from the owner map's macro outputs) and ``prior`` are combinational, so its flat netlist keeps neither name. Every RTL run keeps all of the soft checker's checks. ``top_small`` was run with both defines on an all-RTL build (``dv/netlist/run_top.sh`` with the defines and no netlist), and it passed with the checker's summary line as above.
+
+The LDPC engine still cannot run in a top-level test as a netlist. ``bnc_top`` sets its ``ENGINE`` parameter, which sets the engine bit of its done records, and the netlist of engine 0 has no parameter. Engine 1 would need a netlist of its own, made with ``ENGINE`` 1, and a wrapper that picks a netlist by the parameter. Neither has been written.
 
 Start from X
 ~~~~~~~~~~~~
@@ -218,83 +235,78 @@ The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt`
 
 ``dv/netlist/reset_random.sh <unit>`` runs the same testbench in Verilator from four random two-valued initial states (seeds 1 to 4) and compares the control outputs of the seeds cycle by cycle. It tells a register that reset does not reach from an X that only the gate structure of the netlist keeps.
 
+Because ASAP7 has no flip-flop with a synchronous reset, the flow builds every reset into the logic in front of the D pin, and ABC is free to merge it with the rest of the next-state logic. A register whose own output reaches its next state by two paths can then keep an X through reset in a three-valued simulation, although every two-valued state is cleared. The DMA and the weight ring failed the start from X this way before their RTL was changed:
+
+================== ================== =========================================================================
+Unit               Output             Register and cause
+================== ================== =========================================================================
+bnc_dma            ``o_done_valid``   ``done_valid_r`` of ``u_read`` (``bnc_dma_read``), X from the second cycle
+                                      after reset with 1 or 16 cycles of reset. Its next state was an OAI21 of
+                                      the inverted register, the set term and a clear term that carried the
+                                      reset and was itself ANDed with the register through the done arbiter's
+                                      request and grant.
+bnc_weight_ring    ``o_wr_ready``     bit 6 of ``used_r``, X after a one-cycle reset while its other bits were
+                                      0. The reset gated one term of the bit's next state and not the carry of
+                                      the counter's adder, and the carries spread the X to the bits that
+                                      ``o_wr_ready`` compares with the ring size.
+================== ================== =========================================================================
+
+In both units the register's own output, and the other operands of the logic that the reset must override, are now read only through an AND with ``i_rst_n``. In ``bnc_dma_read`` the hold term, the arbiter request (``o_done_valid``) and the read-data gate take ``done_pending``, which is ``done_valid_r`` masked by the reset. In ``bnc_weight_ring`` the adders of ``used_r`` and ``release_owed_r`` take their own values and the frame pop masked by the reset. Under reset every such input is then 0, so no X of these registers reaches their next state. Out of reset the logic is unchanged, and no reset length was added. ``make unit-dma``, ``make unit-weights_chain``, ``make unit-weights_backsub`` and the top-level tests ``top_small``, ``top_multi``, ``top_harq_retx``, ``top_harq_read_error``, ``top_ic`` and ``top_abort_publish_0`` pass on the changed RTL. The synthesized structure is not fixed by this, so every new netlist of a unit must pass the start from X again.
+
 Netlists
 ~~~~~~~~
 
-================================== ==================================================================================
-Netlist                            Source
-================================== ==================================================================================
-bnc_dma, bnc_symbol_store,         ``make synth`` with ``SYNTH_UNITS`` set to these units, from commit b773b29
-bnc_soft_store, bnc_weight_ring,
-bnc_remapper
-bnc_demapper, bnc_detector         ``make synth`` of a batch of larger units, from commit b773b29
-bnc_backsub, bnc_chest_bridge      an earlier ``make synth`` run whose sources of these units and of every module and
-                                   type they use are those of b773b29
-================================== ==================================================================================
-
-The host, the scheduler, the Gram unit and the detector change on other branches, so their netlists, once made from b773b29, may no longer match their RTL.
+Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The back substitution and the estimator's bridge were not synthesized again. Their rows below come from netlists of commit b773b29, whose sources of these units are those of this revision except three register offsets that only the host reads. Those netlists are no longer kept.
 
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis and other builds (load 25 to 35 on eight cores). The top-level builds used two compile jobs and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 15 to 22 on eight cores). The top-level builds used one compile job each and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
 
-================== ========= ====================================== ====== ======= =====
-Run                Test      Units as netlists                      Result Build   Run
-================== ========= ====================================== ====== ======= =====
-netlist_stores     top_small bnc_dma, bnc_symbol_store,             PASS   991 s   219 s
-                             bnc_soft_store
-netlist_ring       top_small bnc_weight_ring                        PASS   966 s   123 s
-netlist_remap      top_small bnc_remapper                           PASS   1205 s  198 s
-netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   1879 s  244 s
+================== ========= ====================================== ====== ======= ===== =======
+Run                Test      Units as netlists                      Result Build   Run   Peak
+================== ========= ====================================== ====== ======= ===== =======
+netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 s  180 s 4.0 GB
                              bnc_soft_store, bnc_weight_ring,
-                             bnc_remapper
-================== ========= ====================================== ====== ======= =====
+                             bnc_remapper, bnc_channel_ring
+netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s 2.7 GB
+netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
+netlist_demap      top_small bnc_demapper                           FAIL   1070 s  179 s 3.1 GB
+================== ========= ====================================== ====== ======= ===== =======
 
-Each run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. A copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) takes the next value of bit 47 (antenna 1's) was run the same way, and ``top_small`` failed at the job's completion record, which differed from the model's, so the netlist is what the test exercises. The RTL build of the same testbench takes 0.45 GB, and the builds with netlists peaked at 1.3 GB (weight ring, 41,839 cells), 1.7 GB (remapper, 60,945 cells) and 3.4 GB (the five units of ``netlist_small``, about 137,000 cells).
+Every run but ``netlist_demap`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
-============================ ================ ======== ======================================================
+``netlist_demap`` fails. About 11,700 cycles into ``top_small``, in the sweep of the frame's second data symbol, the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``) fires, because a beat from the demapper carries a column that is not the next one of its codeword, or another codeword. The sweep of the first symbol gave the same detector and LLR beat counts as the RTL run (190 and 189). The demapper's netlist leaves reset with its outputs known, and the cause has not been found. The run is listed in ``dv/known_failures.txt``.
+
+============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
-============================ ================ ======== ======================================================
-bnc_dma                      10               FAIL     26 s
-bnc_symbol_store             none             none     
-bnc_soft_store               1                PASS     6 s
-bnc_weight_ring              2                FAIL     42 s
-bnc_remapper                 3                PASS     49 s
-bnc_demapper                 2                PASS     90 s
-bnc_backsub                  3                PASS     316 s (4.5 GB)
-bnc_chest_bridge             3                PASS     109 s
-bnc_detector                 8                PASS     109 s
-============================ ================ ======== ======================================================
+============================ ================ ======== ==========================================
+bnc_dma                      10               PASS     8 s
+bnc_symbol_store             none             none
+bnc_soft_store               1                PASS     7 s
+bnc_weight_ring              2                PASS     54 s
+bnc_channel_ring             none             none
+bnc_remapper                 3                PASS     25 s
+bnc_gram                     4                PASS     41 s
+bnc_host                     21               PASS     31 s
+bnc_demapper                 2                PASS     45 s
+bnc_ldpc_engine              7                PASS     87 s
+bnc_detector                 8                PASS     46 s
+bnc_backsub                  3                PASS     316 s (4.5 GB), netlist of b773b29
+bnc_chest_bridge             3                PASS     109 s, netlist of b773b29
+============================ ================ ======== ==========================================
 
-The soft store, remapper, demapper, detector, back substitution and the estimator's bridge leave reset with every listed output known.
-
-Two units fail, and both are listed in ``dv/known_failures.txt``. In each the netlist holds one register whose next state takes the synchronous reset through a gate whose other input is the register's own X, so Icarus keeps the X through reset, although the reset sets the same register in every two-valued state. ``dv/netlist/reset_random.sh`` passed for both units (four seeds give the same control outputs in every cycle from the reset edge on, after different values at time zero). The DMA fails with 16 cycles of reset as well. The weight ring passes with two or more cycles, because the first reset edge clears the other bits of ``used_r`` and the second then clears bit 6, but the specification allows a reset of one cycle.
-
-================== ================== =========================================================================
-Unit               Output             Register behind it
-================== ================== =========================================================================
-bnc_dma            ``o_done_valid``   ``done_valid_r`` of ``u_read`` (``bnc_dma_read``), known at the reset edge
-                                      and X from the next cycle. Its next state is an OAI21 of the inverted
-                                      register, a clear term and the set term, and the clear term, which carries
-                                      the reset, is itself gated by the register through the done arbiter's
-                                      request.
-bnc_weight_ring    ``o_wr_ready``     bit 6 of ``used_r``, X after the reset edge while its other bits are 0.
-                                      The reset gates one term of the bit's next state and not the carry term
-                                      of the counter, and the carries spread the X to bits 7 and 9 to 11, which
-                                      ``o_wr_ready`` compares with the ring size.
-================== ================== =========================================================================
-
-A fix belongs in the synthesis flow or in the RTL (a reset that is applied at the register's input after all other logic), and neither has been made.
+Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on).
 
 Not run
 ~~~~~~~
 
-The lines of ``dv/netlist/top_runs.txt`` from ``netlist_demap`` on have not been run, and ``make netlist`` has not been run as a whole.
+``make netlist`` has not been run as a whole, and these parts of it have not been run on this revision:
 
-* The demapper's build (118,482 cells) reached 4 GB after 23 minutes in Verilator's front end without finishing, and it was stopped twice to keep the shared machine's memory free. At that rate the back substitution (439,534 cells) would need more than 13 GB.
-* The scheduler, rate recovery, ingress, channel ring and the estimator's layer transforms were still being synthesized from b773b29, so they were neither run in a top-level test nor started from X. The host, the Gram unit, the QR and the LDPC engine had no netlist from these sources, and the estimator has netlists of parts only.
-* The detector cannot run in ``tb_top`` as a netlist until the soft checker takes its two signals from elsewhere. Its flat netlist keeps neither ``owner_rd_data`` nor ``prior``, because both are combinational (the first is selected from the owner map's macro outputs), so ``dv/netlist/wrapper.py`` stops. The remapper's entry works, and its register is rebuilt from the flip-flops named ``u_output.cw_r``, because their outputs took the names of ``o_publish`` bits.
+* ``netlist_stores``, ``netlist_ring`` and ``netlist_remap``, whose units all ran together in ``netlist_small``.
+* ``netlist_detector``, which would be the first run with ``BNC_NETLIST_DETECTOR``, because the detector's netlist was made too late in this revision for its top-level build.
+* ``netlist_backsub``, ``netlist_front``, ``netlist_rate``, ``netlist_scheduler``, ``netlist_qr`` and ``netlist_chest``, and the start from X of the ingress, the estimator and its parts, the QR, rate recovery and the scheduler, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
+* The LDPC engine in a top-level test, for the ``ENGINE`` parameter (see Netlists in top-level tests). No line of ``dv/netlist/top_runs.txt`` names it.
 
 Requirements not yet covered
 ----------------------------
