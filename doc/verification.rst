@@ -222,7 +222,7 @@ Unit                Define                   Effect
                                              drain state, which checks nothing.
 =================== ======================== ====================================================================
 
-The detector needs the define because ``owner_rd_data`` (selected from the owner map's macro outputs) and ``prior`` are combinational, so its flat netlist keeps neither name. Every RTL run keeps all of the soft checker's checks. ``top_small`` was run with both defines on an all-RTL build (``dv/netlist/run_top.sh`` with the defines and no netlist), and it passed with the checker's summary line as above.
+The detector needs the define because ``owner_rd_data`` (selected from the owner map's macro outputs) and ``prior`` are combinational, so its flat netlist keeps neither name. Every RTL run keeps all of the soft checker's checks, and ``top_ic`` and ``top_abort_publish_0``, which read priors, passed with them. ``top_small`` was run with both defines on an all-RTL build (a copy of ``dv/netlist/run_top.sh`` with both defines set and no unit as a netlist), and it passed with the checker's summary line as above.
 
 The LDPC engine still cannot run in a top-level test as a netlist. ``bnc_top`` sets its ``ENGINE`` parameter, which sets the engine bit of its done records, and the netlist of engine 0 has no parameter. Engine 1 would need a netlist of its own, made with ``ENGINE`` 1, and a wrapper that picks a netlist by the parameter. Neither has been written.
 
