@@ -284,19 +284,6 @@ In both units the register's own output, and the other operands of the logic tha
 Netlists
 ~~~~~~~~
 
-Netlist                            Source
-================================== ==================================================================================
-bnc_dma, bnc_symbol_store,         ``make synth`` with ``SYNTH_UNITS`` set to these units, from commit b773b29
-bnc_soft_store, bnc_weight_ring,
-bnc_remapper
-bnc_demapper, bnc_detector         ``make synth`` of a batch of larger units, from commit b773b29
-bnc_backsub                        an earlier ``make synth`` run whose sources of this unit and of every module and
-                                   type it uses are those of b773b29
-bnc_chest_bridge                   ``make synth`` with ``SYNTH_UNITS`` set to this unit, from commit 2f9ec48
-================================== ==================================================================================
-
-The host, the scheduler, the Gram unit and the detector change on other branches, so their netlists, once made from b773b29, may no longer match their RTL.
-=======
 Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
 
 Results
@@ -321,17 +308,6 @@ Every run but ``netlist_demap`` passed every check of ``top_small``, which are t
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
-bnc_dma                      10               FAIL     26 s
-bnc_symbol_store             none             none     
-bnc_soft_store               1                PASS     6 s
-bnc_weight_ring              2                FAIL     42 s
-bnc_remapper                 3                PASS     49 s
-bnc_demapper                 2                PASS     90 s
-bnc_backsub                  3                PASS     316 s (4.5 GB)
-bnc_chest_bridge             3                PASS     50 s
-bnc_detector                 8                PASS     109 s
-============================ ================ ======== ======================================================
-=======
 ============================ ================ ======== ==========================================
 bnc_dma                      10               PASS     8 s
 bnc_symbol_store             none             none
