@@ -765,9 +765,11 @@ top_mem_limits           a retransmission of the Z = 128 code whose prior answer
                          codeword (12 bursts each, all read and discarded) and whose codewords fail again, with every
                          write response held 400 to 408 cycles (``+mem_b_delay``), so that eight HARQ reads and eight
                          HARQ writes are open
-top_err_channel_lost     nine back-to-back 1024-point frames of 896 subcarriers, the first with a job whose write
-                         responses are held 100,000 cycles, so that the frame cannot be released, the weight and channel
-                         rings fill and a later frame is lost: CHANNEL_LOST with the error interrupt, the job decoded
+top_err_channel_lost     a 2048-point frame of 1600 subcarriers and a 1024-point frame of 896, both cut right after their
+                         pilots, then a 1024-point frame of 896 whose estimate finds no channel-ring room because Gram
+                         still holds the first frame: the jobs of the cut and the lost frame INPUT_ERROR with nothing
+                         written, NOISE_FRAME and NOISE_VAR still those of the cut frame, CHANNEL_LOST and FRAME_CUT with
+                         the error interrupt, and a later 512-point frame decoded
 ======================== =================================================================================================
 
 ``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.

@@ -8,14 +8,17 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from bnc_model import coding, frame, host  # noqa: E402
 from gen_errors import (CODE, CODE_ENTRY, LOW_SNR_DB, POLL_TIMEOUT, SETUP_TIMEOUT, Case, FramePlan,  # noqa: E402
-                        ended_before_decoding, error_bit, expect_reason, plan, small_config,
+                        ended_before_decoding, error_bit, error_bits, expect_reason, plan, small_config,
                         unpredicted, window)
+from gen_corners import noise_report  # noqa: E402
 import gen_harq  # noqa: E402
 import gen_reset  # noqa: E402
 
 IRQ_ERROR = 1 << 1
 IRQ_FRAME_END = 1 << 3
 PIN_FRAME = 1 << 2
+JOB_BUSY = 1 << 3
+JOB_WAIT = 1 << 4
 FRAME_CUT_BIT = 8
 CHANNEL_LOST_BIT = 10
 
@@ -24,17 +27,20 @@ CHANNEL_LOST_BIT = 10
 WATCHDOG_WAITING = 2000
 WAIT_BEFORE_FRAME = 3000
 
+# idle sample slots ahead of the frame after the lost one, so that its estimate comes well after
+# the noise status is read
+LOST_GAP = 4000
+
 
 class CutCase(Case):
-    """Case whose antenna files leave out a run of samples, so that the next frame starts early."""
+    """Case whose antenna files leave out runs of samples, so that the next frame starts early."""
 
     def __init__(self, users, seed):
         super().__init__(users, seed)
-        self.left_out = None
+        self.left_out = []
 
     def antenna_files(self, outdir):
         super().antenna_files(outdir)
-        first, last = self.left_out
         for antenna in range(4):
             path = Path(outdir) / f"ant{antenna}.hex"
             lines = path.read_text().splitlines()
@@ -44,7 +50,7 @@ class CutCase(Case):
                 if line[0] in "GP":
                     kept.append(line)
                     continue
-                if not first <= index < last:
+                if not any(first <= index < last for first, last in self.left_out):
                     kept.append(line)
                 index += 1
             path.write_text("\n".join(kept) + "\n")
@@ -107,7 +113,7 @@ def case_cut(seed):
     frames = [FramePlan(1, config, [cut]), FramePlan(2, small_config(1), [after])]
     case.transmit(frames)
     start = frames[0].signal.start
-    case.left_out = (start + 3 * config.symbol_length, start + config.length)
+    case.left_out = [(start + 3 * config.symbol_length, start + config.length)]
     expect_reason(case, cut, config, host.REASON_NONE)
 
     completion = cut.completion
@@ -226,34 +232,58 @@ def case_harq_rv(seed):
 
 
 def case_channel_lost(seed):
-    # Frame 1 has the only job, and with +mem_b_delay its write responses come so late that the
-    # frame cannot be released while eight more frames of 896 subcarriers arrive. The weight
-    # ring then holds three frames and the channel ring three more, and a later frame finds no
-    # channel-ring room. Which frame is lost depends on the weights' latency, so only the
-    # error bit is checked.
-    case = Case({5: host.BUDGET_OFF}, seed)
-    configs = [frame.FrameConfig(n=1024, ncp=32, k=896, symbols=1, num_layers=1, nzc=907, root=5)
-               for _ in range(9)]
-    job = plan("frame held by late write responses", 5, 1, 0x5F41, [(0, 383)], 0b1, 2, 1, 768)
-    frames = [FramePlan(1, configs[0], [job])] + [FramePlan(index + 1, configs[index], []) for index in range(1, 9)]
+    # Frames 1 and 2 end right after their pilots, so the pilots of frames 1 to 3 arrive back to
+    # back. Frame 1 holds 1600 channel-ring entries until Gram has read each of them twice at one
+    # read in four cycles, which cannot end before cycle 29437 from frame 1's start, while frame
+    # 3's pilot reaches the FFT at cycle 23808. Frame 3 therefore finds 704 free entries for its
+    # 896 and is lost, and frame 4 needs 384 and fits beside frames 1 and 2.
+    case = CutCase({5: host.BUDGET_OFF, 6: host.BUDGET_OFF, 7: host.BUDGET_OFF}, seed)
+    wide = frame.FrameConfig(n=2048, ncp=64, k=1600, symbols=1, num_layers=1, nzc=1601, root=7)
+    cut = frame.FrameConfig(n=1024, ncp=32, k=896, symbols=1, num_layers=1, nzc=907, root=5)
+    pilot_only = plan("frame cut after its pilot", 7, 2, 0x7F42, [(0, 383)], 0b1, 2, 1, 768)
+    lost = plan("frame lost for channel-ring room", 5, 3, 0x5F43, [(0, 383)], 0b1, 2, 1, 768)
+    after = plan("frame after the lost one", 6, 4, 0x6F44, [(0, 191)], 0b1, 2, 1, 768)
+    frames = [FramePlan(1, wide, []), FramePlan(2, cut, [pilot_only]), FramePlan(3, cut, [lost]),
+              FramePlan(4, small_config(1), [after], gap=LOST_GAP)]
     case.transmit(frames)
-    expect_reason(case, job, configs[0], host.REASON_NONE)
+    case.left_out = [(item.signal.start + item.config.symbol_length, item.signal.start + item.config.length)
+                     for item in frames[:2]]
+    for job, config in ((pilot_only, cut), (lost, cut), (after, small_config(1))):
+        expect_reason(case, job, config, host.REASON_NONE)
+    for job in (pilot_only, lost):
+        job.completion.input_error = 1
+        ended_before_decoding(case, job, host.INPUT_ERROR)
 
     case.base_setup()
     setup = case.setup
     setup.write(host.IRQ_ENABLE, IRQ_ERROR)
     case.commit(setup, frames[0])
-    case.push(setup, job)
-    case.wait_queue(setup)
+    setup.comment("jobs of frames 2 and 3 wait at the head until their frames are armed")
+    case.push(setup, pilot_only)
+    case.push(setup, lost)
+    setup.poll(host.STATUS, JOB_BUSY | JOB_WAIT, JOB_BUSY | JOB_WAIT, SETUP_TIMEOUT)
     setup.read(host.ERR_STATUS, 0)
     setup.write(host.CTRL, 1)
 
     run = case.run
-    for previous, following in zip(frames, frames[1:]):
-        run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | previous.frame_id, SETUP_TIMEOUT)
-        case.commit(run, following)
-    case.check(run, job.completion, POLL_TIMEOUT)
-    error_bit(run, CHANNEL_LOST_BIT)
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 1, SETUP_TIMEOUT)
+    case.commit(run, frames[1])
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 2, SETUP_TIMEOUT)
+    case.commit(run, frames[2])
+    case.wait_queue(run)
+    run.poll(host.FRAME_CURRENT, host.FRAME_VALID | 0xFF, host.FRAME_VALID | 3, SETUP_TIMEOUT)
+    case.commit(run, frames[3])
+    case.push(run, after)
+    case.wait_queue(run)
+
+    case.check(run, pilot_only.completion, POLL_TIMEOUT)
+    case.check(run, lost.completion, POLL_TIMEOUT)
+    run.read(host.ERR_STATUS, 1 << FRAME_CUT_BIT | 1 << CHANNEL_LOST_BIT)
+    run.comment("the lost frame leaves the noise status of frame 2")
+    noise_report(run, frames[1], 2)
+    case.check(run, after.completion, POLL_TIMEOUT)
+    noise_report(run, frames[3], 3)
+    error_bits(run, 1 << FRAME_CUT_BIT | 1 << CHANNEL_LOST_BIT)
     case.finish()
     return case
 

@@ -76,10 +76,10 @@ class RecordCase(CutCase):
 
     def __init__(self, users, seed):
         super().__init__(users, seed)
-        self.left_out = (0, 0)
+        self.left_out = [(0, 0)]
 
     def cycle_of(self, sample):
-        first, last = self.left_out
+        first, last = self.left_out[0]
         return SAMPLE_CYCLES * (sample - (last - first if sample >= last else 0))
 
 
@@ -115,7 +115,7 @@ def build(stimulus, seed):
     case.transmit(frames)
     if stimulus.cut:
         start = frames[stimulus.cut - 1].signal.start
-        case.left_out = (start + config().symbol_length + CUT_KEPT, start + config().length)
+        case.left_out = [(start + config().symbol_length + CUT_KEPT, start + config().length)]
 
     # a job that reaches binding after its frame was refused is an input error, otherwise late
     statuses = {frame_id: records.late_status(frame_id) for frame_id in late + stimulus.refused}

@@ -713,11 +713,15 @@ def start(case, script, frame_plan, jobs):
 
 
 def error_bit(script, bit):
-    """ERR_STATUS shows exactly this bit, the error interrupt is raised, and a W1C clears both."""
-    script.read(host.ERR_STATUS, 1 << bit)
+    error_bits(script, 1 << bit)
+
+
+def error_bits(script, bits):
+    """ERR_STATUS shows exactly these bits, the error interrupt is raised, and a W1C clears both."""
+    script.read(host.ERR_STATUS, bits)
     script.read(host.IRQ_STATUS, 1 << 1, 1 << 1)
     script.wait_interrupts(1 << 1, 1 << 1, 2)
-    script.write(host.ERR_STATUS, 1 << bit)
+    script.write(host.ERR_STATUS, bits)
     script.read(host.ERR_STATUS, 0)
     script.write(host.IRQ_STATUS, 1 << 1)
     script.read(host.IRQ_STATUS, 0, 1 << 1)
