@@ -127,7 +127,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Three register offsets were added to the shared package after the runs marked current, and only the host reads them. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs, which partly overlapped. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -135,10 +135,10 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
 ``bnc_weight_ring``   1      42,038  197,605     70     +711                +1842                0                 +8            2:01           current
 ``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
-``bnc_ingress``       1      137,162 52,554      26     +733                +571                 0                 +11           1:22:59        current
+``bnc_ingress``       1      137,464 52,590      26     +728                +591                 0                 +11           9:58           current
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
-``bnc_scheduler``     1      475,983 55,117      4      +369                +303                 0                 -30           1:06:41        current
-``bnc_host``          1      73,755  9,999       12     +1349               +1237                0                 -30           26:35          current
+``bnc_scheduler``     1      482,346 55,725      4      +338                +379                 0                 -30           1:04:36        current
+``bnc_host``          1      76,280  10,309      12     +1428               +1325                0                 -30           5:22           current
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      22,710  2,698       0      +1770               +1664                0                 +25           1:56           current
 ``bnc_channel_ring``  1      26,673  63,402      221    -103779             +2014                0                 -30           3:28           current
@@ -150,7 +150,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 2,996,578 cells and 1,527,794 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 3,005,525 cells and 1,528,750 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -171,7 +171,7 @@ Rate recovery, the QR, the scheduler's shell and the channel estimator are mappe
 Failing paths
 ~~~~~~~~~~~~~
 
-The scheduler failed setup after buffering in the run of its sources before the round robin's commit input was added, at 548 endpoints, at worst -996 ps and -197 ns in total. Every listed path started at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ended at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table formed each record's slot distance from ``ring_next_r``, the commit step compared the distance of the committing job's record with the pass's bound and catch-up charge, selected the job through a 512-way read of the codeword table, and the result decided whether the grant's pages entered the hold of its user, which adds up to four other changes for each of the 16 users. The RTL now cuts that path in three places (Control units, Passes beyond the first and Release and slot reuse). Each record's distance is a register, loaded from the data symbol's event in the same cycle as ``ring_next_r``. Each job's two slot tests are registered, and the commit step waits four cycles after a data symbol instead of three. The chosen codeword's job and user are registered when it is found, and the grant's pages are added as a select between two sums formed without it. ``make unit-scheduler``, ``make formal-ci`` and the top-level tests ``top_slot_reuse``, ``top_slot_reuse_short``, ``top_quota_admission``, ``top_fair_short``, ``top_release``, ``top_small`` and ``top_abort_publish_m2`` pass with the change. The scheduler's parts from this revision's sources have no failing endpoint, and the worst path after buffering has +303 ps (see Scheduler).
+The scheduler failed setup after buffering in the run of its sources before the round robin's commit input was added, at 548 endpoints, at worst -996 ps and -197 ns in total. Every listed path started at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ended at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table formed each record's slot distance from ``ring_next_r``, the commit step compared the distance of the committing job's record with the pass's bound and catch-up charge, selected the job through a 512-way read of the codeword table, and the result decided whether the grant's pages entered the hold of its user, which adds up to four other changes for each of the 16 users. The RTL now cuts that path in three places (Control units, Passes beyond the first and Release and slot reuse). Each record's distance is a register, loaded from the data symbol's event in the same cycle as ``ring_next_r``. Each job's two slot tests are registered, and the commit step waits four cycles after a data symbol instead of three. The chosen codeword's job and user are registered when it is found, and the grant's pages are added as a select between two sums formed without it. ``make unit-scheduler``, ``make formal-ci`` and the top-level tests ``top_slot_reuse``, ``top_slot_reuse_short``, ``top_quota_admission``, ``top_fair_short``, ``top_release``, ``top_small`` and ``top_abort_publish_m2`` pass with the change. The scheduler's parts from this revision's sources have no failing endpoint, and the worst path after buffering has +379 ps (see Scheduler).
 
 In the runs before this revision, the back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
 
@@ -310,14 +310,14 @@ The sum is 1,125,607 cells and 213,763 um^2, with 186 macros. It leaves out the 
 Scheduler
 ~~~~~~~~~
 
-A run of the whole scheduler does not fit the time this build may use (the last one took 3 hours 21 minutes, see Not finished), so the scheduler is synthesized in two parts, each from the same ``syn/config.mk`` and ``syn/asap7.sdc``, and the parts are added up. ``bnc_cw_table`` is the codeword table, whose 512 entries are registers, as a unit. The scheduler sets none of its parameters, so its run builds exactly the scheduler's instance. ``bnc_scheduler.shell`` is the scheduler with the codeword table as a black box, timed with the table's abstract as the estimator's shells are (see Channel estimator). A flat run of the shell reached ABC with 357,761 gates in one netlist, almost three times the codeword table's 127,190, and was stopped there. The shell therefore keeps every module (``SYNTH_HIERARCHICAL`` 1 with no keep size, so the black box needs no cost), and ABC maps each module in a run of its own. No optimization crosses a kept module, as in the hierarchical units. The timing step links the shell flat and finds the abstract inside ``u_pass_control``. Both runs are ``make synth`` with ``SYNTH_UNITS`` set to the part, from this revision's sources, and they partly overlapped on a machine with a load average of about 16 on eight cores. The codeword table's run read its sources before the last changes to the frame table and the pass selection and control, which it does not contain.
+A run of the whole scheduler does not fit the time this build may use (the last one took 3 hours 21 minutes, see Not finished), so the scheduler is synthesized in two parts, each from the same ``syn/config.mk`` and ``syn/asap7.sdc``, and the parts are added up. ``bnc_cw_table`` is the codeword table, whose 512 entries are registers, as a unit. The scheduler sets none of its parameters, so its run builds exactly the scheduler's instance. ``bnc_scheduler.shell`` is the scheduler with the codeword table as a black box, timed with the table's abstract as the estimator's shells are (see Channel estimator). A flat run of the shell reached ABC with 357,761 gates in one netlist, almost three times the codeword table's 127,190, and was stopped there. The shell therefore keeps every module (``SYNTH_HIERARCHICAL`` 1 with no keep size, so the black box needs no cost), and ABC maps each module in a run of its own. No optimization crosses a kept module, as in the hierarchical units. The timing step links the shell flat and finds the abstract inside ``u_pass_control``. Both runs are ``make synth`` with ``SYNTH_UNITS`` set to the part, from this revision's sources. The codeword table's run read its sources before the last changes to the frame table, the pass selection and control and the frame records, none of which it contains, and its own sources have not changed since. The shell was run again after those changes.
 
 ======================= ========= ======= =========== ====== =================== ==================== ============= ============== =======
 Part                    Instances Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Hold, BC (ps) Synthesis time Sources
 ======================= ========= ======= =========== ====== =================== ==================== ============= ============== =======
 ``bnc_cw_table``        1         160,870 18,154      0      +1385               +1185                +43           37:34          current
-``bnc_scheduler.shell`` 1         315,113 36,963      4      +369                +303                 -30           29:07          current
-Scheduler                         475,983 55,117      4
+``bnc_scheduler.shell`` 1         321,476 37,571      4      +338                +379                 -30           27:02          current
+Scheduler                         482,346 55,725      4
 ======================= ========= ======= =========== ====== =================== ==================== ============= ============== =======
 
 Neither part has a failing endpoint. The shell's four macros are the job parameter RAM of the dispatcher (``fakeregfile_32x46``), and its hold slack of -30 ps is the path from the ``i_job`` port, 20 ps after the edge at the fast corner, to that RAM's write data (50 ps hold time), the port-to-macro case of the other units (see Margin).
@@ -325,13 +325,14 @@ Neither part has a failing endpoint. The shell's four macros are the job paramet
 ======================= ============================================================================ ==========
 Part                    Worst path after buffering                                                   Slack (ps)
 ======================= ============================================================================ ==========
-``bnc_scheduler.shell`` a frame record's sweep count (``records_r``, swept against expected)         +303
+``bnc_scheduler.shell`` a job table register (``o_jobs``) through the job's open flags and the       +379
+                        commit into the quota holds (``user_held_r``), the former failing path
+``bnc_scheduler.shell`` a decode result's valid (``i_result_valid``) into the quota holds            +403
+``bnc_scheduler.shell`` a frame record's sweep count (``records_r``, swept against expected)         +417
                         through the job's sweeping flag and the user's reserve of 2 n_max into
                         the user's quota room (``room_r``)
-``bnc_scheduler.shell`` a job table register (``o_jobs``) through the job's open flags and the       +345
-                        commit into the quota holds (``user_held_r``), the former failing path
-``bnc_scheduler.shell`` into the black box: the commit to the table's ``i_grant_valid``              +901
-``bnc_scheduler.shell`` out of the black box: ``o_wait_extra`` through the commit step into          +1259
+``bnc_scheduler.shell`` into the black box: the commit to the table's ``i_grant_valid``              +1028
+``bnc_scheduler.shell`` out of the black box: ``o_wait_extra`` through the commit step into          +1241
                         the quota holds
 ``bnc_cw_table``        a decode result's codeword number (``i_result``) through the reads of        +1185
                         the codeword's CRC, flip, pass count and job to the end of its pass
@@ -340,9 +341,9 @@ Part                    Worst path after buffering                              
 
 The table's outputs are registers, except ``o_end_valid``, ``o_end_job``, ``o_end_final``, ``o_ready_pass``, ``o_grant_pass`` and ``o_result_pass``, which it forms in the cycle from its inputs through 512-way reads. The port budget therefore does not hold for them, and the halves of every path across the table's ports were added up from the slack after buffering at each port in ``bnc_cw_table`` and at the matching abstract pin in ``bnc_scheduler.shell``. A path into or out of a register of the table has the sum of its two slacks less 2,404 ps. A path through a combinational port has the sum of the slack into the input pin in the shell, the slack from the input to the output port in the table and the slack out of the output pin in the shell, less 4,808 ps. The worst path into a register of the table is the commit at +476 ps (``i_grant_valid``, +901 ps in the shell and +1979 ps in the table), and the worst path out of one is ``o_wait_extra`` at +1259 ps.
 
-Paths through the table miss the +200 ps target. Added up bit by bit, 22 pairs of an input bit and an ``o_end_final`` bit fall below it, all ending at the final counts of ``bnc_job_account`` (``o_final``, +1571 ps from ``o_end_final[0]`` in the shell). The worst is +106 ps, from the scheduler's result arbitration through ``i_result[17]`` (+2158 ps in the shell), a bit of the codeword number, and the table's reads to ``o_end_final[0]`` (+1185 ps in the table). Bits 16 to 20 of ``i_result`` give +106 to +184 ps. The job stop flags (``i_stopping``), decided in the cycle from the frame events at the scheduler's ports (+1474 ps in the shell at worst), give +120 ps and more to ``o_end_final[0]`` and +179 ps and more to ``o_end_final[1]``, through the publish report's flip. The other combinational ports have at least +213 ps when the worst slack of each of their parts is added, the stop flags' closing counterpart ``i_extra_closed`` the least. These sums were read by hand with one timing query per port group in each run, and per bit for ``i_result``, ``i_stopping`` and the combinational outputs, and are not part of ``make synth``.
+Paths through the table miss the +200 ps target. In the shell run before the frame-record changes, 22 pairs of an input bit and an ``o_end_final`` bit fell below it, at worst +106 ps from ``i_result[17]``, a bit of the decode result's codeword number, and from +120 ps from the job stop flags (``i_stopping``). The frame-record changes made the stop flags slower into the table, and in the shell run of this revision's sources 34 pairs fall below it, all ending at ``o_end_final`` and from there at the final counts of ``bnc_job_account`` (+1620 ps out of ``o_end_final[0]`` in the shell): the 32 stop flags, decided in the cycle from the frame events at the scheduler's ports (+1337 to +1396 ps into the table in the shell), give +40 ps at worst (``i_stopping[7]``, +1354 ps in the shell and +1874 ps to ``o_end_final[0]`` in the table), and ``i_result[17]`` and ``i_result[18]`` give +158 ps and +167 ps through the table's reads. The pass-end valid (``o_end_valid``) has +434 ps and more. These sums were read by hand with one timing query per input bit and output group in the codeword table's run and per pin in the shell's run, after buffering, and are not part of ``make synth``. Cutting the path would register the pass end or the stop flags, which moves the cycle in which a publish report counts as not flipped (Control units, Passes beyond the first), and that has not been done.
 
-The sum is 475,983 cells and 55,117 um^2, with 4 macros. It leaves out the optimization across the black box that a whole run would make, and it times the paths through the table in halves against the port budget.
+The sum is 482,346 cells and 55,725 um^2, with 4 macros. It leaves out the optimization across the black box that a whole run would make, and it times the paths through the table in halves against the port budget.
 
 Not finished
 ~~~~~~~~~~~~
