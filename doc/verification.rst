@@ -353,7 +353,7 @@ Each stage was made to fail once on a copy of the tree with a planted fault, nev
 Scheduling
 ~~~~~~~~~~
 
-``JOBS`` sets the number of cores and defaults to ``nproc``, which follows ``taskset``. ``dv/run_tests.sh`` and ``dv/mutants/run.sh`` run one job per core, but no more than one per 1.5 GB of available memory at their start, and each unit build in their pools compiles with one process (``VERILATOR_JOBS=1``). The shared top-level build starts first, beside the pool, with ``JOBS`` compilers, because every top-level test waits for it. The pools take first the jobs that took the most CPU time in CI: the unit tests of the scheduler, the ingress, the host and the longer estimator cases, then the remaining unit tests, then ``top_slot_reuse``, ``top_quota_admission``, ``top_err_channel_lost`` and the other long top-level tests ahead of the rest, and in the mutant stage the rows of the scheduler and the ingress.
+``JOBS`` sets the number of cores and defaults to ``nproc``, which follows ``taskset``. ``dv/run_tests.sh`` and ``dv/mutants/run.sh`` run one job per core, but no more than one per 1.5 GB of available memory at their start, and each unit build in their pools compiles with one process (``VERILATOR_JOBS=1``). The shared top-level build starts first, beside the pool, with ``JOBS`` compilers, because every top-level test waits for it. The pools take first the jobs that took the most CPU time in CI: the unit tests of the scheduler, the ingress, the host and the longer estimator cases, then the remaining unit tests, then ``top_slot_reuse``, ``top_quota_admission``, the three frame-record tests and the other long top-level tests ahead of the rest, and in the mutant stage the rows of the scheduler and the ingress.
 
 A mutant's run copies the generated inputs of its unit's own run (listed in ``gen.files`` in the unit's build folder) instead of running the generator again, unless a Python source under ``dv/`` is newer than that list.
 

@@ -41,7 +41,7 @@ fi
 # ones to finish are short. The top-level tests follow the unit tests, which
 # keep the pool busy while the top-level build runs.
 long_units="scheduler front_ingress host front_chest_noise front_chest_spread lib_recip front_chest_spread_n64 front_chest"
-long_tops="top_slot_reuse top_quota_admission top_err_channel_lost top_slot_reuse_short top_harq_rv top_harq_retx top_err_overflow top_fair_short"
+long_tops="top_slot_reuse top_quota_admission top_frames_full_ring top_frames_full_repeat top_frames_full top_slot_reuse_short top_harq_rv top_harq_retx top_err_overflow top_fair_short"
 run_one() {
   wait_for_memory
   if [ "$1" = unit ]; then
