@@ -206,7 +206,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - Jobs of a refused frame completed as LATE with every count zero, which says that software pushed them too late. A job that waited at the head for a record while its frame was refused reported a fault of software, and FRAME_CURRENT, the only other trace, is overwritten by the next frame start.
      - The host keeps a refused mark per FRAME_ID, set by the refusal and cleared by an accepted commit or a start of that FRAME_ID and by reset. A job bound to a marked FRAME_ID completes with STATUS INPUT_ERROR and INPUT_ERROR 1.
-     - ``host``: a job offered when its frame is refused and one pushed later are marked, a job of an older frame that was not refused is only late, and a commit of the refused FRAME_ID clears the mark. The status, formed in ``bnc_job_account``, is checked at the top level by ``top_frames_full`` and ``top_frames_full_repeat``, which passed on a copy whose wait for the head job reads STATUS.JOB_WAIT alone (README, Known issues).
+     - ``host``: a job offered when its frame is refused and one pushed later are marked, a job of an older frame that was not refused is only late, and a commit of the refused FRAME_ID clears the mark. The status, formed in ``bnc_job_account``, is checked at the top level by ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring``, which pass.
    * - FT-3
      - low
      - The specification said that normal operation resumes once a record is free and that a frame started with 15 records in use runs without jobs "as today". Admission creates a record only while at most 14 are in use, so a frame whose jobs meet 15 in use starts without jobs and its jobs complete as LATE, which a verifier reading "normal operation" would not expect.
