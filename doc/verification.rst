@@ -371,43 +371,41 @@ Verilator builds its precompiled header twice, once with the flags of the fast f
 Run times
 ~~~~~~~~~
 
-The CPU seconds below come from ``build/steps.log`` of the ``.ci/run`` of the previous revision (commit ``441020b``), made on a clean clone with an empty HOME on six cores of this machine beside other work. It took 53 min 40 s and 11,719 CPU seconds without its proofs (308 s), which the summary of that version did not count.
+The figures below come from ``build/steps.log`` of the ``.ci/run`` of commit ``4045425``, made on a clean clone with an empty HOME (``env -i PATH=$PATH HOME= taskset -c 0-5 .ci/run``) on six cores of this machine while the two-core run below used the other two. It passed every stage in 15 min 3 s and 5,134 CPU seconds.
 
 =================================== =============== ======================================
 Kind of step                        CPU seconds     Largest single steps
 =================================== =============== ======================================
-top-level simulations               3,088           ``top_slot_reuse`` 394, ``top_err_channel_lost`` 167
-mutants                             2,162           M47 (scheduler) 711, M19 205
-unit builds                         2,161           scheduler 299, host 183
-top-level build                     1,935           one build, instrumented, ``-Os``
-unit runs                           1,428           scheduler 768, ``lib_recip`` 126
-top-level generators                388             ``top_quota_admission`` 103
-formal-ci                           308             ``drr_prove`` 49 s of wall time
-elab                                235             one Yosys process
-unit generators                     147             ldpc 40
-model self-tests                    66
-top-level checks                    65
-lint                                43
+top-level simulations               1,244           ``top_slot_reuse`` 121, ``top_frames_full_repeat`` 47
+unit builds                         1,043           scheduler 171, host 94
+top-level build                     955             one build, instrumented, ``-Os``
+mutants                             823             M54 (scheduler) 164, M06 121
+unit runs                           370             ``lib_recip`` 83, ``front_ingress`` 51, scheduler 41
+formal-ci                           247             ``drr_prove`` 20 s of wall time
+top-level generators                164             ``top_quota_admission`` 37
+elab                                113             one Yosys process
+unit generators                     67              ldpc 19
+model self-tests                    34
+lint                                30
+top-level checks                    26
 =================================== =============== ======================================
-
-Builds took 4,096 CPU seconds and the runs of tests, generators and checks 5,182, so the instrumented top-level build was the largest single step and the scheduler's unit test, once in the test stage and again for M47, the longest chain. The changes made since are these: expression coverage is no longer collected, a mutant reuses its unit's generated inputs, a unit build gets its second precompiled header from ccache, the pools start the longest tests first, and the proofs run beside the mutants instead of after them. Nothing runs twice: every testbench is built once, instrumented, and the coverage stage only merges files.
-
-The ``.ci/run`` of this revision (commit ``75d7cf3``) ran on a clean clone with an empty HOME, restricted to two cores of this machine (``env -i PATH=$PATH HOME= taskset -c 6,7 .ci/run``). The other six cores carried other work throughout, and the processes of a synthesis batch at nice 10, allowed on all eight cores, also ran on these two. Two earlier attempts on the same cores were stopped, the first because the scheduler's unit run was heading for the former 1,800 s wall-clock limit and the second because the pools had taken one slot from the memory free at their start. Both were fixed before this run.
 
 =================== =============== =============== ======================================
 Stage               Wall time       CPU seconds     Result
 =================== =============== =============== ======================================
-lint                155 s           45              passed
-elab                490 s           195             passed
-test                2,854 s         5,416           97 passed, 0 failed, 2 known failures
-coverage            22 s            8               passed, 97.4 % of lines, 95.8 % of
-                                                    branches, 134 of 134 cover points
-formal-ci           350 s           335             passed
-mutants             884 s           1,373           42 run, 38 killed, 4 survivors listed
-whole run           62 min 37 s     7,390           passed, 1.96 cores busy on average
+lint                49 s            30              passed
+elab                197 s           113             passed
+test                702 s           3,911           101 passed, 0 failed, 1 known failure
+coverage            10 s            6               passed, 97.5 % of lines, 96.1 % of
+                                                    branches, 136 of 136 cover points
+formal-ci           188 s           247             passed
+mutants             189 s           828             42 run, 37 killed, 5 survivors listed
+whole run           15 min 3 s      5,134           passed
 =================== =============== =============== ======================================
 
-Lint and elab ran beside the test stage, and coverage and formal-ci beside the mutants. Against the previous revision's run, the unit builds took 1,351 CPU seconds instead of 2,161, the unit runs 811 instead of 1,428, the top-level build 1,342 instead of 1,935 and the top-level simulations 1,460 instead of 3,088. The scheduler's unit run took 411 s of one core instead of 768, and mutant M47, which runs it again, 414 s instead of 711. The two runs were made under different loads, and the top-level generators, which no change touched, took 227 s instead of 388, so part of each difference comes from the host rather than from the changes.
+Lint and elab ran beside the test stage, and coverage and formal-ci beside the mutants. Every testbench is built once, instrumented, and the coverage stage only merges files. The same run on all eight cores, on a clean clone of commit ``9e546ac`` with only a synthesis run beside it, took 12 min 37 s: lint, elab, formal-ci and mutants passed, and test and coverage failed on ``top_err_channel_lost``, whose stimulus was changed after that run (``4045425`` holds the change).
+
+The same run restricted to two cores (``taskset -c 6,7``), on a clean clone of commit ``9e546ac`` beside the six-core run, a ``make load`` run and a synthesis, took 44 min 25 s and 5,240 CPU seconds: lint 99 s, elab 307 s, test 2,115 s, coverage 15 s, formal-ci 290 s and mutants 537 s of wall time. Every stage passed except test and coverage, which failed on ``top_err_channel_lost`` as the eight-core run did.
 
 Elab was measured apart with ``yosys -t`` on this revision: 213 CPU seconds and 3.0 GB at its peak, of which the slang frontend took 40 %, ``proc`` 16 %, ``opt_clean`` 17 % and ``check`` 27 % of the wall time. Reading the design with ``--best-effort-hierarchy`` and flattening it before the same checks took 290 CPU seconds and 3.7 GB, so elab keeps the flat read. It runs beside the test stage from the start and is not on the critical path of the run.
 
@@ -443,17 +441,17 @@ Exclusions are ``coverage_off`` rules in ``dv/coverage/coverage.vlt``, each grou
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
-The figures below come from the ``.ci/run`` of this revision on two cores (commit ``75d7cf3``, see Run times), whose ``make test`` wrote the coverage files of 97 of its 98 tests (``front_chest_spread``, a known failure, writes none). ``make coverage`` passed. The previous revision's run, whose builds also held expression coverage (80.9 % of 14,514 points), counted 3,711 line points over the same RTL and the same 2,888 branch points. The cause of the difference in line points has not been looked into.
+The figures below come from the ``.ci/run`` of commit ``4045425`` on six cores (see Run times), whose ``make test`` wrote the coverage files of 100 of its 101 tests (``front_chest_spread``, a known failure, writes none). ``make coverage`` passed.
 
 =============== ===================== =====================
 Coverage        Covered               Share
 =============== ===================== =====================
-Lines           3,580 of 3,674        97.4 %
-Branches        2,767 of 2,888        95.8 %
-Cover points    134 of 134            100 %
+Lines           3,640 of 3,734        97.5 %
+Branches        2,850 of 2,965        96.1 %
+Cover points    136 of 136            100 %
 =============== ===================== =====================
 
-The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_gram`` (9), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (7). The report lists every gap with the lines of its missed points, and the annotated sources mark every one.
+The largest gaps by uncovered line and branch points are ``bnc_qr`` (28, most of them in the elaboration-time schedule functions), ``bnc_gram`` (9), ``bnc_drr`` and ``bnc_demap_lane`` (8 each) and ``bnc_job_check`` (6). The report lists every gap with the lines of its missed points, and the annotated sources mark every one.
 
 Cost of the instrumented suite
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -774,7 +772,7 @@ top_err_channel_lost     a 2048-point frame of 1600 subcarriers and a 1024-point
 
 ``c_reset_host_busy`` once sampled the host port in the first cycle of reset, when the host's valids and the block's responses are low, so no test could hit it. It now takes the access from the cycle before reset, an access that was offered or taken and not yet answered, and ``top_reset_host_busy`` places its reset behind a host request with ``+reset_host``. The unit testbenches do not contain ``bnc_cover`` and add no cover points.
 
-The hit counts below come from the run of Measured coverage, which predates the two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``). Only ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring`` can hit them. An instrumented run of ``top_frames_full`` (``COVERAGE=1 dv/run_top.sh``) hit ``c_records_full`` 10 times and ``frame_refused`` twice.
+The hit counts below come from the run of Measured coverage. The two host-port points of the frame records (``cg_err_status.cp_bit.frame_refused`` and ``c_records_full``) are hit only by ``top_frames_full``, ``top_frames_full_repeat`` and ``top_frames_full_ring``.
 
 =============================== ============= =============
 Group                           Points        Hit
@@ -782,10 +780,10 @@ Group                           Points        Hit
 frames and antennas             28            28
 decoded jobs                    27            27
 completion records              43            43
-host port                       23            21
+host port                       23            23
 memory port                     9             9
 reset                           6             6
-total                           136           134
+total                           136           136
 =============================== ============= =============
 
 Deliberate test bugs
