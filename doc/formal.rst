@@ -255,7 +255,7 @@ Results
      - exclusive, allocated while free, freed once by the owner, freed whole, no use after free
      - scheduler with CODEWORDS 4, 32 slots, 16 records, two tracked slots, free inputs, phases and unit outputs
      - smtbmc yices
-     - passed, bounded to depth 6 (203 s)
+     - passed, bounded to depth 6 (32 s in the six-core CI run of this revision)
    * - ``owner_prove``
      - as ``owner_bmc``, with the invariants
      - as ``owner_bmc``
