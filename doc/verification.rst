@@ -403,9 +403,9 @@ mutants             189 s           828             42 run, 37 killed, 5 survivo
 whole run           15 min 3 s      5,134           passed
 =================== =============== =============== ======================================
 
-Lint and elab ran beside the test stage, and coverage and formal-ci beside the mutants. Every testbench is built once, instrumented, and the coverage stage only merges files. The same run on all eight cores, on a clean clone of commit ``9e546ac`` with only a synthesis run beside it, took 12 min 37 s: lint, elab, formal-ci and mutants passed, and test and coverage failed on ``top_err_channel_lost``, whose stimulus was changed after that run (``4045425`` holds the change).
+Lint and elab ran beside the test stage, and coverage and formal-ci beside the mutants. Every testbench is built once, instrumented, and the coverage stage only merges files. The same run on all eight cores of a quiet machine, on a clean clone of commit ``4a99043``, passed every stage in 13 min 30 s and 5,741 CPU seconds (lint 44 s, elab 226 s, test 633 s, coverage 9 s, mutants 135 s and formal-ci 163 s of wall time). An earlier eight-core run of commit ``9e546ac`` took 12 min 37 s and failed test and coverage on ``top_err_channel_lost``, whose stimulus was changed after it.
 
-The same run restricted to two cores (``taskset -c 6,7``), on a clean clone of commit ``9e546ac`` beside the six-core run, a ``make load`` run and a synthesis, took 44 min 25 s and 5,240 CPU seconds: lint 99 s, elab 307 s, test 2,115 s, coverage 15 s, formal-ci 290 s and mutants 537 s of wall time. Every stage passed except test and coverage, which failed on ``top_err_channel_lost`` as the eight-core run did.
+The same run restricted to two cores (``taskset -c 6,7``), on a clean clone of commit ``9e546ac`` beside the six-core run, a ``make load`` run and a synthesis, took 44 min 25 s and 5,240 CPU seconds: lint 99 s, elab 307 s, test 2,115 s, coverage 15 s, formal-ci 290 s and mutants 537 s of wall time. Every stage passed except test and coverage, which failed on ``top_err_channel_lost`` as the eight-core run of that commit did.
 
 Elab was measured apart with ``yosys -t`` on this revision: 213 CPU seconds and 3.0 GB at its peak, of which the slang frontend took 40 %, ``proc`` 16 %, ``opt_clean`` 17 % and ``check`` 27 % of the wall time. Reading the design with ``--best-effort-hierarchy`` and flattening it before the same checks took 290 CPU seconds and 3.7 GB, so elab keeps the flat read. It runs beside the test stage from the start and is not on the critical path of the run.
 
