@@ -122,7 +122,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - IRQ_ENABLE
      - RW
      - 0
-     - [3:0] enables, one per IRQ_STATUS bit
+     - [0] COMPLETION, [1] ERROR, [2] FRAME_START, [3] FRAME_END, one enable per IRQ_STATUS bit
    * - 0x0014
      - ERR_STATUS
      - W1C
@@ -274,10 +274,10 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - 
      - 16 users of 0x20 bytes, see below
    * - 0x0600 to 0x063C
-     - USER_SLOT_DROPS0 to USER_SLOT_DROPS15
-     - WC
-     - 0
-     - [15:0] slot drops of user 0 to 15, see User table
+     - user slot drops
+     - 
+     - 
+     - USER_SLOT_DROPS of the 16 users, see User table
    * - 0x4000 to 0x7FFC
      - code table
      - 
@@ -333,7 +333,7 @@ ERR_STATUS bits are set by the events below and stay set until software writes 1
 User table
 ----------
 
-User u (0 to 15) occupies 0x0400 + u x 0x20, and its slot-drop counter USER_SLOT_DROPS is at 0x0600 + u x 4, outside the user's 0x20 bytes because all eight words of them are taken. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The five counters (USER_ERRORS0, USER_ERRORS1 and USER_SLOT_DROPS) add the completion fields below of every completion of the user as it enters the completion ring, saturate at 0xFFFF, and are cleared by any write to their word.
+User u (0 to 15) occupies 0x0400 + u x 0x20, and its slot-drop counter USER_SLOT_DROPS is at 0x0600 + u x 4, outside the user's 0x20 bytes because all eight words of them are taken. The window is the byte range from WINDOW_BASE up to but not including WINDOW_LIMIT, and an empty window (limit at or below base) admits nothing. The counter fields of USER_ERRORS0, USER_ERRORS1 and USER_SLOT_DROPS add up the completion field of the same name (AXI_ERRORS adds READ_ERROR_COUNT and WRITE_ERROR_COUNT) of every completion of the user as it enters the completion ring. They saturate at 0xFFFF, and any write to a counter's word clears the counters of that word.
 
 .. list-table::
    :header-rows: 1
@@ -358,7 +358,7 @@ User u (0 to 15) occupies 0x0400 + u x 0x20, and its slot-drop counter USER_SLOT
      - WINDOW_BASE_HI
      - RW
      - 0
-     - [7:0] window base bits [39:32]
+     - [7:0] ADDR_HI, window base bits [39:32]
    * - +0x0C
      - WINDOW_LIMIT_LO
      - RW
@@ -368,27 +368,27 @@ User u (0 to 15) occupies 0x0400 + u x 0x20, and its slot-drop counter USER_SLOT
      - WINDOW_LIMIT_HI
      - RW
      - 0
-     - [7:0] window limit bits [39:32]
+     - [7:0] ADDR_HI, window limit bits [39:32]
    * - +0x14
      - DECODE_BUDGET
      - RW
      - 0xFFFFFF
-     - [23:0] circulant operations per data symbol, 0xFFFFFF disables the check
+     - [23:0] BUDGET, circulant operations per data symbol, 0xFFFFFF disables the check
    * - +0x18
      - USER_ERRORS0
      - WC
      - 0
-     - [15:0] decode failures (DECODE_FAIL), [31:16] quota drops (DROP_COUNT)
+     - [15:0] DECODE_FAIL, [31:16] DROP_COUNT
    * - +0x1C
      - USER_ERRORS1
      - WC
      - 0
-     - [15:0] window violations (WINDOW_COUNT), [31:16] AXI response errors (READ_ERROR_COUNT plus WRITE_ERROR_COUNT)
+     - [15:0] WINDOW_COUNT, [31:16] AXI_ERRORS (READ_ERROR_COUNT plus WRITE_ERROR_COUNT)
    * - 0x0600 + u x 4
      - USER_SLOT_DROPS
      - WC
      - 0
-     - [15:0] passes and codewords dropped by the data-slot guard (SLOT_DROP_COUNT)
+     - [15:0] SLOT_DROP_COUNT
 
 User table registers may be written at any time, and each new value applies from the next check that reads it. Software should not change a window while a job of that user is admitted, because DMA requests of the job already checked are not checked again. A completion that reaches the ring in the same cycle as a write that clears its user's counters is counted after the clear.
 
@@ -515,19 +515,28 @@ Software writes the words of a descriptor to JOB_DESC0 to JOB_DESC12 and then wr
      - E, rate-matched bits per codeword
    * - 3 to 6
      - [10:0]
-     - range r (word 3 + r): FIRST subcarrier
+     - FIRST, first subcarrier of range r in word 3 + r
    * - 3 to 6
      - [26:16]
-     - range r: LAST subcarrier, inclusive
-   * - 7, 8
-     - [31:0], [7:0]
-     - HARQ input buffer address, bits [31:0] and [39:32]
-   * - 9, 10
-     - [31:0], [7:0]
-     - HARQ output buffer address, bits [31:0] and [39:32]
-   * - 11, 12
-     - [31:0], [7:0]
-     - decoded-data output buffer address, bits [31:0] and [39:32]
+     - LAST, last subcarrier of range r, inclusive
+   * - 7
+     - [31:0]
+     - HARQ_IN_ADDR, HARQ input buffer address bits [31:0]
+   * - 8
+     - [7:0]
+     - HARQ_IN_ADDR, bits [39:32]
+   * - 9
+     - [31:0]
+     - HARQ_OUT_ADDR, HARQ output buffer address bits [31:0]
+   * - 10
+     - [7:0]
+     - HARQ_OUT_ADDR, bits [39:32]
+   * - 11
+     - [31:0]
+     - OUT_ADDR, decoded-data output buffer address bits [31:0]
+   * - 12
+     - [7:0]
+     - OUT_ADDR, bits [39:32]
    * - 13 to 15
      - 
      - reserved, not stored, read as zero
@@ -766,23 +775,44 @@ Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets
      - Bits
      - Field
    * - header 0
-     - [4:0], [13:8], [23:16]
-     - ROWS (mb), COLUMNS (nb), LIFT (Z)
+     - [4:0]
+     - ROWS (mb)
+   * - header 0
+     - [13:8]
+     - COLUMNS (nb)
+   * - header 0
+     - [23:16]
+     - LIFT (Z)
    * - header 1
-     - [8:0], [19:16]
-     - NNZ (circulant count), MAX_ITER
+     - [8:0]
+     - NNZ, circulant count
+   * - header 1
+     - [19:16]
+     - MAX_ITER
    * - header 2
-     - [12:0], [28:16]
-     - K0 for RV 0 and RV 1
+     - [12:0]
+     - K0_RV0, K0 for RV 0
+   * - header 2
+     - [28:16]
+     - K0_RV1
    * - header 3
-     - [12:0], [28:16]
-     - K0 for RV 2 and RV 3
+     - [12:0]
+     - K0_RV2
+   * - header 3
+     - [28:16]
+     - K0_RV3
    * - header 4 to 7
      - 
      - reserved
    * - circulant n
-     - [5:0], [11:8], [22:16]
-     - COLUMN, ROW, SHIFT
+     - [5:0]
+     - COLUMN
+   * - circulant n
+     - [11:8]
+     - ROW
+   * - circulant n
+     - [22:16]
+     - SHIFT
 
 Circulant words are written in order from word 0, in ascending row and, within a row, ascending column. A write to circulant word 0 starts a new list, and every later circulant write counts towards it. CODE_CTRL with COMMAND 1 marks the entry valid when its header and list pass the checks below, and CODE_STATUS.RESULT then reads 0. While an entry is valid, writes to any of its words are dropped and set ERR_STATUS.CODE_WRITE_DROPPED. COMMAND 2 invalidates the entry unless it is in use, that is, named by an admitted job that has not completed or by the job being validated at the head of the queue (CODE_STATUS.IN_USE). A refused command sets ERR_STATUS.CODE_REFUSED, leaves the entry as it was and records its reason.
 
@@ -970,7 +1000,7 @@ Errors
      - scheduler
      - job ended with status ABORT
 
-DECODE_FAIL, DROP_COUNT, WINDOW_COUNT, READ_ERROR_COUNT, WRITE_ERROR_COUNT and SLOT_DROP_COUNT of every completion also add to counters of the job's user (User table).
+Except for OVERFLOW_COUNT, the counts in this table also add up per user (User table).
 
 Pilot faults
 ~~~~~~~~~~~~
