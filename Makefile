@@ -23,6 +23,7 @@ lint: | $(BUILD)
 	! grep -q '^%Warning' $(BUILD)/lint_verilator.log
 	slang --top $(TOP) -f $(TOP_F) --error-limit 20 2>&1 | tee $(BUILD)/lint_slang.log; test $${PIPESTATUS[0]} -eq 0
 	! grep -q 'warning:' $(BUILD)/lint_slang.log
+	$(PYTHON) dv/check_interface.py
 
 elab: | $(BUILD)
 	@mkdir -p $(BUILD)
