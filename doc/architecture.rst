@@ -113,23 +113,23 @@ Codewords, jobs and passes
 
 A job is one user's work in one frame, and its descriptor names the frame (frame_id). Admission for a frame closes at that frame's start, so every job of a frame is known before its pilot arrives. The descriptor gives the user, the allocation (up to four subcarrier ranges, strictly ascending and disjoint, and a layer set), the modulation, the code table entry, the redundancy version, the number of codewords C and their rate-matched length E, the HARQ input and output buffer addresses and new-data flag, the output buffer address, the pass weight and the maximum passes. Validation rules and their reason codes are given in the interface specification.
 
-The pass-1 sweep detects each data symbol once, over all allocated subcarriers in increasing order, as soon as the symbol is in the ring and the frame's weights for those subcarriers are written. It keeps one running position counter per job, so it routes every LLR to its codeword and offset without division, records each codeword's start position for later passes, and writes the owner map. Extra passes walk one codeword's resource elements from its recorded start. The detector gives the sweep priority and yields to it within 64 subcarrier slots of an extra pass.
+The pass-1 sweep detects each data symbol once, over all allocated subcarriers in increasing order, as soon as the symbol is in the ring and the frame's weights for those subcarriers are written. It keeps one running position counter per job, so it routes every LLR to its codeword and offset without division, records each codeword's start position for later passes, and writes the owner map. Extra passes walk one codeword's resource elements from its recorded start. The detector gives the sweep priority over extra passes (detection specification, Sharing the datapath).
 
-A codeword is final when its CRC passes, when it has had its maximum passes, or when its frame is released or its job ends in error or abort, but never while one of its passes is in flight. A job completes when all its codewords are final and every write of the job has its response, and every admitted job yields exactly one completion.
+A codeword becomes final by the rules of the interface specification (Job lifetime, abort and watchdog), but never while one of its passes is in flight. A job completes when all its codewords are final and every write of the job has its response, and every admitted job yields exactly one completion.
 
 Scheduling
 ----------
 
-First passes are guaranteed and decoded in earliest-deadline order, where a job's deadline is the end of its frame's last data symbol plus the latency budget (LATENCY register, 4 T by default). Extra passes use what is left and are shared by deficit round robin over users: at each visit a backlogged user's deficit grows by its 4-bit pass weight, a pass costs 16, and a pass is granted only when the deficit covers it (weight 0 takes no extra passes). A user with no eligible codeword keeps no deficit. An eligible codeword has a published previous pass, no pass in flight, CRC not yet passed and passes below its maximum, and its frame is not due for release. A pass is granted only when an engine has room for it (at most one detected but undecoded extra pass per engine), when its detection can finish before its frame's release, and when the user's quota still leaves room for the pages its sweep needs next. Among a user's eligible codewords the oldest is taken. Grants are made from masks and comparators over register state, never by scanning a RAM.
+First passes are guaranteed and decoded in earliest-deadline order, where a job's deadline is the end of its frame's last data symbol plus the latency budget in the LATENCY register. Extra passes use what is left and are shared by deficit round robin over users on their 4-bit pass weights. A pass is granted only to an eligible codeword, when an engine has room for it, when its detection can finish before its frame's data slot is written again, and when the user's quota still leaves room for the pages its sweep needs next. The interface specification (Pass scheduling) gives these rules exactly. Grants are made from masks and comparators over register state, never by scanning a RAM.
 
-Charging a fixed 16 per pass against a deficit that grows by the weight at each visit keeps every saturated user's share proportional to its weight. Charging one per visit would give every user the same share whatever its weight, and letting a round run until the deficits are spent would give all of the round's tail to the heavy users.
+Charging a fixed cost per pass against a deficit that grows by the weight at each visit keeps every saturated user's share proportional to its weight. Charging one per visit would give every user the same share whatever its weight, and letting a round run until the deficits are spent would give all of the round's tail to the heavy users.
 
 A per-job cycle watchdog (limit in a register, counted from admission) and a host abort end a job with an error completion. Its pass in flight is dropped at the decoder, its remap is not published, its codewords become aborted, and from then on its layers enter cancellation as zero prior (soft symbol 0, variance 1). When an abort meets a normal completion, the first event wins and the other is discarded. Decoded data is written after every pass that produces a result, so the first-pass data meets the latency target.
 
 Soft-symbol versions
 --------------------
 
-Each soft-store entry holds two versions. Each codeword has a published-version bit and a state (none, published, aborted) in registers. The remapper writes a pass's soft symbols into the codeword's unpublished version and, two cycles after its last write is accepted, flips the bit. A detector read first reads the owner map, then the owner's state and version bit, and only then reads that version of the soft store, so a flip that lands between those steps still returns the complete older version. The next write to that older version cannot start until the codeword's next pass has been detected and decoded, and an assertion checks that the gap exceeds the read pipeline depth. An owner in state none or aborted, or no owner, reads as zero prior. A pass that ends after its frame's release was due writes its data and HARQ output but neither writes the soft store nor flips. Codeword indices return to the free list only when every job of their frame has completed, because the owner map of a live frame can still name them. The protocol models that check these rules are described in the protocol-model section.
+Each soft-store entry holds two versions. Each codeword has a published-version bit and a state (none, published, aborted) in registers. The remapper writes a pass's soft symbols into the codeword's unpublished version and, after its last write is accepted, flips the bit (detection specification, Writes and flip). A detector read first reads the owner map, then the owner's state and version bit, and only then reads that version of the soft store, so a flip that lands between those steps still returns the complete older version. The next write to that older version cannot start until the codeword's next pass has been detected and decoded, and an assertion checks that the gap exceeds the read pipeline depth. An owner in state none or aborted, or no owner, reads as zero prior. A pass that ends after its frame's release was due writes its data and HARQ output but neither writes the soft store nor flips. Codeword indices return to the free list only when every job of their frame has completed, because the owner map of a live frame can still name them. The protocol models that check these rules are described in the protocol-model section.
 
 LLR memory, rate recovery and HARQ
 ----------------------------------

@@ -50,7 +50,7 @@ The scan reads the scheduler's job table directly. A job handed over in OFFER is
 
 The code shadow keeps header words 0 to 3 of each entry and, for the circulant list, the count of writes since word 0, an in-order flag, the last row and column, and the largest row, column and shift. A mark-valid command is latched in the cycle it takes effect, its entry's state is captured a cycle later and the result is written in the third cycle, before the next bus write can take effect. An entry counts as in use when the job table holds an uncompleted job that names it, or the job in RUN or OFFER names it and the entry is valid.
 
-The completion ring is a ``bnc_fifo`` of 32 records of 218 bits in RAM. Its first-word fall-through head feeds COMPL_ENTRY0 to COMPL_ENTRY7, and a pop takes effect before the answer to the COMPL_POP write, so the next read sees the next record.
+The completion ring is a ``bnc_fifo`` of 32 records of 226 bits in RAM. Its first-word fall-through head feeds COMPL_ENTRY0 to COMPL_ENTRY7, and a pop takes effect before the answer to the COMPL_POP write, so the next read sees the next record.
 
 Scheduler
 ---------
@@ -106,7 +106,7 @@ A job slot is taken at admission and given back when the job's frame record is r
 
 A RUN job is finished when every codeword is final, every decode command has its result, every granted pass has been reported done by the detector, every extrinsic stream has its publish report and every write its result announced has ended. A DRAIN job moves on when the same holds for its passes and writes and its waiting codewords have been closed, whatever its codewords' state. Writes are counted up when a result announces them (one decoded-data write unless the result is marked dropped, and one HARQ write when ``harq_written`` is set) and down when ``i_dma_done`` reports them. The count is signed, because a write can end before its result is taken.
 
-Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one while at most 14 are in use. It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
+Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one within the record limit of the interface section (Frames in flight). It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
 
 Codeword indices are allocated as a ring, each job taking the next C indices modulo 512. They are freed when the job's frame record is released. Records are released in order and jobs are admitted in frame order, so the freed indices are always the oldest ones and a count of free indices is enough.
 
@@ -162,9 +162,9 @@ A pass is in flight from its grant, or from the first-pass report, until its res
 
 A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below, registered, so this condition closes the job a cycle after the distance shrinks), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
 
-``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The codeword's job and user are registered when it is found and read again in every cycle of the commit step, so the commit step selects the job's flags and the user's room by register. An index changes owner only at its allocation, which clears its pass flags, so a registered owner that is one cycle old never meets a commit. The grant's pages and counts are added last, as a select between two sums formed without it. The commit step waits while the user's room or the slot rule is settling (at most four cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only while fewer than two per-codeword passes are granted and without a decode command (NUM_ENGINES in all, not per engine), so at most one detected but undecoded pass waits per engine.
+``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The codeword's job and user are registered when it is found and read again in every cycle of the commit step, so the commit step selects the job's flags and the user's room by register. An index changes owner only at its allocation, which clears its pass flags, so a registered owner that is one cycle old never meets a commit. The grant's pages and counts are added last, as a select between two sums formed without it. The commit step waits while the user's room or the slot rule is settling (at most four cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only within the engine room of the interface section (Pass scheduling), which counts the NUM_ENGINES granted per-codeword passes without a decode command in all, not per engine.
 
-Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are n = ceil(Qm ceil(C / 16) / 32) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. A user has room when its held pages plus n_max, plus 2 n_max while any of its jobs' frames is still being swept, do not exceed QUOTA, where n_max is the largest n among the user's live jobs. A job's n enters n_max two cycles after its admission, when ``pages_r`` has followed the job table, because the slot can still show a former job's n before then. Room is registered, so it follows n_max one cycle later. For those three cycles the user's room is held low, and the same per-user flags (``i_user_settling`` of ``bnc_pass_select``) hold a choice of the user in its commit step rather than judge it there. The estimate never falls below the pages rate recovery holds, because pages are freed before the result. Assertions check that every live job's n is within its user's n_max once admission has settled, and that every commit meets the room rule recomputed from the job table's own columns and modulation.
+Rate recovery gives the scheduler no page count, so room is estimated from what the scheduler sees. A codeword's pages are the n of the datapath specification (LLR memory) for its job. A user's held pages add n at a first-pass report that is not dropped and at every grant, and take n off at the result or at a dropped per-codeword report. A stop notice takes the job's remainder off at once. Room is the rule of the interface section (Pass scheduling), with the held pages as the user's count and n_max the largest n among the user's live jobs. A job's n enters n_max two cycles after its admission, when ``pages_r`` has followed the job table, because the slot can still show a former job's n before then. Room is registered, so it follows n_max one cycle later. For those three cycles the user's room is held low, and the same per-user flags (``i_user_settling`` of ``bnc_pass_select``) hold a choice of the user in its commit step rather than judge it there. The estimate never falls below the pages rate recovery holds, because pages are freed before the result. Assertions check that every live job's n is within its user's n_max once admission has settled, and that every commit meets the room rule recomputed from the job table's own columns and modulation.
 
 Deficit round robin
 ~~~~~~~~~~~~~~~~~~~
@@ -173,14 +173,12 @@ Deficit round robin
 
 Stage three writes the new deficits and position into a held copy, and the copy replaces the round robin's state only when ``bnc_pass_select`` grants the chosen pass at its commit step (``i_commit``). The codeword is checked again there, because its job can have closed, its user lost quota room or its job stopped fitting the slot rule with the current catch-up charge while the choice was made. A choice that fails the check is dropped, and the deficits and the position stay as they were before it, so a dropped choice costs no user its share and gives none to the users visited before the winner. The next decision samples the eligible set again. An assertion checks that a commit follows a held choice and never meets a start.
 
-A user's weight is the PASS_WEIGHT of its most recently admitted job.
-
 Release and slot reuse
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and the 64-slot yield (128 cycles). A pass of the job is granted only while ceil(B / 2048) + 1 <= d, and a job with a larger bound is closed for further passes. A codeword of 256-QAM with E = 3072 (C = 384, B = 4864) therefore needs d >= 4. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot.
+The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and 128 cycles for the sweep's priority over a pass step, far more than the one subcarrier slot of the detection specification (Sharing the datapath). B is the detection bound of the slot rule in the interface section (Pass scheduling), where d gives the slots that remain, and a job whose bound no longer fits is closed for further passes. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot.
 
-The fixed bound covers one symbol of sweep work ahead of the pass. At a frame start the sweep trails the weights (8 cycles per subcarrier against its 2) and then sweeps the symbols that arrived meanwhile back to back with priority, so the backlog can reach several symbols. The frame table counts, per record, the data symbols received (EVENT_SYMBOL_DONE, up to the expected count) and swept, and the sweep backlog P = sum of K (received - swept) over started records whose estimate is not lost. A grant needs ceil((4 C + 3328) / 2048) + 1 + X <= d with the catch-up charge X = ceil((P - 1600) / 512) for P > 1600 and 0 otherwise. The detection then ends within 4 C + 3328 + 2 E cycles of the grant, where E = 2 (P - 1600) is the backlog's sweep time beyond one full-band symbol: the symbol in progress and the yield hold the pass for at most 3328 cycles, a backlog of E cycles is cleared within 2 E because new symbols bring less than half the detector's time, and the pass's own 2 C cycles of steps take at most 4 C cycles after that. X is ceil(2 E / 2048), so the slots that remain cover the whole time.
+The fixed bound covers one symbol of sweep work ahead of the pass. At a frame start the sweep trails the weights (8 cycles per subcarrier against its 2) and then sweeps the symbols that arrived meanwhile back to back with priority, so the backlog can reach several symbols. The frame table counts, per record, the data symbols received (EVENT_SYMBOL_DONE, up to the expected count) and swept, and forms from them the sweep backlog P and the catch-up charge X of the interface section (Pass scheduling). The detection of a pass granted under that rule ends within 4 C + 3328 + 2 E cycles of the grant, where E = 2 (P - 1600) is the backlog's sweep time beyond one full-band symbol: the symbol in progress and the sweep's priority hold the pass for at most 3328 cycles, a backlog of E cycles is cleared within 2 E because new symbols bring less than half the detector's time, and the pass's own 2 C cycles of steps take at most 4 C cycles after that. X is ceil(2 E / 2048), so the slots that remain cover the whole time.
 
 Only the fixed part closes a job. X is charged while the backlog lasts, so a job that fits without it stays open, its waiting codewords drop out of the eligible set (the per-job fit is applied to every codeword through its job) and they return when the backlog shrinks. X is formed in four register stages: the record counts, K times each record's backlog, two half sums and the charge. ``bnc_pass_control`` registers each job's two slot tests (d below the fixed bound, and the fit with X) to keep the frame table's distances and X off the grant path, so a grant is judged on the tests of the cycle before. A data symbol reaches X in the fourth cycle after its event and the registered fit in the fifth, and the commit step waits in the four cycles after the event (``o_catchup_settling``), so no grant is judged on a distance or a charge without the newest symbol. Nothing else raises X or lowers d, and a release that becomes due closes the job in its own cycle. Sweep reports only lower X, so a charge that lags them is conservative. Assertions check that every slotted record's registered distance equals (f - next slot) mod 16, that X, once settled, is never below the charge recomputed from the frame records as they stand, and that every commit fits with the distance and X as they stand and comes outside the settling cycles.
 
@@ -189,7 +187,7 @@ A record's weight region is reused only after every granted pass of it, started 
 Outcomes
 ~~~~~~~~
 
-The watchdog compares one slot per cycle over three stages, so an expiry is seen at most 40 cycles after the limit. An abort is compared with all 32 tags at once and ends every undecided job with that tag. ``o_abort_miss`` pulses one cycle after an abort that matched none. A job ended by abort, watchdog, cut or lost frame is announced once on ``o_abort_job``, one job per cycle. Orphaned jobs are not announced, because nothing of theirs has started.
+The watchdog compares one slot per cycle over three stages, so an expiry is seen within the lag that the interface section allows (Job lifetime, abort and watchdog). An abort is compared with all 32 tags at once and ends every undecided job with that tag. ``o_abort_miss`` pulses one cycle after an abort that matched none. A job ended by abort, watchdog, cut or lost frame is announced once on ``o_abort_job``, one job per cycle. Orphaned jobs are not announced, because nothing of theirs has started.
 
 Completions come from jobs in DONE, lowest slot first, and then from the immediate-completion register. The record is formed from the job's counters in the cycle it is loaded into the output register, and the job is STOPPED from then on.
 

@@ -6,9 +6,9 @@ This section fixes every rule that the reference model must reproduce bit for bi
 Frame and symbol timing
 -----------------------
 
-A frame is one pilot symbol followed by D data symbols (1 to 13). Every symbol is a cyclic prefix of Ncp samples followed by N samples, where N is 512, 1024 or 2048 and Ncp lies between N/32 and N/4. Frame start (TUSER[0]) is asserted with the first cyclic-prefix sample of the pilot on every antenna. The four antennas are aligned to the sample, so the receiver may take frame timing from any one of them.
+A frame is one pilot symbol followed by D data symbols. Every symbol is a cyclic prefix of Ncp samples followed by N samples. The values that D, N, Ncp and the number of used subcarriers K can take are those of a valid frame configuration (interface specification, Frame configuration). Frame start (TUSER[0]) is asserted with the first cyclic-prefix sample of the pilot on every antenna. The four antennas are aligned to the sample, so the receiver may take frame timing from any one of them.
 
-K used subcarriers (K even, at most 1600 and at most N - N/8) are numbered k = 0 to K-1. Logical subcarrier k occupies FFT bin b(k) = N - K/2 + k for k < K/2 and b(k) = k - K/2 + 1 otherwise. The DC bin and the bins outside the used band carry nothing.
+The K used subcarriers are numbered k = 0 to K-1. Logical subcarrier k occupies FFT bin b(k) = N - K/2 + k for k < K/2 and b(k) = k - K/2 + 1 otherwise. The DC bin and the bins outside the used band carry nothing.
 
 The FFT output for bin b of one antenna is
 
@@ -35,7 +35,7 @@ Coding chain
 Every codeword of a job is built the same way. The numbers below use the job's code table entry (base matrix of mb rows and nb columns, lifting size Z, redundancy-version offsets k0[0..3]), its modulation with Qm bits per symbol, and its rate-matched length E.
 
 CRC
-   The information block has K_info = (nb - mb) Z bits. Its first K_info - 24 bits are payload and the last 24 bits are the CRC. The CRC is the remainder of the payload, taken first bit first as the coefficients of the highest power, multiplied by x^24 and divided by the generator x^24 + P(x), where P is the 24-bit CRC_POLY register (reset value 0x864CFB). The register starts at zero, and neither the input nor the output is reflected or inverted. The remainder is appended most significant bit first. A received block passes when the same division over all K_info bits leaves zero.
+   The information block has K_info = (nb - mb) Z bits. Its first K_info - 24 bits are payload and the last 24 bits are the CRC. The CRC is the remainder of the payload, taken first bit first as the coefficients of the highest power, multiplied by x^24 and divided by the generator x^24 + P(x), where P is the 24-bit CRC_POLY register. The register starts at zero, and neither the input nor the output is reflected or inverted. The remainder is appended most significant bit first. A received block passes when the same division over all K_info bits leaves zero.
 
 LDPC code
    The parity-check matrix H has mb Z rows and nb Z columns. A base-matrix entry (r, c) with shift s places the Z x Z identity shifted so that row r Z + i has a one in column c Z + ((i + s) mod Z), for i = 0 to Z-1. The code is systematic. The codeword c holds the information block in bits 0 to K_info - 1 and parity after it, and satisfies H c = 0. Nothing is punctured, so the circular buffer length is Ncb = nb Z.
@@ -95,4 +95,4 @@ The HARQ buffer of codeword n starts at HARQ_ADDR + n x ceil(Ncb / 16) x 16 and 
 LLR memory
 ----------
 
-The LLR memory holds 512 pages of 32 words, and a word holds 16 LLRs. A codeword occupies Qm rows of ceil((E/Qm) / 16) words each, every row starting on a word boundary, in consecutive words of its pages. It therefore needs ceil(Qm x ceil((E/Qm) / 16) / 32) pages, which count against its user's quota.
+The LLR memory holds 512 pages of 32 words, and a word holds 16 LLRs. A codeword occupies Qm rows of ceil((E/Qm) / 16) words each, every row starting on a word boundary, in consecutive words of its pages. It therefore needs n = ceil(Qm x ceil((E/Qm) / 16) / 32) pages, which count against its user's quota.

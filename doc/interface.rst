@@ -460,7 +460,7 @@ NOISE_VAR is the noise variance of the pilot spectrum per antenna and subcarrier
 
 where E_i is the energy of interval i's noise taps and w_i its weight. It is 0 when the weights add up to 0 and saturates at 2^32 - 1 (2^24 LSB^2).
 
-No unit of the block uses the pooled value. The Gram unit uses each interval's own noise variance, in the same format, for the subcarriers of that interval, and applies NOISE_FLOOR after normalizing each subcarrier by its own scale exponent m (-4 to 17), which follows the subcarrier's channel power (channel inversion specification, Normalization). The sigma^2 of the subcarrier is then max(noise_var_i x 2^(13 - 2m), NOISE_FLOOR) in Q3.21 LSBs, the first term rounded. A NOISE_FLOOR of F therefore stands for a noise variance of F x 2^(2m - 13) in NOISE_VAR units, which differs from one subcarrier to the next, and NOISE_VAR is never floored.
+No unit of the block uses the pooled value. The Gram unit uses each interval's own noise variance, in the same format, for the subcarriers of that interval, and applies NOISE_FLOOR after normalizing each subcarrier by its own scale exponent, which follows the subcarrier's channel power (channel inversion specification, Normalization). A NOISE_FLOOR of F therefore stands for a noise variance that differs from one subcarrier to the next, and NOISE_VAR is never floored.
 
 Job descriptors
 ---------------
@@ -616,7 +616,7 @@ In the table, Qm is the modulation's bits per symbol, L is popcount(LAYER_MASK),
      - GRID
      - an active range has FIRST or LAST + 1 not a multiple of 32 (the channel estimator works on intervals between allocation boundaries, which must be at least 32 subcarriers long)
 
-E_RANGE keeps every decoder input sum exact. Rate recovery adds up to ceil(E / Ncb) channel LLRs of magnitude up to 31 for each circular-buffer position, on top of a HARQ prior of magnitude up to 128 when NEW_DATA is 0, in accumulators that saturate at 2047.
+E_RANGE keeps every decoder input sum exact in the accumulators of rate recovery (rate recovery specification, Decoder loading).
 
 An admitted job counts for OVERLAP and DUPLICATE until its frame is released, whatever its outcome. The decoding budget bounds how much decoder time one user's job can claim. Software must choose the budgets so that, for every frame, the sum over its users of DECODE_BUDGET x D stays within the decoders' capacity for the frame, about 2 x 8448 x (D + 4) / 1.1 circulant operations at full load. The budget check is then what guarantees every other user's first passes.
 
@@ -837,7 +837,7 @@ Circulant words are written in order from word 0, in ascending row and, within a
    * - 6
      - COMMAND not 1 or 2
 
-When several reasons apply the lowest RESULT is recorded. A command never meets a code table write, because the host port takes one write at a time and a command completes before the next write takes effect.
+When several reasons apply the lowest RESULT is recorded. The host does not check that every row of the base matrix holds at least two circulants. The decoders need it and software must ensure it, because the decoded data and CRC result of a pass with an entry that breaks it are not specified. A command never meets a code table write, because the host port takes one write at a time and a command completes before the next write takes effect.
 
 Interrupts
 ----------
@@ -1020,7 +1020,7 @@ Further passes (interference-cancellation passes) are shared among users by defi
 
 A codeword is eligible when its previous pass has been published (the remapper flipped its version), no pass of it is in flight, its CRC has not passed, its passes are below MAX_PASSES, its job is running, its frame's release is not due and its job fits the slot rule below with the current catch-up charge. A user takes part in a decision only when it has an eligible codeword and quota room. Among a user's eligible codewords the oldest (first allocated) is taken. A per-codeword pass is granted only while fewer than two per-codeword passes (one per decoder) are granted and without a decode command.
 
-Quota room is judged from pages the block can account for. A codeword of a job takes n = ceil(Qm ceil(C / 16) / 32) pages. A user's pages count n for every first-pass codeword that has been reported and has no decode result yet, and for every per-codeword pass that has been granted and has neither a decode result nor a dropped report. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's jobs from their admission until their frame is released. A user whose QUOTA equals n is therefore granted a pass only while its count is zero and none of its frames is being swept.
+Quota room is judged from pages the block can account for. A codeword of a job takes the n pages of the datapath specification (LLR memory). A user's pages count n for every first-pass codeword that has been reported and has no decode result yet, and for every per-codeword pass that has been granted and has neither a decode result nor a dropped report. The user has room when that count, plus n_max, plus 2 n_max while one of its frames is still being swept, is at most QUOTA, where n_max is the largest n of the user's jobs from their admission until their frame is released. A user whose QUOTA equals n is therefore granted a pass only while its count is zero and none of its frames is being swept.
 
 Room is judged on settled state. A grant made in cycle c (the pass is first offered to the detector in cycle c + 1) uses the page count after the events of cycle c - 2 and an n_max that includes every job of the user admitted before cycle c. A job admitted in cycle a enters n_max in cycle a + 3, and the user has no quota room in cycles a + 1 to a + 3, so no pass of the user is granted in those cycles, and a choice of the round robin for the user that reaches its grant in one of them waits until cycle a + 4 and is judged there. A grant in the admission cycle itself is ordered before the admission.
 
@@ -1035,7 +1035,7 @@ Data-slot guard
 
 The admission bound above keeps every detection read of a frame ahead of the ingress writes that reuse its data slots, so the guard never acts in legal operation. The guard contains a case that the bound misses. The ring cannot wait, and a read and a write of one slot cannot share a cycle, so a late read is not issued and its pass is dropped instead.
 
-Every data symbol that enters the ring has a 16-bit sequence number, counted from 0 after reset and incremented per data symbol. At least two cycles before the first write of a symbol to its slot, the ingress marks the slot as under write with the symbol's sequence number. The mark stays until the last antenna of the symbol has been written. Before it issues any read of a slot, the detector compares the slot's mark with the sequence number of the symbol that the read expects. The read is issued only when the slot is not under write and holds that symbol. Otherwise the read is not issued, and it and every later read of the same pass or symbol are counted as rewritten. Because the number has 16 bits, a read would have to be late by 65,520 symbol periods to meet an aliased number.
+Every data symbol that enters the ring has a 16-bit sequence number, counted from 0 after reset and incremented per data symbol. The ingress marks a slot as under write, with the number of the symbol that it writes there, before the symbol's first write and until its last, and a detection read of a slot is issued only when the slot is not under write and holds the symbol that the read expects (detection specification, Data-slot guard). Otherwise the read is not issued, and it and every later read of the same pass or symbol are counted as rewritten. Because the number has 16 bits, a read would have to be late by 65,520 symbol periods to meet an aliased number.
 
 .. list-table::
    :header-rows: 1

@@ -8,32 +8,9 @@ The "Hardware implementation of MIMO transceiver" dissertation (section 4.2, "LD
 Code table
 ----------
 
-Every engine keeps its own copy of the eight code table entries. The host writes them through ``i_code_write``, and both engines and rate recovery see the same writes. The word index is relative to the code table window, and entry e occupies words e x 0x200 to e x 0x200 + 0x1FF.
+Every engine keeps its own copy of the eight code table entries. The host writes them through ``i_code_write``, and both engines and rate recovery see the same writes. The word index is the byte offset in the code table window divided by four, so entry e occupies words e x 0x200 to e x 0x200 + 0x1FF, its header words are words 0 to 7 of the entry and circulant i is word 0x100 + i. The fields of these words are those of the code table in the interface specification (Code table), and the engine does not use the K0 fields.
 
-=============== ============ ==========================================================
-Word            Bits         Field
-=============== ============ ==========================================================
-0               [4:0]        mb, rows of the base matrix (1 to 16)
-0               [13:8]       nb, columns of the base matrix (mb + 1 to 40)
-0               [23:16]      Z, lifting size (2 to 128)
-1               [8:0]        number of nonzero circulants (1 to 256)
-1               [19:16]      maximum iterations (1 to 15)
-2               [12:0]       k0 of redundancy version 0
-2               [28:16]      k0 of redundancy version 1
-3               [12:0]       k0 of redundancy version 2
-3               [28:16]      k0 of redundancy version 3
-4 to 7                       reserved
-0x100 + i       [5:0]        column of circulant i
-0x100 + i       [11:8]       row of circulant i
-0x100 + i       [22:16]      shift of circulant i (0 to Z-1)
-=============== ============ ==========================================================
-
-Bits not listed are ignored, and the engine does not use k0. The host validates an entry before it marks it usable, and the engine assumes a valid entry:
-
-* every field lies in the range above,
-* the circulants are listed in row order and in ascending column order within a row, with at most one per row and column,
-* every row of the base matrix holds at least two circulants,
-* the circulant count equals the number of circulants listed.
+The host marks an entry valid only after the checks listed with CODE_STATUS.RESULT in the interface specification, and the engine assumes a valid entry. It also needs every row of the base matrix to hold at least two circulants, which the host does not check (interface specification, Code table).
 
 The table is kept through reset, like the contents of a RAM, and an entry is used only for passes whose command names it. An entry must not be written while a pass that uses it is in an engine, from its first load beat to its ``o_done``.
 

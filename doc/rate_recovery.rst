@@ -47,13 +47,7 @@ Lanes with ``extra`` = 0 come from the sweep. Those of one job arrive in codewor
 
 A lane is taken only when ``i_jobs[job].valid`` is set, ``stopped`` is clear and the job has not been aborted since its slot was last invalid. Other lanes are discarded without any effect.
 
-The lane at column 0 opens the codeword, which needs
-
-.. math::
-
-   n = \left\lceil \frac{Q_m W}{32} \right\rceil, \qquad W = \left\lceil \frac{C}{16} \right\rceil
-
-pages. Its user u is ``i_jobs[job].user``. The codeword is accepted when the pages already counted against u plus n do not exceed ``i_users[u].quota``, and n does not exceed the pages that are counted against no user. Its n pages then count against u until they are freed. Otherwise the codeword is dropped. Its LLRs are discarded and it takes no page. When both lanes of a beat open codewords, lane 0 is decided first and its pages count for lane 1.
+The lane at column 0 opens the codeword, which has Qm rows of W = ceil(C / 16) words and needs the n pages of the datapath specification (LLR memory). Its user u is ``i_jobs[job].user``. The codeword is accepted when the pages already counted against u plus n do not exceed ``i_users[u].quota``, and n does not exceed the pages that are counted against no user. Its n pages then count against u until they are freed. Otherwise the codeword is dropped. Its LLRs are discarded and it takes no page. When both lanes of a beat open codewords, lane 0 is decided first and its pages count for lane 1.
 
 The open codewords are kept in write-combining contexts, one per job slot for the sweep and one for the per-codeword pass, so a pass and a sweep codeword of the same job can be open together. Each context has a buffer of one 16-LLR word per row. A row's word is written to the LLR memory when it is full (t mod 16 = 15) or at the last column, so word w of row j holds positions 16 w to 16 w + 15 of the row. LLR k of a word sits in bits [6 k + 5 : 6 k]. Positions at or past C in the last word of a row hold no data.
 
@@ -93,7 +87,7 @@ Decoder loading
 
 Decode commands are queued (four entries) and served one at a time in order. For a command with code table entry ``cmd.code``, the loader takes nb, Z and k0 = k0[``cmd.rv``] from its copy of the table headers, Ncb = nb Z and Qm = ``cmd.bits``, and C and the first page from the codeword's report. The command's codeword must have been reported and not dropped.
 
-The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. A position takes at most ceil(E / Ncb) LLRs of magnitude up to 31, so the accumulators hold the exact sums of the datapath specification whenever E <= 66 Ncb, or E <= 61 Ncb with a prior of magnitude up to 128. Validation rejects longer codewords (reason E_RANGE of the interface specification), so this holds for every admitted job.
+The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. A position takes at most ceil(E / Ncb) LLRs of magnitude up to 31, on top of a prior of magnitude up to 128, so the accumulators hold the exact sums of the datapath specification for every codeword within the E_RANGE bound of the interface specification (Validation), which is every codeword of an admitted job.
 
 The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. ``drop`` is clear on every beat of a normal load and set on every beat of a zero load (see Abort). Beats leave in order and wait for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it.
 
