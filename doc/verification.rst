@@ -350,6 +350,8 @@ Every step (a generator, a build, a simulation, a check, the model self-tests, a
 
 Each stage was made to fail once on a copy of the tree with a planted fault, never in the product: a narrowed assignment in ``bnc_skid`` (lint, Verilator ``WIDTHEXPAND``), the same module with the default assignment of ``load_skid`` removed, which Yosys reports as a combinational loop (elab), a skid flag set where it is cleared (test, ``make test UNIT_TESTS=lib_fifo`` with no top-level tests listed), a coverage list without top-level data (coverage), an added mutant row that swaps the operands of an AND (mutants, reported as an unlisted survivor), and ``o_done`` of ``bnc_drr`` tied low (formal, ``formal/run.sh drr_prove``). Each of these runs failed: lint on four ``WIDTHEXPAND`` warnings, elab on six problems in ``check -assert``, test with ``lib_fifo`` failing its skid assertion, coverage on the missing top-level data, mutants on the unlisted survivor, and the proof in its base case.
 
+``make lint`` also runs ``dv/check_interface.py``, which compares the interface specification with the RTL and with ``sw/bnc_regs.h``. It reads the register map, the user table, the descriptor, completion and code table layouts, the ERR_STATUS bits, the STATUS, INVALID_REASON and RESULT codes and the error counts of the specification, the register constants and layout functions of the packages, the address decode, read multiplexer, write decode and reset branches of ``bnc_host`` and of the units it instantiates, and every define of the header. It fails on every offset, bit range, access type, reset value, code, name or define that one of the three lacks or gives differently, and on a table, an RTL construct or a define that it cannot read. The reset values of STATUS, CODE_STATUS, JOB_LEVEL and COMPL_ENTRY0 to COMPL_ENTRY7, which the host forms from combinational state, are not traced to a flip-flop and not compared, and the script names them in its output. Copies with the CTRL offset changed in the specification, in ``bnc_pkg`` or in the header, with one completion, descriptor or code table field moved by one bit, with the Completion records table renamed, and with an extra define in the header each failed it.
+
 Scheduling
 ~~~~~~~~~~
 
