@@ -218,7 +218,7 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - ``i_sweep_done``
      - one report per data symbol of every frame whose estimate was stored, jobs or none
    * - ``i_cw_ready``
-     - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped, ``rewritten`` as well when the drop came from the detector's data-slot guard, and ``partial`` when some were lost, and none after the job's stop notice. A rewritten report makes its codeword final without a retry and adds to the job's SLOT_DROP_COUNT instead of DROP_COUNT. One report with ``extra`` = 1 for every per-codeword pass taken on ``o_pass``, unless the job's stop notice came first
+     - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped, ``rewritten`` as well when the drop came from the detector's data-slot guard, and ``partial`` when some were lost, and none after the job's stop notice. A rewritten report makes its codeword final without a retry and is counted as the interface section gives (Data-slot guard). One report with ``extra`` = 1 for every per-codeword pass taken on ``o_pass``, unless the job's stop notice came first
    * - ``o_decode``
      - per-codeword buffer addresses, ``pass`` 0 for a first pass and a retry and n for extra pass n, ``publish`` unless the job's release was due when the command was formed, ``harq_combine`` set when NEW_DATA is 0
    * - ``i_result``

@@ -121,7 +121,7 @@ A decision is done three cycles after the cycle that starts it, and the round ro
 
 The dispatcher's choice is three cycles old. In the first three cycles of the condition it can still reserve another job, at the latest in the third. That command is read and addressed in the next two cycles, offered from the cycle after and taken within DECODE_WAIT more, and the dispatcher is idle again in the next cycle, where the choice names the tracked job. Per-codeword passes are taken from the queue only while no job is a candidate, so they cannot start while the tracked job waits. The cover task reaches the worst case. The proof assumes that a decoder takes an offered command within DECODE_WAIT cycles. The specification sets no such limit, so the bound is in terms of it. Jobs with earlier deadlines go first, as the specification allows, and each of their codewords keeps the dispatcher from one reservation to the next for at most DECODE_WAIT + 4 cycles. The invariants say that after three cycles of the condition the earliest-deadline choice names the job, and they limit the count for each dispatcher state.
 
-The watchdog scan visits each slot once in 32 cycles and decides two cycles after the visit, from the elapsed time read one cycle after it. A job whose age reaches LIMIT just after its visit therefore waits for the next visit. The invariants equate the elapsed time with the wrapper's age count and bound the age by LIMIT plus the cycles since the scan last visited the slot. The bound is 8 cycles tighter than the 40 that the control section gives, and simulation reaches it exactly. It is proved for LIMIT 8 and LIMIT 200.
+The watchdog scan visits each slot once in 32 cycles and decides two cycles after the visit, from the elapsed time read one cycle after it. A job whose age reaches LIMIT just after its visit therefore waits for the next visit. The invariants equate the elapsed time with the wrapper's age count and bound the age by LIMIT plus the cycles since the scan last visited the slot. The bound is 8 cycles tighter than the 40 that the interface section allows (Job lifetime, abort and watchdog), and simulation reaches it exactly. It is proved for LIMIT 8 and LIMIT 200.
 
 The completion register loads the lowest DONE slot first, and an immediate completion only when no slot is DONE. Both orders are asserted in the wrapper, and the cover task reaches the bound. The proof assumes that the output register is taken within ACCEPT_WAIT cycles. The host takes it whenever the completion ring has room, and the interface section holds completions back while the ring is full, so the obligation falls on software to pop the ring. This is the only fairness assumption among the four proofs that the specification places on the environment. When several jobs are DONE at once, which happens while the output register is held, they leave in slot order. The interface section gives the order in which their outcomes were decided instead, and the two differ when a higher slot was decided first.
 

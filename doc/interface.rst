@@ -452,13 +452,7 @@ Noise variance
 
 The channel estimator reports each frame whose pilot it receives once, in frame order, after the frame's estimate has been stored in the channel ring or has found no room there. A report of a stored estimate loads NOISE_FRAME and NOISE_VAR in one cycle. FRAME_ID takes the frame's identifier, COUNT is incremented modulo 256, VALID is set and NOISE_VAR takes the frame's pooled noise variance. A lost frame (ERR_STATUS.CHANNEL_LOST) leaves both registers as they were. To read a consistent pair, software reads NOISE_FRAME, NOISE_VAR and NOISE_FRAME again, and repeats when the two NOISE_FRAME values differ.
 
-NOISE_VAR is the noise variance of the pilot spectrum per antenna and subcarrier, pooled over the frame's intervals, in squared LSBs of the ingress FFT output, as an unsigned 32-bit value with 8 fraction bits (front-end specification, Windows and noise):
-
-.. math::
-
-   \mathrm{NOISE\_VAR} = \min\left(\left\lfloor \frac{16 \sum_i E_i}{4 \sum_i w_i} \right\rfloor, 2^{32} - 1\right)
-
-where E_i is the energy of interval i's noise taps and w_i its weight. It is 0 when the weights add up to 0 and saturates at 2^32 - 1 (2^24 LSB^2).
+NOISE_VAR is the noise variance of the pilot spectrum per antenna and subcarrier, pooled over the frame's intervals, in squared LSBs of the ingress FFT output. It is the frame's pooled value of the front-end specification (Windows and noise), an unsigned 32-bit value with 8 fraction bits that saturates at 2^32 - 1 (2^24 LSB^2).
 
 No unit of the block uses the pooled value. The Gram unit uses each interval's own noise variance, in the same format, for the subcarriers of that interval, and applies NOISE_FLOOR after normalizing each subcarrier by its own scale exponent, which follows the subcarrier's channel power (channel inversion specification, Normalization). A NOISE_FLOOR of F therefore stands for a noise variance that differs from one subcarrier to the next, and NOISE_VAR is never floored.
 
