@@ -56,7 +56,8 @@ def sv_types(text):
     return types
 
 
-DECL = re.compile(r"^\s*(?:input|output)?\s*(logic(?:\s+signed)?|\w+_[te])\s*((?:\[[^\]]*\]\s*)*)(\w+)\s*[,;]?\s*$", re.M)
+DECL = re.compile(r"^\s*(?:input|output)?\s*(logic(?:\s+signed)?|\w+_[te])\s*((?:\[[^\]]*\]\s*)*)(\w+)\s*[,;]?\s*$",
+                  re.M)
 
 
 class Module:
@@ -306,7 +307,8 @@ def rtl_registers(pkg, host, frame):
                                                                host.text))
     loops = re.findall(r"for \(int word = 0; word < (\w+); word\+\+\) begin\s*\w+\[word\] = "
                        r"write_reg && write_word_r == WORD_(\w+) \+ word_t'\(word\);", host.text)
-    clear_all = {m[0] for m in re.findall(r"write_word_r == WORD_(\w+)\) begin\s*(\w+) <= \(\2 & ~write_data_r", host.text)}
+    clear_all = {m[0] for m in re.findall(r"write_word_r == WORD_(\w+)\) begin\s*(\w+) <= \(\2 & ~write_data_r",
+                                          host.text)}
     clear_bits = re.findall(r"for \(int bit_index = (\w+); bit_index < (\w+); bit_index\+\+\) begin\s*"
                             r"if \(write_reg && write_word_r == WORD_(\w+) && write_data_r\[bit_index\]\)", host.text)
     for count, base in loops:
@@ -400,14 +402,15 @@ def writable_bits(host, reg_name, write_arms, strobes):
         return set()
     bits = set()
     for body in re.findall(rf"if \({strobe}\) begin(.*?)end", host.text, re.S):
-        bits |= {(int(h), int(l or h)) for h, l in re.findall(r"write_data_r\[(\d+)(?::(\d+))?\]", body)}
+        bits |= {(int(high), int(low or high)) for high, low in re.findall(r"write_data_r\[(\d+)(?::(\d+))?\]", body)}
     for module, ports in re.findall(r"\n  (bnc_\w+)(?: #\(.*?\))? u_\w+ \((.*?)\n  \);", host.text, re.S):
         port = re.search(rf"\.(\w+)\s*\({strobe}\)", ports)
         data = re.search(r"\.(\w+)\s*\(write_data_r\)", ports)
         if port and data:
             text = read(RTL / "control" / f"{module}.sv")
             for body in re.findall(rf"if \({port[1]}\) begin(.*?)end", text, re.S):
-                bits |= {(int(h), int(l or h)) for h, l in re.findall(rf"{data[1]}\[(\d+)(?::(\d+))?\]", body)}
+                selects = re.findall(rf"{data[1]}\[(\d+)(?::(\d+))?\]", body)
+                bits |= {(int(high), int(low or high)) for high, low in selects}
     return bits
 
 
@@ -535,8 +538,8 @@ def rtl_code(shadow):
                                             shadow.text):
         if name != "valid":
             fields.add((f"CODE_H{word}", name.upper(), int(high), int(low)))
-    k0 = find(r"for \(int rv = 0; rv < (\d+); rv\+\+\) begin\s*if \(\w+'\(check_header_r\[([^\]]+)\]\[([^\]]+)\+:(\w+)\]\)",
-              shadow.text, "K0 checks")
+    k0 = find(r"for \(int rv = 0; rv < (\d+); rv\+\+\) begin\s*"
+              r"if \(\w+'\(check_header_r\[([^\]]+)\]\[([^\]]+)\+:(\w+)\]\)", shadow.text, "K0 checks")
     if k0:
         for rv in range(int(k0[1])):
             word = sv_int(k0[2].replace("rv", str(rv)), {})
@@ -608,37 +611,36 @@ def compare_registers(doc, rtl, doc_blocks, rtl_blocks):
         if name not in doc:
             fail(f"register {name}: decoded by the RTL at 0x{rtl[name]['offset']:04X}, not in the doc")
             continue
-        d, r = doc[name], rtl[name]
-        if d["offset"] != r["offset"]:
-            fail(f"register {name}: offset 0x{d['offset']:04X} in the doc, 0x{r['offset']:04X} in the RTL")
-        reserved = d["cell"].startswith("reserved")
-        access = "reserved" if reserved else d["access"]
-        if access != r["access"]:
-            fail(f"register {name}: access {access} in the doc, {r['access']} in the RTL")
+        stated, built = doc[name], rtl[name]
+        if stated["offset"] != built["offset"]:
+            fail(f"register {name}: offset 0x{stated['offset']:04X} in the doc, 0x{built['offset']:04X} in the RTL")
+        reserved = stated["cell"].startswith("reserved")
+        access = "reserved" if reserved else stated["access"]
+        if access != built["access"]:
+            fail(f"register {name}: access {access} in the doc, {built['access']} in the RTL")
         if reserved:
             expected = set()
-        elif d["access"] == "WO" and not d["fields"]:
+        elif stated["access"] == "WO" and not stated["fields"]:
             expected = set()
         else:
-            expected = positions(d["fields"])
-        if expected != r["fields"]:
-            fail(f"register {name}: bits {fmt(expected)} in the doc, {fmt(r['fields'])} in the RTL")
-        for field, high, low, text in d["fields"]:
-            rtl_name = r["names"].get((high, low))
+            expected = positions(stated["fields"])
+        if expected != built["fields"]:
+            fail(f"register {name}: bits {fmt(expected)} in the doc, {fmt(built['fields'])} in the RTL")
+        for field, high, low, text in stated["fields"]:
+            rtl_name = built["names"].get((high, low))
             if rtl_name and rtl_name != field:
                 fail(f"register {name}: bits {fmt({(high, low)})} are {field} in the doc, {rtl_name} in the RTL")
-            if r["w1c"]:
-                kind = "W1C" if high in r["w1c"] else "RO"
+            if built["w1c"]:
+                kind = "W1C" if high in built["w1c"] else "RO"
                 if f"({kind})" not in text:
                     fail(f"register {name}.{field}: the doc does not mark it ({kind}) as the RTL clears it")
-        if d["access"] == "WO":
-            if d["reset"] is not None:
+        if stated["access"] == "WO":
+            if stated["reset"] is not None:
                 fail(f"register {name}: WO register with a reset value in the doc")
-        elif r["reset"] is None:
+        elif built["reset"] is None:
             untraced.append(name)
-        elif d["reset"] != r["reset"]:
-            fail(f"register {name}: reset {d['reset'] if d['reset'] is None else hex(d['reset'])} in the doc, "
-                 f"{hex(r['reset'])} in the RTL")
+        elif stated["reset"] != built["reset"]:
+            fail(f"register {name}: reset {hexed(stated['reset'])} in the doc, {hexed(built['reset'])} in the RTL")
     names = {"user table": "USER", "user slot drops": "SLOT_DROPS", "code table": "CODE"}
     for doc_name, rtl_name in names.items():
         if doc_blocks.get(doc_name) != rtl_blocks.get(rtl_name):
@@ -656,19 +658,20 @@ def compare_users(doc, rtl, completion_names):
         if offset not in rtl or offset not in doc:
             fail(f"{label}: {'missing from the RTL' if offset not in rtl else 'missing from the doc'}")
             continue
-        d, r = doc[offset], rtl[offset]
-        if d["access"] != r["access"]:
-            fail(f"{label} {d['name']}: access {d['access']} in the doc, {r['access']} in the RTL")
-        if positions(d["fields"]) != r["fields"]:
-            fail(f"{label} {d['name']}: bits {fmt(positions(d['fields']))} in the doc, {fmt(r['fields'])} in the RTL")
-        if d["reset"] != r["reset"]:
-            fail(f"{label} {d['name']}: reset {d['reset'] if d['reset'] is None else hex(d['reset'])} in the doc, "
-                 f"{r['reset'] if r['reset'] is None else hex(r['reset'])} in the RTL")
-        for field, high, low, text in d["fields"] if completion_names else []:
-            counted = r["counts"].get((high, low), set())
+        stated, built = doc[offset], rtl[offset]
+        if stated["access"] != built["access"]:
+            fail(f"{label} {stated['name']}: access {stated['access']} in the doc, {built['access']} in the RTL")
+        if positions(stated["fields"]) != built["fields"]:
+            fail(f"{label} {stated['name']}: bits {fmt(positions(stated['fields']))} in the doc, "
+                 f"{fmt(built['fields'])} in the RTL")
+        if stated["reset"] != built["reset"]:
+            fail(f"{label} {stated['name']}: reset {hexed(stated['reset'])} in the doc, "
+                 f"{hexed(built['reset'])} in the RTL")
+        for field, high, low, text in stated["fields"] if completion_names else []:
+            counted = built["counts"].get((high, low), set())
             named = set(re.findall(r"\b[A-Z][A-Z0-9_]+\b", text)) & completion_names
             if named != counted:
-                fail(f"{label} {d['name']}.{field}: adds {sorted(named)} in the doc, {sorted(counted)} in the RTL")
+                fail(f"{label} {stated['name']}.{field}: adds {sorted(named)} in the doc, {sorted(counted)} in the RTL")
 
 
 def compare_layout(what, doc, rtl):
@@ -693,6 +696,10 @@ def compare_codes(what, doc_rows, rtl, prefix, optional=()):
             continue
         if doc.get(name) != rtl.get(name):
             fail(f"{what} {name}: {doc.get(name)} in the doc, {rtl.get(name)} in the RTL")
+
+
+def hexed(value):
+    return "none" if value is None else hex(value)
 
 
 def fmt(bits):
