@@ -836,7 +836,7 @@ When several reasons apply the lowest RESULT is recorded. The host does not chec
 Interrupts
 ----------
 
-Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame start takes an armed configuration, whether the frame starts or is refused, and FRAME_END when a frame's last data symbol has passed the FFT into the data-symbol ring or the frame is cut.
+Each interrupt output is the OR of its IRQ_STATUS bits ANDed with IRQ_ENABLE, and follows them by one cycle. ``o_irq_completion`` uses bit 0, ``o_irq_error`` bit 1 and ``o_irq_frame`` bits 2 and 3. COMPLETION reads 1 while the completion ring holds at least max(COMPL_THRESH, 1) entries. ERROR is set when an ERR_STATUS bit goes from 0 to 1. FRAME_START is set when a frame start takes an armed configuration, whether the frame starts or is refused, and FRAME_END when a frame's last data symbol has passed the FFT into the data-symbol ring or the frame is cut. A bit that is set in the same cycle as a write clears it stays set.
 
 Memory master
 -------------
