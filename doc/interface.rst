@@ -754,7 +754,7 @@ The outcome of a job is decided in one cycle, its stop cycle S: the second cycle
 
 In every order the report still ends the pass, and the codeword is final. An aborted job is therefore never published in or after its stop cycle, and no soft-store read that looks up the codeword's state after cycle S returns anything but zero prior for its layers.
 
-A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, when its job is closed for further passes (weight 0, the frame's release due, the job ended) and no pass of it is in flight, when an extra pass of it was dropped, or when its first pass or a pass of it met the data-slot guard. A job that ends normally completes when all its codewords are final. The release of a frame becomes due when a later frame needs one of its data-symbol ring slots or its weight-ring region (see Pass scheduling). From then on no pass of the frame is granted, and a pass still in flight writes its data and HARQ output but publishes no soft symbols. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
+A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, when its job is closed for further passes (weight 0, the frame's release due, the job ended) and no pass of it is in flight, when an extra pass of it was dropped, or when its first pass or a pass of it met the data-slot guard. A job that ends normally completes when all its codewords are final. Once the release of a frame is due (Pass scheduling), no pass of the frame is granted, and a pass still in flight writes its data and HARQ output but publishes no soft symbols. An abort applies to every admitted job with the tag whose outcome is still open. An abort that finds none, including one that arrives after the outcome was decided, sets ERR_STATUS.ABORT_MISS. Jobs still in the job queue cannot be aborted.
 
 Code table
 ----------
