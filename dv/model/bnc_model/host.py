@@ -399,6 +399,8 @@ ERR_FRAME_REFUSED = 1 << 11
 FRAME_RECORDS = 16
 # admission creates a record only while at most this many are in use
 ADMISSION_RECORDS = 14
+JOB_SLOTS = 32
+CODEWORD_INDICES = 512
 
 START_RUN = "start"
 START_REFUSED = "refused"
@@ -414,18 +416,26 @@ class FrameRecords:
         self.records = []
         # FRAME_IDs whose last frame start was refused, so that their late jobs are input errors
         self.refused = set()
+        # job slots and codeword indices held per record, given back when the record leaves
+        self.held = {}
 
     @property
     def full(self):
         return len(self.records) == FRAME_RECORDS
 
-    def admit(self, frame_id):
-        """True when a job of frame_id can be admitted now, False when it waits for a record."""
-        if self.records and self.records[-1] == [frame_id, False]:
-            return True
-        if len(self.records) > ADMISSION_RECORDS:
+    def admit(self, frame_id, codewords=0):
+        """True when a job of frame_id with that many codewords can be admitted now, False when it
+        waits for a record, a job slot or codeword indices."""
+        jobs = sum(count for count, _ in self.held.values())
+        indices = sum(used for _, used in self.held.values())
+        if jobs == JOB_SLOTS or indices + codewords > CODEWORD_INDICES:
             return False
-        self.records.append([frame_id, False])
+        if not (self.records and self.records[-1] == [frame_id, False]):
+            if len(self.records) > ADMISSION_RECORDS:
+                return False
+            self.records.append([frame_id, False])
+        count, used = self.held.get(frame_id, (0, 0))
+        self.held[frame_id] = (count + 1, used + codewords)
         return True
 
     def commit(self, frame_id):
@@ -457,6 +467,7 @@ class FrameRecords:
         """Release every record up to and including frame_id's, oldest first."""
         while self.records:
             record = self.records.pop(0)
+            self.held.pop(record[0], None)
             if record[0] == frame_id:
                 return
         raise ValueError(f"frame {frame_id} holds no record")

@@ -252,6 +252,27 @@ def test_frame_records_orphan_unstarted_records():
     assert records.records[-1] == [5, False]
 
 
+def test_frame_records_wait_for_job_slots_and_indices():
+    records = host.FrameRecords()
+    # eight jobs of 26 codewords per frame: two frames take 416 of the 512 indices
+    for frame_id in (1, 2):
+        assert all(records.admit(frame_id, 26) for _ in range(8))
+        assert records.start(frame_id) == host.START_RUN
+    assert records.admit(3, 26) and records.admit(3, 26) and records.admit(3, 26)
+    assert not records.admit(3, 26)
+    assert records.start(3) == host.START_RUN
+    # a waiting job creates no record, so the next frame start takes one
+    assert not records.admit(4, 26)
+    assert records.records[-1] == [3, True]
+    assert records.start(4) == host.START_RUN and len(records.records) == 4
+    records.release(4)
+    assert records.admit(5, 26)
+    # 32 job slots hold back the next job even with indices to spare
+    records = host.FrameRecords()
+    assert all(records.admit(1) for _ in range(host.JOB_SLOTS))
+    assert not records.admit(1) and not records.admit(2)
+
+
 def test_completion_line_masks_unchecked_fields():
     completion = host.Completion(tag=0x0A05, user=2, status=host.WINDOW, frame_id=17, num_cw=3, window_count=1,
                                  done_time=0x1234)
