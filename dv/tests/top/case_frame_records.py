@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import sys
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -40,6 +41,10 @@ class Stimulus:
     ring: bool = False
     # a frame whose record leaves before this frame starts, because its completion is formed
     formed_before: dict = field(default_factory=dict)
+    # check what a frame that starts with 15 records in use does
+    fifteen: bool = False
+    # abort the job of the first refused frame before, just after and well after its refusal
+    abort: bool = False
 
     @property
     def release_before(self):
@@ -52,18 +57,34 @@ class Stimulus:
 # also cuts frame 16, frame 18 is refused and frame 19, armed with nothing, is dropped while
 # the records are still full. In "ring" software fills the completion ring before frame 1. The
 # output stage in front of the ring still forms one completion, frame 1's, so frame 1's record
-# leaves and frame 18 is the one refused. Eight entries are popped after that.
+# leaves and frame 18 is the one refused. Eight entries are popped after that. "fifteen" is "hold"
+# with frame 16, which starts with 15 records in use, checked at the ports: a start then is not
+# refused, a job pushed after it is late, and its pilot is estimated.
 CASES = {
     "hold": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 18: 7, 19: 8}, [17]),
     "repeat": Stimulus(21, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 20: 7, 21: 8}, [17, 18], [19], 16),
     "ring": Stimulus(20, {1: 1, 2: 2, 8: 3, 15: 4, 19: 7, 20: 8}, [18], late=[], ring=True, formed_before={5: 1}),
+    "fifteen": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 18: 7, 19: 8}, [17], fifteen=True),
+    "abort": Stimulus(19, {1: 1, 2: 2, 8: 3, 15: 4, 16: 5, 17: 6, 18: 7, 19: 8}, [17], abort=True),
 }
 
 RING_ENTRIES = 32
 QUEUE_ENTRIES = 16
 RING_POPS = 8
+# JOB_ABORT writes of the refused frame's job from the time it waits at the head, and more after
+# the frame interrupt shows the refusal. The host takes 3 to 10 cycles a write, about 6 with the
+# default seed, so the first group runs through the refusal and both end before the held
+# responses come. The post-run check requires an abort within ABORT_WINDOW cycles of it.
+ABORTS_BEFORE = 720
+ABORTS_AFTER = 30
+ABORT_WINDOW = 8
+EVENT_FRAME_REFUSED = 6
+ABORT_MISS = 1 << 4
+PIN_FRAME = 1 << 2
 # a user whose USER_CTRL.ENABLE is 0, so that its jobs complete at once as INVALID
 DISABLED_USER = 10
+# user of the job pushed for a frame after it started with 15 records in use
+AFTER_START_USER = 11
 
 
 def config():
@@ -173,6 +194,8 @@ def generate(stimulus, seed):
         push(case, setup, frames[0], jobs[1], None)
     case.wait_queue(setup)
     setup.read(host.ERR_STATUS, 0)
+    if stimulus.abort:
+        setup.write(host.IRQ_ENABLE, IRQ_FRAME_START)
     setup.write(host.CTRL, 1)
 
     run = case.run
@@ -195,6 +218,16 @@ def generate(stimulus, seed):
                 case.check(run, jobs[previous].completion)
             run.poll(host.STATUS, host.STATUS_RECORDS_FULL, host.STATUS_RECORDS_FULL, SETUP_TIMEOUT)
             clear_frame_start(run)
+            if stimulus.fifteen:
+                run.comment(f"frame {previous} took the last record and was not refused, so a job pushed for it "
+                            "now is late")
+                run.read(host.FRAME_REFUSALS, 0)
+                run.read(host.ERR_STATUS, errors)
+                after = plan(f"frame {previous} after its start", AFTER_START_USER, previous, 0x7400 + previous,
+                             [(0, 127)], 0b1111, 2, 1, 1024, on_air=False)
+                late_job(case, after, host.LATE)
+                case.push(run, after)
+                case.check(run, after.completion)
         if previous in stimulus.refused:
             run.comment(f"frame {previous} refused: counted, its configuration used up")
             run.poll(host.FRAME_REFUSALS, 0xFFFFFFFF, stimulus.refused.index(previous) + 1, SETUP_TIMEOUT)
@@ -221,6 +254,28 @@ def generate(stimulus, seed):
             continue
         run.comment(f"frame {frame_id} is armed")
         push(case, run, frames[frame_id - 1], jobs.get(frame_id), statuses.get(frame_id) if frame_id in late else None)
+        if stimulus.abort and frame_id == stimulus.refused[0]:
+            tag = jobs[frame_id].descriptor.tag
+            run.comment(f"an abort of tag {tag:04x} while its job waits at the head of the queue misses")
+            run.write(host.JOB_ABORT, tag)
+            errors |= ABORT_MISS
+            run.read(host.ERR_STATUS, errors)
+            run.read(host.STATUS, host.STATUS_JOB_WAIT, host.STATUS_JOB_WAIT)
+            run.comment(f"aborts of tag {tag:04x} through frame {frame_id}'s refusal and while its job completes")
+            for _ in range(ABORTS_BEFORE):
+                run.write(host.JOB_ABORT, tag)
+            run.wait_interrupts(PIN_FRAME, PIN_FRAME, SETUP_TIMEOUT)
+            for _ in range(ABORTS_AFTER):
+                run.write(host.JOB_ABORT, tag)
+        if stimulus.fifteen and frame_id == stimulus.refused[0] - 1:
+            run.comment(f"15 records in use: frame {frame_id}'s job waits, and a frame start now is not refused")
+            run.read(host.STATUS, 0, host.STATUS_RECORDS_FULL)
+        if stimulus.fifteen and previous == stimulus.refused[0]:
+            # the estimate is reported after the refusal, and before the next frame's pilot is estimated
+            started = stimulus.refused[0] - 1
+            run.comment(f"frame {started} is estimated although it had no job and took the last record")
+            run.poll(host.NOISE_FRAME, 0xFFFFFFFF, host.noise_frame_word(started, started), SETUP_TIMEOUT)
+            run.read(host.NOISE_VAR, frames[started - 1].noise_var)
         if frame_id in jobs and frame_id not in late:
             if frame_id == stimulus.release_before and stimulus.ring:
                 run.comment(f"{RING_POPS} entries popped, so the held jobs form their completions and the records "
@@ -259,12 +314,38 @@ def generate(stimulus, seed):
     return case
 
 
+def abort_check(outdir):
+    """The aborts reached the scheduler in the cycles around the refusal, so the case arose."""
+    frame_id = json.loads((outdir / "abort_check.json").read_text())["frame_id"]
+    refusals, aborts = [], []
+    for line in (outdir / "pass_log.txt").read_text().splitlines():
+        fields = line.split()
+        if fields and fields[0] == "F" and int(fields[2]) == EVENT_FRAME_REFUSED and int(fields[3]) == frame_id:
+            refusals.append(int(fields[1]))
+        elif fields and fields[0] == "A":
+            aborts.append(int(fields[1]))
+    if len(refusals) != 1:
+        print(f"CHECK FAILED: {len(refusals)} refusal events of frame {frame_id}")
+        return 1
+    offsets = sorted(cycle - refusals[0] for cycle in aborts if abs(cycle - refusals[0]) <= ABORT_WINDOW)
+    print(f"{len(aborts)} aborts, first {aborts[0] - refusals[0]} and last {aborts[-1] - refusals[0]} cycles from the "
+          f"refusal event, {offsets} within {ABORT_WINDOW} cycles of it")
+    if not offsets:
+        print("CHECK FAILED: no abort reached the scheduler near the refusal, so the case under test did not arise")
+        return 1
+    print("POST CHECK PASSED")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="frame starts with every frame record in use")
     parser.add_argument("outdir")
     parser.add_argument("--case", choices=sorted(CASES), default="hold")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--check", action="store_true", help="check the monitor log of a finished run")
     args = parser.parse_args()
+    if args.check:
+        return abort_check(Path(args.outdir))
 
     case = generate(CASES[args.case], args.seed)
     case.summary()
@@ -273,6 +354,10 @@ def main():
         print("\n".join(problems), file=sys.stderr)
         return 1
     case.write(args.outdir)
+    if CASES[args.case].abort:
+        outdir = Path(args.outdir)
+        (outdir / "abort_check.json").write_text(json.dumps(dict(frame_id=CASES[args.case].refused[0])) + "\n")
+        (outdir / "post_check").write_text("the generator checks the monitor log after the run\n")
     return 0
 
 
