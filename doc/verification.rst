@@ -176,9 +176,39 @@ top_frames_full_ring     20 such frames with no write response held: the complet
                          the output stage in front of the ring so that its record leaves, STATUS.RECORDS_FULL after
                          frame 17 starts, frame 18 refused, eight entries popped so that the waiting jobs form their
                          completions, then frames 19 and 20 decoded and every completion read
+top_frames_full_fifteen  the stimulus of ``top_frames_full`` with frame 16, which starts with 15 records in use, checked
+                         at the ports: STATUS.RECORDS_FULL 0 while its job waits at the head and 1 after its start,
+                         FRAME_REFUSALS 0, a job pushed for it after its start completing at once as LATE with
+                         INPUT_ERROR 0, and NOISE_FRAME showing its estimate as the sixteenth report although it has
+                         no job
+top_frames_full_abort    the stimulus of ``top_frames_full`` with 721 JOB_ABORT writes of the TAG of frame 17's job
+                         from the time it waits at the head, through its refusal, and 30 more after the frame
+                         interrupt shows the refusal: ERR_STATUS.ABORT_MISS, the job completing with INPUT_ERROR and
+                         not ABORT, and every other job as in ``top_frames_full``. The post-run check requires an
+                         abort to reach the scheduler within 8 cycles of the refusal event
+top_frames_load_short    nine back-to-back frames of the full load with D = 1 and every write response held until 2000
+                         cycles after frame 7 starts (FT-1): frames 1 to 4 admitted and held (32 job slots), the jobs
+                         of frames 5 to 7 LATE, frames 3 and 4 swept while frames 1 and 2 hold their records, frames
+                         8 and 9 decoded
 ======================== =================================================================================================
 
 The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a record leaves once its frame's completions are formed (with the completion ring full, one of them in the output stage in front of it), a frame start finding 16 in use is refused and marks its FRAME_ID, a job that reaches binding after its frame has started is LATE, or INPUT_ERROR with INPUT_ERROR 1 when the FRAME_ID is marked refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
+
+``case_records_load.py`` builds the full-load case of FT-1 on the stimulus of ``gen_load.py``. Every frame carries the eight users of the full load on all four layers with first passes only, each frame has buffers of its own, WATCHDOG is 0 so that only the held responses keep the jobs open, and ``+mem_b_hold`` holds every write response until 2000 cycles after frame H + 1 starts (``--hold H``). The model of the frame records also counts the job table's 32 slots and the 512 codeword indices. With D = 13 a job has 26 codewords, so frames 1 and 2 are admitted whole and frame 3 for users 1 to 3. Every later job waits at the head and completes as LATE at its frame start, frames 4 to 16 start without jobs and take the remaining records, and frames 17 to 21 are refused with their jobs completing as INPUT_ERROR. After the hold, the held jobs complete, every record leaves, and the next frames are decoded as in ``top_load_d13``. A record of a decoded frame is taken to leave within the latency target of four symbol periods after the frame's last data symbol.
+
+A codeword of a held job is either decoded or dropped for quota, and a dropped one is final without a decode once its frame's release is due. The model cannot tell which, so the held jobs' counts are given as ranges, and the post-run check requires that:
+
+* PASSES equals the number of the job's codewords whose decoded data was written, and every undecoded codeword is counted in DROP_COUNT,
+* DECODE_FAIL is NUM_CW less CRC_PASS, and CRC_PASS equals PASSES for a job whose codewords all decode with margin in the model,
+* DATA_VALID and HARQ_VALID are 1 exactly when every codeword was decoded,
+* STATUS is the one that the specification's order gives for these counts,
+* every data symbol of every started frame is swept exactly once, and a refused frame has no start event and no sweep,
+* frames 3 to H - 2 are swept before the first write response, which needs the weight-ring room that frames 1 and 2 give up while their jobs are held,
+* at least one codeword is dropped for quota when some user's held codewords need more pages than its QUOTA (D = 13).
+
+A robust codeword of a held job is preloaded with its transmitted bits, because it ends either decoded to them or untouched, and the write count above tells the two apart. Only the buffers of admitted jobs are listed in ``mem_expect.hex``, so under the strict comparison any write to a buffer of a job that was never admitted fails the run. The replay of ``pass_tests.py`` checks every grant and retry, and its check of PASSES against DROP_COUNT is not applied to jobs of refused frames, which have no pass. Each check was seen to fail once on a wrong expectation: the post-run check of ``top_frames_load_short`` with one job of frame 1 declared robust in both codewords failed on its CRC_PASS of 1 of 2 decoded, and ``top_frames_full_fifteen`` with a script that expected STATUS.RECORDS_FULL 1 while 15 records were in use failed at that read.
+
+FRAME_REFUSALS has not been driven to saturation. It is a 32-bit count, and each refusal needs a frame start of its own, at least 16 cycles after the previous one, and a commit, so saturation would take more than 6.8 x 10^10 cycles. The case of a commit in the cycle of a refusal is not tested at the top level. The host driver of the testbench draws a random delay of up to three cycles before every address and data valid and logs no handshake, so a register script cannot put a commit into a chosen cycle, and no log shows in which cycle it took effect. Aborts need no such placement, because their outcome is the same in every cycle, so ``top_frames_full_abort`` writes them back to back through the refusal. With the default seed two of them reached the scheduler 5 cycles before and 2 cycles after the refusal event, and no cycle in between is covered.
 
 In the two pilot-fault cases the other users' pilot values still differ between the runs by up to 2 LSB, because the faulty user's changed signal moves the rounding of the antenna samples and of the ingress FFT on every bin. Their noise variances are therefore not bit-identical from the antennas (the model gives changes of up to 0.05 dB), and the tests compare what the ports show: decoded data, HARQ buffers and completion fields. The model test ``test_pilot_fault_stays_in_its_interval`` holds the other subcarriers' pilot values and checks that every other interval's estimate and noise variance is then bit-identical. The model predicts that with the frame's pooled noise variance applied to every subcarrier, as in the previous revision, none of the other users' 12 codewords would pass with the wrong root and 11 with the excess delay.
 
@@ -217,11 +247,17 @@ top_fair         saturated users with weights 15, 10, 5 and 1 in two-symbol 2048
                  passes granted in the eight frames within 10 % of its weight share, and every user with an
                  eligible codeword at every decision in them
 top_fair_equal   the same with equal weights
+top_frames_load  24 frames of the full load with D = 13, WATCHDOG 0 and every write response held for 20 frame
+                 periods, until 2000 cycles after frame 21 starts (FT-1): frames 1 and 2 and three jobs of frame 3
+                 admitted and held, frames 4 to 16 started without jobs, frames 17 to 21 refused, frames 22 to 24
+                 decoded
 ================ ===========================================================================================
 
 In the eight measured frames ``make load`` counted 571 extra-pass grants in each fairness run. With weights 15, 10, 5 and 1 the users took 276, 184, 92 and 19, within 0.1 % of their weight shares for the three heavier users and 3.2 % above it for the lightest. With equal weights each took 142 or 143. Every grant of both runs matched the model's round robin. The per-user table and the host's pacing are in ``dv/tests/top/README.rst``.
 
 In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and OVERFLOW_COUNT zero, so no first-pass LLR was dropped for an extra pass. The scheduler granted 432 extra passes, every one of them matched the model's round robin, and the worst first-pass latency was 2.62 T.
+
+``top_frames_load`` was run with ``dv/run_top.sh`` as ``make load`` runs it and passed in 27 min 15 s of wall time (65 s to generate and 1,567 s to simulate 2.86 million cycles) on a machine shared with other runs. The first write response came at cycle 2,369,323, after frames 1 to 16 had been swept, and every data symbol of the 19 started frames was swept once. The eight held jobs of frame 1 decoded 11 to 13 of their 26 codewords each, and every one of those passed its CRC. Their other codewords, and every codeword of the held jobs of frames 2 and 3, were dropped for quota and final without a decode, so all 19 held jobs completed with QUOTA, DATA_VALID 0 and HARQ_VALID 0. 109 jobs completed as LATE and the 40 jobs of frames 17 to 21 with INPUT_ERROR, FRAME_REFUSALS read 5, and frames 22 to 24 decoded 623 of their 624 codewords with no overflow. SLOT_DROP_COUNT was zero in every completion. ``top_frames_load_short`` in ``make test`` simulates 172,000 cycles in about 105 CPU seconds.
 
 Gate-level netlist
 ------------------
