@@ -206,7 +206,7 @@ A codeword of a held job is either decoded or dropped for quota, and a dropped o
 * frames 3 to H - 2 are swept before the first write response, which needs the weight-ring room that frames 1 and 2 give up while their jobs are held,
 * at least one codeword is dropped for quota when some user's held codewords need more pages than its QUOTA (D = 13).
 
-A robust codeword of a held job is preloaded with its transmitted bits, because it ends either decoded to them or untouched, and the write count above tells the two apart. Only the buffers of admitted jobs are listed in ``mem_expect.hex``, so under the strict comparison any write to a buffer of a job that was never admitted fails the run. The replay of ``pass_tests.py`` checks every grant and retry, and its check of PASSES against DROP_COUNT is not applied to jobs of refused frames, which have no pass. Each check was seen to fail once on a wrong expectation: the post-run check of ``top_frames_load_short`` with one job of frame 1 declared robust in both codewords failed on its CRC_PASS of 1 of 2 decoded, and ``top_frames_full_fifteen`` with a script that expected STATUS.RECORDS_FULL 1 while 15 records were in use failed at that read.
+A robust codeword of a held job is preloaded with its transmitted bits, because it ends either decoded to them or untouched, and the write count above tells the two apart. Only the buffers of admitted jobs are listed in ``mem_expect.hex``, so under the strict comparison any write to a buffer of a job that was never admitted fails the run. The replay of ``pass_tests.py`` checks every grant and retry, and its check of PASSES against DROP_COUNT is not applied to jobs of refused frames, which have no pass. Three of the new tests were seen to fail on a wrong expectation: the post-run check of ``top_frames_load_short`` with one job of frame 1 declared robust in both codewords failed on its CRC_PASS of 1 of 2 decoded, ``top_frames_full_fifteen`` with a script that expected STATUS.RECORDS_FULL 1 while 15 records were in use failed at that read, and ``top_frames_full_abort`` with the refused frame's job expected as ABORT failed on its completion.
 
 FRAME_REFUSALS has not been driven to saturation. It is a 32-bit count, and each refusal needs a frame start of its own, at least 16 cycles after the previous one, and a commit, so saturation would take more than 6.8 x 10^10 cycles. The case of a commit in the cycle of a refusal is not tested at the top level. The host driver of the testbench draws a random delay of up to three cycles before every address and data valid and logs no handshake, so a register script cannot put a commit into a chosen cycle, and no log shows in which cycle it took effect. Aborts need no such placement, because their outcome is the same in every cycle, so ``top_frames_full_abort`` writes them back to back through the refusal. With the default seed two of them reached the scheduler 5 cycles before and 2 cycles after the refusal event, and no cycle in between is covered.
 
