@@ -43,7 +43,7 @@ class Stimulus:
     formed_before: dict = field(default_factory=dict)
     # check what a frame that starts with 15 records in use does
     fifteen: bool = False
-    # abort the job of the first refused frame before, just after and well after its refusal
+    # abort the job of the first refused frame while it waits, through its refusal and after it
     abort: bool = False
 
     @property
@@ -324,8 +324,8 @@ def abort_check(outdir):
             refusals.append(int(fields[1]))
         elif fields and fields[0] == "A":
             aborts.append(int(fields[1]))
-    if len(refusals) != 1:
-        print(f"CHECK FAILED: {len(refusals)} refusal events of frame {frame_id}")
+    if len(refusals) != 1 or not aborts:
+        print(f"CHECK FAILED: {len(refusals)} refusal events of frame {frame_id} and {len(aborts)} aborts")
         return 1
     offsets = sorted(cycle - refusals[0] for cycle in aborts if abs(cycle - refusals[0]) <= ABORT_WINDOW)
     print(f"{len(aborts)} aborts, first {aborts[0] - refusals[0]} and last {aborts[-1] - refusals[0]} cycles from the "
