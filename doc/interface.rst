@@ -710,7 +710,7 @@ The counts saturate (8-bit counts at 255, 16-bit counts at 65535). Every count i
      - the descriptor failed validation
    * - 3
      - LATE
-     - the job's frame had started or was older when it reached the head, and was not refused
+     - the job's frame had started or was older when the job was bound to it, or started before the job was admitted (Frame binding), and was not refused
    * - 4
      - INPUT_ERROR
      - INPUT_ERROR is 1
