@@ -233,7 +233,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 Load runs
 ---------
 
-``make load`` runs the long cases of ``dv/tests/top/load.txt`` outside ``make test``. The full load is N = 2048, K = 1600, four layers, 256-QAM and the 4 x 24, Z = 128 code, with eight users of 200 subcarriers each and E = 3200.
+``make load`` runs the long cases of ``dv/tests/top/load.txt`` outside ``make test``. The full load is N = 2048, K = 1600, four layers, 256-QAM and the 4 x 24, Z = 128 code, with eight users, six of 192 and two of 224 subcarriers (the 32-subcarrier allocation grid), each with two codewords per data symbol of E = 16 times its width (3072 or 3584).
 
 ================ ===========================================================================================
 Run              Case
