@@ -13,8 +13,57 @@ netlist_of() {
       echo "$dir/results/asap7/bancroft/$unit/1_2_yosys.v"
       return 0
     fi
+    if [ -f "$dir/results/asap7/bancroft/$unit.shell/1_2_yosys.v" ]; then
+      echo "$dir/results/asap7/bancroft/$unit.shell/1_2_yosys.v"
+      return 0
+    fi
   done
   return 1
+}
+
+# the black boxes of a shell netlist, which instantiates each as <module>_abstract
+black_boxes_of() {
+  grep -oE '^  [A-Za-z_][A-Za-z0-9_]*_abstract[0-9]* ' "$1" | awk '{print $1}' | sort -u
+}
+
+# black_box_files <netlist> <folder>: for each black box of a shell, its own
+# netlist from NETLIST_DIR and an adapter module <module>_abstract that
+# instantiates it, written into the folder; prints "<module> <netlist> <adapter>"
+black_box_files() {
+  local shell=$1 folder=$2 cell module box adapter
+  for cell in $(black_boxes_of "$shell"); do
+    module=${cell%_abstract*}
+    if [ "$cell" != "${module}_abstract" ]; then
+      echo "$shell: $cell is one of several parameter sets of $module, which need a netlist each" >&2
+      return 1
+    fi
+    box=$(netlist_of "$module") || { echo "no netlist of black box $module in NETLIST_DIR" >&2; return 1; }
+    grep -q "^module $module(" "$box" || { echo "netlist $box has no module $module" >&2; return 1; }
+    adapter=$folder/${cell}_adapter.v
+    awk -v module="$module" -v cell="$cell" '
+      /^module / { inside = index($0, "module " module "(") == 1; next }
+      inside && /^endmodule/ { exit }
+      inside && ($1 == "input" || $1 == "output") {
+        name = $NF
+        sub(/;$/, "", name)
+        width = NF == 3 ? " " $2 : ""
+        ports[++count] = $1 " wire" width " " name
+        names[count] = name
+      }
+      END {
+        if (count == 0) exit 1
+        print "module " cell " ("
+        for (i = 1; i <= count; i++) print "    " ports[i] (i < count ? "," : "")
+        print ");"
+        print ""
+        print "  " module " u_box ("
+        for (i = 1; i <= count; i++) print "      ." names[i] "(" names[i] ")" (i < count ? "," : "")
+        print "  );"
+        print ""
+        print "endmodule"
+      }' "$box" > "$adapter" || { echo "no ports of $module in $box" >&2; return 1; }
+    echo "$module $box $adapter"
+  done
 }
 
 # the PDK's behavioural models of the standard cells, read unchanged

@@ -17,7 +17,7 @@ cells=$(cell_models) || exit 1
 
 if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
     -j "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0" $(grep '_pkg\.sv$' rtl/bnc_top.f) $(cat syn/models.f) $cells \
-    "$netlist" "$tb" --top-module tb_reset_x -Mdir "$out/obj" -o tb > "$out/build.log" 2>&1; then
+    "$netlist" $(awk '{print $2, $3}' "$(dirname "$tb")/boxes.txt") "$tb" --top-module tb_reset_x -Mdir "$out/obj" -o tb > "$out/build.log" 2>&1; then
   echo "FAIL $unit: build failed, see $out/build.log"
   echo FAIL > "$out/result"
   exit 1

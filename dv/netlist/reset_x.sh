@@ -29,6 +29,8 @@ for unit in "${units[@]}"; do
   source_file=$(rtl_file_of "$unit")
   if [ -z "$netlist" ]; then
     echo "no netlist of $unit in NETLIST_DIR" > "$out/run.log"
+  elif ! black_box_files "$netlist" "$out" > "$out/boxes.txt" 2> "$out/run.log"; then
+    echo "black boxes of $unit not found" >> "$out/run.log"
   elif [ -z "$source_file" ]; then
     echo "no RTL module $unit" > "$out/run.log"
   elif ! grep -qE "^$unit( |$)" dv/netlist/control_outputs.txt; then
@@ -40,8 +42,10 @@ for unit in "${units[@]}"; do
       "$out/tb_reset_x.sv" > "$out/run.log" 2>&1; then
     echo "testbench not written" >> "$out/run.log"
   elif ! iverilog -g2012 -o "$out/tb_reset_x.vvp" -s tb_reset_x $packages $(cat syn/models.f) $cells \
-      "$netlist" "$out/tb_reset_x.sv" > "$out/build.log" 2>&1; then
+      "$netlist" $(awk '{print $2, $3}' "$out/boxes.txt") "$out/tb_reset_x.sv" > "$out/build.log" 2>&1; then
     echo "Icarus build failed, see $out/build.log" >> "$out/run.log"
+  elif grep -i "port.*expects" "$out/build.log" > "$out/port_warnings.txt"; then
+    echo "port width mismatch, see $out/port_warnings.txt" >> "$out/run.log"
   elif vvp -n "$out/tb_reset_x.vvp" "${plusargs[@]}" >> "$out/run.log" 2>&1 \
       && grep -q "^PASS $unit$" "$out/run.log"; then
     result=PASS

@@ -28,6 +28,7 @@ line=$(awk -v name="$test" '$1 == name' dv/tests/top/tests.txt dv/tests/top/load
 # design files with the units' RTL replaced by their netlists
 files=$run/files.f
 defines=()
+port_files=(rtl/top/bnc_top.sv _wrapper.sv)
 grep -v '^#' rtl/bnc_top.f | grep . > "$files.rtl"
 cp "$files.rtl" "$files"
 rtl_modules=$(grep -ho '^module [A-Za-z0-9_]*' $(cat "$files.rtl") | awk '{print $2}')
@@ -46,6 +47,25 @@ for unit in "${units[@]}"; do
   done
   grep -q "^module $unit(" "$netlist" || fail "netlist $netlist has no module $unit"
   echo "$unit $netlist $(stat -c %y "$netlist" | cut -d. -f1)" >> "$run/netlists.txt"
+
+  # the black boxes of a shell replace their own RTL too
+  black_box_files "$netlist" "$run" > "$run/boxes_$unit.txt" 2> "$run/boxes_$unit.log" \
+    || fail "black boxes of $unit: $(cat "$run/boxes_$unit.log")"
+  while read -r box box_netlist adapter; do
+    box_file=$(rtl_file_of "$box")
+    [ -n "$box_file" ] || fail "no RTL module $box"
+    grep -vx "$box_file" "$files" > "$files.tmp"
+    mv "$files.tmp" "$files"
+    for module in $(grep -o '^module [^ (]*' "$box_netlist" | awk '{print $2}'); do
+      if [ "$module" != "$box" ] && echo "$rtl_modules" | grep -qx "$module"; then
+        fail "netlist of $box defines RTL module $module"
+      fi
+    done
+    echo "$box $box_netlist $(stat -c %y "$box_netlist" | cut -d. -f1)" >> "$run/netlists.txt"
+    echo "$box_netlist" >> "$files"
+    echo "$adapter" >> "$files"
+    port_files+=("$netlist" "$adapter")
+  done < "$run/boxes_$unit.txt"
   for define in $(awk -v unit="$unit" '$1 == unit {print $2}' dv/netlist/defines.txt); do
     defines+=("+define+$define")
     echo "define $define" >> "$run/summary.txt"
@@ -66,7 +86,8 @@ sed "s|^|$root/|" dv/tb/tb.f >> "$files"
 cell_models >> "$files" || fail "ASAP7 cell models not found"
 
 # The build keeps the warnings of the lint group, so that a port of a netlist
-# whose width differs from its connection in bnc_top is seen and fails the run.
+# whose width differs from its connection in bnc_top, or a black box's from its
+# instance in the shell, is seen and fails the run.
 start=$SECONDS
 rm -rf "$obj"
 mkdir -p "$obj"
@@ -77,8 +98,8 @@ build_status=$?
 echo "build $((SECONDS - start)) s" >> "$run/summary.txt"
 [ $build_status -eq 0 ] && [ -x "$obj/tb_top" ] || fail "build failed, see $run/build.log"
 if grep -E '^%(Warning|Error)-(WIDTH[A-Z]*|PINMISSING|PINNOTFOUND|PINCONNECTEMPTY)' "$run/build.log" \
-    | grep -E "rtl/top/bnc_top.sv|_wrapper.sv" > "$run/port_warnings.txt"; then
-  fail "port width or name mismatch at bnc_top, see $run/port_warnings.txt"
+    | grep -F "${port_files[@]/#/-e}" > "$run/port_warnings.txt"; then
+  fail "port width or name mismatch at bnc_top or a black box, see $run/port_warnings.txt"
 fi
 
 # dv/run_top.sh runs the test unchanged in a folder whose build/top/obj is this build
