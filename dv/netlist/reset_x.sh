@@ -39,7 +39,7 @@ for unit in "${units[@]}"; do
     echo "$unit has no control output" > "$out/run.log"
     result=NONE
   elif ! $python dv/netlist/reset_x_tb.py "$unit" "$netlist" "$source_file" dv/netlist/control_outputs.txt \
-      "$out/tb_reset_x.sv" > "$out/run.log" 2>&1; then
+      "$out/tb_reset_x.sv" --idle dv/netlist/idle_inputs.txt > "$out/run.log" 2>&1; then
     echo "testbench not written" >> "$out/run.log"
   elif ! iverilog -g2012 -o "$out/tb_reset_x.vvp" -s tb_reset_x $packages $(cat syn/models.f) $cells \
       "$netlist" $(awk '{print $2, $3}' "$out/boxes.txt") "$out/tb_reset_x.sv" > "$out/build.log" 2>&1; then

@@ -58,6 +58,19 @@ def control_outputs(path, unit):
     return [] if checks == ["none"] else checks
 
 
+def idle_inputs(path, unit):
+    values = {}
+    if path:
+        with open(path) as table:
+            for line in table:
+                words = line.split("#")[0].split()
+                if words and words[0] == unit:
+                    for word in words[1:]:
+                        name, _, value = word.partition("=")
+                        values[name] = value
+    return values
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("unit")
@@ -65,11 +78,13 @@ def main():
     parser.add_argument("rtl")
     parser.add_argument("table")
     parser.add_argument("output")
+    parser.add_argument("--idle", help="inputs that idle at a value other than zero")
     args = parser.parse_args()
 
     ports = netlist_ports(args.netlist, args.unit)
     types = rtl_types(args.rtl, args.unit)
     checks = control_outputs(args.table, args.unit)
+    idle = idle_inputs(args.idle, args.unit)
     widths = {name: width for _, name, width in ports}
     outputs = {name for direction, name, _ in ports if direction == "output"}
     if "i_clk" not in widths or "i_rst_n" not in widths:
@@ -87,9 +102,11 @@ def main():
         if name in ("i_clk", "i_rst_n"):
             continue
         if direction == "input":
-            lines.append(f"  logic [{width - 1}:0] {name} = '0;")
+            lines.append(f"  logic [{width - 1}:0] {name} = {idle.pop(name, chr(39) + '0')};")
         else:
             lines.append(f"  wire [{width - 1}:0] {name};")
+    if idle:
+        sys.exit(f"{args.idle}: {args.unit} has no input {' '.join(sorted(idle))}")
     lines.append("")
     connections = [f"      .{name}({name})" for _, name, _ in ports]
     lines.append(f"  {args.unit} u_unit (")
