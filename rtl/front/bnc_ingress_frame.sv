@@ -166,8 +166,12 @@ module bnc_ingress_frame
     end
   end
 
+  // The antennas read the running configuration from reset on, in o_ant_tready
+  // and in the cycle that opens the first frame, so it is reset to be known.
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      cfg_r <= '0;
+    end else if (take) begin
       cfg_r <= i_armed_cfg;
     end
   end
