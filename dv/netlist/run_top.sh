@@ -32,19 +32,25 @@ port_files=(rtl/top/bnc_top.sv _wrapper.sv)
 grep -v '^#' rtl/bnc_top.f | grep . > "$files.rtl"
 cp "$files.rtl" "$files"
 rtl_modules=$(grep -ho '^module [A-Za-z0-9_]*' $(cat "$files.rtl") | awk '{print $2}')
-for unit in "${units[@]}"; do
-  netlist=$(netlist_of "$unit") || fail "no netlist of $unit in NETLIST_DIR"
-  source_file=$(rtl_file_of "$unit")
-  [ -n "$source_file" ] || fail "no RTL module $unit"
+
+# drops a module's RTL file; a hierarchical netlist must not bring a module
+# that the RTL still defines
+replace_rtl() {
+  local name=$1 netlist=$2 source_file module
+  source_file=$(rtl_file_of "$name")
+  [ -n "$source_file" ] || fail "no RTL module $name"
   grep -vx "$source_file" "$files" > "$files.tmp"
   mv "$files.tmp" "$files"
-
-  # a hierarchical netlist must not bring a module that the RTL still defines
   for module in $(grep -o '^module [^ (]*' "$netlist" | awk '{print $2}'); do
-    if [ "$module" != "$unit" ] && echo "$rtl_modules" | grep -qx "$module"; then
-      fail "netlist of $unit defines RTL module $module"
+    if [ "$module" != "$name" ] && echo "$rtl_modules" | grep -qx "$module"; then
+      fail "netlist of $name defines RTL module $module"
     fi
   done
+}
+
+for unit in "${units[@]}"; do
+  netlist=$(netlist_of "$unit") || fail "no netlist of $unit in NETLIST_DIR"
+  replace_rtl "$unit" "$netlist"
   grep -q "^module $unit(" "$netlist" || fail "netlist $netlist has no module $unit"
   echo "$unit $netlist $(stat -c %y "$netlist" | cut -d. -f1)" >> "$run/netlists.txt"
 
@@ -52,15 +58,7 @@ for unit in "${units[@]}"; do
   black_box_files "$netlist" "$run" > "$run/boxes_$unit.txt" 2> "$run/boxes_$unit.log" \
     || fail "black boxes of $unit: $(cat "$run/boxes_$unit.log")"
   while read -r box box_netlist adapter; do
-    box_file=$(rtl_file_of "$box")
-    [ -n "$box_file" ] || fail "no RTL module $box"
-    grep -vx "$box_file" "$files" > "$files.tmp"
-    mv "$files.tmp" "$files"
-    for module in $(grep -o '^module [^ (]*' "$box_netlist" | awk '{print $2}'); do
-      if [ "$module" != "$box" ] && echo "$rtl_modules" | grep -qx "$module"; then
-        fail "netlist of $box defines RTL module $module"
-      fi
-    done
+    replace_rtl "$box" "$box_netlist"
     echo "$box $box_netlist $(stat -c %y "$box_netlist" | cut -d. -f1)" >> "$run/netlists.txt"
     echo "$box_netlist" >> "$files"
     echo "$adapter" >> "$files"
