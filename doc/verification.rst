@@ -235,6 +235,8 @@ A line of ``dv/netlist/top_runs.txt`` names a test of ``dv/tests/top`` and the u
 
 A netlist keeps the unit's module and port names, and the flow flattens struct and packed-array ports into vectors of the same width and bit order, so it connects to ``bnc_top`` as the RTL does. The build keeps Verilator's width and pin warnings, and any of them on a line of ``rtl/top/bnc_top.sv`` fails the run.
 
+A unit that ``make synth`` maps as a shell (``bnc_scheduler.shell``) is found under ``results/asap7/bancroft/<unit>.shell``, and its black boxes are cells named after their module with ``_abstract`` appended. For each black box the scripts take the module's own netlist from ``NETLIST_DIR`` (``bnc_cw_table`` for the scheduler) and write an adapter module of the cell's name into the run folder, which instantiates that netlist with the same ports. The black box's RTL file leaves the build as well. Its netlist is checked for modules that the RTL still defines, as the unit's is, and a width or pin warning on a line of the shell or of the adapter fails the run. In the start from X a port width warning of Icarus fails the unit. A shell whose black box has several parameter sets fails, because each set would need a netlist of its own.
+
 Testbench monitors read two kinds of names inside units. A register is listed in ``dv/netlist/internal_signals.txt`` (``u_remapper.u_output.cw_r``), and ``dv/netlist/wrapper.py`` renames the unit's netlist to ``<unit>_netlist`` and writes a wrapper with the unit's name and ports that rebuilds the register from the netlist's nets or flip-flops of that name. A missing bit or a width that differs from the RTL type fails the run. The wrapper only reads nets, so the unit behaves as its netlist. A name that no netlist keeps is listed in ``dv/netlist/defines.txt`` with a define, which ``dv/netlist/run_top.sh`` passes to the build of every run in which that unit is a netlist and writes into the run's ``summary.txt``.
 
 =================== ======================== ====================================================================
@@ -257,7 +259,7 @@ The LDPC engine still cannot run in a top-level test as a netlist. ``bnc_top`` s
 Start from X
 ~~~~~~~~~~~~
 
-``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the same cell and macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, which is idle for every unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
+``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the same cell and macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, or at the idle value that ``dv/netlist/idle_inputs.txt`` names for the unit. The ingress idles with ``i_enable`` and ``i_start_room`` high, which is its state between frames, and zero is idle for every other unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
 
 The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check.
 
@@ -281,15 +283,19 @@ bnc_weight_ring    ``o_wr_ready``     bit 6 of ``used_r``, X after a one-cycle r
 
 In both units the register's own output, and the other operands of the logic that the reset must override, are now read only through an AND with ``i_rst_n``. In ``bnc_dma_read`` the hold term, the arbiter request (``o_done_valid``) and the read-data gate take ``done_pending``, which is ``done_valid_r`` masked by the reset. In ``bnc_weight_ring`` the adders of ``used_r`` and ``release_owed_r`` take their own values and the frame pop masked by the reset. Under reset every such input is then 0, so no X of these registers reaches their next state. Out of reset the logic is unchanged, and no reset length was added. ``make unit-dma``, ``make unit-weights_chain``, ``make unit-weights_backsub`` and the top-level tests ``top_small``, ``top_multi``, ``top_harq_retx``, ``top_harq_read_error``, ``top_ic`` and ``top_abort_publish_0`` pass on the changed RTL. The synthesized structure is not fixed by this, so every new netlist of a unit must pass the start from X again.
 
+The ingress failed for another reason. In its netlist of commit 04a2dc4, started with ``i_enable`` high, bit 2 of ``o_ant_tready`` was X in every cycle after reset. An antenna's ready compares its next write word with the reader's word, and the write word depends on the cyclic-prefix length of the running frame configuration (``cfg_r`` of ``bnc_ingress_frame``). That register was loaded only at a frame start and had no reset, so it held X until the first frame, and the gates of antenna 2 did not mask it. The antennas also read it in the cycle that opens the first frame after reset. ``cfg_r`` is now reset to zero, which changes nothing out of reset. ``make unit-front_ingress`` and ``top_small`` pass before and after the change, and the completion record, pass log and write log of ``top_small`` are identical. The ingress synthesized again from commit 47e5438, which has the change, passes the start from X with ``i_enable`` high after one and after 16 cycles of reset. ``netlist_front`` has not been run with that netlist.
+
 Netlists
 ~~~~~~~~
 
 Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
 
+The control units were synthesized later. The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) come from one run of ``make synth`` from commit 04a2dc4, whose sources of both units are those of this revision except the reset of the ingress's ``cfg_r`` (see Start from X). The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da. Its own file is that of this revision, and the shared package has changed since only in names that the table does not read. Rate recovery comes from a run of commit 89f11bb, whose sources of this unit are those of this revision. The ingress was synthesized again from commit 47e5438, after the reset of ``cfg_r``, by ``make synth`` with ``SYNTH_UNITS`` set to it.
+
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 15 to 22 on eight cores). The top-level builds used one compile job each and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 15 to 22 on eight cores). The top-level builds used one compile job each (two for ``netlist_front``, ``netlist_scheduler`` and ``netlist_rate``) and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
 
 ================== ========= ====================================== ====== ======= ===== =======
 Run                Test      Units as netlists                      Result Build   Run   Peak
@@ -300,11 +306,19 @@ netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 
 netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s 2.7 GB
 netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
 netlist_demap      top_small bnc_demapper                           FAIL   1070 s  179 s 3.1 GB
+netlist_front      top_small bnc_ingress (04a2dc4),                 FAIL   3335 s  247 s 4.2 GB
+                             bnc_channel_ring
 ================== ========= ====================================== ====== ======= ===== =======
 
-Every run but ``netlist_demap`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
+Every run but ``netlist_demap`` and ``netlist_front`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
 ``netlist_demap`` fails. About 11,700 cycles into ``top_small``, in the sweep of the frame's second data symbol, the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``) fires, because a beat from the demapper carries a column that is not the next one of its codeword, or another codeword. The sweep of the first symbol gave the same detector and LLR beat counts as the RTL run (190 and 189). The demapper's netlist leaves reset with its outputs known. Driven beside the RTL in Verilator with the same random beats (modulations of 2, 4, 6 and 8 bits, random backpressure), it gives different output beats from the first one on, for example an empty lane 0 where the RTL has a beat, so the netlist and the RTL of the demapper differ in function. That comparison was a probe outside the repository, and the cause has not been found. The run is listed in ``dv/known_failures.txt``.
+
+``netlist_front`` fails at the first pilot spectrum. About 4,800 cycles after the frame start, the assertion of ``bnc_chest_input`` that an antenna's pilot arrives on consecutive subcarriers fires, so the ingress netlist's pilot output left a gap or skipped a subcarrier. The channel ring's netlist passed in ``netlist_small``, so the ingress netlist is the one that differs. Started from X in Icarus beside its RTL in Verilator, with the same frame (512 points, one pilot and two data symbols on every antenna) in a probe outside the repository, the netlist's control outputs became X after the frame start: ``o_event`` five cycles after it, and ``o_slot_marks``, ``o_store_valid`` and ``o_pilot_valid`` about 2,100 cycles after it, long before the RTL's first pilot output. Up to 3,760 cycles after the frame start, where the run was stopped, every known value matched the RTL, so the three-valued run cannot tell where the two-valued run departs. A Verilator build of the netlist for the same comparison was stopped for lack of memory. The cause has not been found. The demapper, whose netlist also differs from its RTL, has no RAM macro and no ROM mapped to logic, so neither the macro models nor the ROM mapping of the ingress is common to the two. The run is listed in ``dv/known_failures.txt``.
+
+``netlist_scheduler`` did not finish. Its build read the shell and the codeword table's netlist, 482,346 cells in all, and after 75 minutes in Verilator's front end at 4.8 GB it was stopped by the machine's out-of-memory handler while a layout run took 7 GB. It had passed elaboration and width checking with no width or pin warning at ``bnc_top``, the shell or the codeword table's adapter, and the Icarus build of the start from X gave no port width warning either. There is no test result for the scheduler as a netlist.
+
+``netlist_rate`` did not finish either. Its build of rate recovery's hierarchical netlist was still in Verilator's front end after 70 minutes at 3.2 GB and was stopped there, so there is no test result for rate recovery as a netlist.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -322,9 +336,13 @@ bnc_ldpc_engine              7                PASS     87 s
 bnc_detector                 8                PASS     46 s
 bnc_backsub                  3                PASS     316 s (4.5 GB), netlist of b773b29
 bnc_chest_bridge             3                PASS     50 s, netlist of 2f9ec48
+bnc_ingress                  6                FAIL     150 s, netlist of 04a2dc4
+bnc_ingress                  6                PASS     43 s, netlist of 47e5438
+bnc_scheduler                13               PASS     295 s (4.8 GB), shell of 04a2dc4, table of 43033da
+bnc_rate_recovery            9                PASS     298 s (3.1 GB), netlist of 89f11bb
 ============================ ================ ======== ==========================================
 
-Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on).
+Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset, except the ingress of 04a2dc4 (above). The same netlist passed with every input at zero, with one and with 16 cycles of reset, because ``o_ant_tready`` is low while ``i_enable`` is. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on).
 
 Not run
 ~~~~~~~
@@ -333,7 +351,8 @@ Not run
 
 * ``netlist_stores``, ``netlist_ring`` and ``netlist_remap``, whose units all ran together in ``netlist_small``.
 * ``netlist_detector``, which would be the first run with ``BNC_NETLIST_DETECTOR``, because the detector's netlist was made too late in this revision for its top-level build.
-* ``netlist_backsub``, ``netlist_front``, ``netlist_rate``, ``netlist_scheduler``, ``netlist_qr`` and ``netlist_chest``, and the start from X of the ingress, the estimator and its parts, the QR, rate recovery and the scheduler, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
+* ``netlist_backsub``, ``netlist_qr`` and ``netlist_chest``, and the start from X of the estimator and its parts and the QR, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
+* ``netlist_scheduler`` and ``netlist_rate``, whose builds did not finish (see Results), and ``netlist_front`` with the ingress netlist of 47e5438.
 * The LDPC engine in a top-level test, for the ``ENGINE`` parameter (see Netlists in top-level tests). No line of ``dv/netlist/top_runs.txt`` names it.
 
 Requirements not yet covered
