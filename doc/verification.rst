@@ -290,7 +290,7 @@ Netlists
 
 Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
 
-The control units were synthesized later. The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) come from one run of ``make synth`` from commit 04a2dc4, whose sources of both units are those of this revision except the reset of the ingress's ``cfg_r`` (see Start from X). The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da. Its own file is that of this revision, and the shared package has changed since only in names that the table does not read. Rate recovery comes from a run of commit 89f11bb, whose sources of this unit are those of this revision. The ingress was synthesized again from commit 47e5438, after the reset of ``cfg_r``, by ``make synth`` with ``SYNTH_UNITS`` set to it.
+The control units were synthesized later. The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) come from one run of ``make synth`` from commit 04a2dc4, whose sources of both units are those of this revision except the reset of the ingress's ``cfg_r`` (see Start from X). The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da. Its own file is that of this revision, and the shared package has changed since only in names that the table does not read. Rate recovery comes from a run of commit 89f11bb, whose sources of this unit are those of this revision. The ingress was synthesized again from commit 47e5438, after the reset of ``cfg_r``, by ``make synth`` with ``SYNTH_UNITS`` set to it, and gave 136,984 cells and a worst setup slack at the slow corner of +515 ps after buffering.
 
 Results
 ~~~~~~~
