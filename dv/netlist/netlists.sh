@@ -17,11 +17,18 @@ netlist_of() {
   return 1
 }
 
-# the PDK's behavioural models of the standard cells, read unchanged
+# the PDK's behavioural models of the standard cells, read unchanged, and for a
+# Verilator build (cell_models verilator) the flip-flops of
+# dv/netlist/asap7_flops.v in place of the PDK's sequential cells
 cell_models() {
   local dir=${ASAP7_VERILOG:-${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell}
+  local groups="AO INVBUF OA SEQ SIMPLE"
   local group file
-  for group in AO INVBUF OA SEQ SIMPLE; do
+  if [ "${1:-}" = verilator ]; then
+    groups="AO INVBUF OA SIMPLE"
+    echo "$PWD/dv/netlist/asap7_flops.v"
+  fi
+  for group in $groups; do
     file=$(ls "$dir"/asap7sc7p5t_${group}_RVT_*.v 2> /dev/null | head -1)
     if [ -z "$file" ]; then
       echo "no ASAP7 cell models for $group in $dir" >&2

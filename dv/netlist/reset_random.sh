@@ -13,7 +13,7 @@ mkdir -p "$out"
 rm -f "$out/result"
 netlist=$(netlist_of "$unit") || { echo "FAIL $unit: no netlist in NETLIST_DIR"; exit 1; }
 [ -f "$tb" ] || { echo "FAIL $unit: run dv/netlist/reset_x.sh $unit first"; exit 1; }
-cells=$(cell_models) || exit 1
+cells=$(cell_models verilator) || exit 1
 
 if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
     -j "${JOBS:-2}" -MAKEFLAGS "OPT_FAST=-O0" $(grep '_pkg\.sv$' rtl/bnc_top.f) $(cat syn/models.f) $cells \

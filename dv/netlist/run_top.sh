@@ -63,7 +63,7 @@ sed "s|^\([^/]\)|$root/\1|" "$files" > "$files.tmp"
 mv "$files.tmp" "$files"
 sed "s|^|$root/|" syn/models.f >> "$files"
 sed "s|^|$root/|" dv/tb/tb.f >> "$files"
-cell_models >> "$files" || fail "ASAP7 cell models not found"
+cell_models verilator >> "$files" || fail "ASAP7 cell models not found"
 
 # The build keeps the warnings of the lint group, so that a port of a netlist
 # whose width differs from its connection in bnc_top is seen and fails the run.
