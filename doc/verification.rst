@@ -231,7 +231,7 @@ Gate-level netlist
 Netlists in top-level tests
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A line of ``dv/netlist/top_runs.txt`` names a test of ``dv/tests/top`` and the units that run as netlists. ``dv/netlist/run_top.sh`` builds ``tb_top`` from ``rtl/bnc_top.f`` without those units' own files, together with their netlists, the macro models of ``syn/models.f`` and the standard-cell models of the PDK, read unchanged from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (``ASAP7_VERILOG`` names another folder). Every other unit stays RTL with behavioural RAMs. Verilator 5.052 runs the cell models' UDP tables, the flip-flops' tables included, and ignores their specify blocks, which hold zero delays only. The test then runs through ``dv/run_top.sh`` in a run folder whose ``build/top/obj`` is this build, so its generator, its checks against the model and its post-checks are those of the RTL run.
+A line of ``dv/netlist/top_runs.txt`` names a test of ``dv/tests/top`` and the units that run as netlists. ``dv/netlist/run_top.sh`` builds ``tb_top`` from ``rtl/bnc_top.f`` without those units' own files, together with their netlists, the macro models of ``syn/models.f`` and the standard-cell models of the PDK, read unchanged from ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` (``ASAP7_VERILOG`` names another folder). Every other unit stays RTL with behavioural RAMs. Verilator 5.052 runs the gate primitives of the combinational cells and ignores the specify blocks, which hold zero delays only. The PDK's flip-flops are replaced by those of ``dv/netlist/asap7_flops.v`` (see Flip-flop models). The test then runs through ``dv/run_top.sh`` in a run folder whose ``build/top/obj`` is this build, so its generator, its checks against the model and its post-checks are those of the RTL run.
 
 A netlist keeps the unit's module and port names, and the flow flattens struct and packed-array ports into vectors of the same width and bit order, so it connects to ``bnc_top`` as the RTL does. The build keeps Verilator's width and pin warnings, and any of them on a line of ``rtl/top/bnc_top.sv`` fails the run.
 
@@ -254,14 +254,40 @@ The detector needs the define because ``owner_rd_data`` (selected from the owner
 
 The LDPC engine still cannot run in a top-level test as a netlist. ``bnc_top`` sets its ``ENGINE`` parameter, which sets the engine bit of its done records, and the netlist of engine 0 has no parameter. Engine 1 would need a netlist of its own, made with ``ENGINE`` 1, and a wrapper that picks a netlist by the parameter. Neither has been written.
 
+Flip-flop models
+~~~~~~~~~~~~~~~~
+
+The PDK models every flip-flop with a sequential UDP table. Verilator 5.052 turns each edge row of such a table into a clocked block of its own that writes the output with a blocking assignment, and nothing makes a block that reads a flip-flop's output run before the block that writes it. Where the D pin of a flip-flop is the Q pin of another with no gate between them, the flip-flop takes the other's new value whenever the writer runs first, so one edge moves the data through two stages. Pipelines made of delay registers give many such pairs.
+
+``dv/netlist/asap7_flops.v`` holds the plain flip-flops of the library (DFFHQNx1 to DFFHQNx3, DFFHQx4, DFFLQNx1 to DFFLQNx3 and DFFLQx4) with the PDK's names, ports and functions, and their outputs change through nonblocking assignments. ``cell_models verilator`` in ``dv/netlist/netlists.sh`` gives this file in place of the PDK's sequential cells, and ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_random.sh`` use it. A netlist with any other sequential cell (a flip-flop with set or reset, a latch, a clock gate or a scan flip-flop) does not build in Verilator, so its run fails. The seven netlists of the demapper's synthesis run (the second run under Netlists) use DFFHQx4 only. ``dv/netlist/reset_x.sh`` keeps the PDK's flip-flops, because the start from X depends on the X rows of their tables, and Icarus ran the demapper's netlist with them without this race (see below).
+
+The demapper's netlist failed ``top_small`` through this race, and its RTL was not changed. In the C++ that Verilator generated for the netlist with the PDK's flip-flops, 296 flip-flops read a flip-flop that had already been written at the same edge. Among them are the codeword fields of each lane from stage 0 to stage 1 and from stage 9 to stage 10 (``meta_r``), the LLR signs (``llr_negative_r``, from ``difference_r`` and ``negative_r``) and the delay line of the reciprocal's mantissa (``mantissa_r``), so the fields and the LLRs of a beat left the lane early and out of step. The probes below, made outside the repository, ran the testbench of ``make unit-detect_demap`` on its generated inputs with the demapper's RTL replaced as listed. The front end is ``1_1_yosys_canonicalize.rtlil`` of the synthesis run, written out as Verilog, and the generic synthesis is Yosys' ``synth`` without ABC from that front end.
+
+======================================= ========= ===================================================
+Demapper                                Simulator Result
+======================================= ========= ===================================================
+RTL                                     Verilator PASS, 5,986 beats compared
+Front end of the synthesis run          Verilator PASS
+Generic synthesis                       Verilator PASS
+Netlist, PDK flip-flops                 Verilator FAIL at the first output beat
+Netlist, PDK flip-flops                 Icarus    No mismatch in the first 2,752 beats, after which
+                                                  the run was stopped at its 40-minute limit
+Netlist, ``dv/netlist/asap7_flops.v``   Verilator PASS, 5,986 beats compared, from the zero
+                                                  initial state and from random states (seeds 2, 3)
+======================================= ========= ===================================================
+
+The front end and the generic synthesis pass the same test as the RTL, so neither the slang reader nor Yosys' coarse passes changed what this test sees. Icarus also ran the front end and the netlist with the PDK's flip-flops side by side for 300 cycles of beats with no backpressure, and every named flip-flop and every output beat agreed.
+
+Flip-flops fed straight from another flip-flop were counted in the same seven netlists. The demapper has 2,312, the remapper 1,031 and the host 13, and the Gram unit, the channel ring, the symbol store and the soft store have none. The netlists of the other units were not counted.
+
 Start from X
 ~~~~~~~~~~~~
 
-``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the same cell and macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, which is idle for every unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
+``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the PDK's cell models, its flip-flops included, and the same macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, which is idle for every unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
 
 The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check.
 
-``dv/netlist/reset_random.sh <unit>`` runs the same testbench in Verilator from four random two-valued initial states (seeds 1 to 4) and compares the control outputs of the seeds cycle by cycle. It tells a register that reset does not reach from an X that only the gate structure of the netlist keeps.
+``dv/netlist/reset_random.sh <unit>`` runs the same testbench in Verilator, with the flip-flops of ``dv/netlist/asap7_flops.v``, from four random two-valued initial states (seeds 1 to 4) and compares the control outputs of the seeds cycle by cycle. It tells a register that reset does not reach from an X that only the gate structure of the netlist keeps.
 
 Because ASAP7 has no flip-flop with a synchronous reset, the flow builds every reset into the logic in front of the D pin, and ABC is free to merge it with the rest of the next-state logic. A register whose own output reaches its next state by two paths can then keep an X through reset in a three-valued simulation, although every two-valued state is cleared. The DMA and the weight ring failed the start from X this way before their RTL was changed:
 
@@ -289,7 +315,7 @@ Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` s
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 15 to 22 on eight cores). The top-level builds used one compile job each and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_demap``, which used two (``JOBS=2``). Times are wall-clock.
 
 ================== ========= ====================================== ====== ======= ===== =======
 Run                Test      Units as netlists                      Result Build   Run   Peak
@@ -299,12 +325,12 @@ netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 
                              bnc_remapper, bnc_channel_ring
 netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s 2.7 GB
 netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
-netlist_demap      top_small bnc_demapper                           FAIL   1070 s  179 s 3.1 GB
+netlist_demap      top_small bnc_demapper                           PASS   674 s   61 s  2.6 GB
 ================== ========= ====================================== ====== ======= ===== =======
 
-Every run but ``netlist_demap`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
+Every run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
-``netlist_demap`` fails. About 11,700 cycles into ``top_small``, in the sweep of the frame's second data symbol, the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``) fires, because a beat from the demapper carries a column that is not the next one of its codeword, or another codeword. The sweep of the first symbol gave the same detector and LLR beat counts as the RTL run (190 and 189). The demapper's netlist leaves reset with its outputs known. Driven beside the RTL in Verilator with the same random beats (modulations of 2, 4, 6 and 8 bits, random backpressure), it gives different output beats from the first one on, for example an empty lane 0 where the RTL has a beat, so the netlist and the RTL of the demapper differ in function. That comparison was a probe outside the repository, and the cause has not been found. The run is listed in ``dv/known_failures.txt``.
+``netlist_demap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v`` and the other three rows with the PDK's, which these runs now replace (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. ``netlist_small`` and ``netlist_host`` hold the remapper and the host, whose netlists also have flip-flops fed straight from another, and they have not been run again with the new flip-flops. Their passes show only that the order Verilator chose was safe in those builds.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -324,7 +350,7 @@ bnc_backsub                  3                PASS     316 s (4.5 GB), netlist o
 bnc_chest_bridge             3                PASS     50 s, netlist of 2f9ec48
 ============================ ================ ======== ==========================================
 
-Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on).
+Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on). Those two runs used the PDK's flip-flops and were not repeated with those of ``dv/netlist/asap7_flops.v``.
 
 Not run
 ~~~~~~~
