@@ -330,7 +330,7 @@ netlist_demap      top_small bnc_demapper                           PASS   674 s
 
 Every run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
-``netlist_demap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v`` and the other three rows with the PDK's, which these runs now replace (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. ``netlist_small`` and ``netlist_host`` hold the remapper and the host, whose netlists also have flip-flops fed straight from another, and they have not been run again with the new flip-flops. Their passes show only that the order Verilator chose was safe in those builds.
+``netlist_demap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other three rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. ``netlist_small`` and ``netlist_host`` hold the remapper and the host, whose netlists also have flip-flops fed straight from another, and they have not been run again with the new flip-flops. Their passes show only that the order Verilator chose was safe in those builds.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -350,7 +350,7 @@ bnc_backsub                  3                PASS     316 s (4.5 GB), netlist o
 bnc_chest_bridge             3                PASS     50 s, netlist of 2f9ec48
 ============================ ================ ======== ==========================================
 
-Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on). Those two runs used the PDK's flip-flops and were not repeated with those of ``dv/netlist/asap7_flops.v``.
+Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on). Those two runs used the PDK's flip-flops and were not repeated with those of ``dv/netlist/asap7_flops.v``. With those flip-flops, ``dv/netlist/reset_random.sh`` passed for the demapper (seeds 1 to 4, 244 s build, 2.3 GB peak).
 
 Not run
 ~~~~~~~
