@@ -315,7 +315,7 @@ Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` s
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_demap``, which used two (``JOBS=2``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_demap`` and ``netlist_remap``, which used two (``JOBS=2``). Times are wall-clock.
 
 ================== ========= ====================================== ====== ======= ===== =======
 Run                Test      Units as netlists                      Result Build   Run   Peak
@@ -326,11 +326,12 @@ netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 
 netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s 2.7 GB
 netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
 netlist_demap      top_small bnc_demapper                           PASS   674 s   61 s  2.6 GB
+netlist_remap      top_small bnc_remapper                           PASS   287 s   61 s  1.5 GB
 ================== ========= ====================================== ====== ======= ===== =======
 
 Every run passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
-``netlist_demap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other three rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. ``netlist_small`` and ``netlist_host`` hold the remapper and the host, whose netlists also have flip-flops fed straight from another, and they have not been run again with the new flip-flops. Their passes show only that the order Verilator chose was safe in those builds.
+``netlist_demap`` and ``netlist_remap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other three rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. The remapper's netlist, which has 1,031 flip-flops fed straight from another, passed in ``netlist_small`` with the PDK's flip-flops and passes alone in ``netlist_remap`` with the new ones, whose Q pins its wrapper reads. ``netlist_host`` was started again with the new flip-flops and did not build, because the host's RTL has gained a port (``i_start_room``) since the host's netlist of 5d117d8 was made. ``netlist_small`` and ``netlist_gram`` were not run again.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -357,7 +358,7 @@ Not run
 
 ``make netlist`` has not been run as a whole, and these parts of it have not been run on this revision:
 
-* ``netlist_stores``, ``netlist_ring`` and ``netlist_remap``, whose units all ran together in ``netlist_small``.
+* ``netlist_stores`` and ``netlist_ring``, whose units all ran together in ``netlist_small``.
 * ``netlist_detector``, which would be the first run with ``BNC_NETLIST_DETECTOR``, because the detector's netlist was made too late in this revision for its top-level build.
 * ``netlist_backsub``, ``netlist_front``, ``netlist_rate``, ``netlist_scheduler``, ``netlist_qr`` and ``netlist_chest``, and the start from X of the ingress, the estimator and its parts, the QR, rate recovery and the scheduler, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
 * The LDPC engine in a top-level test, for the ``ENGINE`` parameter (see Netlists in top-level tests). No line of ``dv/netlist/top_runs.txt`` names it.
