@@ -2,10 +2,10 @@
 """Checks of make pnr: python3 syn/pnr_check.py WORK UNIT...
 
 Reads the timing logs of syn/sta_layout.tcl after clock tree synthesis and
-after routing, and the detailed router's log and violation report, of every
-unit. Exits non-zero when a figure is missing or cannot be parsed, when a net
-is unrouted, when the router leaves a violation, or when setup or hold slack is
-negative at either corner.
+after routing, the detailed router's log and violation report, and the run
+time and memory of every flow step, of every unit. Exits non-zero when a
+figure is missing or cannot be parsed, when a net is unrouted, when the router
+leaves a violation, or when setup or hold slack is negative at either corner.
 """
 
 import re
@@ -72,12 +72,48 @@ def parse_route(work, unit):
     return drc
 
 
+def parse_steps(work, unit):
+    # the flow's steps are the numbered logs, and each ends with its time and memory
+    folder = work / "logs" / "asap7" / "bancroft" / unit
+    steps = sorted(folder.glob("[0-9]*.log"))
+    if not steps:
+        raise Missing(f"{folder}: no flow step logs")
+    seconds = 0.0
+    peak = (0, None)
+    last = None
+    for path in steps:
+        text = path.read_text(errors="replace")
+        elapsed = re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec", text)
+        memory = re.findall(r"Peak memory: (\d+)KB", text)
+        if not elapsed or not memory:
+            return last, path.stem, seconds, peak
+        for value in elapsed:
+            total = 0.0
+            for part in value.split(":"):
+                total = total * 60 + float(part)
+            seconds += total
+        for value in memory:
+            if int(value) > peak[0]:
+                peak = (int(value), path.stem)
+        last = path.stem
+    return last, None, seconds, peak
+
+
 def main():
     work = Path(sys.argv[1])
     units = sys.argv[2:]
     failures = []
     rows = []
+    runs = []
     for unit in units:
+        try:
+            run = parse_steps(work, unit)
+            runs.append((unit, *run))
+            if run[1]:
+                failures.append(f"{unit}: step {run[1]} did not finish")
+        except Missing as error:
+            failures.append(f"{unit}: {error}")
+
         # a stage that was reached is printed even when a later one is missing
         drc = None
         try:
@@ -111,6 +147,13 @@ def main():
               f"{stage:>5} {result[('WC', 'setup')]:>9.1f} "
               f"{result[('BC', 'setup')]:>9.1f} {result[('WC', 'hold')]:>8.1f} "
               f"{result[('BC', 'hold')]:>8.1f} {unrouted:>8} {'-' if drc is None else drc:>4}")
+
+    print()
+    print(f"{'Unit':<20} {'Last step finished':<24} {'Wall time':>9} {'Peak GB':>7} Peak step")
+    for unit, last, stopped, seconds, (memory, step) in runs:
+        minutes = round(seconds / 60)
+        print(f"{unit:<20} {last or '-':<24} {minutes // 60:>3}:{minutes % 60:02d} h "
+              f"{memory / 1e6:>7.1f} {step or '-'}")
 
     for failure in failures:
         print(f"FAIL {failure}")
