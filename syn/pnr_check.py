@@ -86,7 +86,8 @@ def parse_steps(work, unit):
         elapsed = re.findall(r"Elapsed time: ([\d:.]+)\[h:\]min:sec", text)
         memory = re.findall(r"Peak memory: (\d+)KB", text)
         if not elapsed or not memory:
-            return last, path.stem, seconds, peak
+            # the flow names the log of a running step *.tmp.log
+            return last, path.stem.removesuffix(".tmp"), seconds, peak
         for value in elapsed:
             total = 0.0
             for part in value.split(":"):
