@@ -445,6 +445,34 @@ Both symbol store runs were stopped at the start of global routing, once their f
 
 A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
+The second table gives the runs of sub-blocks (see Not laid out for the choice), each a ``make pnr`` with ``PNR_UNITS`` set to the sub-block and ``PNR_CORES`` 2, under a machine load of about 14 on eight cores. The figures are read by ``syn/pnr_check.py`` in the same way as in the first table, and a sub-block's ports carry the port budget of a unit.
+
+==================================== ============================== ==============================
+Figure                               ``bnc_ldpc_drain``,            ``bnc_backsub_post``,
+                                     ``576c05f``                    ``89f11bb``
+==================================== ============================== ==============================
+Cells                                32,927                         229,291 after synthesis
+Macros                               0                              0
+Area                                 4,083 um^2                     27,955 um^2 after synthesis
+Core area                            8,582 um^2                     not reached
+Utilization                          47.6 %                         not reached
+Setup slack after CTS, WC            +501.3 ps                      not reached
+Setup slack after CTS, BC            +1536.3 ps                     not reached
+Hold slack after CTS, WC             +36.5 ps                       not reached
+Hold slack after CTS, BC             +18.5 ps                       not reached
+Setup slack after routing, WC        ROUTE_SETUP_WC                 not reached
+Setup slack after routing, BC        ROUTE_SETUP_BC                 not reached
+Hold slack after routing, WC         ROUTE_HOLD_WC                  not reached
+Hold slack after routing, BC         ROUTE_HOLD_BC                  not reached
+Unrouted nets                        ROUTE_UNROUTED                 not reached
+Router violations                    ROUTE_DRC                      not reached
+Wall time                            ROUTE_WALL                     31 min to the end of synthesis
+Peak memory                          ROUTE_PEAK                     1.2 GB (synthesis)
+Result                               ROUTE_RESULT                   stopped
+==================================== ============================== ==============================
+
+The drain was laid out in a core about 93 um square at the default 45 %. After clock tree synthesis its worst setup path at WC runs from the CRC polynomial input (``i_crc_poly[21]``) through the 16-bit step of the CRC into ``u_crc.o_remainder[1]``, at +501.3 ps. In the engine that input comes from the engine's own port, so the port budget stands for the register that drives it. The register path of the same step, from ``o_remainder[23]``, which is the engine's worst path after buffering in synthesis (+959 ps), has +603.7 ps in the flow's report after clock tree synthesis. The worst hold path at BC runs from ``i_start_cmd[31]`` to the write request register ``o_wr_req[48]`` (+18.5 ps). The flow's repair after clock tree synthesis found no setup or hold violation.
+
 Not laid out
 ~~~~~~~~~~~~
 

@@ -4,6 +4,9 @@ set -eu -o pipefail
 work=${PNR_WORK:-/tmp/bnc_pnr}
 units=${PNR_UNITS:-"bnc_dma bnc_symbol_store"}
 cores=${PNR_CORES:-2}
+# a stage of the flow to stop after (cts, for example), so that a unit can be
+# timed after clock tree synthesis when routing does not fit the time or memory
+target=${PNR_TARGET:-finish}
 python=${PYTHON:-python3}
 
 # the flow writes thousands of files, so it runs on a copy outside the repository
@@ -17,7 +20,7 @@ for unit in $units; do
   flow=(make -C "$FLOW_HOME" DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src"
     WORK_HOME="$work" DESIGN_NAME="$design" FLOW_VARIANT="$unit" NUM_CORES="$cores")
   rm -rf "$work"/{logs,objects,reports,results}/asap7/bancroft/$unit
-  if ! /usr/bin/time -v -o "$work/$unit.time" nice -n 10 "${flow[@]}" finish > "$work/$unit.flow.log" 2>&1; then
+  if ! /usr/bin/time -v -o "$work/$unit.time" nice -n 10 "${flow[@]}" "$target" > "$work/$unit.flow.log" 2>&1; then
     echo "FAIL layout $unit (see $work/$unit.flow.log)"
   fi
 
