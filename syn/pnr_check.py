@@ -96,6 +96,9 @@ def parse_steps(work, unit):
         for value in memory:
             if int(value) > peak[0]:
                 peak = (int(value), path.stem)
+        # a step that was killed or failed still prints its time and memory
+        if re.search(r"^Command (terminated by signal|exited with non-zero status)", text, re.M):
+            return last, path.stem, seconds, peak
         last = path.stem
     return last, None, seconds, peak
 
