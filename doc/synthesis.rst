@@ -460,18 +460,20 @@ Setup slack after CTS, WC            +501.3 ps                      not reached
 Setup slack after CTS, BC            +1536.3 ps                     not reached
 Hold slack after CTS, WC             +36.5 ps                       not reached
 Hold slack after CTS, BC             +18.5 ps                       not reached
-Setup slack after routing, WC        ROUTE_SETUP_WC                 not reached
-Setup slack after routing, BC        ROUTE_SETUP_BC                 not reached
-Hold slack after routing, WC         ROUTE_HOLD_WC                  not reached
-Hold slack after routing, BC         ROUTE_HOLD_BC                  not reached
-Unrouted nets                        ROUTE_UNROUTED                 not reached
-Router violations                    ROUTE_DRC                      not reached
-Wall time                            ROUTE_WALL                     31 min to the end of synthesis
-Peak memory                          ROUTE_PEAK                     1.2 GB (synthesis)
-Result                               ROUTE_RESULT                   stopped
+Setup slack after routing, WC        not reached                    not reached
+Setup slack after routing, BC        not reached                    not reached
+Hold slack after routing, WC         not reached                    not reached
+Hold slack after routing, BC         not reached                    not reached
+Unrouted nets                        not reached                    not reached
+Router violations                    not reached                    not reached
+Wall time                            61 min to the stop in routing  31 min to the end of synthesis
+Peak memory                          6.6 GB (detailed routing)      1.2 GB (synthesis)
+Result                               stopped                        stopped
 ==================================== ============================== ==============================
 
 The drain was laid out in a core about 93 um square at the default 45 %. After clock tree synthesis its worst setup path at WC runs from the CRC polynomial input (``i_crc_poly[21]``) through the 16-bit step of the CRC into ``u_crc.o_remainder[1]``, at +501.3 ps. In the engine that input comes from the engine's own port, so the port budget stands for the register that drives it. The register path of the same step, from ``o_remainder[23]``, which is the engine's worst path after buffering in synthesis (+959 ps), has +603.7 ps in the flow's report after clock tree synthesis. The worst hold path at BC runs from ``i_start_cmd[31]`` to the write request register ``o_wr_req[48]`` (+18.5 ps). The flow's repair after clock tree synthesis found no setup or hold violation.
+
+The drain's detailed routing was ended by the machine's out-of-memory handler at 6.6 GB, in its first iteration at 20 % with no violation so far, while other work on the machine also needed memory. Global routing had finished with no overflow, and the flow's own report after it, with global-route parasitics, gives +433.8 ps of setup slack at WC on the same path from ``i_crc_poly[21]`` and +22.4 ps of hold slack at BC, after a repair that found no violation. These figures are not part of ``syn/pnr_check.py``. The drain has no routed result and ``syn/pnr_check.py`` fails on the missing routing and final timing. A new run of the routing alone would have taken about an hour, as the DMA's did, and was not made.
 
 Not laid out
 ~~~~~~~~~~~~
