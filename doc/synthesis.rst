@@ -359,7 +359,7 @@ Nothing above is placed or routed, so wire delay, clock skew and the cross-unit 
 Layout
 ------
 
-``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
+``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target (or the stage named by ``PNR_TARGET``, such as ``cts``) for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
 It also prints each unit's last flow step that finished, its wall time as the sum of the flow's steps and its peak memory as the largest of them, all read from the flow's step logs, and it fails when a step log has no closing time and memory line, which is the case for a step that was stopped.
 
 A unit that is too large to lay out whole is represented by the sub-block that holds its tightest synthesized paths, where that sub-block is small enough. A name in ``PNR_UNITS`` can be any module of ``bnc_top``, which the flow builds with its default parameters, and the sub-block is laid out as a unit of its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. Its ports therefore get the port budget of a unit (see Constraints), and its paths to the rest of its unit are timed only against that budget. A sub-block is laid out only when it is expected below about 40,000 cells, counted beforehand by a generic Yosys synthesis of the module (``synth -flatten`` and ABC to simple gates), run by hand and not kept as a make target.
