@@ -110,3 +110,10 @@ endif
 ifeq ($(DESIGN_NAME),bnc_channel_ring)
 export CORE_UTILIZATION = 20
 endif
+
+# The sweep sequencer, laid out as a sub-block of the detector, has 5,788 port
+# bits. Its pins need a die perimeter of about 556 um on M4 and M5, and a 45 %
+# core of its cells gives 305 um, so its core is sized for the pins.
+ifeq ($(DESIGN_NAME),bnc_detect_sequencer)
+export CORE_UTILIZATION = 12
+endif
