@@ -476,7 +476,7 @@ The drain was laid out in a core about 93 um square at the default 45 %. After c
 
 The drain's detailed routing was ended by the machine's out-of-memory handler at 6.6 GB, in its first iteration at 20 % with no violation so far, while other work on the machine also needed memory. Global routing had finished with no overflow, and the flow's own report after it, with global-route parasitics, gives +433.8 ps of setup slack at WC on the same path from ``i_crc_poly[21]`` and +22.4 ps of hold slack at BC, after a repair that found no violation. These figures are not part of ``syn/pnr_check.py``. The drain has no routed result and ``syn/pnr_check.py`` fails on the missing routing and final timing. A new run of the routing alone would have taken about an hour, as the DMA's did, and was not made.
 
-The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the die of a 45 % core. Its first run stopped in pin placement, and it is laid out in a 12 % core (``syn/config.mk``), about 144 um square. After clock tree synthesis its worst setup path at WC runs from the sweep state (``state_r[3]``) to the codeword register ``codeword_r[37]``, at +336.0 ps. That is the state register that starts the detector's second worst path in synthesis (+478 ps, to ``column_r``). The worst hold path at BC runs from ``done_r[24]`` to the output register ``o_sweep_done[8]`` (+31.3 ps). The flow's repair after clock tree synthesis found no setup or hold violation. Its cells were spread over a core four times larger than at 45 %, so its wires are longer than they would be inside the detector.
+The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the die of a 45 % core. Its first run stopped in pin placement, and it is laid out in a 12 % core (``syn/config.mk``), about 144 um square. After clock tree synthesis its worst setup path at WC runs from the sweep state (``state_r[3]``) to the codeword register ``codeword_r[37]``, at +336.0 ps. That is the state register that starts the detector's second worst path in synthesis (+478 ps, to ``column_r``). The worst hold path at BC runs from ``done_r[24]`` to the output register ``o_sweep_done[8]`` (+31.3 ps). The flow's repair after clock tree synthesis found no setup or hold violation. Its cells are spread over a core more than three times the size of a 45 % core, so its wires are longer than they would be inside the detector.
 
 Not laid out
 ~~~~~~~~~~~~
