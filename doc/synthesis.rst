@@ -446,7 +446,7 @@ Both symbol store runs were stopped at the start of global routing, once their f
 
 A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
-The second table gives the runs of sub-blocks (see Not laid out for the choice), each a ``make pnr`` with ``PNR_UNITS`` set to the sub-block and ``PNR_CORES`` 2, under a machine load of about 14 to 17 on eight cores. The sequencer was run with ``PNR_TARGET`` set to ``cts``, because its routing could not have finished in the time left, and the post stage's run was stopped by hand after synthesis (see Not laid out). The figures are read by ``syn/pnr_check.py`` in the same way as in the first table, and a sub-block's ports carry the port budget of a unit.
+The second table gives the runs of sub-blocks (see Not laid out for the choice), each a ``make pnr`` with ``PNR_UNITS`` set to the sub-block and ``PNR_CORES`` 2, under a machine load of about 14 to 17 on eight cores. The sequencer was run with ``PNR_TARGET`` set to ``cts``, and then on to global routing by the flow's ``grt`` target in the same run folder, because its detailed routing could not have finished in the time left, and the post stage's run was stopped by hand after synthesis (see Not laid out). The figures are read by ``syn/pnr_check.py`` in the same way as in the first table, and a sub-block's ports carry the port budget of a unit.
 
 ==================================== ============================== ============================== ==============================
 Figure                               ``bnc_ldpc_drain``,            ``bnc_detect_sequencer``,      ``bnc_backsub_post``,
@@ -467,21 +467,21 @@ Hold slack after routing, WC         not reached                    not reached 
 Hold slack after routing, BC         not reached                    not reached                    not reached
 Unrouted nets                        not reached                    not reached                    not reached
 Router violations                    not reached                    not reached                    not reached
-Wall time                            61 min to the stop in routing  24 min to the end of CTS       31 min to the end of synthesis
-Peak memory                          6.6 GB (detailed routing)      0.9 GB (global placement)      1.2 GB (synthesis)
-Result                               stopped                        stopped after CTS              stopped
+Wall time                            61 min to the stop in routing  34 min to the end of GRT       31 min to the end of synthesis
+Peak memory                          6.6 GB (detailed routing)      1.1 GB (global routing)        1.2 GB (synthesis)
+Result                               stopped                        stopped after GRT              stopped
 ==================================== ============================== ============================== ==============================
 
 The drain was laid out in a core about 93 um square at the default 45 %. After clock tree synthesis its worst setup path at WC runs from the CRC polynomial input (``i_crc_poly[21]``) through the 16-bit step of the CRC into ``u_crc.o_remainder[1]``, at +501.3 ps. In the engine that input comes from the engine's own port, so the port budget stands for the register that drives it. The register path of the same step, from ``o_remainder[23]``, which is the engine's worst path after buffering in synthesis (+959 ps), has +603.7 ps in the flow's report after clock tree synthesis. The worst hold path at BC runs from ``i_start_cmd[31]`` to the write request register ``o_wr_req[48]`` (+18.5 ps). The flow's repair after clock tree synthesis found no setup or hold violation.
 
 The drain's detailed routing was ended by the machine's out-of-memory handler at 6.6 GB, in its first iteration at 20 % with no violation so far, while other work on the machine also needed memory. Global routing had finished with no overflow, and the flow's own report after it, with global-route parasitics, gives +433.8 ps of setup slack at WC on the same path from ``i_crc_poly[21]`` and +22.4 ps of hold slack at BC, after a repair that found no violation. These figures are not part of ``syn/pnr_check.py``. The drain has no routed result and ``syn/pnr_check.py`` fails on the missing routing and final timing. A new run of the routing alone would have taken about an hour, as the DMA's did, and was not made.
 
-The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the die of a 45 % core. Its first run stopped in pin placement, and it is laid out in a 12 % core (``syn/config.mk``), about 144 um square. After clock tree synthesis its worst setup path at WC runs from the sweep state (``state_r[3]``) to the codeword register ``codeword_r[37]``, at +336.0 ps. That is the state register that starts the detector's second worst path in synthesis (+478 ps, to ``column_r``). The worst hold path at BC runs from ``done_r[24]`` to the output register ``o_sweep_done[8]`` (+31.3 ps). The flow's repair after clock tree synthesis found no setup or hold violation. Its cells are spread over a core more than three times the size of a 45 % core, so its wires are longer than they would be inside the detector.
+The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the die of a 45 % core. Its first run stopped in pin placement, and it is laid out in a 12 % core (``syn/config.mk``), about 144 um square. After clock tree synthesis its worst setup path at WC runs from the sweep state (``state_r[3]``) to the codeword register ``codeword_r[37]``, at +336.0 ps. That is the state register that starts the detector's second worst path in synthesis (+478 ps, to ``column_r``). The worst hold path at BC runs from ``done_r[24]`` to the output register ``o_sweep_done[8]`` (+31.3 ps). The flow's repair after clock tree synthesis found no setup or hold violation. Global routing finished with no overflow, and the flow's own report after it, with global-route parasitics, gives +215.7 ps of setup slack at WC on the same path and +32.5 ps of hold slack at BC, after a repair that found no violation. These figures are not part of ``syn/pnr_check.py``, and the sequencer has no routed result. Its cells are spread over a core more than three times the size of a 45 % core, so its wires are longer than they would be inside the detector.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``bnc_soft_store`` has the symbol store's structure and has not been laid out, nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole. For four of them the sub-blocks that hold their tightest synthesized paths were sized, and the LDPC engine's drain and the detector's sequencer have been laid out up to global routing and clock tree synthesis (see Layout results). No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper has been sized or laid out.
+``bnc_soft_store`` has the symbol store's structure and has not been laid out, nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole. For four of them the sub-blocks that hold their tightest synthesized paths were sized, and the LDPC engine's drain and the detector's sequencer have been laid out up to global routing (see Layout results). No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper has been sized or laid out.
 
 ====================== ========================= ======================================== ==================================
 Unit                   Sub-block                 Cells                                    Layout
