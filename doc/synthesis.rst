@@ -360,9 +360,9 @@ Layout
 ------
 
 ``make pnr`` runs the OpenROAD flow from synthesis to the final database on units of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another), runs the flow's ``finish`` target (or the stage named by ``PNR_TARGET``, such as ``cts``) for each unit in ``PNR_UNITS`` (``bnc_dma`` and ``bnc_symbol_store`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
-It also prints each unit's last flow step that finished, its wall time as the sum of the flow's steps and its peak memory as the largest of them, all read from the flow's step logs, and it fails when a step log has no closing time and memory line, which is the case for a step that was stopped.
+It also prints each unit's last flow step that finished, its wall time as the sum of the flow's steps and its peak memory as the largest of them, all read from the flow's step logs, and it fails when a step did not finish, which its log shows by a missing closing time and memory line or by a kill or a non-zero exit.
 
-A unit that is too large to lay out whole is represented by the sub-block that holds its tightest synthesized paths, where that sub-block is small enough. A name in ``PNR_UNITS`` can be any module of ``bnc_top``, which the flow builds with its default parameters, and the sub-block is laid out as a unit of its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. Its ports therefore get the port budget of a unit (see Constraints), and its paths to the rest of its unit are timed only against that budget. A sub-block is laid out only when it is expected below about 40,000 cells, counted beforehand by a generic Yosys synthesis of the module (``synth -flatten`` and ABC to simple gates), run by hand and not kept as a make target.
+A unit that is too large to lay out whole is represented by the sub-block that holds its tightest synthesized paths, where that sub-block is small enough. A name in ``PNR_UNITS`` can be any module of ``bnc_top``, which the flow builds with its default parameters, and the sub-block is laid out as a unit of its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. Its ports therefore get the port budget of a unit (see Constraints), and its paths to the rest of its unit are timed only against that budget. A sub-block is laid out only when it is expected below about 40,000 cells. Its size is taken from an earlier run of the flow's synthesis on the module where one exists, and otherwise from a generic Yosys synthesis (``synth -flatten`` and ABC to simple gates), run by hand and not kept as a make target.
 
 ==================================== ========================================================================
 Setting                              Value
@@ -494,9 +494,9 @@ Detector               ``bnc_detect_datapath``   134,774 (generic synthesis)    
 Detector               ``bnc_detect_sequencer``  21,728 (synthesized alone, Margin)       see Layout results
 ====================== ========================= ======================================== ==================================
 
-The post stage of the back substitution forms G = W H with 64 multiplies over the halves of W, and the noise gains with 16 more. These are the multiplies that held the unit's failing paths before they were split (see Failing paths). Its run of ``make pnr`` (commit ``89f11bb``, ``PNR_CORES`` 2) spent 30 minutes in synthesis, at 1.2 GB, and gave 229,291 cells (7,649 flip-flops, no macros) and 27,955 um^2. That is almost four times the size that takes about 18 GB in layout, so the run was stopped at the start of floorplanning, and the post stage has no layout figure.
+The post stage of the back substitution forms G = W H with 64 multiplies over the halves of W, and the noise gains with 16 more. These are the multiplies that held the unit's failing paths before they were split (see Failing paths). Its run of ``make pnr`` (commit ``89f11bb``, ``PNR_CORES`` 2) was started before it was sized. It spent 30 minutes in synthesis, at 1.2 GB, and gave 229,291 cells (7,649 flip-flops, no macros) and 27,955 um^2. That is almost four times the size that takes about 18 GB in layout, so the run was stopped at the start of floorplanning, and the post stage has no layout figure.
 
-The check-node core holds the LDPC engine's worst path on the netlist (``read_valid_r`` to the syndrome flags ``unsatisfied_r``, +80 ps before buffering) and its own worst path after buffering (``entry_r`` to ``changed_r``, +1066 ps). It holds 22,426 of the engine's 30,689 flip-flops, with the check-node state of 128 lanes and both shifters, and no parameter narrows it, because its lanes are the package's maximum lift. It was therefore not laid out. The drain holds the engine's worst path after buffering, the 16-bit step of the CRC (``u_crc``, ``o_remainder[23]`` to ``o_remainder[13]``, +959 ps), and it is laid out in the core's place. Its default ``ENGINE`` of 0 builds engine 0's instance, and engine 1's differs only in that constant bit.
+The check-node core holds the LDPC engine's worst path on the netlist (``read_valid_r`` to the syndrome flags ``unsatisfied_r``, +80 ps before buffering) and its own worst path after buffering (``entry_r`` to ``changed_r``, +1066 ps). It holds 22,426 of the engine's 30,689 flip-flops, with the check-node state of 128 lanes and both shifters, and no parameter narrows it, because its lanes are the package's maximum lift. It was therefore not laid out. The drain holds the engine's worst path after buffering, the 16-bit step of the CRC (``u_crc``, ``o_remainder[23]`` to ``o_remainder[13]``, +959 ps), and it is laid out in the core's place. The generic synthesis counted it at 26,323 cells before its run. Its default ``ENGINE`` of 0 builds engine 0's instance, and engine 1's differs only in that constant bit.
 
 The Gram unit is one module with no parameters, whose only sub-blocks are FIFOs and a leading-zero count. Its worst path (``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``, +349 ps) lies in its own logic, so no sub-block holds it.
 
