@@ -1,7 +1,7 @@
 Verification
 ============
 
-Every unit has its own self-checking testbench in ``dv/unit/``, and the whole block is tested at the top level through its ports in ``dv/tb/tb_top.sv`` with bus-functional models (antenna drivers that ignore TREADY, an AXI4-Lite host task library, and an AXI4 memory model with seeded random latency, backpressure and error ranges). Expected values come from the NumPy reference model in ``dv/model/bnc_model``, which is written from the specification, or from an independent NumPy implementation in the testbench's ``gen.py``. NumPy's FFT and linear solver are the independent checks of demodulation and of W. Test channels come from the Kronecker model with exponential correlation (0.5 at the receiver and 0.3 at the transmitter, and 0.9 and 0.7 for ill-conditioned sets). Every testbench has a cycle watchdog, runs with assertions on, and uses fixed seeds.
+Every unit has its own self-checking testbench in ``dv/unit/``, and the whole block is tested at the top level through its ports in ``dv/tb/tb_top.sv`` with bus-functional models (antenna drivers that ignore TREADY, an AXI4-Lite host task library, and an AXI4 memory model with seeded random latency, backpressure and error ranges). Expected values come from the NumPy reference model in ``dv/model/bnc_model``, which is written from the specification, or from an independent NumPy implementation in the testbench's ``gen.py``. NumPy's FFT and linear solver are the independent checks of demodulation and of W. Test channels come from the Kronecker model with exponential correlation (0.5 at the receiver and 0.3 at the transmitter, and 0.9 and 0.7 for ill-conditioned sets). Every testbench has a cycle watchdog, runs with assertions on, and uses fixed seeds. At the top level the watchdog counts a host write, an accepted antenna sample and every handshake on the memory bus as progress, but not a host read, so a block that stops while the host polls for its completions is ended by the watchdog (200,000 cycles unless ``+watchdog`` sets another limit).
 
 Unit tests
 ----------

@@ -304,7 +304,9 @@ module tb_top;
       .o_rlast  (m_axi_rlast)
   );
 
-  assign progress = (s_axil_bvalid && s_axil_bready) || (s_axil_rvalid && s_axil_rready) ||
+  // the host polls while it waits, so a register read is no progress, or a hang under polling
+  // would never trip the watchdog
+  assign progress = (s_axil_bvalid && s_axil_bready) || (ant_tvalid & ant_tready) != '0 ||
       (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
       (m_axi_bvalid && m_axi_bready) || (m_axi_arvalid && m_axi_arready) ||
       (m_axi_rvalid && m_axi_rready);
