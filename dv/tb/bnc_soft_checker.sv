@@ -285,30 +285,32 @@ module bnc_soft_checker
     end
   end
 
-  // priors reach the datapath two cycles after the read
-  logic [1:0] prior_valid_r;
-  logic [1:0][NUM_LAYERS-1:0] prior_source_ok_r;
-  logic [1:0][NUM_LAYERS-1:0] prior_used_r;
-  logic [1:0][NUM_LAYERS-1:0] prior_aborted_r;
-  soft_value_t [1:0][NUM_LAYERS-1:0] prior_expect_r;
+  // priors reach the datapath SOFT_RD_LATENCY cycles after the read
+  localparam int LAST = SOFT_RD_LATENCY - 1;
+
+  logic [LAST:0] prior_valid_r;
+  logic [LAST:0][NUM_LAYERS-1:0] prior_source_ok_r;
+  logic [LAST:0][NUM_LAYERS-1:0] prior_used_r;
+  logic [LAST:0][NUM_LAYERS-1:0] prior_aborted_r;
+  soft_value_t [LAST:0][NUM_LAYERS-1:0] prior_expect_r;
   logic [NUM_LAYERS-1:0] prior_wrong;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prior_valid_r <= '0;
     end else begin
-      prior_valid_r <= {prior_valid_r[0], soft_rd_valid};
+      prior_valid_r <= {prior_valid_r[LAST-1:0], soft_rd_valid};
     end
-    prior_source_ok_r <= {prior_source_ok_r[0], read_source_ok};
-    prior_used_r <= {prior_used_r[0], lookup_used_r};
-    prior_aborted_r <= {prior_aborted_r[0], lookup_aborted_r};
-    prior_expect_r <= {prior_expect_r[0], read_expect};
+    prior_source_ok_r <= {prior_source_ok_r[LAST-1:0], read_source_ok};
+    prior_used_r <= {prior_used_r[LAST-1:0], lookup_used_r};
+    prior_aborted_r <= {prior_aborted_r[LAST-1:0], lookup_aborted_r};
+    prior_expect_r <= {prior_expect_r[LAST-1:0], read_expect};
   end
 
   always_comb begin
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      prior_wrong[layer] = !prior_source_ok_r[1][layer] ||
-          i_prior[layer] != prior_expect_r[1][layer];
+      prior_wrong[layer] = !prior_source_ok_r[LAST][layer] ||
+          i_prior[layer] != prior_expect_r[LAST][layer];
     end
   end
 
@@ -321,11 +323,11 @@ module bnc_soft_checker
   int aborted_count = 0;
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && prior_valid_r[1]) begin
+    if (i_rst_n && prior_valid_r[LAST]) begin
       read_count <= read_count + 1;
-      published_count <= published_count + $countones(prior_used_r[1]);
-      zero_count <= zero_count + NUM_LAYERS - $countones(prior_used_r[1]);
-      aborted_count <= aborted_count + $countones(prior_aborted_r[1]);
+      published_count <= published_count + $countones(prior_used_r[LAST]);
+      zero_count <= zero_count + NUM_LAYERS - $countones(prior_used_r[LAST]);
+      aborted_count <= aborted_count + $countones(prior_aborted_r[LAST]);
     end
     if (i_rst_n && publish_valid) begin
       flip_count <= flip_count + int'(publish.flipped);
@@ -360,7 +362,7 @@ module bnc_soft_checker
       );
 
     a_soft_prior_published :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) prior_valid_r[1] |-> prior_wrong == '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) prior_valid_r[LAST] |-> prior_wrong == '0)
     else $error("extra-pass prior neither published nor zero prior (layers %b)", prior_wrong);
 
     // an aborted owner is never read, whatever the scheduler's state shows

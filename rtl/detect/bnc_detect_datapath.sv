@@ -389,8 +389,9 @@ module bnc_detect_datapath
   assign o_half  = tag_r[STAGES-1].half;
 
   // assertions
-  if (SYMBOL_RD_LATENCY != WEIGHT_RD_LATENCY || SYMBOL_RD_LATENCY < 2) begin : g_latency_check
-    $error("bnc_detect_datapath needs equal ring read latencies of at least 2");
+  if (SYMBOL_RD_LATENCY != WEIGHT_RD_LATENCY || SOFT_RD_LATENCY != SYMBOL_RD_LATENCY ||
+      SYMBOL_RD_LATENCY < 2) begin : g_latency_check
+    $error("bnc_detect_datapath needs equal ring and soft-store read latencies of at least 2");
   end
 
   for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_noise_check

@@ -252,10 +252,8 @@ module bnc_detect_pass
   step_t [3:1] stage_r;
   logic [NUM_LAYERS-1:0] use_r;
   logic [NUM_LAYERS-1:0] version_r;
-  logic [NUM_LAYERS-1:0] use_3_r;
-  logic [NUM_LAYERS-1:0] use_4_r;
-  logic done_valid_r;
-  logic [3:1] stage_last_r;
+  logic [SOFT_RD_LATENCY-1:0][NUM_LAYERS-1:0] use_wait_r;
+  logic [2:1] stage_last_r;
   pass_cmd_t done_cmd_r;
 
   assign o_owner_rd_valid = step;
@@ -266,11 +264,9 @@ module bnc_detect_pass
     if (!i_rst_n) begin
       stage_valid_r <= '0;
       stage_last_r  <= '0;
-      done_valid_r  <= 1'b0;
     end else begin
       stage_valid_r <= {stage_valid_r[2:1], step};
-      stage_last_r  <= {stage_last_r[2:1], step && final_step};
-      done_valid_r  <= stage_valid_r[3] && stage_last_r[3];
+      stage_last_r  <= {stage_last_r[1], step && final_step};
     end
   end
 
@@ -302,8 +298,7 @@ module bnc_detect_pass
           3'(layer) < stage_r[1].layers;
       version_r[layer] <= i_cw_soft[i_owner_rd_data[layer].cw].version;
     end
-    use_3_r <= use_r;
-    use_4_r <= use_3_r;
+    use_wait_r <= {use_wait_r[SOFT_RD_LATENCY-2:0], use_r};
   end
 
   // Data-slot guard. A step is checked as it is taken and again in the cycle of its ring read,
@@ -353,26 +348,52 @@ module bnc_detect_pass
     end
   end
 
-  // priors arrive with the ring data, zero prior for every layer without a published owner
+  // Priors arrive with the ring data, zero prior for every layer without a published owner. The
+  // return and the done report count from the step's read cycle, whether or not it read.
+  logic [SOFT_RD_LATENCY-2:0] data_wait_r;
   logic data_valid_r;
+  logic [SOFT_RD_LATENCY-2:0] done_wait_r;
+  pass_cmd_t [SOFT_RD_LATENCY-2:0] done_wait_cmd_r;
+  logic done_valid_r;
+  pass_cmd_t done_report_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      data_wait_r <= '0;
       data_valid_r <= 1'b0;
+      done_wait_r <= '0;
+      done_valid_r <= 1'b0;
     end else begin
-      data_valid_r <= stage_valid_r[3];
+      data_wait_r[0] <= stage_valid_r[2];
+      done_wait_r[0] <= stage_valid_r[2] && stage_last_r[2];
+      for (int stage = 1; stage < SOFT_RD_LATENCY - 1; stage++) begin
+        data_wait_r[stage] <= data_wait_r[stage-1];
+        done_wait_r[stage] <= done_wait_r[stage-1];
+      end
+      data_valid_r <= data_wait_r[SOFT_RD_LATENCY-2];
+      done_valid_r <= done_wait_r[SOFT_RD_LATENCY-2];
     end
+  end
+
+  // the next pass can take its last step before this one's report, so the command travels along
+  always_ff @(posedge i_clk) begin
+    done_wait_cmd_r[0] <= done_cmd_r;
+    for (int stage = 1; stage < SOFT_RD_LATENCY - 1; stage++) begin
+      done_wait_cmd_r[stage] <= done_wait_cmd_r[stage-1];
+    end
+    done_report_r <= done_wait_cmd_r[SOFT_RD_LATENCY-2];
   end
 
   always_comb begin
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      o_prior[layer] = (data_valid_r && use_4_r[layer]) ? i_soft_rd_data[layer] : ZERO_PRIOR;
+      o_prior[layer] = (data_valid_r && use_wait_r[SOFT_RD_LATENCY-1][layer]) ?
+          i_soft_rd_data[layer] : ZERO_PRIOR;
     end
   end
 
   assign o_hold = stage_valid_r[1] || stage_valid_r[2];
   assign o_pass_done_valid = done_valid_r;
-  assign o_pass_done = done_cmd_r;
+  assign o_pass_done = done_report_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == STATE_LOAD |-> start_found);

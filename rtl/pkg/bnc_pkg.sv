@@ -82,9 +82,10 @@ package bnc_pkg;
   localparam int BEATS_W = 9;
 
   // fixed latencies between units
-  localparam int SYMBOL_RD_LATENCY = 2;
+  localparam int SYMBOL_RD_LATENCY = 4;
   localparam int CHAN_RD_LATENCY = 2;
-  localparam int WEIGHT_RD_LATENCY = 2;
+  localparam int WEIGHT_RD_LATENCY = 4;
+  localparam int SOFT_RD_LATENCY = 4;
 
   typedef logic signed [SAMPLE_W-1:0] sample_t;
   typedef logic [SC_W-1:0] sc_t;

@@ -23,6 +23,9 @@ module bnc_weight_ring
   localparam int FRAME_COUNT_W = $clog2(FRAMES + 1);
   localparam int USED_W = $clog2(RING_ENTRIES + 1);
 
+  // request register, macro, bank read register, output register
+  localparam int RETURN_STAGES = 3;
+
   function automatic ring_addr_t ring_next(ring_addr_t entry);
     return entry == ring_addr_t'(RING_ENTRIES - 1) ? '0 : entry + 1'b1;
   endfunction
@@ -54,7 +57,6 @@ module bnc_weight_ring
 
   // two banks by entry parity, reads first
   logic read_bank;
-  logic [1:0] read_bank_r;
   logic [BANKS-1:0] bank_en;
   logic [BANKS-1:0] bank_we;
   logic [BANK_ADDR_W-1:0] bank_addr[BANKS];
@@ -78,26 +80,72 @@ module bnc_weight_ring
     end
   end
 
+  // One request register per bank, placed beside its macros. Each copy loads only on a request
+  // to its own bank, so synthesis cannot merge the copies. A commit copies the pending entry, so
+  // the pending register is free again in the next cycle.
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    logic request_enable_r;
+    logic request_write_r;
+    logic [BANK_ADDR_W-1:0] request_address_r;
+    logic [ENTRY_W-1:0] request_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        request_enable_r <= 1'b0;
+        request_write_r  <= 1'b0;
+      end else begin
+        request_enable_r <= bank_en[bank];
+        request_write_r  <= bank_we[bank];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (bank_en[bank]) begin
+        request_address_r <= bank_addr[bank];
+      end
+      if (bank_we[bank]) begin
+        request_data_r <= pending_data_r;
+      end
+    end
+
     bnc_ram_1p #(
         .DEPTH  (BANK_DEPTH),
         .WIDTH  (ENTRY_W),
         .OUT_REG(1'b1)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_en   (bank_en[bank]),
-        .i_we   (bank_we[bank]),
-        .i_addr (bank_addr[bank]),
-        .i_wdata(pending_data_r),
+        .i_en   (request_enable_r),
+        .i_we   (request_write_r),
+        .i_addr (request_address_r),
+        .i_wdata(request_data_r),
         .o_rdata(bank_rdata[bank])
     );
   end
 
+  // bank of each read on its way back, then the output register
+  logic [RETURN_STAGES-1:0] return_valid_r;
+  logic [RETURN_STAGES-1:0] return_bank_r;
+  weight_entry_t read_data_r;
+
   always_ff @(posedge i_clk) begin
-    read_bank_r <= {read_bank_r[0], read_bank};
+    if (!i_rst_n) begin
+      return_valid_r <= '0;
+    end else begin
+      return_valid_r <= {return_valid_r[RETURN_STAGES-2:0], i_rd_valid};
+    end
   end
 
-  assign o_rd_data = bank_rdata[read_bank_r[1]];
+  always_ff @(posedge i_clk) begin
+    return_bank_r <= {return_bank_r[RETURN_STAGES-2:0], read_bank};
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && return_valid_r[RETURN_STAGES-1]) begin
+      read_data_r <= bank_rdata[return_bank_r[RETURN_STAGES-1]];
+    end
+  end
+
+  assign o_rd_data = read_data_r;
 
   // frames resident, oldest first
   logic frame_push;
@@ -178,6 +226,10 @@ module bnc_weight_ring
   assign o_progress = progress_r;
 
   // assertions
+  if (WEIGHT_RD_LATENCY != RETURN_STAGES + 1) begin : g_latency_check
+    $error("bnc_weight_ring returns reads after RETURN_STAGES + 1 cycles");
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_push || frame_push_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(commit && !pending_tag_r.first) || (pending_tag_r.sc == progress_r.written));
@@ -188,5 +240,8 @@ module bnc_weight_ring
   assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(RING_ENTRIES));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       release_owed_r <= FRAME_COUNT_W'(FRAMES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_we[0] && bank_we[1]));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !return_valid_r[RETURN_STAGES-1] |=> $stable(o_rd_data));
 
 endmodule

@@ -324,22 +324,39 @@ module tb_detect_pass;
     void'($urandom(32'd3141));
   end
 
-  // behavioural rings and soft store, data two cycles after the read
-  logic [127:0] sym_stage_r;
-  logic [ENTRY_W-1:0] weight_stage_r;
-  soft_value_t [NUM_LAYERS-1:0] soft_stage_r;
+  // Behavioural rings and soft store. Data is valid only in the cycle SYMBOL_RD_LATENCY,
+  // WEIGHT_RD_LATENCY and SOFT_RD_LATENCY after the read and random in every other cycle, so a
+  // capture in the wrong cycle fails.
+  logic [127:0] sym_pipe_r[SYMBOL_RD_LATENCY];
+  logic [SYMBOL_RD_LATENCY-1:0] sym_valid_r = '0;
+  logic [ENTRY_W-1:0] weight_pipe_r[WEIGHT_RD_LATENCY];
+  logic [WEIGHT_RD_LATENCY-1:0] weight_valid_r = '0;
+  soft_value_t [NUM_LAYERS-1:0] soft_pipe_r[SOFT_RD_LATENCY];
+  logic [SOFT_RD_LATENCY-1:0] soft_valid_r = '0;
+  logic [ENTRY_W+255:0] noise_r;
 
   always @(posedge clk) begin
-    sym_stage_r <= sym_ring[sym_rd_slot][sym_rd_sc];
-    sym_rd_data <= sym_stage_r;
-    weight_stage_r <= weight_ring[weight_rd_entry];
-    weight_rd_data <= weight_stage_r;
+    for (int word = 0; word < (ENTRY_W + 287) / 32; word++) noise_r[word*32+:32] <= $urandom;
+    sym_pipe_r[0] <= sym_ring[sym_rd_slot][sym_rd_sc];
+    sym_valid_r <= {sym_valid_r[SYMBOL_RD_LATENCY-2:0], sym_rd_valid};
+    for (int stage = 1; stage < SYMBOL_RD_LATENCY; stage++) sym_pipe_r[stage] <= sym_pipe_r[stage-1];
+    weight_pipe_r[0] <= weight_ring[weight_rd_entry];
+    weight_valid_r <= {weight_valid_r[WEIGHT_RD_LATENCY-2:0], weight_rd_valid};
+    for (int stage = 1; stage < WEIGHT_RD_LATENCY; stage++)
+      weight_pipe_r[stage] <= weight_pipe_r[stage-1];
     for (int layer = 0; layer < NUM_LAYERS; layer++) begin
-      soft_stage_r[layer] <= soft_rd_valid ?
-          soft_mem[soft_rd_slot][soft_rd_sc][layer][soft_rd_version[layer]] : 'x;
+      soft_pipe_r[0][layer] <= soft_mem[soft_rd_slot][soft_rd_sc][layer][soft_rd_version[layer]];
     end
-    soft_rd_data <= soft_stage_r;
+    soft_valid_r <= {soft_valid_r[SOFT_RD_LATENCY-2:0], soft_rd_valid};
+    for (int stage = 1; stage < SOFT_RD_LATENCY; stage++) soft_pipe_r[stage] <= soft_pipe_r[stage-1];
   end
+
+  assign sym_rd_data = sym_valid_r[SYMBOL_RD_LATENCY-1] ? sym_pipe_r[SYMBOL_RD_LATENCY-1] :
+      noise_r[127:0];
+  assign weight_rd_data = weight_valid_r[WEIGHT_RD_LATENCY-1] ?
+      weight_pipe_r[WEIGHT_RD_LATENCY-1] : noise_r[ENTRY_W+127:128];
+  assign soft_rd_data = soft_valid_r[SOFT_RD_LATENCY-1] ? soft_pipe_r[SOFT_RD_LATENCY-1] :
+      noise_r[ENTRY_W+128+:NUM_LAYERS*$bits(soft_value_t)];
 
   // test state
   int cycle = 0;
@@ -352,6 +369,9 @@ module tb_detect_pass;
   int done_expected = 0;
   int passes_offered = 0;
   int passes_done = 0;
+  int last_step_cycles[$];
+  int zero_passes_timed = 0;
+  int rewritten_passes_timed = 0;
   int group_current = -1;
   int read_pass = 0;
   int read_step = 0;
@@ -440,6 +460,7 @@ module tb_detect_pass;
     done_expected = 0;
     passes_offered = 0;
     passes_done = 0;
+    last_step_cycles.delete();
     group_current = -1;
     read_pass = 0;
     read_step = 0;
@@ -652,12 +673,22 @@ module tb_detect_pass;
         accepted_cycle[passes_offered] = cycle;
         passes_offered++;
       end
+      // every pass, numbered 0 or not and rewritten or not, reports done in cycle c + 2 +
+      // SOFT_RD_LATENCY of its last step c, which is the step of its last owner-map read
+      if (u_dut.u_pass.o_step && u_dut.u_pass.final_step) last_step_cycles.push_back(cycle);
       if (pass_done_valid) begin
         if (passes_done >= passes_offered || pass_done !== pass_list[passes_done]) begin
           $fatal(1, "unexpected pass done %p", pass_done);
         end
+        if (last_step_cycles.size() == 0 ||
+            cycle != last_step_cycles.pop_front() + 2 + SOFT_RD_LATENCY) begin
+          $fatal(1, "pass %0d done at cycle %0d, not %0d cycles after its last step", passes_done,
+                 cycle, 2 + SOFT_RD_LATENCY);
+        end
+        if (pass_list[passes_done].pass == '0) zero_passes_timed++;
+        if (passes_done == guard_pass) rewritten_passes_timed++;
         if (pass_list[passes_done].pass != '0 &&
-            (read_pass <= passes_done || cycle < last_read[passes_done] + 2)) begin
+            (read_pass <= passes_done || cycle < last_read[passes_done] + SOFT_RD_LATENCY)) begin
           $fatal(1, "pass %0d done before its reads returned", passes_done);
         end
         done_cycle[passes_done] = cycle;
@@ -794,6 +825,11 @@ module tb_detect_pass;
       $display(
           "detector: data-slot guard: pass %0d read %0d of %0d steps before slot %0d was rewritten, %0d lanes rewritten, done reported",
           guard_pass, rewrite_from[guard_pass], step_count[guard_pass], guard_slot, guard_lanes);
+      if (zero_passes_timed == 0 || rewritten_passes_timed == 0)
+        $fatal(1, "done timing not checked on a pass 0 and a rewritten pass");
+      $display(
+          "detector: every done report %0d cycles after its pass's last step, %0d of them for pass 0 and %0d for the rewritten pass",
+          2 + SOFT_RD_LATENCY, zero_passes_timed, rewritten_passes_timed);
       report();
       $display("TEST PASSED");
       $finish;

@@ -311,17 +311,30 @@ module tb_detect_sweep;
     return result;
   endfunction
 
-  // behavioural rings, data two cycles after the read
-  logic [127:0] sym_stage_r;
-  logic [ENTRY_W-1:0] weight_stage_r;
+  // Behavioural rings. Data is valid only in the cycle SYMBOL_RD_LATENCY and WEIGHT_RD_LATENCY
+  // after the read and random in every other cycle, so a capture in the wrong cycle fails.
+  logic [127:0] sym_pipe_r[SYMBOL_RD_LATENCY];
+  logic [SYMBOL_RD_LATENCY-1:0] sym_valid_r = '0;
+  logic [ENTRY_W-1:0] weight_pipe_r[WEIGHT_RD_LATENCY];
+  logic [WEIGHT_RD_LATENCY-1:0] weight_valid_r = '0;
+  logic [ENTRY_W+127:0] noise_r;
   bit weight_written[RING_ENTRIES];
 
   always @(posedge clk) begin
-    sym_stage_r <= sym_ring[sym_rd_slot][sym_rd_sc];
-    sym_rd_data <= sym_stage_r;
-    weight_stage_r <= weight_written[weight_rd_entry] ? weight_source[weight_rd_entry] : 'x;
-    weight_rd_data <= weight_stage_r;
+    for (int word = 0; word < (ENTRY_W + 159) / 32; word++) noise_r[word*32+:32] <= $urandom;
+    sym_pipe_r[0] <= sym_ring[sym_rd_slot][sym_rd_sc];
+    sym_valid_r <= {sym_valid_r[SYMBOL_RD_LATENCY-2:0], sym_rd_valid};
+    for (int stage = 1; stage < SYMBOL_RD_LATENCY; stage++) sym_pipe_r[stage] <= sym_pipe_r[stage-1];
+    weight_pipe_r[0] <= weight_written[weight_rd_entry] ? weight_source[weight_rd_entry] : 'x;
+    weight_valid_r <= {weight_valid_r[WEIGHT_RD_LATENCY-2:0], weight_rd_valid};
+    for (int stage = 1; stage < WEIGHT_RD_LATENCY; stage++)
+      weight_pipe_r[stage] <= weight_pipe_r[stage-1];
   end
+
+  assign sym_rd_data = sym_valid_r[SYMBOL_RD_LATENCY-1] ? sym_pipe_r[SYMBOL_RD_LATENCY-1] :
+      noise_r[127:0];
+  assign weight_rd_data = weight_valid_r[WEIGHT_RD_LATENCY-1] ?
+      weight_pipe_r[WEIGHT_RD_LATENCY-1] : noise_r[ENTRY_W+127:128];
 
   // RAM contents, copied through the generate scopes
   logic peek = 1'b0;

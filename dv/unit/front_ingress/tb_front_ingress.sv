@@ -606,7 +606,7 @@ module tb_front_ingress;
 
   always @(posedge clk) begin
     int k;
-    if (rst_n && readback_pending.size() > 0 && $past(rd_valid, 2)) begin
+    if (rst_n && readback_pending.size() > 0 && $past(rd_valid, SYMBOL_RD_LATENCY)) begin
       k = readback_pending.pop_front();
       for (int a = 0; a < NUM_ANT; a++) begin
         if (readback_compare && (rd_data[a].re != spectra_re[readback_offset+a*readback_count+k] ||

@@ -63,7 +63,7 @@ module tb_soft_protocol;
     return soft_value_t'(22'((slot * 7919 + sc * 131 + layer * 37 + version * 1009 + salt * 4099) & 22'h3FFFFF));
   endfunction
 
-  // write in one cycle, read in the next, data two cycles after the read
+  // write in one cycle, read in the next, data SOFT_RD_LATENCY cycles after the read
   task automatic direct_write(int slot, int sc, int layer, int version, soft_value_t data);
     @(negedge clk);
     s_wr_valid = 1'b1;
@@ -86,7 +86,7 @@ module tb_soft_protocol;
     s_rd_version = version;
     @(negedge clk);
     s_rd_valid = 1'b0;
-    @(negedge clk);
+    repeat (SOFT_RD_LATENCY - 1) @(negedge clk);
     data = s_rd_data;
   endtask
 
@@ -149,8 +149,9 @@ module tb_soft_protocol;
     #0;
     if (!s_wr_ready) $fatal(1, "store refused the waiting write");
     @(negedge clk);
-    if (s_rd_data[3] !== pattern(15, 1599, 3, 0, 0)) $fatal(1, "store: read in the write's cycle");
     s_wr_valid = 1'b0;
+    repeat (SOFT_RD_LATENCY - 2) @(negedge clk);
+    if (s_rd_data[3] !== pattern(15, 1599, 3, 0, 0)) $fatal(1, "store: read in the write's cycle");
     direct_read(15, 1599, 4'b0000, data);
     if (data[3] !== pattern(15, 1599, 3, 0, 9)) $fatal(1, "store: the waiting write was lost");
     $display(
@@ -206,7 +207,7 @@ module tb_soft_protocol;
   endtask
 
   // detector reads in the contract's order: owner map in cycle c, owner state
-  // and version bit in c + 1, soft store in c + 2, data in c + 4
+  // and version bit in c + 1, soft store in c + 2, data SOFT_RD_LATENCY later
   typedef struct packed {
     logic                  valid;
     logic [7:0]            id;
@@ -221,7 +222,7 @@ module tb_soft_protocol;
   read_t issue;
   read_t lookup_r;
   read_t store_r;
-  read_t wait_r;
+  read_t [SOFT_RD_LATENCY-1:0] wait_r;
   read_t data_r;
   soft_value_t result[256][NUM_LAYERS];
   int result_state[256];
@@ -244,9 +245,10 @@ module tb_soft_protocol;
     store_r <= lookup_r;
     store_r.state <= cw_soft[lookup_r.cw].state;
     store_r.version <= cw_soft[lookup_r.cw].version;
-    wait_r <= store_r;
-    data_r <= wait_r;
+    wait_r <= {wait_r[SOFT_RD_LATENCY-2:0], store_r};
   end
+
+  assign data_r = wait_r[SOFT_RD_LATENCY-1];
 
   assign rd_valid = store_r.valid;
   assign rd_slot = store_r.slot;
