@@ -1,0 +1,18 @@
++define+BNC_ASAP7_MACROS
+rtl/pkg/bnc_pkg.sv
+rtl/detect/bnc_detect_pkg.sv
+rtl/weights/bnc_weights_pkg.sv
+rtl/lib/bnc_ram_macro_pkg.sv
+rtl/lib/bnc_ram_fakeram.sv
+rtl/lib/bnc_ram_fakeregfile.sv
+rtl/lib/bnc_ram_1p_macros.sv
+rtl/lib/bnc_ram_1r1w_macros.sv
+rtl/lib/bnc_ram_1p.sv
+rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_fifo.sv
+-f syn/models.f
+rtl/front/bnc_symbol_store.sv
+rtl/detect/bnc_soft_store.sv
+rtl/weights/bnc_weight_ring.sv
+dv/unit/stores/tb_stores.sv
+dv/unit/stores_macros/tb_stores_macros.sv

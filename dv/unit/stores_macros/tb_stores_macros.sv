@@ -1,0 +1,5 @@
+module tb_stores_macros;
+
+  tb_stores u_stores ();
+
+endmodule
