@@ -129,7 +129,7 @@ A per-job cycle watchdog (limit in a register, counted from admission) and a hos
 Soft-symbol versions
 --------------------
 
-Each soft-store entry holds two versions. Each codeword has a published-version bit and a state (none, published, aborted) in registers. The remapper writes a pass's soft symbols into the codeword's unpublished version and, two cycles after its last write is accepted, flips the bit. A detector read first reads the owner map, then the owner's state and version bit, and only then reads that version of the soft store, so a flip that lands between those steps still returns the complete older version. The next write to that older version cannot start until the codeword's next pass has been detected and decoded, and an assertion checks that the gap exceeds the read pipeline depth. An owner in state none or aborted, or no owner, reads as zero prior. A pass that ends after its frame's release was due writes its data and HARQ output but neither writes the soft store nor flips. Codeword indices return to the free list only when every job of their frame has completed, because the owner map of a live frame can still name them. The protocol models that check these rules are described in the protocol-model section.
+Each soft-store entry holds two versions. Each codeword has a published-version bit and a state (none, published, aborted) in registers. The remapper writes a pass's soft symbols into the codeword's unpublished version and, two cycles after its last write is accepted, flips the bit. A detector read first reads the owner map, then the owner's state and version bit, and only then reads that version of the soft store, so a flip that lands between those steps still returns the complete older version. The next write to that older version cannot start until the codeword's next pass has been detected and decoded, and an assertion checks a gap of at least five cycles, which exceeds the one cycle between a read's state lookup and its soft-store read. An owner in state none or aborted, or no owner, reads as zero prior. A pass that ends after its frame's release was due writes its data and HARQ output but neither writes the soft store nor flips. Codeword indices return to the free list only when every job of their frame has completed, because the owner map of a live frame can still name them. The protocol models that check these rules are described in the protocol-model section.
 
 LLR memory, rate recovery and HARQ
 ----------------------------------

@@ -178,7 +178,7 @@ A user's weight is the PASS_WEIGHT of its most recently admitted job.
 Release and slot reuse
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and the 64-slot yield (128 cycles). A pass of the job is granted only while ceil(B / 2048) + 1 <= d, and a job with a larger bound is closed for further passes. A codeword of 256-QAM with E = 3072 (C = 384, B = 4864) therefore needs d >= 4. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot.
+The data-symbol ring cannot wait, so a pass is granted only if its detection ends before the frame's first slot is written again. The ingress FFT takes at least 4 x 512 = 2048 cycles per symbol, even when it drains a backlog, so a slot's writes start at least 2048 (d - 1) cycles after the current moment, where d is the distance above. The detection of a pass of a codeword with C columns is bounded by B = 4 C + 3328 cycles: two cycles per subcarrier and at most one subcarrier per resource element, doubled because the sweep takes less than half of the detector in steady state (2K cycles in a symbol period of at least 4N cycles, K <= 7N/8), plus one full-band symbol sweep (3200 cycles) already in progress and the 64-slot yield (128 cycles). A pass of the job is granted only while ceil(B / 2048) + 1 <= d, and a job with a larger bound is closed for further passes. A codeword of 256-QAM with E = 3072 (C = 384, B = 4864) therefore needs d >= 4. B has no term for the fixed latencies of a pass, 3 cycles from its acceptance to its first step and 6 cycles from its last step to its done report. The 4 C term covers them, because the sweep takes at most 7/16 of the detector (2K cycles in a symbol period of at least 4N, with K <= 7N/8), so the 2 C cycles of steps take at most 32 C / 9 cycles and leave 4 C / 9. Where the rounding of B / 2048 leaves no cycle, C is at least 192 (B = 4096), and 4 C / 9 is then at least 85 cycles. An assertion checks at every commit that the bound holds and the release is not due, and another that no job of a record has a granted pass without its ``i_pass_done`` when the next data symbol takes the record's first slot.
 
 The fixed bound covers one symbol of sweep work ahead of the pass. At a frame start the sweep trails the weights (8 cycles per subcarrier against its 2) and then sweeps the symbols that arrived meanwhile back to back with priority, so the backlog can reach several symbols. The frame table counts, per record, the data symbols received (EVENT_SYMBOL_DONE, up to the expected count) and swept, and the sweep backlog P = sum of K (received - swept) over started records whose estimate is not lost. A grant needs ceil((4 C + 3328) / 2048) + 1 + X <= d with the catch-up charge X = ceil((P - 1600) / 512) for P > 1600 and 0 otherwise. The detection then ends within 4 C + 3328 + 2 E cycles of the grant, where E = 2 (P - 1600) is the backlog's sweep time beyond one full-band symbol: the symbol in progress and the yield hold the pass for at most 3328 cycles, a backlog of E cycles is cleared within 2 E because new symbols bring less than half the detector's time, and the pass's own 2 C cycles of steps take at most 4 C cycles after that. X is ceil(2 E / 2048), so the slots that remain cover the whole time.
 

@@ -59,7 +59,7 @@ The walk visits the codeword's subcarriers in resource-mapping order. Its state 
 
 Only subcarriers that hold a resource element of the codeword are visited, and no step divides. An assertion checks that every step takes at least one layer and that the owner map names the pass's codeword on every taken layer.
 
-Each step reads one subcarrier in the order of the read pipeline model of the protocol specification (``OWNER_MAP_LATENCY`` 1, ``STATE_LATENCY`` 1, ``SOFT_STORE_LATENCY`` 2, ``READ_DEPTH`` 4). With the step in cycle c:
+Each step reads one subcarrier in the order of the read pipeline model of the protocol specification (``OWNER_MAP_LATENCY`` 1, ``STATE_LATENCY`` 1, ``SOFT_STORE_LATENCY`` 4, ``READ_DEPTH`` 6). The model's ``SOFT_STORE_LATENCY`` is the package's ``SOFT_RD_LATENCY``, and the detector requires it to equal ``SYMBOL_RD_LATENCY`` and ``WEIGHT_RD_LATENCY``. With the step in cycle c:
 
 ======== ==================================================================================
 Cycle    Action
@@ -68,7 +68,7 @@ c        owner-map read of (slot, k)
 c + 1    owner word returns, and for each layer m the owner's ``i_cw_soft`` entry is registered
 c + 2    soft-store read (``o_soft_rd_*``) with the registered version of each layer, symbol-ring and weight-ring reads, layers 0 and 1 to the datapath
 c + 3    layers 2 and 3 to the datapath
-c + 4    soft values and ring data return together, and the priors are selected
+c + 6    soft values and ring data return together, and the priors are selected
 ======== ==================================================================================
 
 Layer m of the subcarrier uses the soft value that returns when the pass number is at least 1, m < L, the owner word has an owner for m, and the owner's state registered in cycle c + 1 is SOFT_PUBLISHED. ``o_soft_rd_version`` bit m is then the owner's version bit registered in c + 1, and 0 otherwise. Every other layer reads as zero prior (soft symbol 0, variance ``SOFT_VAR_ONE``), whatever the soft store returns. This covers no owner and an owner in state SOFT_NONE or SOFT_ABORTED. The other layers of the pass's own codeword are cancelled like any other layer, with the codeword's last published pass, and a lane never uses the prior of its own layer. A flip that changes the owner's entry after cycle c + 1 does not affect the read, which returns the complete older version. A pass with number 0 issues no soft-store read and uses zero prior on every layer, so its arithmetic is exactly that of the sweep.
@@ -83,14 +83,14 @@ A pass therefore advances only in cycles that the sweep leaves free: unowned sub
 Pass done, stop and release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``o_pass_done_valid`` is asserted for one cycle, with the accepted ``i_pass`` value, in the cycle in which the reads of the pass's last step return (cycle c + 4 of that step). Every read of the pass (owner map, state lookup, soft store and rings) has then been issued and returned, and none follows. Pass-done reports keep the order of acceptance.
+``o_pass_done_valid`` is asserted for one cycle, with the accepted ``i_pass`` value, in the cycle in which the reads of the pass's last step return (cycle c + 6 of that step). The report counts from the step's read cycle, so a pass that reads no soft values (pass 0) or no ring data (a rewritten pass) reports in the same cycle. Every read of the pass (owner map, state lookup, soft store and rings) has then been issued and returned, and none follows. Pass-done reports keep the order of acceptance.
 
 The detector does not look at ``stopped`` or ``release_due`` during a pass. An accepted pass always walks to its end and reports done, whether its job has stopped, been aborted or had its frame's release become due in the meantime. The scheduler must therefore count a granted pass against its frame's slots and weight region until its done report, and grant only passes that can finish before the slot is reused.
 
 Data-slot guard
 ~~~~~~~~~~~~~~~
 
-The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot) with the 16-bit sequence number of the data symbol that it holds and a ``writing`` bit, which is set at least two cycles before the symbol's first write and cleared after its last (see the ingress in the front-end document). The detector registers the marks, so it acts on them one cycle late, and the margin of two cycles covers that. Every EVENT_SYMBOL_DONE also records, for its slot, the frame identifier, the symbol index j and the sequence number of the slot's registered mark.
+The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot) with the 16-bit sequence number of the data symbol that it holds and a ``writing`` bit, which is set at least two cycles before the symbol's first write and cleared after its last (see the ingress in the front-end document). The detector registers the marks, so it acts on them one cycle late, and the margin of two cycles covers that. The guard is checked where a read is presented to the rings. A read that passes it is therefore presented before the slot's first write and, because the ring delays reads and writes alike, reaches the RAMs before it, so it returns the old symbol although the write may land while its data is still on the way. Every EVENT_SYMBOL_DONE also records, for its slot, the frame identifier, the symbol index j and the sequence number of the slot's registered mark.
 
 A read of slot s that expects sequence number q is issued only when the registered mark of s shows ``writing`` clear and sequence number q. Otherwise no symbol-ring or weight-ring read is issued for that subcarrier or step, and its lanes leave with ``rewritten`` set. The datapath still produces them, from whatever its input registers hold.
 
@@ -226,7 +226,7 @@ The soft values of a stream leave in walk order, one write per resource element 
 
 Before every write and in the cycle of the flip the remapper tests ``i_jobs[job].release_due`` and whether ``i_cw_soft[cw].state`` is SOFT_ABORTED. Once either holds, the remaining writes of the stream are dropped (``o_soft_wr_valid`` stays low and the elements are discarded at one per cycle) and the flip is dropped. ``o_soft_wr_valid`` can therefore fall without a transfer when release or abort arrives. The flip is ``o_publish_valid`` for one cycle, exactly two cycles after the last accepted write, with ``publish`` = {cw, job, version written, ``flipped`` = 1}. Every stream taken gets exactly one report, and a stream whose writes or flip were dropped gets ``flipped`` = 0 as soon as its last element has left.
 
-An assertion checks rule 14 of the soft-symbol protocol: no accepted write reaches the older version of a codeword (the version other than the one just published) within ``READ_DEPTH`` + 1 = 5 cycles of its flip. The scheduler keeps the gap by granting no pass of a codeword whose previous pass is in flight, so the assertion can only fire when two passes of one codeword are offered back to back.
+An assertion checks rule 14 of the soft-symbol protocol: no accepted write reaches the older version of a codeword (the version other than the one just published) within 5 cycles of its flip (``WRITE_GAP`` of the read pipeline model). The scheduler keeps the gap by granting no pass of a codeword whose previous pass is in flight, so the assertion can only fire when two passes of one codeword are offered back to back.
 
 Rate and latency
 ~~~~~~~~~~~~~~~~
@@ -249,7 +249,7 @@ The walk reads each bit position's column in chunks of 16 positions, two chunks 
 Soft store
 ----------
 
-The soft store (``bnc_soft_store``) holds two versions of a soft value (``soft_value_t``, 22 bits) per ring slot, subcarrier and layer. There is one bank per layer, a one-port RAM behind ``bnc_ram_1p`` with its output register, so that a read returns all four layers of a subcarrier in one cycle. Each version is its own word because the RAM macros have no write mask, and a write carries one resource element.
+The soft store (``bnc_soft_store``) holds two versions of a soft value (``soft_value_t``, 22 bits) per ring slot, subcarrier and layer. There is one bank per layer, so that a read returns all four layers of a subcarrier in one cycle. A bank is seven one-port RAMs behind ``bnc_ram_1p`` with their output registers, of 8192 words each and 2048 in the last, selected by word address bits [15:13]. Each version is its own word because the RAM macros have no write mask, and a write carries one resource element.
 
 =================== ======================================================
 Item                Value
@@ -261,7 +261,7 @@ Word                ``soft_value_t``: variance [21:16], im [15:8], re [7:0]
 Total               4,505,600 bits
 =================== ======================================================
 
-A read (``i_rd_valid``) names a slot, a subcarrier and a version per layer, and ``o_rd_data`` holds the four words ``SOFT_STORE_LATENCY`` = 2 cycles later. A read takes every bank in its cycle, so ``o_wr_ready`` is low in a read cycle and the write waits, which gives the read priority. A write accepted in cycle t is returned by a read issued in cycle t + 1 or later. ``o_wr_ready`` is also low while reset is asserted. Reset does not clear the contents, and a word read before it is written is undefined, so the detector qualifies every read by the owner's state. Assertions check that no write is accepted in a read cycle and that every address is below 1600.
+A read (``i_rd_valid``) names a slot, a subcarrier and a version per layer, and ``o_rd_data`` holds the four words ``SOFT_RD_LATENCY`` = 4 cycles later. It changes only in the cycle in which a read returns. A read takes every bank in its cycle, so ``o_wr_ready`` is low in a read cycle and the write waits, which gives the read priority. An accepted write reaches its bank one cycle after its handshake, and a read reaches the banks one cycle after it is issued (see Macro placement in the synthesis document). A write accepted in cycle t is therefore returned by a read issued in cycle t + 1 or later, and a read issued in cycle t never returns a write accepted in cycle t + 1 or later, even while its data is still on the way. ``o_wr_ready`` is also low while reset is asserted, and a read issued then is ignored. A write accepted in the last cycle before reset is still stored, and a read issued in any of the last three cycles before reset returns nothing. Reset does not clear the contents, and a word read before it is written is undefined, so the detector qualifies every read by the owner's state. Assertions check that no write is accepted in a read cycle and that every address is below 1600.
 
 Versions at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -271,7 +271,7 @@ The remapper, the soft store, the detector and the scheduler together must keep 
 Two assertions state the rule. A layer counts as read when the detector finds its owner in state SOFT_PUBLISHED at the state lookup, one cycle before the soft-store read.
 
 * ``a_soft_read_not_written``: no soft-store read selects, on a layer that is read, the version that is under write for its owner.
-* ``a_soft_prior_published``: when the read's data reach the datapath two cycles later, the prior of a layer that is read equals the word that the owner's last flipped stream wrote at the version read, and that version is the one published at the lookup. Every layer that is not read must carry the zero prior (symbol 0, variance ``SOFT_VAR_ONE``).
+* ``a_soft_prior_published``: when the read's data reach the datapath ``SOFT_RD_LATENCY`` = 4 cycles later, the prior of a layer that is read equals the word that the owner's last flipped stream wrote at the version read, and that version is the one published at the lookup. Every layer that is not read must carry the zero prior (symbol 0, variance ``SOFT_VAR_ONE``).
 
 Every top-level test runs with the checker, and each run log ends with its counts. Extra-pass reads occur in ``top_ic``, ``top_dead``, ``top_iso_watchdog`` and ``top_release`` (with streams abandoned at release), while ``top_iso_abort`` decodes every codeword of the other users on its first pass. The checker also follows each codeword's state from the host abort and the stop notice, and fails if an aborted codeword's layers are read as anything but zero prior. ``top_abort_publish_m2`` to ``top_abort_publish_p2`` have other users' extra passes read an aborted owner's layer after its stop cycle.
 
@@ -287,14 +287,14 @@ Port                     Dir    Use
 ``i_slot_marks``         in     data-slot marks of the ingress (``slot_mark_t`` x 16)
 ``i_weight_progress``    in     weight path progress, as specified for the weight ring
 ``i_jobs``               in     admitted jobs
-``o_sym_rd_*``           out    data-symbol ring read, data ``SYMBOL_RD_LATENCY`` = 2 cycles later
-``o_weight_rd_*``        out    weight ring read, data ``WEIGHT_RD_LATENCY`` = 2 cycles later
+``o_sym_rd_*``           out    data-symbol ring read, data ``SYMBOL_RD_LATENCY`` = 4 cycles later
+``o_weight_rd_*``        out    weight ring read, data ``WEIGHT_RD_LATENCY`` = 4 cycles later
 ``o_det_*``, ``i_det_*`` out/in beats to the demapper, valid/ready
 ``o_sweep_done*``        out    one pulse per swept data symbol
 ``i_pass*``, ``o_pass*`` in/out per-codeword pass, valid/ready, ``pass_cmd_t``
 ``o_pass_done*``         out    one pulse per pass once its reads have returned
 ``o_soft_rd_*``          out    soft-store read of one subcarrier, per-layer version
-``i_soft_rd_data``       in     soft values, ``SOFT_STORE_LATENCY`` = 2 cycles after the read
+``i_soft_rd_data``       in     soft values, ``SOFT_RD_LATENCY`` = 4 cycles after the read
 ``i_cw_soft``            in     codeword states and version bits, sampled one cycle before the read
 ``o_cw_start*``          out    codeword start records, up to two per cycle
 ======================== ====== ===============================================================
@@ -335,7 +335,7 @@ Port                         Dir    Use
 ``i_rd_valid``               in     read of one subcarrier, all four layers
 ``i_rd_slot``, ``i_rd_sc``   in     ring slot and subcarrier of the read
 ``i_rd_version``             in     version per layer
-``o_rd_data``                out    four ``soft_value_t`` words, two cycles after the read
+``o_rd_data``                out    four ``soft_value_t`` words, ``SOFT_RD_LATENCY`` = 4 cycles after the read
 ============================ ====== ===============================================================
 
 Timing
@@ -348,11 +348,11 @@ Figure                                               Value
 ==================================================== ==================================
 Sweep rate with weights and room available           2 cycles per subcarrier
 Overhead between symbols                             2 cycles
-Read on ``o_sym_rd_*`` to its first beat             11 cycles
+Read on ``o_sym_rd_*`` to its first beat             13 cycles
 Pass rate with the datapath free                     2 cycles per subcarrier
 Pass accepted to its first soft-store read           5 cycles
 Last read of a pass to the first of the next         4 cycles (passes offered back to back)
-Last soft-store read of a pass to its done report    2 cycles
+Last soft-store read of a pass to its done report    4 cycles
 Sweep read after its weight entry, passes running    5 cycles at most
 Demapper, accepted beat to ``o_valid``               14 cycles
 Demapper rate                                        1 beat (16 LLRs) per cycle
@@ -373,8 +373,8 @@ Verification
 ==================== =======================================================================================================
 Testbench            Checks and results
 ==================== =======================================================================================================
-``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset. For the data-slot guard the testbench marks the slot of the second frame's second symbol under write with a new number once the sweep has issued the symbol's sixth read. No later read of the slot is issued, the 174 lanes of the rest of the symbol carry ``rewritten`` with every other field as the model gives it, and the symbol's sweep report follows.
-``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 24 passes run in six groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of \|g_nm\|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.2 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset. A sixth group tests the data-slot guard. The testbench numbers the ring's symbols as the ingress does, and once a second pass of codeword 60 (45 steps over slots 15, 0 and 1) has issued its first soft-store read, it marks slot 0 under write with a new number. The pass issues exactly its 15 ring reads of slot 15 and none of slot 0 or 1, its lanes of the first 15 steps match the model bit for bit, the 30 lanes of the later steps carry ``rewritten`` with every other field as the model gives it, and its done report follows. A pass whose start slot's record has been replaced by a newer symbol is not tested.
+``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The testbench's rings return data only in the cycle ``SYMBOL_RD_LATENCY`` and ``WEIGHT_RD_LATENCY`` after the read and random data in every other cycle, so a capture in another cycle fails the bit-exact checks. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset. For the data-slot guard the testbench marks the slot of the second frame's second symbol under write with a new number once the sweep has issued the symbol's sixth read. No later read of the slot is issued, the 174 lanes of the rest of the symbol carry ``rewritten`` with every other field as the model gives it, and the symbol's sweep report follows.
+``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 24 passes run in six groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. Every done report comes exactly 6 cycles after its pass's last step, which is checked for every pass, among them three of pass 0 and the rewritten pass of the data-slot guard. The testbench's rings and soft store return data only in the cycle ``SYMBOL_RD_LATENCY``, ``WEIGHT_RD_LATENCY`` and ``SOFT_RD_LATENCY`` after the read and random data in every other cycle. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of \|g_nm\|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.2 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset. A sixth group tests the data-slot guard. The testbench numbers the ring's symbols as the ingress does, and once a second pass of codeword 60 (45 steps over slots 15, 0 and 1) has issued its first soft-store read, it marks slot 0 under write with a new number. The pass issues exactly its 15 ring reads of slot 15 and none of slot 0 or 1, its lanes of the first 15 steps match the model bit for bit, the 30 lanes of the later steps carry ``rewritten`` with every other field as the model gives it, and its done report follows. A pass whose start slot's record has been replaced by a newer symbol is not tested.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
 ``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream and between the last write and the flip (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
 ``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and a write offered in a read cycle that waits one cycle and is not lost. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (two reads hold back the third and fourth write, both find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).

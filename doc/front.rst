@@ -149,7 +149,23 @@ The FFT latency is 2083 cycles for every N, from a sample entering to its output
 Data-symbol ring
 ----------------
 
-``bnc_symbol_store`` holds 16 slots, each with one single-port RAM of 1600 x 32 bits per antenna. A write stores one entry. A read returns the four antennas of one slot and subcarrier SYMBOL_RD_LATENCY = 2 cycles after ``i_rd_valid``. A read and a write of the same slot in one cycle are not allowed, and an assertion checks it. The ring never holds pilots.
+``bnc_symbol_store`` holds 16 slots, each with one single-port RAM of 1600 x 32 bits per antenna. A write stores one entry and reaches its RAM one cycle after it is presented. A read returns the four antennas of one slot and subcarrier SYMBOL_RD_LATENCY = 4 cycles after ``i_rd_valid``, and a read can be presented in every cycle. ``o_rd_data`` changes only in the cycle in which a read returns and holds until the next read returns.
+
+Reads and writes pass the same one-cycle request stage in front of the RAMs (see Macro placement in the synthesis document), so a read returns exactly the writes presented before its own cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (same slot, subcarrier and antenna)
+     - Data returned by the read
+   * - Write in cycle t, read in cycle t + 1 or later
+     - the written entry
+   * - Read in cycle t, write in cycle t + 1 or later, also while the read is still in flight (t + 1 to t + 3)
+     - the entry before the write
+   * - Read and write of the same slot in cycle t
+     - not allowed, and an assertion checks it. The write is stored and the read returns undefined data
+
+A request presented while reset is asserted is ignored. A write presented in the last cycle before reset is still stored, in the first reset cycle, and a read presented in any of the last three cycles before reset returns nothing, so ``o_rd_data`` keeps its value. Reset does not clear the contents. The ring never holds pilots.
 
 Channel estimator
 -----------------

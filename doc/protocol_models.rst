@@ -168,11 +168,11 @@ pass number modulo 3 so that a read of the wrong pass is seen.
      - 1
      - Owner state and version bit lookup, registered
    * - ``SOFT_STORE_LATENCY``
-     - 2
-     - Soft-store RAM read and output register (the soft symbols feed the
-       cancellation multipliers)
-   * - ``READ_DEPTH``
      - 4
+     - Soft-store request register, RAM read, group register and output
+       register (the soft symbols feed the cancellation multipliers)
+   * - ``READ_DEPTH``
+     - 6
      - Cycles from a read's owner-map cycle to soft symbols at the detector
    * - ``READ_INTERVAL``
      - 2
@@ -183,7 +183,7 @@ pass number modulo 3 so that a read of the wrong pass is seen.
    * - ``WRITE_GAP``
      - 5
      - Least number of cycles from a flip to the next accepted write of the
-       codeword (``READ_DEPTH`` + 1)
+       codeword, as the remapper asserts it
    * - ``LAYER_COUNT``
      - 4
      - Layers per subcarrier
@@ -191,7 +191,8 @@ pass number modulo 3 so that a read of the wrong pass is seen.
 A read addresses the owner map in its first cycle, samples the owner's state
 and version bit in cycle ``OWNER_MAP_LATENCY``, and addresses the soft store
 ``STATE_LATENCY`` cycles later. A write accepted in cycle t is in the RAM for a
-read addressed in cycle t + 1. A flip in cycle f updates the register at the end
+read addressed in cycle t + 1. The soft store delays reads and writes alike by
+its request register, so the model takes both at the store's ports. A flip in cycle f updates the register at the end
 of f, so lookups see it from cycle f + 1. The soft store is one-port, and the
 detector's read takes every layer bank in its cycle. A remapper write offered
 in that cycle is not accepted and waits one cycle, which is the only stall. The
@@ -231,16 +232,16 @@ C file takes 17 s to 22 s, and ``run.sh`` as a whole took 201 s.
      - 4,927,360
      - 55 s to 72 s in eight runs, 51 s in one run with two threads
    * - ``read_pipeline.m``
-     - 2,470
-     - 6,246
+     - 7,124
+     - 17,060
      - under 1 s
    * - ``read_pipeline.m`` with ``WRITE_GAP`` = ``STATE_LATENCY``
-     - 1,742
-     - 4,748
+     - 6,270
+     - 16,136
      - under 1 s
    * - ``read_pipeline.m`` with ``FLIP_DELAY`` = 0
-     - 2,246
-     - 5,518
+     - 6,326
+     - 14,820
      - under 1 s
 
 Both models pass. They report no ownership, data or order violation and no
@@ -265,10 +266,11 @@ The models found the following.
 * The exposure of a read is the ``STATE_LATENCY`` cycles between its state
   lookup and its soft-store access. The next write to the older version must
   come at least that many cycles after the flip (1 cycle here). ``WRITE_GAP``
-  = 0 fails, and the asserted ``READ_DEPTH`` + 1 is sufficient. With
+  = 0 fails, and the asserted 5 cycles are sufficient. With
   ``STATE_LATENCY`` = 2 or 3 the bound moves to 2 or 3 cycles, and owner-map
   latencies of 1 or 2 and soft-store latencies of 1 to 3 do not change it
-  (checked by hand with edited copies).
+  (checked by hand with edited copies). ``make model`` runs the soft-store
+  latency of 4 with the same result.
 * A flip on the same clock edge as the last accepted write is already safe,
   at these depths and at the others tried, so the two-cycle delay is margin. The delay must be counted
   from the last accepted write. Counted from the first, a read sees a
@@ -317,7 +319,7 @@ each of them, except rule 16.
     ``FLIP_DELAY`` = 2 cycles after it.
 14. The next accepted write to a codeword's older version comes at least
     ``STATE_LATENCY`` cycles after its flip. An assertion checks the stricter
-    bound of ``READ_DEPTH`` + 1 = 5 cycles.
+    bound of 5 cycles.
 15. When an abort and a flip fall in the same cycle, the abort wins and the flip
     is dropped. An abort also cancels a pending flip.
 16. The codeword table holds enough indices that a frame's sweep never waits

@@ -109,7 +109,8 @@ LDPC ``u_code_table.u_circulants`` (2048 x 17)                1     ``fakeregfil
 ``u_host.u_job_check.u_queue``                                1     ``fakeregfile_32x46``  7
 ``u_remapper.u_buffer``                                       1     ``fakeram7_256x256``   4
 ``u_remapper.u_starts.g_lane[*].u_ram``                       2     ``fakeregfile_128x64`` 2
-``u_soft_store.g_bank[*].u_bank``                             4     ``fakeram7_2048x39``   25
+``u_soft_store.g_bank[*].g_group[0:5].u_bank`` (8192 x 22)     24    ``fakeram7_2048x39``   4
+``u_soft_store.g_bank[*].g_group[6].u_bank`` (2048 x 22)       4     ``fakeram7_2048x39``   1
 ``u_rate_recovery.u_llr_mem.g_bank[*].u_bank``                24    ``fakeram7_2048x39``   1
 ``u_rate_recovery.u_combine.g_bank[*].u_bank`` (20 x 192)     16    ``fakeregfile_64x64``  3
 ``u_rate_recovery.u_combine.u_out``                           1     ``fakeregfile_32x46``  27
@@ -127,14 +128,14 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA row comes from a run after the reset mask of its done flag was added (``doc/verification.rst``, Start from X). The rows of the symbol store, the soft store and the weight ring come from one ``make synth`` run of the three after their register stages were added (see Macro placement). The detector's read pipeline was lengthened for them after its run, so its row is marked changed. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
-``bnc_weight_ring``   1      42,038  197,605     70     +711                +1842                0                 +8            2:01           current
-``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
+``bnc_weight_ring``   1      55,102  199,715     70     +1814               +1845                0                 +11           1:25           current
+``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        changed
 ``bnc_ingress``       1      137,464 52,590      26     +728                +591                 0                 +11           9:58           current
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
 ``bnc_scheduler``     1      482,346 55,725      4      +338                +379                 0                 -30           1:04:36        current
@@ -142,15 +143,15 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      22,710  2,698       0      +1770               +1664                0                 +25           1:56           current
 ``bnc_channel_ring``  1      26,673  63,402      221    -103779             +2014                0                 -30           3:28           current
-``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
+``bnc_symbol_store``  1      13,261  216,651     64     +2198               +2129                0                 +12           0:37           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
-``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
+``bnc_soft_store``    1      11,343  336,872     100    +1865               +1792                0                 +12           0:38           current
 ``bnc_rate_recovery`` 1      300,929 150,553     204    -1321               +405                 0                 -30           1:45:36        current
 ``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           3:32:36        current
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 3,005,525 cells and 1,528,750 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 3,031,415 cells and 1,533,260 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -405,7 +406,24 @@ The data paths still miss. Every input of the symbol store reaches all 64 macros
 
 A second run (commit ``470866f``) shaped the core to the macro array, at 50 % and an aspect ratio of 1.5 (540 x 809 um). It improved the slack after placement to -722 ps. After clock tree synthesis the worst path was the read data instead, from a macro to the output register of ``o_rd_data[25]``, with 2,866 ps of data path and a clock that reached the macro 303 ps after the flip-flop, for -573 ps at WC and -290 ps at BC. The hold repair added 1,114 buffers. ``syn/config.mk`` keeps the square core of the first run.
 
-Neither change of the floorplan closes the unit, and no further run was made. The remedy that is left is in the RTL: a register stage for the requests of each slot next to its four macros, and one for the read data of each group of macros. Each stage adds one cycle at the ports. ``SYMBOL_RD_LATENCY`` would change, and the detector would have to absorb it, because ``bnc_detect_datapath`` requires ``SYMBOL_RD_LATENCY`` to equal ``WEIGHT_RD_LATENCY`` and captures the symbol, weight and soft-store reads in one cycle. The soft store (whose read slot and subcarrier reach all 100 macros) and the weight ring (whose read entry reaches all 70 macros) have the same structure.
+Neither change of the floorplan closed the unit, so the three large one-port stores have a register stage on each side of their macros. The macros of a store are split into groups, and every group has its own copy of the request registers: the read and write enables, the address and the write data. A copy drives only its own group's macros, so the placer can set it beside them. The path from the ports to a copy still crosses the core within the port budget, but it no longer ends at a macro pin behind an address select, and each input drives one register per group instead of every macro. The read data of each group is registered after the group's own bank select, beside its macros, in the output register of the group's RAM wrappers (``OUT_REG``). That register is a flip-flop in both builds, behind the macro's own read register, which stands for the RAM read. The data of the group that was read then passes one more register before the output port, so the long path from the group to the port also starts at a register.
+
+A copy loads its address and data only in a cycle in which a request addresses its group, and its enables are decoded per group before the register. The copies therefore have different inputs, and synthesis cannot merge them into one register.
+
+==================== ================================= ========================= ========================================= ==========================
+Store                Group                             Macros per group          Request registers per group               Read data register
+==================== ================================= ========================= ========================================= ==========================
+``bnc_symbol_store`` one slot, its four antennas       4 ``fakeram7_2048x39``    read, four write enables, 11-bit address, 4 x 32 bits
+                                                                                 32-bit write data
+``bnc_soft_store``   8192 words of one layer bank      4 ``fakeram7_2048x39``,   enable, write, 13-bit address, 22-bit     22 bits
+                                                       1 in the seventh group    write data
+``bnc_weight_ring``  one parity bank                   35 ``fakeram7_256x256``   enable, write, 11-bit address, 1232-bit   1232 bits
+                                                                                 write data
+==================== ================================= ========================= ========================================= ==========================
+
+Every store's read latency is 4 cycles (request register, macro read, group read data register, output register), where it was 2. A write reaches its macros one cycle after it is taken at the port. Reads and writes pass the same request stage, so they reach the macros in the order and with the spacing in which they were taken at the ports, and every rule of a store's specification that is stated in port cycles holds as before.
+
+The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency.
 
 Layout results
 ~~~~~~~~~~~~~~

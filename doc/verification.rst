@@ -42,6 +42,10 @@ detect_pass            per-codeword passes: walk, read order and versions, prior
                        a slot rewritten under a pass in flight (data-slot guard)
 remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing
 soft_protocol          soft store, and the read-pipeline counterexamples of the protocol models
+stores                 symbol store, soft store and weight ring against reference arrays: every read in its exact return
+                       cycle, the output held between returns, reads and writes of one entry 1 to 5 cycles apart, weight
+                       reads in the first cycle of their report, commits held by reads, resets of three cycles and one
+stores_macros          the same testbench built from the ASAP7 macro models under BNC_ASAP7_MACROS
 detect_demap           demapper bit-exact for every modulation and edge value
 rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort,
                        rewritten lanes
@@ -284,7 +288,7 @@ In both units the register's own output, and the other operands of the logic tha
 Netlists
 ~~~~~~~~
 
-Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
+Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The netlists of ``bnc_symbol_store``, ``bnc_soft_store`` and ``bnc_weight_ring`` were made again by ``make synth`` with ``SYNTH_UNITS`` set to the three, after their register stages were added (``doc/synthesis.rst``, Macro placement). The start from X below ran on these, and ``netlist_small`` has not been run with them. Its row comes from the netlists of 5d117d8, with the stores' former latency of 2 cycles. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
 
 Results
 ~~~~~~~
@@ -311,8 +315,8 @@ Unit                         Control outputs  Result   Time (Icarus build and 25
 ============================ ================ ======== ==========================================
 bnc_dma                      10               PASS     8 s
 bnc_symbol_store             none             none
-bnc_soft_store               1                PASS     7 s
-bnc_weight_ring              2                PASS     54 s
+bnc_soft_store               1                PASS     4 s
+bnc_weight_ring              2                PASS     16 s
 bnc_channel_ring             none             none
 bnc_remapper                 3                PASS     25 s
 bnc_gram                     4                PASS     41 s

@@ -95,9 +95,9 @@ Field          When it changes
 ``complete``   set by the frame's last entry, cleared by the next frame's first entry
 ============== ==================================================================================
 
-Every field is registered and changes in the cycle after the entry is written into the memory, so a read issued in that cycle or later returns the new entry. A write reaches the memory one cycle after its handshake unless a read in that cycle goes to the same bank.
+Every field is registered and changes in the cycle after the entry is committed to its bank, so a read issued in that cycle or later returns the new entry. A write is committed one cycle after its handshake, or later while a read in that cycle goes to the same bank, and it reaches the RAM in the cycle after its commit. A read issued in the commit cycle or earlier returns the entry that was there before.
 
-A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exactly ``WEIGHT_RD_LATENCY`` = 2 cycles later, and a read can be issued in every cycle. Reads take priority over writes. The entries are held in two banks by the least significant bit of the entry number, and a write waits only while a read in the same cycle goes to its bank, so a reader that alternates banks, or leaves every other cycle free, delays a write by at most one cycle. A read of an entry that holds no written weights returns undefined data.
+A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exactly ``WEIGHT_RD_LATENCY`` = 4 cycles later, and a read can be issued in every cycle. ``o_rd_data`` changes only in the cycle in which a read returns. Reads take priority over writes. The entries are held in two banks by the least significant bit of the entry number, and a write waits only while a read in the same cycle goes to its bank, so a reader that alternates banks, or leaves every other cycle free, delays a write by at most one cycle. A read of an entry that holds no written weights returns undefined data. Reads and commits pass the same one-cycle request stage in front of the RAMs (see Macro placement in the synthesis document), and a read issued while reset is asserted is ignored. A write committed in the last cycle before reset is still stored, and a read issued in any of the last three cycles before reset returns nothing.
 
 Channel ring reads and frames
 -----------------------------
