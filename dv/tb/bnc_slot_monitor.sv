@@ -79,10 +79,16 @@ module bnc_slot_monitor
     end
   end
 
+  // The done report comes with the data of the pass's last read, SOFT_RD_LATENCY cycles after
+  // it, so a read in the cycle of a report is already the next pass's.
   always_comb begin
     walking = pass_frame_q.size() > 0;
     pass_frame = walking ? pass_frame_q[0] : '0;
     pass_number = walking ? pass_number_q[0] : '0;
+    if (i_pass_done_valid && pass_frame_q.size() > 1) begin
+      pass_frame  = pass_frame_q[1];
+      pass_number = pass_number_q[1];
+    end
   end
 
   // a ring read in the cycle of a soft-store read is a step of a pass numbered 1 or more
