@@ -423,44 +423,48 @@ Store                Group                             Macros per group         
 
 Every store's read latency is 4 cycles (request register, macro read, group read data register, output register), where it was 2. A write reaches its macros one cycle after it is taken at the port. Reads and writes pass the same request stage, so they reach the macros in the order and with the spacing in which they were taken at the ports, and every rule of a store's specification that is stated in port cycles holds as before.
 
-The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency.
+The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages, the symbol store meets setup after clock tree synthesis by more than a nanosecond at WC (see Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives this revision's runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
+The table gives this revision's runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. The third has the register stages of Macro placement. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
-==================================== ============================== ============================== ==============================
-Figure                               ``bnc_dma``                    ``bnc_symbol_store``,          ``bnc_symbol_store``,
-                                                                    ``696cf0c``                    ``470866f``
-==================================== ============================== ============================== ==============================
-Cells                                23,673                         18,002                         27,885
-Macros                               0                              64                             64
-Area                                 2,836 um^2                     219,439 um^2                   221,173 um^2
-Core area                            5,975 um^2                     620,808 um^2                   434,547 um^2
-Utilization                          47.5 %                         35.3 %                         50.9 %
-Setup slack after CTS, WC            +1202.7 ps                     -476.4 ps                      -573.0 ps
-Setup slack after CTS, BC            +1930.3 ps                     +430.5 ps                      -289.5 ps
-Hold slack after CTS, WC             +47.3 ps                       +145.4 ps                      +146.7 ps
-Hold slack after CTS, BC             +31.1 ps                       -3.0 ps                        -0.3 ps
-Setup slack after routing, WC        +1182.3 ps                     not reached                    not reached
-Setup slack after routing, BC        +1947.1 ps                     not reached                    not reached
-Hold slack after routing, WC         +42.0 ps                       not reached                    not reached
-Hold slack after routing, BC         +29.7 ps                       not reached                    not reached
-Unrouted nets                        0                              not reached                    not reached
-Router violations                    0                              not reached                    not reached
-Wall time                            1 h 52 min                     44 min to the end of CTS       28 min to the end of CTS
-Peak memory                          7.1 GB (detailed routing)      3.4 GB                         2.7 GB
-Result                               pass                           miss                           miss
-==================================== ============================== ============================== ==============================
+==================================== ============================== ============================== ============================== ==============================
+Figure                               ``bnc_dma``                    ``bnc_symbol_store``,          ``bnc_symbol_store``,          ``bnc_symbol_store``,
+                                                                    ``696cf0c``                    ``470866f``                    ``b511c04``
+==================================== ============================== ============================== ============================== ==============================
+Cells                                23,673                         18,002                         27,885                         28,785
+Macros                               0                              64                             64                             64
+Area                                 2,836 um^2                     219,439 um^2                   221,173 um^2                   220,894 um^2
+Core area                            5,975 um^2                     620,808 um^2                   434,547 um^2                   624,772 um^2
+Utilization                          47.5 %                         35.3 %                         50.9 %                         35.4 %
+Setup slack after CTS, WC            +1202.7 ps                     -476.4 ps                      -573.0 ps                      +1051.2 ps
+Setup slack after CTS, BC            +1930.3 ps                     +430.5 ps                      -289.5 ps                      +1461.6 ps
+Hold slack after CTS, WC             +47.3 ps                       +145.4 ps                      +146.7 ps                      +55.6 ps
+Hold slack after CTS, BC             +31.1 ps                       -3.0 ps                        -0.3 ps                        -1.0 ps
+Setup slack after routing, WC        +1182.3 ps                     not reached                    not reached                    not reached
+Setup slack after routing, BC        +1947.1 ps                     not reached                    not reached                    not reached
+Hold slack after routing, WC         +42.0 ps                       not reached                    not reached                    not reached
+Hold slack after routing, BC         +29.7 ps                       not reached                    not reached                    not reached
+Unrouted nets                        0                              not reached                    not reached                    not reached
+Router violations                    0                              not reached                    not reached                    not reached
+Wall time                            1 h 52 min                     44 min to the end of CTS       28 min to the end of CTS       23 min to the end of CTS
+Peak memory                          7.1 GB (detailed routing)      3.4 GB                         2.7 GB                         11.8 GB (detailed routing)
+Result                               pass                           miss                           miss                           miss
+==================================== ============================== ============================== ============================== ==============================
 
 ``bnc_dma`` passes ``make pnr`` (``syn/pnr_check.py`` exits with 0): every net is routed, the detailed router ended with no violation after five iterations (6,249, 778, 514, 6 and 0 violations), and setup and hold slack are positive at WC and BC after clock tree synthesis and after routing. The flow's hold repair after clock tree synthesis and the global router's repair found no violation. The figures are for this unit alone, with the port budget standing in for its neighbours.
 
 Both symbol store runs were stopped at the start of global routing, once their figures after clock tree synthesis showed the miss, to leave the machine to the other runs. Their timing after clock tree synthesis was taken with ``syn/sta_layout.tcl`` through the flow's ``run`` target, as ``syn/pnr.sh`` does, and ``syn/pnr_check.py`` lists it and fails on the negative slack and on the missing routing. The flow's own hold repair had ended at +0.2 ps (first run) and +0.1 ps (second run), before the detailed placement that follows it, and the timing step finds the small negative hold slack at BC in the table on the placed result.
+
+The run at commit ``b511c04``, the first with the register stages, meets setup after clock tree synthesis with +1051.2 ps at WC (from +1128.8 ps after placement with ideal clocks, where the earlier runs had -908 ps and -722 ps). Its worst setup path runs from ``i_rst_n`` to the load enable of the output register, and no path into or out of a macro is critical any more. Hold misses at BC by 1.0 ps, from the request data register of slot 12 to the data pin of its antenna-0 macro, which sits beside it. The macros' own clock subtree reaches that macro 1523 ps after the edge, and the flow's hold repair made up the difference with 626 buffers, up to 14 on this path, and ended just short of it. A hold margin for the repair in ``syn/config.mk`` has not been tried.
+
+The run did not reach the end of routing, because the machine ran out of memory while other builds ran beside it. Global routing was ended by the kernel (signal 9) after 12 minutes at 6.8 GB. It was then continued from the run's clock tree database through the flow's own ``finish`` target, with the same settings, and completed in 16.5 minutes at 6.7 GB with no setup violation and 14 hold endpoints repaired. Detailed routing was then ended the same way in its first iteration, at 11.8 GB. The DMA's detailed routing took 7.1 GB, so the symbol store's router needs more memory than a layout on this machine may take, and it was not started again. ``syn/pnr_check.py`` fails the run on the negative hold slack at BC and on the missing routing and final timing.
 
 A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``bnc_soft_store`` has the symbol store's structure and has not been laid out, nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
+``bnc_soft_store`` has the symbol store's structure and its register stages, and it has not been laid out, so the path from its ports through the word address adder to its 28 group registers is timed only after synthesis. ``bnc_weight_ring`` has 55,102 cells after synthesis with its register stages, past the 40,000 cells that a layout on this machine can take, and has not been laid out since the run above. Nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). It keeps its former structure, a read of which reaches all of its 221 macros in one cycle. ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
