@@ -423,7 +423,7 @@ Store                Group                             Macros per group         
 
 Every store's read latency is 4 cycles (request register, macro read, group read data register, output register), where it was 2. A write reaches its macros one cycle after it is taken at the port. Reads and writes pass the same request stage, so they reach the macros in the order and with the spacing in which they were taken at the ports, and every rule of a store's specification that is stated in port cycles holds as before.
 
-The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages, the symbol store meets setup after clock tree synthesis by more than a nanosecond at WC (see Layout results).
+The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages, the symbol store meets setup after clock tree synthesis by more than a nanosecond at WC, and the soft store, whose groups hold four macros behind one bank select, still misses (see Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -462,9 +462,31 @@ The run at commit ``b511c04``, the first with the register stages, meets setup a
 
 The run did not reach the end of routing, because the machine ran out of memory while other builds ran beside it. Global routing was ended by the kernel (signal 9) after 12 minutes at 6.8 GB. It was then continued from the run's clock tree database through the flow's own ``finish`` target, with the same settings, and completed in 16.5 minutes at 6.7 GB with no setup violation and 14 hold endpoints repaired. Detailed routing was then ended the same way in its first iteration, at 11.8 GB. The DMA's detailed routing took 7.1 GB, so the symbol store's router needs more memory than a layout on this machine may take, and it was not started again. ``syn/pnr_check.py`` fails the run on the negative hold slack at BC and on the missing routing and final timing.
 
+``bnc_soft_store`` was laid out from the same sources (commit ``b511c04``) and stopped at the start of global routing, 30 minutes after it started, to keep the last minutes of the machine for other work. The timing step was then run on its clock tree database as ``syn/pnr.sh`` does.
+
+==================================== ================================
+Figure                               ``bnc_soft_store``, ``b511c04``
+==================================== ================================
+Cells                                47,823
+Macros                               100
+Area                                 346,392 um^2
+Core area                            971,796 um^2
+Utilization                          35.6 %
+Setup slack after CTS, WC            -431.3 ps
+Setup slack after CTS, BC            +71.0 ps
+Hold slack after CTS, WC             +5.3 ps
+Hold slack after CTS, BC             -199.7 ps
+Routing                              not reached
+Wall time                            30 min to the end of CTS
+Peak memory                          5.1 GB
+Result                               miss
+==================================== ================================
+
+The soft store misses. Its worst setup path runs from a macro of a group to the group's read data register through the group's four-way bank select. The macro placer does not keep a group's four macros together, so the read data of one macro crossed the core with 1281 ps of wire delay before its first buffer (after placement, with ideal clocks). The worst hold path at BC runs from a group's request data register to its macro, which receives the clock from the macros' own subtree, as in the symbol store. A group of one macro, with the bank select behind the group registers as in the symbol store, would remove the first path and needs 100 request register copies instead of 28. It has not been built.
+
 A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
 Not laid out
 ~~~~~~~~~~~~
 
-``bnc_soft_store`` has the symbol store's structure and its register stages, and it has not been laid out, so the path from its ports through the word address adder to its 28 group registers is timed only after synthesis. ``bnc_weight_ring`` has 55,102 cells after synthesis with its register stages, past the 40,000 cells that a layout on this machine can take, and has not been laid out since the run above. Nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). It keeps its former structure, a read of which reaches all of its 221 macros in one cycle. ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
+``bnc_weight_ring`` has 55,102 cells after synthesis with its register stages, past the 40,000 cells that a layout on this machine can take, and has not been laid out since the run above. Nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). It keeps its former structure, a read of which reaches all of its 221 macros in one cycle. ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole, and none of their sub-blocks has been laid out, including the back substitution's ``bnc_backsub_post`` and the LDPC engine's check-node core, which hold their tightest synthesized paths.
