@@ -109,7 +109,8 @@ LDPC ``u_code_table.u_circulants`` (2048 x 17)                1     ``fakeregfil
 ``u_host.u_job_check.u_queue``                                1     ``fakeregfile_32x46``  7
 ``u_remapper.u_buffer``                                       1     ``fakeram7_256x256``   4
 ``u_remapper.u_starts.g_lane[*].u_ram``                       2     ``fakeregfile_128x64`` 2
-``u_soft_store.g_bank[*].u_bank``                             4     ``fakeram7_2048x39``   25
+``u_soft_store.g_bank[*].g_group[0:5].u_bank`` (8192 x 22)     24    ``fakeram7_2048x39``   4
+``u_soft_store.g_bank[*].g_group[6].u_bank`` (2048 x 22)       4     ``fakeram7_2048x39``   1
 ``u_rate_recovery.u_llr_mem.g_bank[*].u_bank``                24    ``fakeram7_2048x39``   1
 ``u_rate_recovery.u_combine.g_bank[*].u_bank`` (20 x 192)     16    ``fakeregfile_64x64``  3
 ``u_rate_recovery.u_combine.u_out``                           1     ``fakeregfile_32x46``  27
@@ -127,14 +128,14 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA row comes from a run after the reset mask of its done flag was added (``doc/verification.rst``, Start from X). The rows of the symbol store, the soft store and the weight ring come from one ``make synth`` run of the three after their register stages were added (see Macro placement). The detector's read pipeline was lengthened for them after its run, so its row is marked changed. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 ``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
-``bnc_weight_ring``   1      42,038  197,605     70     +711                +1842                0                 +8            2:01           current
-``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        current
+``bnc_weight_ring``   1      55,102  199,715     70     +1814               +1845                0                 +11           1:25           current
+``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        changed
 ``bnc_ingress``       1      137,464 52,590      26     +728                +591                 0                 +11           9:58           current
 ``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
 ``bnc_scheduler``     1      482,346 55,725      4      +338                +379                 0                 -30           1:04:36        current
@@ -142,15 +143,15 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
 ``bnc_dma``           1      22,710  2,698       0      +1770               +1664                0                 +25           1:56           current
 ``bnc_channel_ring``  1      26,673  63,402      221    -103779             +2014                0                 -30           3:28           current
-``bnc_symbol_store``  1      6,076   215,210     64     +2153               +2079                0                 -30           0:45           current
+``bnc_symbol_store``  1      13,261  216,651     64     +2198               +2129                0                 +12           0:37           current
 ``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
-``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
+``bnc_soft_store``    1      11,343  336,872     100    +1865               +1792                0                 +12           0:38           current
 ``bnc_rate_recovery`` 1      300,929 150,553     204    -1321               +405                 0                 -30           1:45:36        current
 ``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           3:32:36        current
 ``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 3,005,525 cells and 1,528,750 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 3,031,415 cells and 1,533,260 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -409,40 +410,83 @@ The data paths still miss. Every input of the symbol store reaches all 64 macros
 
 A second run (commit ``470866f``) shaped the core to the macro array, at 50 % and an aspect ratio of 1.5 (540 x 809 um). It improved the slack after placement to -722 ps. After clock tree synthesis the worst path was the read data instead, from a macro to the output register of ``o_rd_data[25]``, with 2,866 ps of data path and a clock that reached the macro 303 ps after the flip-flop, for -573 ps at WC and -290 ps at BC. The hold repair added 1,114 buffers. ``syn/config.mk`` keeps the square core of the first run.
 
-Neither change of the floorplan closes the unit, and no further run was made. The remedy that is left is in the RTL: a register stage for the requests of each slot next to its four macros, and one for the read data of each group of macros. Each stage adds one cycle at the ports. ``SYMBOL_RD_LATENCY`` would change, and the detector would have to absorb it, because ``bnc_detect_datapath`` requires ``SYMBOL_RD_LATENCY`` to equal ``WEIGHT_RD_LATENCY`` and captures the symbol, weight and soft-store reads in one cycle. The soft store (whose read slot and subcarrier reach all 100 macros) and the weight ring (whose read entry reaches all 70 macros) have the same structure.
+Neither change of the floorplan closed the unit, so the three large one-port stores have a register stage on each side of their macros. The macros of a store are split into groups, and every group has its own copy of the request registers: the read and write enables, the address and the write data. A copy drives only its own group's macros, so the placer can set it beside them. The path from the ports to a copy still crosses the core within the port budget, but it no longer ends at a macro pin behind an address select, and each input drives one register per group instead of every macro. The read data of each group is registered after the group's own bank select, beside its macros, in the output register of the group's RAM wrappers (``OUT_REG``). That register is a flip-flop in both builds, behind the macro's own read register, which stands for the RAM read. The data of the group that was read then passes one more register before the output port, so the long path from the group to the port also starts at a register.
+
+A copy loads its address and data only in a cycle in which a request addresses its group, and its enables are decoded per group before the register. The copies therefore have different inputs, and synthesis cannot merge them into one register.
+
+==================== ================================= ========================= ========================================= ==========================
+Store                Group                             Macros per group          Request registers per group               Read data register
+==================== ================================= ========================= ========================================= ==========================
+``bnc_symbol_store`` one slot, its four antennas       4 ``fakeram7_2048x39``    read, four write enables, 11-bit address, 4 x 32 bits
+                                                                                 32-bit write data
+``bnc_soft_store``   8192 words of one layer bank      4 ``fakeram7_2048x39``,   enable, write, 13-bit address, 22-bit     22 bits
+                                                       1 in the seventh group    write data
+``bnc_weight_ring``  one parity bank                   35 ``fakeram7_256x256``   enable, write, 11-bit address, 1232-bit   1232 bits
+                                                                                 write data
+==================== ================================= ========================= ========================================= ==========================
+
+Every store's read latency is 4 cycles (request register, macro read, group read data register, output register), where it was 2. A write reaches its macros one cycle after it is taken at the port. Reads and writes pass the same request stage, so they reach the macros in the order and with the spacing in which they were taken at the ports, and every rule of a store's specification that is stated in port cycles holds as before.
+
+The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages, the symbol store meets setup after clock tree synthesis by more than a nanosecond at WC, and the soft store, whose groups hold four macros behind one bank select, still misses (see Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~
 
-The table gives this revision's runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
+The table gives this revision's runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. The third has the register stages of Macro placement. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
-==================================== ============================== ============================== ==============================
-Figure                               ``bnc_dma``                    ``bnc_symbol_store``,          ``bnc_symbol_store``,
-                                                                    ``696cf0c``                    ``470866f``
-==================================== ============================== ============================== ==============================
-Cells                                23,673                         18,002                         27,885
-Macros                               0                              64                             64
-Area                                 2,836 um^2                     219,439 um^2                   221,173 um^2
-Core area                            5,975 um^2                     620,808 um^2                   434,547 um^2
-Utilization                          47.5 %                         35.3 %                         50.9 %
-Setup slack after CTS, WC            +1202.7 ps                     -476.4 ps                      -573.0 ps
-Setup slack after CTS, BC            +1930.3 ps                     +430.5 ps                      -289.5 ps
-Hold slack after CTS, WC             +47.3 ps                       +145.4 ps                      +146.7 ps
-Hold slack after CTS, BC             +31.1 ps                       -3.0 ps                        -0.3 ps
-Setup slack after routing, WC        +1182.3 ps                     not reached                    not reached
-Setup slack after routing, BC        +1947.1 ps                     not reached                    not reached
-Hold slack after routing, WC         +42.0 ps                       not reached                    not reached
-Hold slack after routing, BC         +29.7 ps                       not reached                    not reached
-Unrouted nets                        0                              not reached                    not reached
-Router violations                    0                              not reached                    not reached
-Wall time                            1 h 52 min                     44 min to the end of CTS       28 min to the end of CTS
-Peak memory                          7.1 GB (detailed routing)      3.4 GB                         2.7 GB
-Result                               pass                           miss                           miss
-==================================== ============================== ============================== ==============================
+==================================== ============================== ============================== ============================== ==============================
+Figure                               ``bnc_dma``                    ``bnc_symbol_store``,          ``bnc_symbol_store``,          ``bnc_symbol_store``,
+                                                                    ``696cf0c``                    ``470866f``                    ``b511c04``
+==================================== ============================== ============================== ============================== ==============================
+Cells                                23,673                         18,002                         27,885                         28,785
+Macros                               0                              64                             64                             64
+Area                                 2,836 um^2                     219,439 um^2                   221,173 um^2                   220,894 um^2
+Core area                            5,975 um^2                     620,808 um^2                   434,547 um^2                   624,772 um^2
+Utilization                          47.5 %                         35.3 %                         50.9 %                         35.4 %
+Setup slack after CTS, WC            +1202.7 ps                     -476.4 ps                      -573.0 ps                      +1051.2 ps
+Setup slack after CTS, BC            +1930.3 ps                     +430.5 ps                      -289.5 ps                      +1461.6 ps
+Hold slack after CTS, WC             +47.3 ps                       +145.4 ps                      +146.7 ps                      +55.6 ps
+Hold slack after CTS, BC             +31.1 ps                       -3.0 ps                        -0.3 ps                        -1.0 ps
+Setup slack after routing, WC        +1182.3 ps                     not reached                    not reached                    not reached
+Setup slack after routing, BC        +1947.1 ps                     not reached                    not reached                    not reached
+Hold slack after routing, WC         +42.0 ps                       not reached                    not reached                    not reached
+Hold slack after routing, BC         +29.7 ps                       not reached                    not reached                    not reached
+Unrouted nets                        0                              not reached                    not reached                    not reached
+Router violations                    0                              not reached                    not reached                    not reached
+Wall time                            1 h 52 min                     44 min to the end of CTS       28 min to the end of CTS       23 min to the end of CTS
+Peak memory                          7.1 GB (detailed routing)      3.4 GB                         2.7 GB                         11.8 GB (detailed routing)
+Result                               pass                           miss                           miss                           miss
+==================================== ============================== ============================== ============================== ==============================
 
 ``bnc_dma`` passes ``make pnr`` (``syn/pnr_check.py`` exits with 0): every net is routed, the detailed router ended with no violation after five iterations (6,249, 778, 514, 6 and 0 violations), and setup and hold slack are positive at WC and BC after clock tree synthesis and after routing. The flow's hold repair after clock tree synthesis and the global router's repair found no violation. The figures are for this unit alone, with the port budget standing in for its neighbours.
 
 Both symbol store runs were stopped at the start of global routing, once their figures after clock tree synthesis showed the miss, to leave the machine to the other runs. Their timing after clock tree synthesis was taken with ``syn/sta_layout.tcl`` through the flow's ``run`` target, as ``syn/pnr.sh`` does, and ``syn/pnr_check.py`` lists it and fails on the negative slack and on the missing routing. The flow's own hold repair had ended at +0.2 ps (first run) and +0.1 ps (second run), before the detailed placement that follows it, and the timing step finds the small negative hold slack at BC in the table on the placed result.
+
+The run at commit ``b511c04``, the first with the register stages, meets setup after clock tree synthesis with +1051.2 ps at WC (from +1128.8 ps after placement with ideal clocks, where the earlier runs had -908 ps and -722 ps). Its worst setup path runs from ``i_rst_n`` to the load enable of the output register, and no path into or out of a macro is critical any more. Hold misses at BC by 1.0 ps, from the request data register of slot 12 to the data pin of its antenna-0 macro, which sits beside it. The macros' own clock subtree reaches that macro 1523 ps after the edge, and the flow's hold repair made up the difference with 626 buffers, up to 14 on this path, and ended just short of it. A hold margin for the repair in ``syn/config.mk`` has not been tried.
+
+The run did not reach the end of routing, because the machine ran out of memory while other builds ran beside it. Global routing was ended by the kernel (signal 9) after 12 minutes at 6.8 GB. It was then continued from the run's clock tree database through the flow's own ``finish`` target, with the same settings, and completed in 16.5 minutes at 6.7 GB with no setup violation and 14 hold endpoints repaired. Detailed routing was then ended the same way in its first iteration, at 11.8 GB. The DMA's detailed routing took 7.1 GB, so the symbol store's router needs more memory than a layout on this machine may take, and it was not started again. ``syn/pnr_check.py`` fails the run on the negative hold slack at BC and on the missing routing and final timing.
+
+``bnc_soft_store`` was laid out from the same sources (commit ``b511c04``) and stopped at the start of global routing, 30 minutes after it started, to keep the last minutes of the machine for other work. The timing step was then run on its clock tree database as ``syn/pnr.sh`` does.
+
+==================================== ================================
+Figure                               ``bnc_soft_store``, ``b511c04``
+==================================== ================================
+Cells                                47,823
+Macros                               100
+Area                                 346,392 um^2
+Core area                            971,796 um^2
+Utilization                          35.6 %
+Setup slack after CTS, WC            -431.3 ps
+Setup slack after CTS, BC            +71.0 ps
+Hold slack after CTS, WC             +5.3 ps
+Hold slack after CTS, BC             -199.7 ps
+Routing                              not reached
+Wall time                            30 min to the end of CTS
+Peak memory                          5.1 GB
+Result                               miss
+==================================== ================================
+
+The soft store misses. Its worst setup path runs from a macro of a group to the group's read data register through the group's four-way bank select. The macro placer does not keep a group's four macros together, so the read data of one macro crossed the core with 1281 ps of wire delay before its first buffer (after placement, with ideal clocks). The worst hold path at BC runs from a group's request data register to its macro, which receives the clock from the macros' own subtree, as in the symbol store. A group of one macro, with the bank select behind the group registers as in the symbol store, would remove the first path and needs 100 request register copies instead of 28. It has not been built.
 
 A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
@@ -481,7 +525,7 @@ The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the d
 Not laid out
 ~~~~~~~~~~~~
 
-``bnc_soft_store`` has the symbol store's structure and has not been laid out, nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole. For four of them the sub-blocks that hold their tightest synthesized paths were sized, and the LDPC engine's drain and the detector's sequencer have been laid out up to global routing (see Layout results). No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper has been sized or laid out.
+``bnc_weight_ring`` has 55,102 cells after synthesis with its register stages, past the 40,000 cells that a layout on this machine can take, and has not been laid out since the run above. Nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). It keeps its former structure, a read of which reaches all of its 221 macros in one cycle. ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole. For four of them the sub-blocks that hold their tightest synthesized paths were sized, and the LDPC engine's drain and the detector's sequencer have been laid out up to global routing (see Layout results). No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper has been sized or laid out.
 
 ====================== ========================= ======================================== ==================================
 Unit                   Sub-block                 Cells                                    Layout

@@ -42,6 +42,10 @@ detect_pass            per-codeword passes: walk, read order and versions, prior
                        a slot rewritten under a pass in flight (data-slot guard)
 remap                  remapper bit-exact, every modulation and rv, release and abort in mid-stream, flip timing
 soft_protocol          soft store, and the read-pipeline counterexamples of the protocol models
+stores                 symbol store, soft store and weight ring against reference arrays: every read in its exact return
+                       cycle, the output held between returns, reads and writes of one entry 1 to 5 cycles apart, weight
+                       reads in the first cycle of their report, commits held by reads, resets of three cycles and one
+stores_macros          the same testbench built from the ASAP7 macro models under BNC_ASAP7_MACROS
 detect_demap           demapper bit-exact for every modulation and edge value
 rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort,
                        rewritten lanes
@@ -227,7 +231,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
 * every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the three cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbols received before the grant and the sweep reports made three cycles before it (``I``, ``F`` and ``S`` lines of the log),
-* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A decision samples the codeword table nine cycles before its request is raised on ``o_pass`` (``SAMPLE_DELAY``), so each grant is judged on the eligibility after the events of that cycle, or of up to 8 cycles earlier when the commit step waited. A codeword published between the sample and the request was still ineligible for the decision, and a visit to its user cleared the user's deficit. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways,
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A decision samples the codeword table nine cycles before its request is raised on ``o_pass`` (``SAMPLE_DELAY``), so each grant is judged on the eligibility after the events of that cycle, or of up to 8 cycles earlier when the commit step waited. A codeword published between the sample and the request was still ineligible for the decision, and a visit to its user cleared the user's deficit. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways, This check fails in ``top_release`` since the store latencies became 4 cycles, which is listed in ``dv/known_failures.txt``. There, codeword 5 of user 6 is requested 7 cycles after its publish report. The scheduler picks the user from its sample and the codeword a few cycles later, so the codeword can become eligible in between, while the replay takes both from the sample. Which of the two follows the specification has not been decided.
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 
 Load runs
@@ -350,7 +354,7 @@ The ingress failed for another reason. In its netlist of commit 04a2dc4, started
 Netlists
 ~~~~~~~~
 
-Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
+Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The netlists of ``bnc_symbol_store``, ``bnc_soft_store`` and ``bnc_weight_ring`` were made again by ``make synth`` with ``SYNTH_UNITS`` set to the three, after their register stages were added (``doc/synthesis.rst``, Macro placement). The start from X below ran on these, and ``netlist_small`` has not been run with them. Its row comes from the netlists of 5d117d8, with the stores' former latency of 2 cycles. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
 
 The control units were synthesized later. The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) come from one run of ``make synth`` from commit 04a2dc4, whose sources of both units are those of this revision except the reset of the ingress's ``cfg_r`` (see Start from X). The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da. Its own file is that of this revision, and the shared package has changed since only in names that the table does not read. Rate recovery comes from a run of commit 89f11bb, whose sources of this unit are those of this revision. The ingress was synthesized again from commit 47e5438, after the reset of ``cfg_r``, by ``make synth`` with ``SYNTH_UNITS`` set to it, and gave 136,984 cells and a worst setup slack at the slow corner of +515 ps after buffering.
 
@@ -388,8 +392,8 @@ Unit                         Control outputs  Result   Time (Icarus build and 25
 ============================ ================ ======== ==========================================
 bnc_dma                      10               PASS     8 s
 bnc_symbol_store             none             none
-bnc_soft_store               1                PASS     7 s
-bnc_weight_ring              2                PASS     54 s
+bnc_soft_store               1                PASS     4 s
+bnc_weight_ring              2                PASS     16 s
 bnc_channel_ring             none             none
 bnc_remapper                 3                PASS     25 s
 bnc_gram                     4                PASS     41 s
