@@ -50,6 +50,11 @@ endif
 ifeq ($(FLOW_VARIANT),bnc_chest_interval_noise.shell)
 export SYNTH_BLACKBOXES = bnc_chest_noise
 endif
+# Engine 1 of the LDPC pair differs from engine 0 only in the engine bit of its
+# done records. A netlist run needs one of each, because bnc_top sets the bit.
+ifeq ($(FLOW_VARIANT),bnc_ldpc_engine.engine1)
+export VERILOG_TOP_PARAMS = ENGINE 1
+endif
 # The scheduler's shell was too large for one ABC run, so it keeps every module,
 # which needs no cost for its black box.
 ifeq ($(FLOW_VARIANT),bnc_scheduler.shell)
