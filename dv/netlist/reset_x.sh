@@ -25,25 +25,27 @@ for unit in "${units[@]}"; do
   rm -f "$out/result"
   result=FAIL
   start=$SECONDS
+  # a netlist of a parameter value (bnc_ldpc_engine.engine1) is checked as its module
+  module=${unit%%.*}
   netlist=$(netlist_of "$unit")
-  source_file=$(rtl_file_of "$unit")
+  source_file=$(rtl_file_of "$module")
   if [ -z "$netlist" ]; then
     echo "no netlist of $unit in NETLIST_DIR" > "$out/run.log"
   elif [ -z "$source_file" ]; then
-    echo "no RTL module $unit" > "$out/run.log"
-  elif ! grep -qE "^$unit( |$)" dv/netlist/control_outputs.txt; then
-    echo "$unit has no line in dv/netlist/control_outputs.txt" > "$out/run.log"
-  elif grep -qE "^$unit +none *$" dv/netlist/control_outputs.txt; then
-    echo "$unit has no control output" > "$out/run.log"
+    echo "no RTL module $module" > "$out/run.log"
+  elif ! grep -qE "^$module( |$)" dv/netlist/control_outputs.txt; then
+    echo "$module has no line in dv/netlist/control_outputs.txt" > "$out/run.log"
+  elif grep -qE "^$module +none *$" dv/netlist/control_outputs.txt; then
+    echo "$module has no control output" > "$out/run.log"
     result=NONE
-  elif ! $python dv/netlist/reset_x_tb.py "$unit" "$netlist" "$source_file" dv/netlist/control_outputs.txt \
+  elif ! $python dv/netlist/reset_x_tb.py "$module" "$netlist" "$source_file" dv/netlist/control_outputs.txt \
       "$out/tb_reset_x.sv" > "$out/run.log" 2>&1; then
     echo "testbench not written" >> "$out/run.log"
   elif ! iverilog -g2012 -o "$out/tb_reset_x.vvp" -s tb_reset_x $packages $(cat syn/models.f) $cells \
       "$netlist" "$out/tb_reset_x.sv" > "$out/build.log" 2>&1; then
     echo "Icarus build failed, see $out/build.log" >> "$out/run.log"
   elif vvp -n "$out/tb_reset_x.vvp" "${plusargs[@]}" >> "$out/run.log" 2>&1 \
-      && grep -q "^PASS $unit$" "$out/run.log"; then
+      && grep -q "^PASS $module$" "$out/run.log"; then
     result=PASS
   fi
   echo "$netlist" > "$out/netlist.txt"

@@ -7,7 +7,9 @@ if [ -z "${NETLIST_DIR:-}" ]; then
   echo "NETLIST_DIR must name the folders that hold the netlists"
   exit 1
 fi
-units=${NETLIST_UNITS:-$(grep -v '^#' dv/netlist/control_outputs.txt | awk 'NF {print $1}' | uniq)}
+# with the netlists of dv/netlist/parameters.txt that are not a unit's own
+units=${NETLIST_UNITS:-$(grep -v '^#' dv/netlist/control_outputs.txt | awk 'NF {print $1}' | uniq)
+  $(grep -v '^#' dv/netlist/parameters.txt | awk 'NF && $4 != $1 {print $4}')}
 mkdir -p build/netlist
 summary=build/netlist/summary.txt
 : > "$summary"

@@ -31,7 +31,12 @@ defines=()
 grep -v '^#' rtl/bnc_top.f | grep . > "$files.rtl"
 cp "$files.rtl" "$files"
 rtl_modules=$(grep -ho '^module [A-Za-z0-9_]*' $(cat "$files.rtl") | awk '{print $2}')
+parameterized=()
 for unit in "${units[@]}"; do
+  if grep -q "^${unit%%.*} " dv/netlist/parameters.txt; then
+    parameterized+=("${unit%%.*}")
+    continue
+  fi
   netlist=$(netlist_of "$unit") || fail "no netlist of $unit in NETLIST_DIR"
   source_file=$(rtl_file_of "$unit")
   [ -n "$source_file" ] || fail "no RTL module $unit"
@@ -58,6 +63,38 @@ for unit in "${units[@]}"; do
   else
     echo "$netlist" >> "$files"
   fi
+done
+
+# A unit that bnc_top sets a parameter on runs as a wrapper that picks by the
+# parameter the netlist of each value named in the run. Every other value keeps
+# the unit's RTL under another name, and the run's summary says so.
+for unit in $(printf '%s\n' "${parameterized[@]}" | sort -u); do
+  source_file=$(rtl_file_of "$unit")
+  [ -n "$source_file" ] || fail "no RTL module $unit"
+  grep -vx "$source_file" "$files" > "$files.tmp"
+  mv "$files.tmp" "$files"
+  for define in $(awk -v unit="$unit" '$1 == unit {print $2}' dv/netlist/defines.txt); do
+    defines+=("+define+$define")
+    echo "define $define" >> "$run/summary.txt"
+  done
+  parameter=$(awk -v unit="$unit" '$1 == unit {print $2; exit}' dv/netlist/parameters.txt)
+  choices=()
+  while read -r value name; do
+    if printf '%s\n' "${units[@]}" | grep -qx "$name"; then
+      netlist=$(netlist_of "$name") || fail "no netlist $name of $unit in NETLIST_DIR"
+      grep -q "^module $unit(" "$netlist" || fail "netlist $netlist has no module $unit"
+      # only the top module is renamed, so a second netlist of a unit must be flat
+      [ "$(grep -c '^module ' "$netlist")" = 1 ] || fail "netlist $netlist is not flat"
+      echo "$name $netlist $(stat -c %y "$netlist" | cut -d. -f1)" >> "$run/netlists.txt"
+      choices+=("$value=$netlist")
+    else
+      echo "rtl $unit $parameter $value" >> "$run/summary.txt"
+      choices+=("$value=rtl")
+    fi
+  done < <(awk -v unit="$unit" '$1 == unit {print $3, $4}' dv/netlist/parameters.txt)
+  ${PYTHON:-python3} dv/netlist/parameter_wrapper.py "$unit" "$parameter" "$source_file" "$run" "${choices[@]}" \
+    > "$run/wrapper_$unit.log" 2>&1 || fail "no wrapper for $unit, see $run/wrapper_$unit.log"
+  cat "$run/${unit}_files.f" >> "$files"
 done
 sed "s|^\([^/]\)|$root/\1|" "$files" > "$files.tmp"
 mv "$files.tmp" "$files"
