@@ -252,14 +252,14 @@ Unit                Define                   Effect
 
 The detector needs the define because ``owner_rd_data`` (selected from the owner map's macro outputs) and ``prior`` are combinational, so its flat netlist keeps neither name. Every RTL run keeps all of the soft checker's checks, and ``top_ic`` and ``top_abort_publish_0``, which read priors, passed with them. ``top_small`` was run with both defines on an all-RTL build (a copy of ``dv/netlist/run_top.sh`` with both defines set and no unit as a netlist), and it passed with the checker's summary line as above.
 
-The LDPC engine still cannot run in a top-level test as a netlist. ``bnc_top`` sets its ``ENGINE`` parameter, which sets the engine bit of its done records, and the netlist of engine 0 has no parameter. Engine 1 would need a netlist of its own, made with ``ENGINE`` 1, and a wrapper that picks a netlist by the parameter. Neither has been written.
+``bnc_top`` sets the ``ENGINE`` parameter of each LDPC engine, which sets the engine bit of its result and done records, and a netlist has no parameter. ``dv/netlist/parameters.txt`` names the netlist of each value: ``bnc_ldpc_engine`` for engine 0, and for engine 1 ``bnc_ldpc_engine.engine1``, the variant of ``syn/config.mk`` that is synthesized with ``ENGINE`` 1. A run that names either of them replaces the engine by a wrapper of the same name and ports, written by ``dv/netlist/parameter_wrapper.py``, which picks by the parameter the netlist of each value that the run names, renamed ``bnc_ldpc_engine_engine<N>``. An engine whose netlist the run does not name keeps its RTL, renamed ``bnc_ldpc_engine_rtl``, and the run's ``summary.txt`` then holds the line ``rtl bnc_ldpc_engine ENGINE <N>``. Only the top module of a netlist is renamed, so both netlists must be flat, and a netlist whose ports differ from those of the other fails the run. ``netlist_ldpc`` runs engine 0 as its netlist and engine 1 as RTL in ``top_small``, whose one codeword is decoded on engine 0. ``netlist_ldpc_pair`` runs both netlists in ``top_multi``.
 
 Start from X
 ~~~~~~~~~~~~
 
 ``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the same cell and macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, which is idle for every unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
 
-The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check.
+The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check. The second netlist of the LDPC engine (``bnc_ldpc_engine.engine1``) is checked as ``bnc_ldpc_engine`` with the same outputs, and ``make netlist`` starts it from X after the units.
 
 ``dv/netlist/reset_random.sh <unit>`` runs the same testbench in Verilator from four random two-valued initial states (seeds 1 to 4) and compares the control outputs of the seeds cycle by cycle. It tells a register that reset does not reach from an X that only the gate structure of the netlist keeps.
 
@@ -284,12 +284,12 @@ In both units the register's own output, and the other operands of the logic tha
 Netlists
 ~~~~~~~~
 
-Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
+Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The detector's and the LDPC engine's sources have not changed since 5d117d8, except ``bnc_pkg``, which gained an event kind and a field of the host's job record that neither unit reads. The LDPC engine's second netlist (``bnc_ldpc_engine.engine1``) was made by ``make synth`` with ``SYNTH_UNITS=bnc_ldpc_engine.engine1`` from commit e5ecb5d, and the back substitution's by ``make synth`` with ``SYNTH_UNITS`` set to it and to rate recovery from commit 89f11bb. Both commits hold the ``rtl/`` of this revision.
 
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 15 to 22 on eight cores). The top-level builds used one compile job each and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 15 to 22 on eight cores). The top-level builds used one compile job each, two for the detector and the LDPC engine, and C++ at ``-O0`` (``TOP_CXX_OPT``). Times are wall-clock.
 
 ================== ========= ====================================== ====== ======= ===== =======
 Run                Test      Units as netlists                      Result Build   Run   Peak
@@ -300,11 +300,14 @@ netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 
 netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s 2.7 GB
 netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
 netlist_demap      top_small bnc_demapper                           FAIL   1070 s  179 s 3.1 GB
+netlist_detector   top_small bnc_detector                           FAIL   2569 s  1810 s 4.8 GB
 ================== ========= ====================================== ====== ======= ===== =======
 
-Every run but ``netlist_demap`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
+Every run but ``netlist_demap`` and ``netlist_detector`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
 ``netlist_demap`` fails. About 11,700 cycles into ``top_small``, in the sweep of the frame's second data symbol, the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``) fires, because a beat from the demapper carries a column that is not the next one of its codeword, or another codeword. The sweep of the first symbol gave the same detector and LLR beat counts as the RTL run (190 and 189). The demapper's netlist leaves reset with its outputs known. Driven beside the RTL in Verilator with the same random beats (modulations of 2, 4, 6 and 8 bits, random backpressure), it gives different output beats from the first one on, for example an empty lane 0 where the RTL has a beat, so the netlist and the RTL of the demapper differ in function. That comparison was a probe outside the repository, and the cause has not been found. The run is listed in ``dv/known_failures.txt``.
+
+``netlist_detector`` fails. The detector's netlist finishes no sweep, so the job never completes. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902. The netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog would not have ended it, because it counts the host's register reads as progress and the host polls for the completion, so only the 3,000 s limit of ``dv/run_top.sh`` would have. The netlist uses the ASAP7 RAM macros and their models in place of the behavioural RAMs. ``top_small`` passed with the same scheduler events and memory writes as with behavioural RAMs on an all-RTL build with ``BNC_ASAP7_MACROS`` defined and ``syn/macros.f`` and ``syn/models.f`` added, a probe outside the repository, so the macro tiling and models are not the cause. The netlist also leaves reset with its control outputs known, so it differs from its RTL in function, as the demapper's does. No shared cause has been found. The demapper's netlist holds no RAM macro, so the macros cannot be one, and the detector has not been driven beside its RTL. The run is listed in ``dv/known_failures.txt``.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -319,8 +322,9 @@ bnc_gram                     4                PASS     41 s
 bnc_host                     21               PASS     31 s
 bnc_demapper                 2                PASS     45 s
 bnc_ldpc_engine              7                PASS     87 s
+bnc_ldpc_engine.engine1      7                PASS     121 s
 bnc_detector                 8                PASS     46 s
-bnc_backsub                  3                PASS     316 s (4.5 GB), netlist of b773b29
+bnc_backsub                  3                PASS     298 s (4.4 GB)
 bnc_chest_bridge             3                PASS     50 s, netlist of 2f9ec48
 ============================ ================ ======== ==========================================
 
@@ -332,9 +336,10 @@ Not run
 ``make netlist`` has not been run as a whole, and these parts of it have not been run on this revision:
 
 * ``netlist_stores``, ``netlist_ring`` and ``netlist_remap``, whose units all ran together in ``netlist_small``.
-* ``netlist_detector``, which would be the first run with ``BNC_NETLIST_DETECTOR``, because the detector's netlist was made too late in this revision for its top-level build.
-* ``netlist_backsub``, ``netlist_front``, ``netlist_rate``, ``netlist_scheduler``, ``netlist_qr`` and ``netlist_chest``, and the start from X of the ingress, the estimator and its parts, the QR, rate recovery and the scheduler, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
-* The LDPC engine in a top-level test, for the ``ENGINE`` parameter (see Netlists in top-level tests). No line of ``dv/netlist/top_runs.txt`` names it.
+* ``netlist_front``, ``netlist_rate`` and ``netlist_scheduler``, and the start from X of the ingress, rate recovery and the scheduler, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
+* ``netlist_qr`` and ``netlist_chest``, and the start from X of the QR and of the estimator and its parts, because neither unit has a netlist of this revision's sources. The QR's synthesis takes about three and a half hours and the estimator's four parts about three hours together.
+* ``netlist_backsub``, because the back substitution's netlist came too late in this revision for a top-level build. It is 51 MB, and the detector's netlist of 30 MB took 2,569 s to build.
+* ``netlist_ldpc_pair``, the only run with the second LDPC netlist in a top-level test, because that netlist also came too late. Engine 1 has run as a netlist only in the start from X.
 
 Requirements not yet covered
 ----------------------------
