@@ -284,7 +284,7 @@ In both units the register's own output, and the other operands of the logic tha
 Netlists
 ~~~~~~~~
 
-Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The detector's and the LDPC engine's sources have not changed since 5d117d8, except ``bnc_pkg``, which gained an event kind and a field of the host's job record that neither unit reads. The LDPC engine's second netlist (``bnc_ldpc_engine.engine1``) was made by ``make synth`` with ``SYNTH_UNITS=bnc_ldpc_engine.engine1`` from commit e5ecb5d, and the back substitution's by ``make synth`` with ``SYNTH_UNITS`` set to it and to rate recovery from commit 89f11bb. Both commits hold the ``rtl/`` of this revision.
+Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The detector's and the LDPC engine's sources have not changed since 5d117d8, except ``bnc_pkg``, which gained an event kind and a field of the host's job record that neither unit reads. The LDPC engine's second netlist (``bnc_ldpc_engine.engine1``) was made by ``make synth`` with ``SYNTH_UNITS=bnc_ldpc_engine.engine1`` from commit e5ecb5d, and the back substitution's by ``make synth`` with ``SYNTH_UNITS`` set to it and to rate recovery from commit 89f11bb. The second LDPC netlist has the same 245,551 cells and worst setup slack (+80 ps in the netlist at the slow corner) as the first, and its engine bit is tied high. Both commits hold the ``rtl/`` of this revision.
 
 Results
 ~~~~~~~
