@@ -301,13 +301,16 @@ netlist_gram       top_small bnc_gram                               PASS   1307 
 netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
 netlist_demap      top_small bnc_demapper                           FAIL   1070 s  179 s 3.1 GB
 netlist_detector   top_small bnc_detector                           FAIL   2569 s  1810 s 4.8 GB
+netlist_ldpc       top_small bnc_ldpc_engine (engine 0)             FAIL   4775 s  739 s  6.2 GB
 ================== ========= ====================================== ====== ======= ===== =======
 
-Every run but ``netlist_demap`` and ``netlist_detector`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
+Every run but ``netlist_demap``, ``netlist_detector`` and ``netlist_ldpc`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
 ``netlist_demap`` fails. About 11,700 cycles into ``top_small``, in the sweep of the frame's second data symbol, the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``) fires, because a beat from the demapper carries a column that is not the next one of its codeword, or another codeword. The sweep of the first symbol gave the same detector and LLR beat counts as the RTL run (190 and 189). The demapper's netlist leaves reset with its outputs known. Driven beside the RTL in Verilator with the same random beats (modulations of 2, 4, 6 and 8 bits, random backpressure), it gives different output beats from the first one on, for example an empty lane 0 where the RTL has a beat, so the netlist and the RTL of the demapper differ in function. That comparison was a probe outside the repository, and the cause has not been found. The run is listed in ``dv/known_failures.txt``.
 
 ``netlist_detector`` fails. The detector's netlist finishes no sweep, so the job never completes. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902. The netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog would not have ended it, because it counts the host's register reads as progress and the host polls for the completion, so only the 3,000 s limit of ``dv/run_top.sh`` would have. The netlist uses the ASAP7 RAM macros and their models in place of the behavioural RAMs. ``top_small`` passed with the same scheduler events and memory writes as with behavioural RAMs on an all-RTL build with ``BNC_ASAP7_MACROS`` defined and ``syn/macros.f`` and ``syn/models.f`` added, a probe outside the repository, so the macro tiling and models are not the cause. The netlist also leaves reset with its control outputs known, so it differs from its RTL in function, as the demapper's does. No shared cause has been found. The demapper's netlist holds no RAM macro, so the macros cannot be one, and the detector has not been driven beside its RTL. The run is listed in ``dv/known_failures.txt``.
+
+``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known, and its macros are those whose RTL build passed above. So three netlists (demapper, detector and LDPC engine) now differ from their RTL in function, while seven units ran as netlists and passed. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
