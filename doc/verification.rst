@@ -310,7 +310,7 @@ Every run but ``netlist_demap``, ``netlist_detector`` and ``netlist_ldpc`` passe
 
 ``netlist_detector`` fails. The detector's netlist finishes no sweep, so the job never completes. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902. The netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog would not have ended it, because it counts the host's register reads as progress and the host polls for the completion, so only the 3,000 s limit of ``dv/run_top.sh`` would have. The netlist uses the ASAP7 RAM macros and their models in place of the behavioural RAMs. ``top_small`` passed with the same scheduler events and memory writes as with behavioural RAMs on an all-RTL build with ``BNC_ASAP7_MACROS`` defined and ``syn/macros.f`` and ``syn/models.f`` added, a probe outside the repository, so the macro tiling and models are not the cause. The netlist also leaves reset with its control outputs known, so it differs from its RTL in function, as the demapper's does. No shared cause has been found. The demapper's netlist holds no RAM macro, so the macros cannot be one, and the detector has not been driven beside its RTL. The run is listed in ``dv/known_failures.txt``.
 
-``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known, and its macros are those whose RTL build passed above. So three netlists (demapper, detector and LDPC engine) now differ from their RTL in function, while seven units ran as netlists and passed. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
+``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known, and its macros are those whose RTL build passed above. So three netlists (demapper, detector and LDPC engine) now differ from their RTL in function, while eight units ran as netlists and passed. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
