@@ -294,7 +294,7 @@ Unit                Define                   Effect
 
 The detector needs the define because ``owner_rd_data`` (selected from the owner map's macro outputs) and ``prior`` are combinational, so its flat netlist keeps neither name. Every RTL run keeps all of the soft checker's checks, and ``top_ic`` and ``top_abort_publish_0``, which read priors, passed with them. ``top_small`` was run with both defines on an all-RTL build (a copy of ``dv/netlist/run_top.sh`` with both defines set and no unit as a netlist), and it passed with the checker's summary line as above.
 
-The LDPC engine still cannot run in a top-level test as a netlist. ``bnc_top`` sets its ``ENGINE`` parameter, which sets the engine bit of its done records, and the netlist of engine 0 has no parameter. Engine 1 would need a netlist of its own, made with ``ENGINE`` 1, and a wrapper that picks a netlist by the parameter. Neither has been written.
+``bnc_top`` sets the ``ENGINE`` parameter of each LDPC engine, which sets the engine bit of its result and done records, and a netlist has no parameter. ``dv/netlist/parameters.txt`` names the netlist of each value: ``bnc_ldpc_engine`` for engine 0, and for engine 1 ``bnc_ldpc_engine.engine1``, the variant of ``syn/config.mk`` that is synthesized with ``ENGINE`` 1. A run that names either of them replaces the engine by a wrapper of the same name and ports, written by ``dv/netlist/parameter_wrapper.py``, which picks by the parameter the netlist of each value that the run names, renamed ``bnc_ldpc_engine_engine<N>``. An engine whose netlist the run does not name keeps its RTL, renamed ``bnc_ldpc_engine_rtl``, and the run's ``summary.txt`` then holds the line ``rtl bnc_ldpc_engine ENGINE <N>``. Only the top module of a netlist is renamed, so both netlists must be flat, and a netlist whose ports differ from those of the other fails the run. ``netlist_ldpc`` runs engine 0 as its netlist and engine 1 as RTL in ``top_small``, whose one codeword is decoded on engine 0. ``netlist_ldpc_pair`` runs both netlists in ``top_multi``.
 
 Flip-flop models
 ~~~~~~~~~~~~~~~~
@@ -327,7 +327,7 @@ Start from X
 
 ``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the PDK's cell models, its flip-flops included, and the same macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, or at the idle value that ``dv/netlist/idle_inputs.txt`` names for the unit. The ingress idles with ``i_enable`` and ``i_start_room`` high, which is its state between frames, and zero is idle for every other unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
 
-The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check.
+The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check. The second netlist of the LDPC engine (``bnc_ldpc_engine.engine1``) is checked as ``bnc_ldpc_engine`` with the same outputs, and ``make netlist`` starts it from X after the units.
 
 ``dv/netlist/reset_random.sh <unit>`` runs the same testbench in Verilator, with the flip-flops of ``dv/netlist/asap7_flops.v``, from four random two-valued initial states (seeds 1 to 4) and compares the control outputs of the seeds cycle by cycle. It tells a register that reset does not reach from an X that only the gate structure of the netlist keeps.
 
@@ -354,14 +354,14 @@ The ingress failed for another reason. In its netlist of commit 04a2dc4, started
 Netlists
 ~~~~~~~~
 
-Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The netlists of ``bnc_symbol_store``, ``bnc_soft_store`` and ``bnc_weight_ring`` were made again by ``make synth`` with ``SYNTH_UNITS`` set to the three, after their register stages were added (``doc/synthesis.rst``, Macro placement). The start from X below ran on these, and ``netlist_small`` has not been run with them. Its row comes from the netlists of 5d117d8, with the stores' former latency of 2 cycles. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The back substitution was not synthesized again. Its row below comes from a netlist of commit b773b29, whose sources of this unit are those of this revision except three register offsets that only the host reads, and that netlist is no longer kept.
+Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The netlists of ``bnc_symbol_store``, ``bnc_soft_store`` and ``bnc_weight_ring`` were made again by ``make synth`` with ``SYNTH_UNITS`` set to the three, after their register stages were added (``doc/synthesis.rst``, Macro placement). The start from X below ran on these, and ``netlist_small`` has not been run with them. Its row comes from the netlists of 5d117d8, with the stores' former latency of 2 cycles. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The detector's and the LDPC engine's sources have not changed since 5d117d8, except ``bnc_pkg``, which gained an event kind and a field of the host's job record that neither unit reads. The LDPC engine's second netlist (``bnc_ldpc_engine.engine1``) was made by ``make synth`` with ``SYNTH_UNITS=bnc_ldpc_engine.engine1`` from commit e5ecb5d, and the back substitution's by ``make synth`` with ``SYNTH_UNITS`` set to it and to rate recovery from commit 89f11bb. The second LDPC netlist has the same 245,551 cells and worst setup slack (+80 ps in the netlist at the slow corner) as the first, and its engine bit is tied high. Both commits hold the ``rtl/`` of this revision.
 
 The control units were synthesized later. The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) come from one run of ``make synth`` from commit 04a2dc4, whose sources of both units are those of this revision except the reset of the ingress's ``cfg_r`` (see Start from X). The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da. Its own file is that of this revision, and the shared package has changed since only in names that the table does not read. Rate recovery comes from a run of commit 89f11bb, whose sources of this unit are those of this revision. The ingress was synthesized again from commit 47e5438, after the reset of ``cfg_r``, by ``make synth`` with ``SYNTH_UNITS`` set to it, and gave 136,984 cells and a worst setup slack at the slow corner of +515 ps after buffering.
 
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_front``, ``netlist_scheduler``, ``netlist_rate``, ``netlist_demap`` and ``netlist_remap``, which used two (``JOBS=2``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_front``, ``netlist_scheduler``, ``netlist_rate``, ``netlist_demap``, ``netlist_remap``, ``netlist_detector`` and ``netlist_ldpc``, which used two (``JOBS=2``). Times are wall-clock.
 
 ================== ========= ====================================== ====== ======= ===== =======
 Run                Test      Units as netlists                      Result Build   Run   Peak
@@ -375,17 +375,23 @@ netlist_demap      top_small bnc_demapper                           PASS   674 s
 netlist_remap      top_small bnc_remapper                           PASS   287 s   61 s  1.5 GB
 netlist_front      top_small bnc_ingress (04a2dc4),                 FAIL   3335 s  247 s 4.2 GB
                              bnc_channel_ring
+netlist_detector   top_small bnc_detector                           FAIL   2569 s  1810 s 4.8 GB
+netlist_ldpc       top_small bnc_ldpc_engine (engine 0)             FAIL   4775 s  739 s  6.2 GB
 ================== ========= ====================================== ====== ======= ===== =======
 
-Every run but ``netlist_front`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
+Every run but ``netlist_front``, ``netlist_detector`` and ``netlist_ldpc`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
-``netlist_demap`` and ``netlist_remap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other three rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. The remapper's netlist, which has 1,031 flip-flops fed straight from another, passed in ``netlist_small`` with the PDK's flip-flops and passes alone in ``netlist_remap`` with the new ones, whose Q pins its wrapper reads. ``netlist_host`` was started again with the new flip-flops and did not build, because the host's RTL has gained a port (``i_start_room``) since the host's netlist of 5d117d8 was made. ``netlist_small`` and ``netlist_gram`` were not run again.
+``netlist_demap`` and ``netlist_remap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. The remapper's netlist, which has 1,031 flip-flops fed straight from another, passed in ``netlist_small`` with the PDK's flip-flops and passes alone in ``netlist_remap`` with the new ones, whose Q pins its wrapper reads. ``netlist_host`` was started again with the new flip-flops and did not build, because the host's RTL has gained a port (``i_start_room``) since the host's netlist of 5d117d8 was made. ``netlist_small`` and ``netlist_gram`` were not run again.
 
 ``netlist_front`` fails at the first pilot spectrum. About 4,800 cycles after the frame start, the assertion of ``bnc_chest_input`` that an antenna's pilot arrives on consecutive subcarriers fires, so the ingress netlist's pilot output left a gap or skipped a subcarrier. The channel ring's netlist passed in ``netlist_small``, so the ingress netlist is the one that differs. Started from X in Icarus beside its RTL in Verilator, with the same frame (512 points, one pilot and two data symbols on every antenna) in a probe outside the repository, the netlist's control outputs became X after the frame start: ``o_event`` five cycles after it, and ``o_slot_marks``, ``o_store_valid`` and ``o_pilot_valid`` about 2,100 cycles after it, long before the RTL's first pilot output. Up to 3,760 cycles after the frame start, where the run was stopped, every known value matched the RTL, so the three-valued run cannot tell where the two-valued run departs. A Verilator build of the netlist for the same comparison was stopped for lack of memory. The cause has not been found. This run used the PDK's flip-flops, whose Verilator models let a flip-flop fed straight from another take the new value at the same edge (see Flip-flop models), which was the demapper's fault. The ingress netlist's flip-flops of that kind were not counted, so whether the same cause explains this run is not known. The run is listed in ``dv/known_failures.txt``.
 
 ``netlist_scheduler`` did not finish. Its build read the shell and the codeword table's netlist, 482,346 cells in all, and after 75 minutes in Verilator's front end at 4.8 GB it was stopped by the machine's out-of-memory handler while a layout run took 7 GB. It had passed elaboration and width checking with no width or pin warning at ``bnc_top``, the shell or the codeword table's adapter, and the Icarus build of the start from X gave no port width warning either. There is no test result for the scheduler as a netlist.
 
 ``netlist_rate`` did not finish either. Its build of rate recovery's hierarchical netlist was still in Verilator's front end after 70 minutes at 3.2 GB and was stopped there, so there is no test result for rate recovery as a netlist.
+
+``netlist_detector`` fails. The detector's netlist finishes no sweep, so the job never completes. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902. The netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog would not have ended it, because it counts the host's register reads as progress and the host polls for the completion, so only the 3,000 s limit of ``dv/run_top.sh`` would have. The netlist uses the ASAP7 RAM macros and their models in place of the behavioural RAMs. ``top_small`` passed with the same scheduler events and memory writes as with behavioural RAMs on an all-RTL build with ``BNC_ASAP7_MACROS`` defined and ``syn/macros.f`` and ``syn/models.f`` added, a probe outside the repository, so the macro tiling and models are not the cause. The netlist also leaves reset with its control outputs known, so it differs from its RTL in function, as the demapper's does. No shared cause has been found. The demapper's netlist holds no RAM macro, so the macros cannot be one, and the detector has not been driven beside its RTL. The run is listed in ``dv/known_failures.txt``.
+
+``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known, and its macros are those whose RTL build passed above. So three netlists (demapper, detector and LDPC engine) now differ from their RTL in function, while eight units ran as netlists and passed. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
@@ -400,8 +406,9 @@ bnc_gram                     4                PASS     41 s
 bnc_host                     21               PASS     31 s
 bnc_demapper                 2                PASS     45 s
 bnc_ldpc_engine              7                PASS     87 s
+bnc_ldpc_engine.engine1      7                PASS     121 s
 bnc_detector                 8                PASS     46 s
-bnc_backsub                  3                PASS     316 s (4.5 GB), netlist of b773b29
+bnc_backsub                  3                PASS     298 s (4.4 GB)
 bnc_chest_bridge             3                PASS     50 s, netlist of 2f9ec48
 bnc_ingress                  6                FAIL     150 s, netlist of 04a2dc4
 bnc_ingress                  6                PASS     43 s, netlist of 47e5438
@@ -416,11 +423,11 @@ Not run
 
 ``make netlist`` has not been run as a whole, and these parts of it have not been run on this revision:
 
-* ``netlist_stores`` and ``netlist_ring``, whose units all ran together in ``netlist_small``.
-* ``netlist_detector``, which would be the first run with ``BNC_NETLIST_DETECTOR``, because the detector's netlist was made too late in this revision for its top-level build.
-* ``netlist_backsub``, ``netlist_qr`` and ``netlist_chest``, and the start from X of the estimator and its parts and the QR, because these units were not synthesized from this revision. Their earlier syntheses took between 82 minutes and three and a half hours each (``doc/synthesis.rst``).
+* ``netlist_stores`` and ``netlist_ring``, whose units all ran together in ``netlist_small``, and ``netlist_small`` itself with the stores' netlists after their register stages.
+* ``netlist_qr`` and ``netlist_chest``, and the start from X of the QR and of the estimator and its parts, because neither unit has a netlist of this revision's sources. The QR's synthesis takes about three and a half hours and the estimator's four parts about three hours together.
+* ``netlist_backsub``, because the back substitution's netlist came too late in this revision for a top-level build. It is 51 MB, and the detector's netlist of 30 MB took 2,569 s to build.
+* ``netlist_ldpc_pair``, the only run with the second LDPC netlist in a top-level test, because that netlist also came too late. Engine 1 has run as a netlist only in the start from X.
 * ``netlist_scheduler`` and ``netlist_rate``, whose builds did not finish (see Results), and ``netlist_front`` with the ingress netlist of 47e5438.
-* The LDPC engine in a top-level test, for the ``ENGINE`` parameter (see Netlists in top-level tests). No line of ``dv/netlist/top_runs.txt`` names it.
 
 Requirements not yet covered
 ----------------------------

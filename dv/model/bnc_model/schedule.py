@@ -366,7 +366,8 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
                     eligible = dict(firm)
                     eligible.update(zip(unsure, choice))
                     trial = DeficitRoundRobin(dict(weights), dict(drr.deficit), drr.position)
-                    if trial.grant(eligible) == track.user and oldest.get(track.user) in (None, cw):
+                    found = found_codewords(history, when, decided, track.user, oldest)
+                    if trial.grant(eligible) == track.user and (None in found or cw in found):
                         chosen = (when, trial, eligible)
                         break
                 if chosen is not None:
@@ -404,6 +405,20 @@ def replay(events, descriptors, lag=GRANT_LAG, quotas=None, frames=None):
         while room_history and room_history[0][0] < oldest_needed:
             room_history.pop(0)
     return result
+
+
+def found_codewords(history, sample, decided, user, oldest):
+    """Codewords that the search can take for a user chosen from the sample in cycle `sample`.
+
+    The round robin chooses the user from its sample, and the search for the user's oldest waiting
+    codeword reads the flags in the cycles after it, so a codeword that became eligible between the
+    sample and the request can be the one found.
+    """
+    found = {oldest.get(user)}
+    for when, _, later in history:
+        if sample < when <= decided:
+            found.add(later.get(user))
+    return found
 
 
 def before(history, cycle):
