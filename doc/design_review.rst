@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases, a review of the window change of F9 raised F10 to F13, and a review of the specified refusal of a frame start with every frame record in use raised FT-1 to FT-3. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
+The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. Each finding below was shown with a failing case and fixed in the plan. A second review of the plan raised the R2 cases, a review of the window change of F9 raised F10 to F13, a review of the specified refusal of a frame start with every frame record in use raised FT-1 to FT-3, and a review of the register stages of the macro stores, before their RTL, raised S1 to S7. The last column names the test or run that covers each finding, and says plainly where that test does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -212,6 +212,41 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The specification said that normal operation resumes once a record is free and that a frame started with 15 records in use runs without jobs "as today". Admission creates a record only while at most 14 are in use, so a frame whose jobs meet 15 in use starts without jobs and its jobs complete as LATE, which a verifier reading "normal operation" would not expect.
      - Wording. The limit of 14 was already the design's rule and is unchanged. The interface section (Frames in flight) now states that a frame is decoded only when its jobs reach admission with at most 14 records in use, and what a frame started with 15 in use does.
      - ``scheduler``, section ``full`` (admission waits with 15 and with 16 records in use, and a frame started with 15 in use takes the last record). At the top level ``top_frames_full_fifteen`` passes: with 15 records in use a frame start is not refused and the frame's waiting job is LATE, a job pushed after the start is LATE, and the frame's pilot is reported estimated.
+   * - S1
+     - high
+     - The register stages of the macro stores named the RAM wrapper's output register as each group's read data register. In the mapped build a wrapper without its output register has none behind the macro, so the symbol store's read would return after 3 cycles instead of the stated 4 and keep the failing path from the macro select to the output register.
+     - The symbol store's wrappers now have their output register (a flip-flop in both the behavioural and the macro build), so the four stages are the request register, the macro read, the wrapper's output register and the store's output register.
+     - ``stores`` and ``stores_macros`` (the same testbench on the macro models) check every read in exactly cycle t + 4 and the output hold in every other cycle. A copy with the output register taken one stage early fails them.
+   * - S2
+     - high
+     - If the detector's done report were carried behind the soft-store read, a pass numbered 0 (a retry), which reads no soft symbols, would never report done, its frame would keep its weights and its job would never complete.
+     - The data and done pipelines of ``bnc_detect_pass`` start from the step's read cycle whether or not a read is issued (detection specification).
+     - ``detect_pass`` checks every done report exactly 6 cycles after its pass's last step, among them three passes numbered 0 and the rewritten pass of the guard case. A rewritten pass numbered 0 is not in its stimulus.
+   * - S3
+     - medium
+     - A read in flight when reset is asserted had no stated outcome, because only the request enables were said to be reset.
+     - The valid bits of each store's return pipeline are reset, and the output register loads only out of reset. A write presented in the last cycle before reset is stored, and a read in any of the last three cycles before reset returns nothing.
+     - ``stores`` asserts a reset of three cycles and one of one cycle in mid-traffic, checks the output hold through each and reads back the writes presented before and during it.
+   * - S4
+     - medium
+     - The soft checker's prior check, the soft store's port table, the remapper's read depth, the architecture's gap argument and a mutant waiver still stated a read latency of 2.
+     - The checker takes its delay from ``SOFT_RD_LATENCY``, the texts give the new figures, and the model's ``SOFT_STORE_LATENCY`` is stated to be the package's ``SOFT_RD_LATENCY``. M46 was run again, survives and stays waived with its reason.
+     - Every top-level test of ``make test`` (among them ``top_ic``, ``top_dead``, ``top_iso_watchdog`` and the ``top_abort_publish`` tests) runs the checker with its new delay, and ``make model`` ran with a soft-store latency of 4. ``netlist_small`` was not run with the new store netlists.
+   * - S5
+     - low
+     - The claim that the rounding of B = 4 C + 3328 to whole symbol periods absorbs the longer pass latency is false where B is a multiple of 2048 (C = 192).
+     - The control specification (Release and slot reuse) states the fixed latencies of a pass and shows that the 4 C term leaves at least 85 cycles.
+     - Argument only. The suggested ``top_slot_reuse`` case with C = 192 granted at d = 3 has not been written.
+   * - S6
+     - low
+     - The store inputs still cross the core within the port budget, so the register stage removes the macro fan-out but not the wire, and the soft store forms its word address in front of its request registers.
+     - Stated in the synthesis specification (Macro placement), with the fallback of one more register at the ports and read latencies of 5.
+     - ``make pnr``: the symbol store meets setup after clock tree synthesis (+1051.2 ps at WC) and the soft store misses it (-431.3 ps at WC, from a macro through its group's bank select) (``doc/synthesis.rst``, Layout results). Neither was routed.
+   * - S7
+     - low
+     - Two figures of the proposal were wrong: the weight ring's bank of 35 macros with halos is at least 377 um square, not 300, and groups of 10 macros would add 14,784 flip-flops, not 17,000.
+     - Corrected in the synthesis specification.
+     - none needed
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 
