@@ -231,7 +231,7 @@ Two monitors are bound into the testbench. ``bnc_pass_monitor`` sits on the sche
 * decoded data written once per pass and HARQ output once per failed pass, for every codeword with a predicted pass count,
 * every write response of a job before its completion,
 * every grant and retry against the settled-state rules of the interface specification (Pass scheduling): none of a user in the three cycles after one of its jobs is admitted, none whose user's page count two cycles before leaves no room for the largest codeword of the user's jobs admitted before it, none in the three cycles after a data symbol is received, and none below the fixed slot bound plus the catch-up charge, which the replay forms from the symbols received before the grant and the sweep reports made three cycles before it (``I``, ``F`` and ``S`` lines of the log),
-* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A decision samples the codeword table nine cycles before its request is raised on ``o_pass`` (``SAMPLE_DELAY``), so each grant is judged on the eligibility after the events of that cycle, or of up to 8 cycles earlier when the commit step waited. A codeword published between the sample and the request was still ineligible for the decision, and a visit to its user cleared the user's deficit. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways, This check fails in ``top_release`` since the store latencies became 4 cycles, which is listed in ``dv/known_failures.txt``. There, codeword 5 of user 6 is requested 7 cycles after its publish report. The scheduler picks the user from its sample and the codeword a few cycles later, so the codeword can become eligible in between, while the replay takes both from the sample. Which of the two follows the specification has not been decided.
+* every extra-pass grant against ``bnc_model.schedule.replay``, which rebuilds eligibility and each user's quota room from the logged events, and closes a job for extra passes once they no longer fit before its frame's first data slot is written again (slots counted from the symbol events) and applies ``DeficitRoundRobin.grant`` from the model of the host. A decision samples the codeword table nine cycles before its request is raised on ``o_pass`` (``SAMPLE_DELAY``), so each grant is judged on the eligibility after the events of that cycle, or of up to 8 cycles earlier when the commit step waited. A codeword published between the sample and the request was still ineligible for the decision, and a visit to its user cleared the user's deficit. Whether a frame is still being swept is not logged, so a user whose room depends on it is tried both ways. The round robin chooses the user from its sample, and the search for the user's oldest waiting codeword reads the flags in the cycles after it (control specification, Passes beyond the first), so the granted codeword must be the user's oldest at the sample or at some cycle between the sample and the request. With the store latencies of 4 cycles ``top_release`` grants codeword 5 of user 6 seven cycles after its publish report, which only the second case admits.
 * for the load runs, the first-pass latency of every job, from FIRST_PASS_TIME and the frame start event, against 4 T. FIRST_PASS_TIME also counts the data writes of extra passes, so for a job with extra passes the end of its first passes is taken from the write log instead, as the response to the first stride of data written to each codeword. For first-pass jobs the two agree to within 2 cycles (``top_load_short``).
 
 Load runs
