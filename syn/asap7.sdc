@@ -1,5 +1,6 @@
 # 384 MHz, ASAP7 times in ps
-set clock_period 2604
+# the flow takes abc's delay target from a variable named clk_period
+set clk_period 2604
 
 # Ports are budgeted as if a register sat just outside them, and a unit's
 # outputs are expected to come from registers. An input can change 20 ps after
@@ -9,7 +10,7 @@ set input_delay_min 20
 set output_delay_max 100
 set output_delay_min 0
 
-create_clock -name clk -period $clock_period [get_ports i_clk]
+create_clock -name clk -period $clk_period [get_ports i_clk]
 
 # The register outside a port hangs on the same clock tree as the unit's own
 # registers, so port delays count from the clock at one of the unit's register
