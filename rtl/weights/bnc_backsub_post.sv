@@ -17,11 +17,12 @@ module bnc_backsub_post
 
   localparam int LATENCY = 12;
   localparam int X_LOW_W = X_W / 2;
+  localparam int X_HIGH_W = X_W - X_LOW_W;
   localparam int G_PRODUCT_W = MANT_W + X_W - X_LOW_W + 1;
   localparam int G_SUM_W = X_W + MANT_W + 3;
   localparam int G_SHIFT = X_FRAC + MANT_FRAC - GAIN_FRAC;
   localparam int SQUARE_W = 2 * X_W;
-  localparam int HALF_SQUARE_W = X_W + X_W - X_LOW_W + 1;
+  localparam int CROSS_W = X_W + 1;
   localparam int SQUARE_SUM_W = SQUARE_W + 3;
   localparam int NGAIN_PRODUCT_W = NORM_W + MANT_W;
   localparam int NGAIN_SHIFT = NORM_FRAC + MANT_FRAC - NGAIN_FRAC;
@@ -32,7 +33,7 @@ module bnc_backsub_post
 
   typedef logic signed [G_PRODUCT_W-1:0] g_product_t;
   typedef logic signed [G_SUM_W-1:0] g_sum_t;
-  typedef logic signed [HALF_SQUARE_W-1:0] half_square_t;
+  typedef logic signed [CROSS_W-1:0] cross_t;
   typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [SQUARE_SUM_W-1:0] square_sum_t;
 
@@ -194,7 +195,8 @@ module bnc_backsub_post
   logic [1:0] noise_layer;
   logic [1:0] noise_layer_r[5];
   x_t noise_row_r[NUM_ANT];
-  half_square_t half_square_r[NUM_ANT][2][2];
+  square_t outer_r[NUM_ANT][2];
+  cross_t cross_r[NUM_ANT][2];
   square_t square_r[NUM_ANT][2];
   logic [NORM_W-1:0] norm_r;
   logic [NGAIN_PRODUCT_W-1:0] ngain_product_r;
@@ -202,13 +204,13 @@ module bnc_backsub_post
 
   assign noise_layer = pipe_r[1] ? 2'd1 : pipe_r[2] ? 2'd2 : pipe_r[3] ? 2'd3 : 2'd0;
 
-  // each square is x times the two halves of x, joined one tick later
+  // x^2 from its halves, h^2 and l^2 side by side and 2hl added one tick later
   always_ff @(posedge i_clk) begin
     for (int ant = 0; ant < NUM_ANT; ant++) begin
       logic signed [SQUARE_W-1:0] square_re;
       logic signed [SQUARE_W-1:0] square_im;
-      logic signed [X_W-X_LOW_W-1:0] high_re;
-      logic signed [X_W-X_LOW_W-1:0] high_im;
+      logic signed [X_HIGH_W-1:0] high_re;
+      logic signed [X_HIGH_W-1:0] high_im;
       logic signed [X_LOW_W:0] low_re;
       logic signed [X_LOW_W:0] low_im;
       noise_row_r[ant] <= w_r[noise_layer][ant];
@@ -216,15 +218,13 @@ module bnc_backsub_post
       high_im = noise_row_r[ant].im[X_W-1:X_LOW_W];
       low_re  = {1'b0, noise_row_r[ant].re[X_LOW_W-1:0]};
       low_im  = {1'b0, noise_row_r[ant].im[X_LOW_W-1:0]};
-      half_square_r[ant][0][1] <= noise_row_r[ant].re * high_re;
-      half_square_r[ant][0][0] <= noise_row_r[ant].re * low_re;
-      half_square_r[ant][1][1] <= noise_row_r[ant].im * high_im;
-      half_square_r[ant][1][0] <= noise_row_r[ant].im * low_im;
+      outer_r[ant][0] <= {(2 * X_HIGH_W)'(high_re * high_re), (2 * X_LOW_W)'(low_re * low_re)};
+      outer_r[ant][1] <= {(2 * X_HIGH_W)'(high_im * high_im), (2 * X_LOW_W)'(low_im * low_im)};
+      cross_r[ant][0] <= high_re * low_re;
+      cross_r[ant][1] <= high_im * low_im;
 
-      square_re = (SQUARE_W'(half_square_r[ant][0][1]) <<< X_LOW_W)
-          + SQUARE_W'(half_square_r[ant][0][0]);
-      square_im = (SQUARE_W'(half_square_r[ant][1][1]) <<< X_LOW_W)
-          + SQUARE_W'(half_square_r[ant][1][0]);
+      square_re = outer_r[ant][0] + (SQUARE_W'(cross_r[ant][0]) <<< (X_LOW_W + 1));
+      square_im = outer_r[ant][1] + (SQUARE_W'(cross_r[ant][1]) <<< (X_LOW_W + 1));
       square_r[ant][0] <= square_re;
       square_r[ant][1] <= square_im;
     end
