@@ -16,6 +16,7 @@ Setting                              Value
 Front end                            slang, with ``BNC_ASAP7_MACROS`` defined
 ``SYNTH_ARGS``                       ``-noabc -noshare`` (the flow maps the netlist with its own ABC script)
 ``ADDER_MAP_FILE``                   empty
+ABC delay target                     ``-D 2604`` from ``clk_period`` in ``syn/asap7.sdc``, which the flow's ABC script does not use (see Delay target)
 Corners                              WC (SS, 0.63 V, 100 C) for setup and BC (FF, 0.77 V, 25 C) for hold
 Macros                               ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` list the nine shapes below
 ``SYNTH_MEMORY_MAX_BITS``            32,768
@@ -36,6 +37,13 @@ In the QR the pipelines of the CORDIC cores, the pivot history and the diagonal 
 The channel estimator had 49 copies of the octant sine table, each a 1024-entry ROM of 29 bits that decoded the full angle, although most FFT stages resolve only a few angles. Each table now keeps only the angles that its stage resolves, and the four layer transforms, the four replica rotations and the four ramp rotations of a lane share one table each, so the estimator holds 44,010 ROM bits in 19 tables instead of 1,455,104 bits in 49. The layer transforms of a lane run in step, so each FFT stage keeps their lanes in one delay line. That cuts the FFT stage instances from 84 to 36 and the storage in flip-flops from 93,696 to 16,896 bits, for 8 more ``fakeram7_64x256`` macros. The unit still has 393 multipliers, all at the widths of their operands.
 
 The flat run of rate recovery before the change had not finished after 117 minutes in ABC. Rate recovery, the estimator and the QR are therefore synthesized hierarchically. Every module instance above the keep size stays a module of its own, and ABC maps each of them in a run of its own, which is much shorter than one run over the whole unit. The slang front end makes a separate module of every instance, so repeated instances are still mapped once each. No optimization crosses a kept module boundary, so cells and area can come out somewhat higher than in a flat run. The timing step links the hierarchical netlist flat, as for every other unit.
+
+Delay target
+~~~~~~~~~~~~
+
+The flow gives ABC the clock period as its delay target (``-D``) when it finds the period in the SDC. It takes the first value of a line ``set clk_period`` or of a ``-period`` option, writes it to ``clock_period.txt`` in the unit's results folder, and adds ``-D`` to the ABC command only when that file is not empty. The SDC used to set the period in a variable named ``clock_period`` and to give ``-period $clock_period``, so the flow captured the text ``$clock_period``, which the shell expanded to nothing. ``clock_period.txt`` held an empty line, the synthesis log had no line ``Setting clock period``, and ABC ran without a delay target (checked in the logs of the back substitution's run at commit ``89f11bb``). The variable is now named ``clk_period``. ``clock_period.txt`` holds 2604, the log says ``Setting clock period to 2604``, and the ABC command ends in ``-D 2604``.
+
+The target still changes nothing in the mapping. Yosys puts a delay target only into its own ABC scripts, and the flow's ``abc_speed.script`` is a file that ABC reads as it is, with no command that takes a target. Two runs of the flow's ``synth`` target on ``bnc_backsub_cell`` alone, one with the period and one with ``ABC_CLOCK_PERIOD_IN_PS`` set empty, wrote the same netlist byte for byte (2,428 um^2), and the back substitution's netlist after the change differs from the one before it only in the run folder named in its source attributes (see Failing paths). Every other row of Results and of the part tables below comes from a run before the SDC was changed, so ABC mapped those units without a delay target, and their figures stand for that setting until the units are run again. The back substitution's row comes from a run after the change, which passed ``-D 2604`` without effect (see Failing paths). A delay target that reaches ABC needs a change of the flow's ABC script, which has not been made.
 
 Constraints
 -----------
@@ -127,7 +135,7 @@ Results
 
 The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from a run after its multiplies were split (below), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Every other run marked current read the former SDC, whose period the flow did not pass to ABC. The renamed period changes nothing else in the SDC, and the flow's ABC script does not use it (see Delay target), so current here covers the RTL and every setting that reaches the netlist. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from the run at commit ``258beab``, after its cell sum and noise square were changed and with the present SDC (see Failing paths), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA and weight ring rows come from runs after the reset masks of their counters and done flag were added (``doc/verification.rst``, Start from X). The symbol store gave the same figures as in its run before. The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
 
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
@@ -147,10 +155,10 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slac
 ``bnc_soft_store``    1      5,702   335,913     100    -1099               +1841                0                 -30           0:54           current
 ``bnc_rate_recovery`` 1      300,929 150,553     204    -1321               +405                 0                 -30           1:45:36        current
 ``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           3:32:36        current
-``bnc_backsub``       1      439,534 57,546      28     +497                +249                 0                 +12           2:13:57        current
+``bnc_backsub``       1      412,622 54,563      28     +426                +149                 0                 +12           1:01:36        current
 ===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
 
-The 16 units, with the LDPC engine counted twice, hold 3,005,525 cells and 1,528,750 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+The 16 units, with the LDPC engine counted twice, hold 2,978,613 cells and 1,525,767 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
 
 ======================== =======
 Macro                    Count
@@ -173,14 +181,32 @@ Failing paths
 
 The scheduler failed setup after buffering in the run of its sources before the round robin's commit input was added, at 548 endpoints, at worst -996 ps and -197 ns in total. Every listed path started at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ended at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table formed each record's slot distance from ``ring_next_r``, the commit step compared the distance of the committing job's record with the pass's bound and catch-up charge, selected the job through a 512-way read of the codeword table, and the result decided whether the grant's pages entered the hold of its user, which adds up to four other changes for each of the 16 users. The RTL now cuts that path in three places (Control units, Passes beyond the first and Release and slot reuse). Each record's distance is a register, loaded from the data symbol's event in the same cycle as ``ring_next_r``. Each job's two slot tests are registered, and the commit step waits four cycles after a data symbol instead of three. The chosen codeword's job and user are registered when it is found, and the grant's pages are added as a select between two sums formed without it. ``make unit-scheduler``, ``make formal-ci`` and the top-level tests ``top_slot_reuse``, ``top_slot_reuse_short``, ``top_quota_admission``, ``top_fair_short``, ``top_release``, ``top_small`` and ``top_abort_publish_m2`` pass with the change. The scheduler's parts from this revision's sources have no failing endpoint, and the worst path after buffering has +379 ps (see Scheduler).
 
-In the runs before this revision, the back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and the changed unit now has +249 ps after buffering with no failing endpoint.
+In the runs before this revision, the back substitution was the only unit with failing setup endpoints after buffering, 17 of them, at worst -76 ps and -512 ps in total. They lie in two multiplies whose operand register drives many loads, so that about 300 ps of the path is the buffer tree of the operand: W times H for G in ``bnc_backsub_post`` (-76 ps, ``g_w_r`` to ``g_product_im_r``), the row of r x in ``bnc_backsub_cell`` from the boundary cell's x (-74 ps, ``u_b3.o_x`` to ``u_c03.ri_xr_r``), and one noise square of the post (-25 ps). Each of these multiplies now forms two registered products over the halves of one operand, each about half as deep, and the next stage, which already adds, joins them. The noise square gained a joining stage in four spare ticks of its path. Every latency is unchanged and the results are bit-exact (``make unit-weights_backsub``, ``make unit-weights_chain``, ``top_small``, ``top_corner_zero_element``, ``top_corner_dead_antenna``), and a run after that change had +249 ps after buffering with no failing endpoint. That run was made before later changes of the flow and the file lists, and it did not match the run of the same RTL at commit ``89f11bb``, which gives the figures below.
+
+The run at commit ``89f11bb`` fails setup after buffering at 6 endpoints, at worst -172 ps and -490 ps in total. Five of them are bits 50 to 54 of one cell's real sum (``u_c12.rr_xr_r`` to ``u_c12.sum_re_r``, at worst -172 ps), and the sixth is a noise square of the post (``u_post.noise_row_r`` to ``u_post.half_square_r``, -7 ps). The sums of ``u_c01`` (+57 ps), ``u_c23`` (+60 ps) and ``u_c02`` (+109 ps) pass but stay below the margin of +200 ps (see Margin). In its sum cycle a cell added five 55-bit terms, p shifted by the 21 fraction bits of r and the four half products of r x, two of them shifted by 14 bits. The failing path has +118 ps on the netlist. After buffering it runs through 65 cells, 16 of them buffers, and has lost 290 ps. The same RTL synthesized as a unit of its own (``bnc_backsub_cell``, same flow and SDC) has +1272 ps at the sum registers on the netlist (read with one timing query that is not kept as a make target), so the depth in the unit is not set by the arithmetic. It points to ABC's area recovery, which in a flat unit can slow every path up to the delay of the unit's worst one.
+
+The cell now reduces its five terms to a sum and a carry vector by three levels of full adders, and the sum cycle resolves only the carry out of the 21 fraction bits. The rounding half and the ones that complete the negated terms are placed in the clear low bits of the shifted p. The round cycle adds the upper 34 bits of the two vectors and that carry, and then saturates as before. The post's noise square is formed from h^2, l^2 and hl, where h and l are the upper and lower halves of x, instead of x times each half. Each product is at most 15 by 15 bits instead of 28 by 15. h^2 and l^2 share one register word, and the next stage adds 2hl to it as it joined the two products before. With the change the cell alone has +1360 ps at the sum registers on the netlist. Every latency is unchanged.
+
+The change was compared with the former RTL by two Verilator testbenches, which are not kept as make targets. One drove the former and the new cell with the same 4 million input sets, random and at the extremes of every input, and found no difference. With the folded constant of the real sum off by one it found one. The other compared the new noise square with the former one and with x^2 for 3 million values of x. A Yosys SAT proof of the two cells over six cycles was stopped after 12 minutes without a result. ``make lint``, ``make elab``, ``make unit-weights_backsub``, ``make unit-weights_chain`` and ``top_small`` pass, and ``top_small`` writes the same completion, at cycle 12,965, and the same pass log, write log and buffer report as at the commit before the change.
+
+The back substitution was synthesized with ``make synth`` and ``SYNTH_UNITS`` set to ``bnc_backsub`` at three commits: before the SDC change, after it, and after the change of the cell and the post. The second and third ran at the same time, each on one core. The first two wrote the same netlist apart from the run folder named in its source attributes, so the delay target changed nothing there either.
+
+=================== ========== ======== ======= =========== =================== ==================== ================= ========= ============= ==============
+Commit              Cell sum   ABC -D   Cells   Area (um^2) Slack, netlist (ps) Slack, buffered (ps) Failing endpoints TNS (ps)  Hold, BC (ps) Synthesis time
+=================== ========== ======== ======= =========== =================== ==================== ================= ========= ============= ==============
+``89f11bb``         five terms none     419,368 55,264      +118                -172                 6                 -490      +12           51:29
+``2e678bb``         five terms 2604     419,368 55,264      +118                -172                 6                 -490      +12           1:15:10
+``258beab``         carry-save 2604     412,622 54,563      +426                +149                 0                 0         +12           1:01:36
+=================== ========== ======== ======= =========== =================== ==================== ================= ========= ============= ==============
+
+With the change the unit has no failing endpoint, and no path into a cell sum or the noise square is among the 40 worst after buffering. Four endpoints stay below +200 ps after buffering, so the unit still misses the margin: the boundary cell's products from the phase counter (``phase_r`` to ``u_b3.product_im_r`` and ``u_b3.product_re_r``, +149 ps, +165 ps and +190 ps) and one product of W times H in the post (``u_post.g_w_r`` to ``u_post.g_product_re_r``, +192 ps). These paths have not been changed.
 
 Four units have negative slack on the netlist, all on unbuffered nets to many loads that buffering repairs. In the channel ring the low write address bit selects the half-word mask of the 208 fakeregfile macros of its banks through one net of 13,312 pins, as read in the run before the noise bank was added (+2014 ps after buffering in this revision's run). In the soft store the read slot input drives the address of all 100 macros (-1099 ps, and +1841 ps after buffering). In rate recovery 7,377 endpoints fail on the netlist, at worst -1301 ps from the codeword number that the flush stage reports to the per-codeword flags of the loader (``reported_r``), and 5,052 of them from the gather stage's beat register to the prefetch of its record queue (+445 ps after buffering, from the gather stage's job register into the record queue).
 
 Margin
 ~~~~~~
 
-Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. Paths through the scheduler's codeword table miss it (see Scheduler). Of the units that meet it, the back substitution (+249 ps) has the smallest margin.
+Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. Paths through the scheduler's codeword table miss it (see Scheduler), and so does the back substitution (see Failing paths). Of the other units in Results, the Gram unit (+349 ps) has the smallest margin.
 
 The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. That run gave 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths had between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group.
 
