@@ -363,25 +363,26 @@ Results
 
 The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_front``, ``netlist_scheduler``, ``netlist_rate``, ``netlist_demap``, ``netlist_remap``, ``netlist_detector`` and ``netlist_ldpc``, which used two (``JOBS=2``). Times are wall-clock.
 
-================== ========= ====================================== ====== ======= ===== =======
-Run                Test      Units as netlists                      Result Build   Run   Peak
-================== ========= ====================================== ====== ======= ===== =======
-netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 s  180 s 4.0 GB
+================== ========= ====================================== ====== ======= ======= =======
+Run                Test      Units as netlists                      Result Build   Run     Peak
+================== ========= ====================================== ====== ======= ======= =======
+netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 s  180 s   4.0 GB
                              bnc_soft_store, bnc_weight_ring,
                              bnc_remapper, bnc_channel_ring
-netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s 2.7 GB
-netlist_host       top_small bnc_host                               PASS   662 s   162 s 1.9 GB
-netlist_demap      top_small bnc_demapper                           PASS   674 s   61 s  2.6 GB
-netlist_remap      top_small bnc_remapper                           PASS   287 s   61 s  1.5 GB
-netlist_front      top_small bnc_ingress (04a2dc4),                 FAIL   3335 s  247 s 4.2 GB
+netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s   2.7 GB
+netlist_host       top_small bnc_host                               PASS   662 s   162 s   1.9 GB
+netlist_demap      top_small bnc_demapper                           PASS   674 s   61 s    2.6 GB
+netlist_remap      top_small bnc_remapper                           PASS   287 s   61 s    1.5 GB
+netlist_front      top_small bnc_ingress (04a2dc4),                 FAIL   3335 s  247 s   4.2 GB
                              bnc_channel_ring
 netlist_front      top_small bnc_ingress (47e5438),                 FAIL   1225 s  63 s
                              bnc_channel_ring
-netlist_detector   top_small bnc_detector                           FAIL   2569 s  1810 s 4.8 GB
-netlist_ldpc       top_small bnc_ldpc_engine (engine 0)             FAIL   4775 s  739 s  6.2 GB
-================== ========= ====================================== ====== ======= ===== =======
+netlist_detector   top_small bnc_detector                           FAIL   2569 s  1810 s  4.8 GB
+netlist_detector   top_small bnc_detector (new flip-flops)          PASS   1921 s  31 s
+netlist_ldpc       top_small bnc_ldpc_engine (engine 0)             FAIL   4775 s  739 s   6.2 GB
+================== ========= ====================================== ====== ======= ======= =======
 
-Every run but ``netlist_front``, ``netlist_detector`` and ``netlist_ldpc`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
+Every run but ``netlist_front``, ``netlist_ldpc`` and the first ``netlist_detector`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
 
 ``netlist_demap`` and ``netlist_remap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. The remapper's netlist, which has 1,031 flip-flops fed straight from another, passed in ``netlist_small`` with the PDK's flip-flops and passes alone in ``netlist_remap`` with the new ones, whose Q pins its wrapper reads. ``netlist_host`` was started again with the new flip-flops and did not build, because the host's RTL has gained a port (``i_start_room``) since the host's netlist of 5d117d8 was made. ``netlist_small`` and ``netlist_gram`` were not run again.
 
@@ -391,7 +392,7 @@ Every run but ``netlist_front``, ``netlist_detector`` and ``netlist_ldpc`` passe
 
 ``netlist_rate`` did not finish either. Its build of rate recovery's hierarchical netlist was still in Verilator's front end after 70 minutes at 3.2 GB and was stopped there, so there is no test result for rate recovery as a netlist.
 
-``netlist_detector`` fails. The detector's netlist finishes no sweep, so the job never completes. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902. The netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog would not have ended it, because it counts the host's register reads as progress and the host polls for the completion, so only the 3,000 s limit of ``dv/run_top.sh`` would have. The netlist uses the ASAP7 RAM macros and their models in place of the behavioural RAMs. ``top_small`` passed with the same scheduler events and memory writes as with behavioural RAMs on an all-RTL build with ``BNC_ASAP7_MACROS`` defined and ``syn/macros.f`` and ``syn/models.f`` added, a probe outside the repository, so the macro tiling and models are not the cause. The netlist also leaves reset with its control outputs known, so it differs from its RTL in function, as the demapper's does. No shared cause has been found. The demapper's netlist holds no RAM macro, so the macros cannot be one, and the detector has not been driven beside its RTL. The run is listed in ``dv/known_failures.txt``.
+``netlist_detector`` failed with the PDK's flip-flops: the detector's netlist finished no sweep, so the job never completed. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902, and the netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog then counted the host's register reads as progress, so only the 3,000 s limit of ``dv/run_top.sh`` would have ended it (it no longer counts them, see the start of this document). Run again with the flip-flops of ``dv/netlist/asap7_flops.v``, the same netlist passed ``top_small`` (build 1921 s, run 31 s), on the RTL of commit 990fe3a, whose stores still had the read latency of 2 cycles for which the detector's netlist was made. The failure was therefore the flip-flop models' artefact. The netlist predates the detector's longer read pipeline, so the detector has no netlist of this revision.
 
 ``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known, and its macros are those whose RTL build passed above. So three netlists (demapper, detector and LDPC engine) now differ from their RTL in function, while eight units ran as netlists and passed. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
 
