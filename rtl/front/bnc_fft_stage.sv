@@ -37,8 +37,9 @@ module bnc_fft_stage #(
       return out_t'(value);
     end
     if (MODE == MODE_SCALE) begin
-      // round to nearest, ties to even
-      result = (value + sum_t'(value[1])) >>> 1;
+      // round to nearest, ties to even. The zero is written out because the synthesis front
+      // end sign-extends a bit select of a signed argument inside a function.
+      result = (value + sum_t'({1'b0, value[1]})) >>> 1;
     end
     if (MODE == MODE_SCALE || MODE == MODE_SATURATE) begin
       if (result > sum_t'(2 ** (OUT_W - 1) - 1)) begin
