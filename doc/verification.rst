@@ -388,7 +388,7 @@ Every run but ``netlist_front``, ``netlist_ldpc`` and the first ``netlist_detect
 
 ``netlist_front`` fails at the first pilot spectrum. About 4,800 cycles after the frame start, the assertion of ``bnc_chest_input`` that an antenna's pilot arrives on consecutive subcarriers fires, so the ingress netlist's pilot output left a gap or skipped a subcarrier. The channel ring's netlist passed in ``netlist_small``, so the ingress netlist is the one that differs. Started from X in Icarus beside its RTL in Verilator, with the same frame (512 points, one pilot and two data symbols on every antenna) in a probe outside the repository, the netlist's control outputs became X after the frame start: ``o_event`` five cycles after it, and ``o_slot_marks``, ``o_store_valid`` and ``o_pilot_valid`` about 2,100 cycles after it, long before the RTL's first pilot output. Up to 3,760 cycles after the frame start, where the run was stopped, every known value matched the RTL, so the three-valued run cannot tell where the two-valued run departs. A Verilator build of the netlist for the same comparison was stopped for lack of memory. The cause has not been found. This run used the PDK's flip-flops, whose Verilator models let a flip-flop fed straight from another take the new value at the same edge (see Flip-flop models), which was the demapper's fault. The ingress netlist's flip-flops of that kind were not counted, so whether the same cause explains this run is not known. The run is listed in ``dv/known_failures.txt``. Run again with the ingress netlist of 47e5438 (the reset of ``cfg_r``) and the flip-flops of ``dv/netlist/asap7_flops.v``, the test ran to its end: the job completed at cycle 12,965 with the completion record of the RTL run, but the pooled noise variance of the frame (NOISE_VAR) read 0x02c7e603 against 0x02c80110 (46,661,904) from the RTL and the model, 0.015 % low. The pilot gap of the first run was therefore the flip-flop models' artefact, and the ingress netlist still differs from its RTL in value. Its peak memory was not recorded.
 
-With the flip-flops of ``dv/netlist/asap7_flops.v`` and the ingress netlist of commit 47e5438, ``netlist_front`` runs to the end of ``top_small`` (build 1,225 s, run 63 s). The job completes at cycle 12,965 with the model's completion record, but ``NOISE_VAR`` reads 0x02c7e603 where the model gives 0x02c80110 (46,661,904), 0.015 % lower. The gap in the pilot subcarriers was therefore the flip-flop artefact. The remaining difference is in the FFT's rounding. In the unit testbench of the ingress with the netlist in place of ``bnc_ingress.sv`` (the file substitution of ``dv/netlist/run_top.sh`` with ``syn/models.f`` and ``cell_models verilator``), the first pilot of frame 11 (1,024 points, 896 subcarriers) matches the model up to subcarrier 6 of antenna 0. Subcarrier 7 is (-1939, -1614) where the model and the RTL give (-1939, -1613), and 1,025 of the 3,584 pilot values and 1,009 values of the first data symbol differ, all but ten of them by one LSB and those ten by two. The FFT stages of the netlist were then compared beat by beat with an RTL instance driven beside it, and the first difference is the butterfly output of stage 6 at cycle 6,576. There the operands are 34,600 and 9,570, and the RTL gives 22,085 where the netlist gives 22,084. Stages 4 and 8 add differences of their own. In all 158 differing butterfly outputs of stages 4 and 6 whose operands still matched the RTL, the RTL gives (v + v[1]) >>> 1 for the butterfly sum v and the netlist gives (v - v[1]) >>> 1, so the netlist is one LSB low when bit 1 of the sum is set. The scaled stages round with ``finish()`` of ``bnc_fft_stage``, which adds ``sum_t'(value[1])`` before the shift. Yosys with ``read_slang``, given that function alone in a small module, returns 22,084 for 44,170 and 2 for 6, where Verilator returns 22,085 and 3, so the synthesis front end extends the one-bit select as signed and subtracts it. In a smaller case, ``sum_t'(v[1])`` of a signed argument ``v`` gives -1 for ``v`` = 2 inside a function and 1 outside it. Written as ``sum_t'({1'b0, value[1]})``, or as a choice between ``sum_t'(1)`` and ``sum_t'(0)``, the increment gives the RTL's result in the synthesized function too, while ``sum_t'(int'(value[1]))`` does not. The RTL is unchanged, so ``netlist_front`` still fails.
+With the flip-flops of ``dv/netlist/asap7_flops.v`` and the ingress netlist of commit 47e5438, ``netlist_front`` runs to the end of ``top_small`` (build 1,225 s, run 63 s). The job completes at cycle 12,965 with the model's completion record, but ``NOISE_VAR`` reads 0x02c7e603 where the model gives 0x02c80110 (46,661,904), 0.015 % lower. The gap in the pilot subcarriers was therefore the flip-flop artefact. The remaining difference is in the FFT's rounding. In the unit testbench of the ingress with the netlist in place of ``bnc_ingress.sv`` (the file substitution of ``dv/netlist/run_top.sh`` with ``syn/models.f`` and ``cell_models verilator``), the first pilot of frame 11 (1,024 points, 896 subcarriers) matches the model up to subcarrier 6 of antenna 0. Subcarrier 7 is (-1939, -1614) where the model and the RTL give (-1939, -1613), and 1,025 of the 3,584 pilot values and 1,009 values of the first data symbol differ, all but ten of them by one LSB and those ten by two. The FFT stages of the netlist were then compared beat by beat with an RTL instance driven beside it, and the first difference is the butterfly output of stage 6 at cycle 6,576. There the operands are 34,600 and 9,570, and the RTL gives 22,085 where the netlist gives 22,084. Stages 4 and 8 add differences of their own. In all 158 differing butterfly outputs of stages 4 and 6 whose operands still matched the RTL, the RTL gives (v + v[1]) >>> 1 for the butterfly sum v and the netlist gives (v - v[1]) >>> 1, so the netlist is one LSB low when bit 1 of the sum is set. The scaled stages round with ``finish()`` of ``bnc_fft_stage``, which adds ``sum_t'(value[1])`` before the shift. Yosys with ``read_slang``, given that function alone in a small module, returns 22,084 for 44,170 and 2 for 6, where Verilator returns 22,085 and 3, so the synthesis front end extends the one-bit select as signed and subtracts it. In a smaller case, ``sum_t'(v[1])`` of a signed argument ``v`` gives -1 for ``v`` = 2 inside a function and 1 outside it. Written as ``sum_t'({1'b0, value[1]})``, or as a choice between ``sum_t'(1)`` and ``sum_t'(0)``, the increment gives the RTL's result in the synthesized function too, while ``sum_t'(int'(value[1]))`` does not. The RTL now writes the increment as ``sum_t'({1'b0, value[1]})``, which simulates exactly as before, and the ingress has not been synthesized again, so ``netlist_front`` still fails on the netlist of 47e5438. A scan of every function in ``rtl/`` for a cast of, or arithmetic on, a select of one of its arguments found no other such use (``count_ones`` in ``bnc_front_pkg`` casts bits of an unsigned argument). Casts of selects outside functions were not examined, because the small case gave the right result there.
 
 Other causes were ruled out as follows. The RTL's outputs do not depend on its initial state in these runs, because ``make unit-front_ingress`` passes with ``+verilator+rand+reset+2`` at seeds 1 and 3 and ``top_small`` passes, with the model's ``NOISE_VAR``, at seeds 5 and 6. The RTL built with ``BNC_ASAP7_MACROS``, ``syn/macros.f`` and ``syn/models.f`` passes the unit testbench from zero and from a random state (seed 2), so the macro tiling and models are not the cause. ``bnc_sincos_table`` synthesized alone for 4 to 12 angle bits holds the values of its table. Every combinational cell type of the ingress netlist (51 types) matches its Liberty function for every input in Verilator, and the netlist's only flip-flop is ``DFFHQx4``, which has no set or reset. Only the rounding of the scaled stages was traced, and the twiddle's and the output stage's rounding were not compared.
 
