@@ -201,7 +201,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - The refusal protects against a full frame table, but a record held its weight-ring region until every completion of its frame was formed. With write responses held back from frame 1 at N = 2048, K = 1600 and D = 13, frames 1 and 2 fill the 3200 weight entries, frame 3's back substitution and then its sweep wait, frame 3's 13 data symbols and frame 4's first three fill the detector's 16-entry symbol queue, and frame 4's fourth data symbol rewrites frame 3's first slot with only four records in use. The sweep can then lose a symbol, its frame never finishes and every later frame is refused, a hang.
      - The oldest record that still holds weights gives them up once its frame is swept, no job of it has a pass in detection, and no pass of it can be granted, because its jobs have left WAIT and RUN or have every codeword final, or because its release is due. A frame short of weight room makes the oldest holder due, so decodes stalled by held write responses hold the weights only until then. Its release is due from then on. The record, its job slots and its codeword indices stay until every completion is formed. The suggested release right after the sweep was not taken, because it would stop every interference-cancellation pass, which runs after the sweep.
-     - ``scheduler``: every weight release checked against the passes in detection and on ``o_pass``, no grant after it, every record release only after its jobs' completions were formed, and section ``full``, where 16 frames give up their weights while their completions are held. The release section holds every first-pass decode and checks that the weights stay until the release is due and go then. A copy whose frame table gave up the weights without waiting for the frame's passes, and one that kept them until the codewords were final, each failed the ``scheduler`` test. At the top level ``top_frames_load`` (``make load``) holds every write response for 20 frame periods at N = 2048, K = 1600 and D = 13 with the full load on air, and passes: frames 3 to 16 are swept while the responses are held, every data symbol of every started frame is swept once, frames 17 to 21 are refused, every job completes once with the status its counts give, and frames 22 to 24 decode after the hold. ``top_frames_load_short`` (``make test``) holds them for six frame periods at D = 1 and passes, with frames 3 and 4 swept while frames 1 and 2 hold their records.
+     - ``scheduler``: every weight release checked against the passes in detection and on ``o_pass``, no grant after it, every record release only after its jobs' completions were formed, and section ``full``, where 16 frames give up their weights while their completions are held. The release section holds every first-pass decode and checks that the weights stay until the release is due and go then. A copy whose frame table gave up the weights without waiting for the frame's passes, and one that kept them until the codewords were final, each failed the ``scheduler`` test. At the top level ``top_frames_load`` (``make load``) holds every write response for 20 frame periods at N = 2048, K = 1600 and D = 13 with the full load on air, and passed on the RTL before the stores' register stages (its run on this revision stopped when the disk filled): frames 3 to 16 are swept while the responses are held, every data symbol of every started frame is swept once, frames 17 to 21 are refused, every job completes once with the status its counts give, and frames 22 to 24 decode after the hold. ``top_frames_load_short`` (``make test``) holds them for six frame periods at D = 1 and passes, with frames 3 and 4 swept while frames 1 and 2 hold their records.
    * - FT-2
      - medium
      - Jobs of a refused frame completed as LATE with every count zero, which says that software pushed them too late. A job that waited at the head for a record while its frame was refused reported a fault of software, and FRAME_CURRENT, the only other trace, is overwritten by the next frame start.

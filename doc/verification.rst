@@ -261,7 +261,7 @@ In the eight measured frames ``make load`` counted 571 extra-pass grants in each
 
 In ``top_load_fail`` (``make load``) all 64 jobs completed with DROP_COUNT and OVERFLOW_COUNT zero, so no first-pass LLR was dropped for an extra pass. The scheduler granted 432 extra passes, every one of them matched the model's round robin, and the worst first-pass latency was 2.62 T.
 
-``top_frames_load`` was run with ``dv/run_top.sh`` as ``make load`` runs it and passed in 27 min 15 s of wall time (65 s to generate and 1,567 s to simulate 2.86 million cycles) on a machine shared with other runs. The first write response came at cycle 2,369,323, after frames 1 to 16 had been swept, and every data symbol of the 19 started frames was swept once. The eight held jobs of frame 1 decoded 11 to 13 of their 26 codewords each, and every one of those passed its CRC. Their other codewords, and every codeword of the held jobs of frames 2 and 3, were dropped for quota and final without a decode, so all 19 held jobs completed with QUOTA, DATA_VALID 0 and HARQ_VALID 0. 109 jobs completed as LATE and the 40 jobs of frames 17 to 21 with INPUT_ERROR, FRAME_REFUSALS read 5, and frames 22 to 24 decoded 623 of their 624 codewords with no overflow. SLOT_DROP_COUNT was zero in every completion. ``top_frames_load_short`` in ``make test`` simulates 172,000 cycles in about 105 CPU seconds.
+``top_frames_load`` was run with ``dv/run_top.sh`` as ``make load`` runs it, on the RTL of commit 89f11bb (before the stores' register stages), and passed in 27 min 15 s of wall time (65 s to generate and 1,567 s to simulate 2.86 million cycles) on a machine shared with other runs. The first write response came at cycle 2,369,323, after frames 1 to 16 had been swept, and every data symbol of the 19 started frames was swept once. The eight held jobs of frame 1 decoded 11 to 13 of their 26 codewords each, and every one of those passed its CRC. Their other codewords, and every codeword of the held jobs of frames 2 and 3, were dropped for quota and final without a decode, so all 19 held jobs completed with QUOTA, DATA_VALID 0 and HARQ_VALID 0. 109 jobs completed as LATE and the 40 jobs of frames 17 to 21 with INPUT_ERROR, FRAME_REFUSALS read 5, and frames 22 to 24 decoded 623 of their 624 codewords with no overflow. SLOT_DROP_COUNT was zero in every completion. ``top_frames_load_short`` in ``make test`` simulates 172,000 cycles in about 105 CPU seconds. Its run on the revision with the register stages stopped without a result after 1,443 s when the disk filled, so the case has not passed on this revision.
 
 Gate-level netlist
 ------------------
