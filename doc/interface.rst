@@ -64,9 +64,9 @@ Every port is synchronous to ``i_clk``.
 Clock and reset
 ---------------
 
-There is one clock and one reset. ``i_rst_n`` is sampled on the rising edge of ``i_clk``. Reset clears every register of the register map to its reset value, empties the job queue and the completion ring, clears the armed configuration, the job table, the codeword table, every counter and every code table valid bit. RAM contents (symbol, channel, weight, soft and LLR stores, queue storage) are not cleared, and nothing reads them before it has been written again.
+There is one clock and one reset. ``i_rst_n`` is sampled on the rising edge of ``i_clk`` and registered once before it reaches the logic, so the block enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every register of the register map to its reset value, empties the job queue and the completion ring, clears the armed configuration, the job table, the codeword table, every counter and every code table valid bit. RAM contents (symbol, channel, weight, soft and LLR stores, queue storage) are not cleared, and nothing reads them before it has been written again.
 
-While ``i_rst_n`` is low no port accepts a transfer. ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, and the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low. The interrupt outputs are low. A transfer may be offered in the first cycle after ``i_rst_n`` rises and is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards.
+While the block is in reset no port accepts a transfer. ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, and the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low. The interrupt outputs are low. In the first cycle after ``i_rst_n`` rises the block is still in reset, and a sample offered then is lost. A transfer offered from the second cycle after ``i_rst_n`` rises, the first cycle after reset, is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards.
 
 Antenna streams
 ---------------

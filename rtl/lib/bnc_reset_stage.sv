@@ -1,0 +1,20 @@
+module bnc_reset_stage (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    output logic o_rst_n
+);
+
+  // kept apart per unit so that synthesis does not merge the copies
+  (* keep *) logic rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    rst_n_r <= i_rst_n;
+  end
+
+  assign o_rst_n = rst_n_r;
+
+  // assertions
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rst_n);
+  assert property (@(posedge i_clk) i_rst_n |=> o_rst_n);
+
+endmodule
