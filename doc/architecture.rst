@@ -66,6 +66,11 @@ The channel estimator works on intervals, the runs of allocated subcarriers betw
 
 Shared definitions (formats, descriptor and completion layouts, enumerations and the structures passed between units) are in the package ``bnc_pkg``, with one package per unit group for the structures that stay inside it. RAMs sit behind two wrappers, a one-port RAM and a one-read-one-write RAM, so that the layout flow can map them to the ASAP7 macros. The platform macros are one-port with no write mask, so any storage that must read and write in the same cycle is banked or time-shared.
 
+Timing between units
+--------------------
+
+Every unit is synthesized, timed and laid out on its own, so the paths between units are timed through port budgets that every unit meets. No unit has a combinational path from an input to an output, except from its reset input, so a path between units starts at a register of one unit and ends at a register of the next. A unit's outputs settle within 600 ps of the clock edge at the slow corner, and a unit takes its inputs to arrive 700 ps after the edge, which leaves 100 ps for the wiring between units. For hold, outputs change no earlier than 20 ps after the edge, and inputs are taken to change no earlier than that. The reset is registered once for each unit in ``bnc_top`` (``bnc_reset_stage``), so every unit enters and leaves reset in the same cycle, one after ``i_rst_n``, and a unit's reset input arrives within 200 ps of the edge. The budgets are in ``syn/asap7.sdc``.
+
 Buffers
 -------
 
