@@ -64,7 +64,7 @@ DMA                 AXI4 128-bit master for decoded data and HARQ buffers, windo
 
 The channel estimator works on intervals, the runs of allocated subcarriers between consecutive allocation boundaries of the frame's jobs, taken over all layers, with DC and the band edges as boundaries too. Each interval is estimated from its own pilot values only, in a block of 64 to 1024 points whose padding bridges the interval's end back to its start, so one user's estimate never depends on the pilots of users on other subcarriers. The host admits only ranges whose ends lie on a grid of 32 subcarriers and frames whose K is a multiple of 64, so every interval is a multiple of 32 long, a frame has at most 50 intervals and its blocks add up to less than 2N points, without any check across the jobs of a frame. Each interval also has its own noise variance, from its own block's taps outside every window, stored with its channel-ring entries, so a faulty pilot disturbs only the intervals it occupies. Users on other layers of those subcarriers share the pilot and are not isolated from it. The estimator section of the front-end specification gives the arithmetic, the sequencing and the budget.
 
-Shared definitions (formats, descriptor and completion layouts, enumerations and the structures passed between units) are in the package ``bnc_pkg``, with one package per unit group for the structures that stay inside it. RAMs sit behind two wrappers, a one-port RAM and a one-read-one-write RAM, so that the layout flow can map them to the ASAP7 macros. The platform macros are one-port with no write mask, so any storage that must read and write in the same cycle is banked or time-shared.
+Shared definitions (formats, descriptor and completion layouts, enumerations and the structures passed between units) are in the package ``bnc_pkg``, with one package per unit group for the structures that stay inside it. RAMs sit behind two wrappers, a one-port RAM and a one-read-one-write RAM, so that the layout flow can map them to the ASAP7 macros. The library also holds a complex multiplier (``bnc_cmul``) that ``rtl/bnc_top.f`` delivers and no unit instantiates. It outputs a x b, or a x conj(b) when ``i_conj_b`` is 1, plus half an output step, shifted right by SHIFT and saturated to OUT_WIDTH, two cycles after ``i_valid``. The platform macros are one-port with no write mask, so any storage that must read and write in the same cycle is banked or time-shared.
 
 Buffers
 -------

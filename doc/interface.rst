@@ -66,7 +66,7 @@ Clock and reset
 
 There is one clock and one reset. ``i_rst_n`` is sampled on the rising edge of ``i_clk`` and registered once before it reaches the logic, so the block enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every register of the register map to its reset value, empties the job queue and the completion ring, clears the armed configuration, the job table, the codeword table, every counter and every code table valid bit. RAM contents (symbol, channel, weight, soft and LLR stores, queue storage) are not cleared, and nothing reads them before it has been written again.
 
-While the block is in reset no port accepts a transfer. ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, and the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low. The interrupt outputs are low. In the first cycle after ``i_rst_n`` rises the block is still in reset, and a sample offered then is lost. A transfer offered from the second cycle after ``i_rst_n`` rises, the first cycle after reset, is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards.
+While the block is in reset no port accepts a transfer. ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, and the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low. The interrupt outputs are low. In the first cycle after ``i_rst_n`` rises the block is still in reset, and a sample offered then is lost. A transfer offered from the second cycle after ``i_rst_n`` rises, the first cycle after reset, is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards. A host read or write that is in progress when ``i_rst_n`` falls, or is taken in that cycle, gets no response, so the AXI4-Lite master must be reset together with the block or be idle.
 
 Antenna streams
 ---------------
@@ -80,7 +80,7 @@ The FFT queues at most eight complete symbols. A stream that runs so far ahead o
 Host port
 ---------
 
-The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together, in a cycle in which both ``awvalid`` and ``wvalid`` are high and no earlier write is still in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
+The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together, in a cycle in which both ``awvalid`` and ``wvalid`` are high and no earlier write is still in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A write is in progress until its B handshake and a read until its R handshake, so the next write is taken, and ``arready`` rises, from the cycle after that handshake at the earliest. A read returns the registers as they stand in the cycle after its address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
 
 Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes, except in JOB_DESC0 to JOB_DESC12 and in the code table's header words 0 to 3, which keep every bit.
 
@@ -112,7 +112,7 @@ The access types are RW (read and write), RO (read only), WO (write only, reads 
      - STATUS
      - RO
      - 0
-     - [0] ARMED, [1] STARTED (a frame has started or been refused since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (a job is at the head of the queue, being bound, validated or handed on, also while it waits), [4] JOB_WAIT (the head job waits for its frame or for room in the job table, the codeword table or the frame records, with JOB_BUSY also 1), [5] COMPL_FULL, [6] RECORDS_FULL (a frame start now would be refused, see Frames in flight)
+     - [0] ARMED, [1] STARTED (a frame has started or been refused since reset), [2] JOB_FULL (JOB_LEVEL is 16), [3] JOB_BUSY (a job is at the head of the queue, being bound, validated or handed on, also while it waits), [4] JOB_WAIT (the head job waits for its frame or for room in the job table, the codeword table or the frame records, or completes without admission (INVALID, LATE or a refused frame) while the previous such completion has not yet been formed, with JOB_BUSY also 1), [5] COMPL_FULL, [6] RECORDS_FULL (a frame start now would be refused, see Frames in flight)
    * - 0x000C
      - IRQ_STATUS
      - RO, W1C
@@ -459,7 +459,7 @@ No unit of the block uses the pooled value. The Gram unit uses each interval's o
 Job descriptors
 ---------------
 
-Software writes the words of a descriptor to JOB_DESC0 to JOB_DESC12 and then writes JOB_PUSH, which copies them into the job queue. The queue holds 16 descriptors, counting the one at its head that is being bound or validated. The JOB_DESC registers keep their contents, so words that do not change need not be written again. A push into a full queue is dropped and sets ERR_STATUS.JOB_OVERFLOW. Addresses are byte addresses and must be 16-byte aligned.
+Software writes the words of a descriptor to JOB_DESC0 to JOB_DESC12 and then writes JOB_PUSH, which copies them into the job queue. The queue holds 16 descriptors, counting the one at its head that is being bound or validated. The JOB_DESC registers keep their contents, so words that do not change need not be written again. A push into a full queue is dropped and sets ERR_STATUS.JOB_OVERFLOW. Addresses are byte addresses and must be 16-byte aligned. HARQ_IN_ADDR is neither used nor checked when NEW_DATA is 1.
 
 .. list-table::
    :header-rows: 1
@@ -679,7 +679,7 @@ Every job pushed into the queue produces exactly one completion, in the ring of 
      - INPUT_ERROR, the job's frame was cut, lost, never arrived, had an input overflow or was refused
    * - 5
      - [31:0]
-     - FIRST_PASS_TIME, CYCLE when the job's decoded-data writes that have ended (with a response, or refused by the window check) first numbered C, and 0 if they never did
+     - FIRST_PASS_TIME, CYCLE when the job's decoded-data writes that have ended (with a response, or refused by the window check) first numbered C, and 0 if they never did. It is CYCLE two cycles after the B handshake of the write that makes the count C. A write refused by the window check ends two cycles after the DMA takes its last data beat from the decoder, and never before the writes of that decoder issued ahead of it. The DMA passes on one ending per cycle, so endings that meet can add a few cycles
    * - 6
      - [31:0]
      - DONE_TIME, CYCLE when the outcome was decided
@@ -735,7 +735,7 @@ When several apply the status is the first of ABORT, WATCHDOG, INVALID, LATE, IN
 Job lifetime, abort and watchdog
 --------------------------------
 
-An admitted job ends normally when every codeword is final and every write of the job has its response. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response, every pass granted to it has finished detection and every extrinsic stream of it has been reported by the remapper.
+An admitted job ends normally when every codeword is final, every write of the job has its response, every pass granted to it has finished detection and every extrinsic stream of it has been reported by the remapper. It ends by watchdog when WATCHDOG is nonzero and at least WATCHDOG cycles have passed since admission, and detection may lag the limit by up to 40 cycles. It ends by abort when software writes its TAG to JOB_ABORT, and by an input error when its frame never arrives, is cut or is lost. The first of these events decides the outcome, and when several meet in one cycle the order abort, watchdog, input error, normal applies. A job ended by watchdog or abort stops its decoding, writes no further decoded data and no further HARQ output, and its layers enter other users' interference cancellation as zero prior. Its completion is still pushed only after every write already issued for it has its response, every pass granted to it has finished detection and every extrinsic stream of it has been reported by the remapper.
 
 The outcome of a job is decided in one cycle, its stop cycle S: the second cycle after the handshake of the JOB_ABORT write (the cycle in which the abort reaches the scheduler), the cycle in which the watchdog comparison finds the limit passed, or the cycle in which the frame's cut or lost channel estimate is reported. From cycle S + 1 every codeword of the job reads as aborted (SOFT_ABORTED), so other users' passes take its layers as zero prior. The remapper reports the end of each extrinsic stream to the scheduler (the publish report), and a report that asks for a flip sets the codeword's published version in the next cycle. The order of that report and the stop cycle decides whether a pass of the job is published.
 
@@ -759,7 +759,7 @@ A codeword is final when its CRC has passed, when it has had MAX_PASSES passes, 
 Code table
 ----------
 
-Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return all 32 bits of header words 0 to 3 as last written and zero for every other word.
+Entry e (0 to 7) occupies 0x4000 + e x 0x800. Header words 0 to 7 sit at offsets 0x000 to 0x01C and circulant words 0 to 255 at offsets 0x400 to 0x7FC. Other offsets in the entry are unmapped. Every accepted write to the code table is forwarded to the decoders and rate recovery. Reads return all 32 bits of header words 0 to 3 as last written and zero for every other word. Reset clears header words 0 to 3 to zero, and the decoders keep their copy of the table.
 
 .. list-table::
    :header-rows: 1
