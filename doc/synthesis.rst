@@ -48,13 +48,23 @@ The target still changes nothing in the mapping. Yosys puts a delay target only 
 Constraints
 -----------
 
-``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk``. Every other input has a maximum input delay of 100 ps and a minimum of 20 ps, and every output a maximum output delay of 100 ps and a minimum of 0 ps. The budget assumes that a register sits just outside every port, so a unit's outputs must come from registers. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. Timing with ideal clocks, as in synthesis, is therefore unchanged, and the placed ``bnc_dma`` gave the same setup and hold slack at both corners with delays from the edge and from the pin. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file, and it holds no timing exception.
+``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk`` and the port budgets of the architecture (Timing between units), which every unit shares. No unit has a combinational path from an input to an output other than its reset, so a path between units starts at a register of one unit and ends at a register of the next, and the budgets of the two units cover it whole.
 
-The timing before placement (``syn/sta_synth.tcl``) adds one: the reset input is a false path there, because its net reaches every register of the unit unbuffered until the layout flow builds it as a tree. Layout times the reset like any other input, since a transfer may be offered in the first cycle after reset (interface specification, Clock and reset), so every register must leave reset in the same cycle.
+==================================== ==================== =====================================================
+Port                                 Delay                Meaning
+==================================== ==================== =====================================================
+Output, maximum                      2,004 ps             the output settles within 600 ps of the edge
+Output, minimum                      -20 ps               the output changes no earlier than 20 ps after the edge
+Input other than the reset, maximum  700 ps               100 ps of wiring after the sending unit's 600 ps
+Input, minimum                       20 ps                as the minimum output
+``i_rst_n``, maximum                 200 ps               from the unit's own register in ``bnc_top``
+Input drive                          ``BUFx2_ASAP7_75t_R``
+Output load                          2 fF
+==================================== ==================== =====================================================
 
-The SDC used to declare ``i_advance`` a false path as well. No synthesized unit has that port. It is a port of modules inside the QR (the rotation, CORDIC and subtraction units) and of the round-robin arbiter that the DMA instantiates, so the exception matched nothing in any run, and it was deleted. The QR's stall enable is the register ``advance_r`` inside ``bnc_qr``, which reaches every register of the unit. It has always been timed as a register path, and ``repair_design`` buffers it before placement like any other net with many loads. The QR has not been laid out (see Layout).
+The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file, and it holds no timing exception. The reset is timed like any other input, because every register must leave reset in the same cycle. Its net reaches every register of the unit, so the timing before placement (``syn/sta_synth.tcl``) reports the netlist as written and then again after ``buffer_ports`` and ``repair_design -pre_placement`` have buffered the ports and the high-fanout nets, as the placement steps of the flow do, and only the second figure is a unit's result.
 
-Paths between units are not timed, because each unit is synthesized alone. The port budget stands in for them.
+The paths that the budgets cover at the block's own ports are those of the units that own the ports: the antenna inputs and ``o_ant_tready`` (ingress), the AXI4-Lite port and the interrupts (host) and the AXI4 master (DMA). The register outside such a port belongs to the system, which must meet the same budgets.
 
 RAM macros
 ----------

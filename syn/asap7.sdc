@@ -1,24 +1,28 @@
-# 384 MHz, ASAP7 times in ps
+# 384 MHz, ASAP7 times in ps, loads in fF
 # the flow takes abc's delay target from a variable named clk_period
 set clk_period 2604
 
-# Ports are budgeted as if a register sat just outside them, and a unit's
-# outputs are expected to come from registers. An input can change 20 ps after
-# the edge at the earliest, and the far side's hold time is covered by wiring.
-set input_delay_max 100
-set input_delay_min 20
-set output_delay_max 100
-set output_delay_min 0
+# Port budgets shared by every unit. A unit's outputs settle within
+# output_settle of the edge, and its inputs are taken to arrive at
+# input_arrival, which leaves the difference for the wiring between units.
+# No unit has a path from an input to an output, so every path between units
+# is covered by the two halves. The reset input comes from a register of its
+# own in bnc_top. For hold, outputs change no earlier than hold_edge after the
+# edge and inputs are taken to change no earlier than that.
+set output_settle 600
+set input_arrival 700
+set reset_arrival 200
+set hold_edge 20
+set driving_cell BUFx2_ASAP7_75t_R
+set output_load 2.0
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
 # The register outside a port hangs on the same clock tree as the unit's own
 # registers, so port delays count from the clock at one of the unit's register
 # clock pins. With an ideal clock that is the edge itself. After clock tree
-# synthesis it adds the insertion delay. Without it every input would need that
-# delay in hold buffers, and every output would lose it from its setup budget.
-# Macros count as registers in OpenSTA but get a clock subtree of their own, so
-# the reference is a flip-flop.
+# synthesis it adds the insertion delay. Macros count as registers in OpenSTA
+# but get a clock subtree of their own, so the reference is a flip-flop.
 set reference_pin ""
 foreach pin [all_registers -edge_triggered -clock_pins] {
   if {![get_property [get_cells -of_objects $pin] is_memory]} {
@@ -27,8 +31,17 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 
+set reset_inputs [get_ports -quiet i_rst_n]
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
-set_input_delay -max $input_delay_max -clock clk -reference_pin $reference_pin $data_inputs
-set_input_delay -min $input_delay_min -clock clk -reference_pin $reference_pin $data_inputs
-set_output_delay -max $output_delay_max -clock clk -reference_pin $reference_pin [all_outputs]
-set_output_delay -min $output_delay_min -clock clk -reference_pin $reference_pin [all_outputs]
+set data_inputs [delete_from_list $data_inputs $reset_inputs]
+set_input_delay -max $input_arrival -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $hold_edge -clock clk -reference_pin $reference_pin $data_inputs
+if {[llength $reset_inputs] > 0} {
+  set_input_delay -max $reset_arrival -clock clk -reference_pin $reference_pin $reset_inputs
+  set_input_delay -min $hold_edge -clock clk -reference_pin $reference_pin $reset_inputs
+}
+set_output_delay -max [expr {$clk_period - $output_settle}] -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min [expr {-$hold_edge}] -clock clk -reference_pin $reference_pin [all_outputs]
+
+set_driving_cell -lib_cell $driving_cell [delete_from_list [all_inputs] [get_ports i_clk]]
+set_load $output_load [all_outputs]

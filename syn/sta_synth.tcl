@@ -2,9 +2,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset is a data input like any other and is timed in layout, but before
-# placement its net to every register is unbuffered, so it is left out here.
-set_false_path -from [get_ports i_rst_n]
 
 proc path_start { path_end } {
   # the path starts at the clock port, so name the first pin after it, and
@@ -60,7 +57,9 @@ proc report_stage { stage } {
 
 report_stage netlist
 
-# buffer the high-fanout nets as the floorplan step of the flow does
+# buffer the ports and the high-fanout nets, the reset among them, as the
+# placement steps of the flow do
+buffer_ports
 repair_design -pre_placement
 report_stage buffered
 report_checks -path_delay max -scenes WC -digits 1 -format full

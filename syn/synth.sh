@@ -10,9 +10,17 @@ python=${PYTHON:-python3}
 
 # the flow writes thousands of files, so it runs on a copy outside the repository
 mkdir -p "$work"
-rm -rf "$work/src"
-mkdir -p "$work/src"
-cp -r rtl syn "$work/src/"
+# SYNTH_TIMING_ONLY=1 times the netlists already in the run folder again with
+# the present SDC and timing script, and leaves the netlists and their sources
+if [ "${SYNTH_TIMING_ONLY:-0}" = 1 ]; then
+  rm -rf "$work/src/syn"
+  mkdir -p "$work/src"
+  cp -r syn "$work/src/"
+else
+  rm -rf "$work/src"
+  mkdir -p "$work/src"
+  cp -r rtl syn "$work/src/"
+fi
 
 # lint the macro build
 verilator --lint-only -Wall -Wno-fatal --top-module bnc_top +define+BNC_ASAP7_MACROS rtl/lint.vlt \
@@ -22,10 +30,43 @@ slang --top bnc_top -D BNC_ASAP7_MACROS -f syn/macros.f -f rtl/bnc_top.f -f syn/
   > "$work/lint_slang.log" 2>&1
 ! grep -q 'warning:' "$work/lint_slang.log"
 
+time_unit() {
+  unit=$1
+  design=${unit%%.*}
+  nice -n 10 make -C "$FLOW_HOME" DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" \
+    WORK_HOME="$work" DESIGN_NAME=$design FLOW_VARIANT=$unit NUM_CORES=1 run \
+    RUN_SCRIPT="$work/src/syn/sta_synth.tcl" RUN_LOG_NAME_STEM=sta_synth > "$work/$unit.sta.log" 2>&1 ||
+    echo "FAIL timing $unit (see $work/$unit.sta.log)"
+}
+
+# the unit's SDC and the Liberty abstracts of a shell's black boxes follow the present budgets
+retime_unit() {
+  unit=$1
+  results=$work/results/asap7/bancroft/$unit
+  abstract=$work/objects/asap7/bancroft/$unit/abstract
+  if [ ! -f "$results/1_synth.odb" ]; then
+    echo "FAIL timing $unit (no netlist in $results)"
+    return 0
+  fi
+  cp "$work/src/syn/asap7.sdc" "$results/1_synth.sdc"
+  if [ -f "$abstract/blackboxes.txt" ]; then
+    python3 "$work/src/syn/blackbox_abstract.py" "$work/src/syn/asap7.sdc" "$results" \
+      "$work/logs/asap7/bancroft/$unit" "$abstract" $(awk '{print $2}' "$abstract/blackboxes.txt" | sort -u) ||
+      { echo "FAIL timing $unit (abstracts)"; return 0; }
+  fi
+  time_unit "$unit"
+  echo "done $unit"
+}
+export -f time_unit retime_unit
+
 # a unit is a module name, or a module name and a variant of syn/config.mk (bnc_chest.shell)
 run_unit() {
   unit=$1
   design=${unit%%.*}
+  if [ "${SYNTH_TIMING_ONLY:-0}" = 1 ]; then
+    retime_unit "$unit"
+    return 0
+  fi
   rm -rf "$work"/{logs,objects,reports,results}/asap7/bancroft/$unit
   if ! /usr/bin/time -v -o "$work/$unit.time" nice -n 10 make -C "$FLOW_HOME" \
       DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" WORK_HOME="$work" \
@@ -34,10 +75,7 @@ run_unit() {
     echo "FAIL synthesis $unit (see $work/$unit.flow.log)"
     return 0
   fi
-  nice -n 10 make -C "$FLOW_HOME" DESIGN_CONFIG="$work/src/syn/config.mk" BNC_ROOT="$work/src" \
-    WORK_HOME="$work" DESIGN_NAME=$design FLOW_VARIANT=$unit NUM_CORES=1 run \
-    RUN_SCRIPT="$work/src/syn/sta_synth.tcl" RUN_LOG_NAME_STEM=sta_synth > "$work/$unit.sta.log" 2>&1 ||
-    echo "FAIL timing $unit (see $work/$unit.sta.log)"
+  time_unit "$unit"
   echo "done $unit"
 }
 export -f run_unit
