@@ -4,17 +4,21 @@ set clk_period 2604
 
 # Port budgets shared by every unit. A unit's outputs settle within
 # output_settle of the edge, and its inputs are taken to arrive at
-# input_arrival, which leaves the difference for the wiring between units.
-# No unit has a path from an input to an output, so every path between units
-# is covered by the two halves. The reset input comes from a register of its
-# own in bnc_top. For hold, outputs change no earlier than hold_edge after the
-# edge and inputs are taken to change no earlier than that.
-set output_settle 600
-set input_arrival 700
+# input_arrival, which leaves the difference for the wiring between units and
+# the skew between their clock trees. No unit has a path from an input to an
+# output other than from its reset, so the two halves cover every path between
+# units. The reset input goes to the unit's own reset register and gates the
+# handshakes of the block's ports, and it comes from the system's reset
+# register. For hold, outputs change no earlier than output_hold after the
+# edge, and inputs are taken to change no earlier than input_hold, which is
+# that less the skew between units.
+set output_settle 400
+set input_arrival 800
 set reset_arrival 200
-set hold_edge 20
+set output_hold 70
+set input_hold 20
 set driving_cell BUFx2_ASAP7_75t_R
-set output_load 2.0
+set output_load 10.0
 
 create_clock -name clk -period $clk_period [get_ports i_clk]
 
@@ -35,13 +39,13 @@ set reset_inputs [get_ports -quiet i_rst_n]
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set data_inputs [delete_from_list $data_inputs $reset_inputs]
 set_input_delay -max $input_arrival -clock clk -reference_pin $reference_pin $data_inputs
-set_input_delay -min $hold_edge -clock clk -reference_pin $reference_pin $data_inputs
+set_input_delay -min $input_hold -clock clk -reference_pin $reference_pin $data_inputs
 if {[llength $reset_inputs] > 0} {
   set_input_delay -max $reset_arrival -clock clk -reference_pin $reference_pin $reset_inputs
-  set_input_delay -min $hold_edge -clock clk -reference_pin $reference_pin $reset_inputs
+  set_input_delay -min $input_hold -clock clk -reference_pin $reference_pin $reset_inputs
 }
 set_output_delay -max [expr {$clk_period - $output_settle}] -clock clk -reference_pin $reference_pin [all_outputs]
-set_output_delay -min [expr {-$hold_edge}] -clock clk -reference_pin $reference_pin [all_outputs]
+set_output_delay -min [expr {-$output_hold}] -clock clk -reference_pin $reference_pin [all_outputs]
 
 set_driving_cell -lib_cell $driving_cell [delete_from_list [all_inputs] [get_ports i_clk]]
 set_load $output_load [all_outputs]

@@ -26,7 +26,7 @@ PIN_PITCH = 0.048  # um, the M4 pin pitch of the fakeram macros
 PIN_WIDTH = 0.036
 PIN_HEIGHT = 0.024
 MACRO_WIDTH = 10.0
-BUDGETS = ("clk_period", "output_settle", "input_arrival", "hold_edge")
+BUDGETS = ("clk_period", "output_settle", "input_arrival", "output_hold", "input_hold")
 SIMPLE_NAME = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*$")
 
 
@@ -45,9 +45,9 @@ def read_delays(sdc):
         budgets[name] = float(found[0])
     return {
         "input_delay_max": budgets["input_arrival"],
-        "input_delay_min": budgets["hold_edge"],
+        "input_delay_min": budgets["input_hold"],
         "output_delay_max": budgets["clk_period"] - budgets["output_settle"],
-        "output_delay_min": -budgets["hold_edge"],
+        "output_delay_min": -budgets["output_hold"],
     }
 
 

@@ -82,6 +82,10 @@ def parse_timing(text, unit):
             result[stage] = (float(slack[0]), float(tns[0]), int(count[0]), float(hold[0]), paths)
         except ValueError as error:
             raise Missing(f"{unit}: {stage} slack cannot be parsed ({error})")
+    through = re.findall(r"^bnc_feedthrough (\d+)$", text, re.M)
+    if len(through) != 1:
+        raise Missing(f"{unit}: no count of paths from inputs to outputs in the timing log")
+    result["through"] = (int(through[0]), re.findall(r"^bnc_feedthrough_path (\S+) (\S+)", text, re.M))
     return result
 
 
@@ -212,6 +216,9 @@ def main():
         for module, path, size, width, writes in arrays:
             kind = "ROM" if writes == 0 else "array"
             print(f"note: {unit} keeps a {size}x{width} {kind} in logic ({module}, {path})")
+        count, through = timing["through"]
+        if count:
+            failures.append(f"{unit}: {count} paths from inputs to outputs, first {' -> '.join(through[0])}")
         for path, size, width in misplaced:
             failures.append(f"{unit}: RAM wrapper array {path} holds {size}x{width} in flip-flops")
         for (wrapper, name), (names, count) in sorted(instances.items()):

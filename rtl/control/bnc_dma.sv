@@ -53,6 +53,20 @@ module bnc_dma
     input logic i_m_axi_rlast
 );
 
+  logic rst_n;
+  logic awvalid;
+  logic wvalid;
+  logic bready;
+  logic arvalid;
+  logic rready;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int HAZARD_DEPTH = 4;
   localparam int OUTSTANDING = 8;
   localparam int SOURCES = DMA_WRITERS + 1;
@@ -78,7 +92,7 @@ module bnc_dma
       .OUTSTANDING  (OUTSTANDING)
   ) u_write (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_users       (i_users),
       .i_req_valid   (i_wr_req_valid),
       .o_req_ready   (o_wr_req_ready),
@@ -92,17 +106,17 @@ module bnc_dma
       .o_hazard_valid(hazard_valid),
       .o_hazard_start(hazard_start),
       .o_hazard_end  (hazard_end),
-      .o_awvalid     (o_m_axi_awvalid),
+      .o_awvalid     (awvalid),
       .i_awready     (i_m_axi_awready),
       .o_awid        (o_m_axi_awid),
       .o_awaddr      (o_m_axi_awaddr),
       .o_awlen       (o_m_axi_awlen),
-      .o_wvalid      (o_m_axi_wvalid),
+      .o_wvalid      (wvalid),
       .i_wready      (i_m_axi_wready),
       .o_wdata       (o_m_axi_wdata),
       .o_wlast       (o_m_axi_wlast),
       .i_bvalid      (i_m_axi_bvalid),
-      .o_bready      (o_m_axi_bready),
+      .o_bready      (bready),
       .i_bid         (i_m_axi_bid),
       .i_bresp       (i_m_axi_bresp)
   );
@@ -112,7 +126,7 @@ module bnc_dma
       .OUTSTANDING (OUTSTANDING)
   ) u_read (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_users       (i_users),
       .i_req_valid   (i_rd_req_valid),
       .o_req_ready   (o_rd_req_ready),
@@ -126,13 +140,13 @@ module bnc_dma
       .i_hazard_valid(hazard_valid),
       .i_hazard_start(hazard_start),
       .i_hazard_end  (hazard_end),
-      .o_arvalid     (o_m_axi_arvalid),
+      .o_arvalid     (arvalid),
       .i_arready     (i_m_axi_arready),
       .o_arid        (o_m_axi_arid),
       .o_araddr      (o_m_axi_araddr),
       .o_arlen       (o_m_axi_arlen),
       .i_rvalid      (i_m_axi_rvalid),
-      .o_rready      (o_m_axi_rready),
+      .o_rready      (rready),
       .i_rid         (i_m_axi_rid),
       .i_rdata       (i_m_axi_rdata),
       .i_rresp       (i_m_axi_rresp),
@@ -144,7 +158,7 @@ module bnc_dma
       .N(SOURCES)
   ) u_done_arbiter (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_request    (done_request),
       .i_advance    (1'b1),
       .o_grant      (done_grant),
@@ -152,7 +166,7 @@ module bnc_dma
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       done_valid_r <= 1'b0;
       done_r <= '0;
     end else begin
@@ -166,6 +180,14 @@ module bnc_dma
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
 
+  // The memory side's handshakes also follow the block's reset input directly,
+  // so that they are low from the first cycle of a reset, as AXI4 requires.
+  assign o_m_axi_awvalid = awvalid && i_rst_n;
+  assign o_m_axi_wvalid = wvalid && i_rst_n;
+  assign o_m_axi_bready = bready && i_rst_n;
+  assign o_m_axi_arvalid = arvalid && i_rst_n;
+  assign o_m_axi_rready = rready && i_rst_n;
+
   // fixed burst attributes
   assign o_m_axi_awsize = BEAT_SIZE;
   assign o_m_axi_awburst = BURST_INCR;
@@ -178,11 +200,11 @@ module bnc_dma
   assign o_m_axi_arprot = '0;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_m_axi_wvalid && !i_m_axi_wready |=> o_m_axi_wvalid && $stable(
       {o_m_axi_wdata, o_m_axi_wlast}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(done_grant));
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(done_grant));
 
 endmodule

@@ -12,6 +12,15 @@ module bnc_demapper
     output llr_beat_t o_data
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int OUT_DEPTH = 16;
   localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -24,14 +33,14 @@ module bnc_demapper
   llr_beat_t result;
   logic push_ready;
 
-  assign o_ready = i_rst_n && (COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) <
+  assign o_ready = rst_n && (COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) <
       (COUNT_W + 1)'(OUT_DEPTH);
   assign accept = i_valid && o_ready;
 
   for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
     bnc_demap_lane u_lane (
         .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
+        .i_rst_n(rst_n),
         .i_valid(accept),
         .i_lane (i_data[lane]),
         .o_valid(lane_valid[lane]),
@@ -40,7 +49,7 @@ module bnc_demapper
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       in_flight_r <= '0;
     end else begin
       in_flight_r <= in_flight_r + COUNT_W'(accept) - COUNT_W'(lane_valid[0]);
@@ -53,7 +62,7 @@ module bnc_demapper
       .USE_RAM(1'b0)
   ) u_out_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(lane_valid[0]),
       .o_push_ready(push_ready),
       .i_push_data (result),
@@ -64,9 +73,9 @@ module bnc_demapper
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] |-> push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_valid[0] == lane_valid[1]);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) lane_valid[0] |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) lane_valid[0] == lane_valid[1]);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_valid && !i_ready |=> o_valid && $stable(
       o_data
   ));

@@ -35,6 +35,15 @@ module bnc_detector
     output cw_start_wr_t [LLR_LANES-1:0] o_cw_start
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int OUT_DEPTH = 32;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int BEATS_PER_SC = 2;
@@ -67,7 +76,7 @@ module bnc_detector
 
   bnc_detect_frames u_frames (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_event          (i_event),
       .i_weight_progress(i_weight_progress),
       .o_head_valid     (head_valid),
@@ -114,7 +123,7 @@ module bnc_detector
 
   bnc_detect_sequencer u_sequencer (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n),
       .i_jobs            (i_jobs),
       .i_head_valid      (head_valid),
       .i_head_slot       (head_slot),
@@ -177,7 +186,7 @@ module bnc_detector
 
   bnc_detect_pass u_pass (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_jobs           (i_jobs),
       .i_cw_soft        (i_cw_soft),
       .i_pass_valid     (i_pass_valid),
@@ -235,16 +244,16 @@ module bnc_detector
   assign half_routes = pass_half_valid ? pass_half_routes : sweep_half_routes;
 
   // requests are held low while reset is asserted
-  assign o_sym_rd_valid = (sym_rd_valid || pass_rd_valid) && i_rst_n;
-  assign o_weight_rd_valid = (weight_rd_valid || pass_rd_valid) && i_rst_n;
-  assign o_sweep_done_valid = sweep_done_valid & i_rst_n;
-  assign o_pass_ready = pass_ready & i_rst_n;
-  assign o_soft_rd_valid = soft_rd_valid & i_rst_n;
-  assign o_pass_done_valid = pass_done_valid & i_rst_n;
+  assign o_sym_rd_valid = (sym_rd_valid || pass_rd_valid) && rst_n;
+  assign o_weight_rd_valid = (weight_rd_valid || pass_rd_valid) && rst_n;
+  assign o_sweep_done_valid = sweep_done_valid & rst_n;
+  assign o_pass_ready = pass_ready & rst_n;
+  assign o_soft_rd_valid = soft_rd_valid & rst_n;
+  assign o_pass_done_valid = pass_done_valid & rst_n;
 
   bnc_owner_map u_owner_map (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n),
       .i_wr_valid(owner_wr_valid),
       .i_wr_slot (owner_wr_slot),
       .i_wr_sc   (owner_wr_sc),
@@ -263,7 +272,7 @@ module bnc_detector
 
   bnc_cw_start u_cw_start (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n),
       .i_wr_valid(start_wr_valid),
       .i_wr_cw   (start_wr_cw),
       .i_wr_data (start_wr_data),
@@ -279,7 +288,7 @@ module bnc_detector
 
   bnc_detect_datapath u_datapath (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_read_valid (o_sym_rd_valid),
       .i_sym_data   (i_sym_rd_data),
       .i_weight_data(i_weight_rd_data),
@@ -328,7 +337,7 @@ module bnc_detector
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       second_valid_r <= 1'b0;
       release_r <= 1'b0;
     end else begin
@@ -350,7 +359,7 @@ module bnc_detector
       .USE_RAM(1'b1)
   ) u_out_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(push_valid),
       .o_push_ready(push_ready),
       .i_push_data (push_beat),
@@ -364,7 +373,7 @@ module bnc_detector
   logic [RESERVE_W-1:0] reserved_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       reserved_r <= '0;
     end else begin
       reserved_r <= reserved_r + (issue || pass_step ? RESERVE_W'(BEATS_PER_SC) : '0) -
@@ -376,18 +385,18 @@ module bnc_detector
       RESERVE_W'(OUT_DEPTH);
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_valid |-> push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(issue && pass_step));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sym_rd_valid && pass_rd_valid));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sweep_half_valid && pass_half_valid));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) push_valid |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(issue && pass_step));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(sym_rd_valid && pass_rd_valid));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(sweep_half_valid && pass_half_valid));
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(subcarrier_end && packed_count != '0 && second_valid_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       release_r |-> reserved_r >= RESERVE_W'(BEATS_PER_SC));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_det_valid && !i_det_ready |=> o_det_valid && $stable(
       o_det_data
   ));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_det_valid |-> o_det_data[0].valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_det_valid |-> o_det_data[0].valid);
 
 endmodule

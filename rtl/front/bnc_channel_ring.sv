@@ -17,6 +17,15 @@ module bnc_channel_ring
     output logic [NOISE_VAR_W-1:0] o_rd_noise_var
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   // one bank per antenna and layer, antenna a written by port a mod 2; reads and writes meet in any cycle
   for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_antenna
     localparam int PORT = antenna % CHEST_LANES;
@@ -54,17 +63,17 @@ module bnc_channel_ring
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_noise_wr_valid |-> i_noise_wr_entry < RING_W'(RING_ENTRIES));
 
   for (genvar port = 0; port < CHEST_LANES; port++) begin : g_port_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
         i_wr_valid[port] |-> i_wr_entry[port] < RING_W'(RING_ENTRIES));
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
         i_wr_valid[port] |-> int'(i_wr_antenna[port]) % CHEST_LANES == port);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_entry < RING_W'(RING_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> i_rd_entry < RING_W'(RING_ENTRIES));
 
 endmodule

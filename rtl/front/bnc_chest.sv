@@ -22,6 +22,15 @@ module bnc_chest
     input  logic                                          i_chan_release
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int DESPREAD_DEPTH = SC_MAX;
   localparam int FRAMES_W = $clog2(CHAN_FRAMES + 1);
 
@@ -107,7 +116,7 @@ module bnc_chest
 
   bnc_chest_input u_input (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_pilot_valid  (i_pilot_valid),
       .i_pilot_antenna(i_pilot_antenna),
       .i_pilot_sc     (i_pilot_sc),
@@ -130,7 +139,7 @@ module bnc_chest
 
   bnc_chest_intervals u_intervals (
       .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
+      .i_rst_n      (rst_n),
       .i_jobs       (i_jobs),
       .i_valid      (despread_valid),
       .i_first      (despread_first),
@@ -196,7 +205,7 @@ module bnc_chest
 
     // intervals that have fully arrived, per antenna
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n) begin
         arrived_r[antenna] <= '0;
         antenna_done_r[antenna] <= 1'b0;
         antenna_frame_r[antenna] <= 1'b1;
@@ -219,7 +228,7 @@ module bnc_chest
   assign head_next = (RING_W + 1)'(head_r) + (RING_W + 1)'(pending_cfg_r.num_sc);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       parity_r <= 1'b1;
       table_done_r <= '0;
       table_count_r <= '0;
@@ -257,7 +266,7 @@ module bnc_chest
       .DEPTH(CHAN_FRAMES)
   ) u_sizes (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(new_frame && region_ok),
       .o_push_ready(size_push_ready),
       .i_push_data (pending_cfg_r.num_sc),
@@ -268,7 +277,7 @@ module bnc_chest
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       used_r <= '0;
       head_r <= '0;
     end else begin
@@ -286,7 +295,7 @@ module bnc_chest
         .LANE(lane)
     ) u_lane (
         .i_clk             (i_clk),
-        .i_rst_n           (i_rst_n),
+        .i_rst_n           (rst_n),
         .i_arrived         ({arrived_r[lane+2], arrived_r[lane]}),
         .i_antenna_done    ({antenna_done_r[lane+2], antenna_done_r[lane]}),
         .i_antenna_frame   ({antenna_frame_r[lane+2], antenna_frame_r[lane]}),
@@ -322,7 +331,7 @@ module bnc_chest
 
   // noise pooled over the blocks of each frame
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       energy_r   <= '0;
       weight_r   <= '0;
       finished_r <= '0;
@@ -355,7 +364,7 @@ module bnc_chest
   // noise of each interval into the noise bank, zero for antenna 0's unallocated entries
   bnc_chest_interval_noise u_interval_noise (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_block_valid (noise_valid),
       .i_block_frame (noise_frame),
       .i_block_slot  (noise_slot),
@@ -379,7 +388,7 @@ module bnc_chest
       !interval_busy[report_frame_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       report_frame_r <= 1'b0;
       dividing_r <= 1'b0;
       frame_r.valid <= 1'b0;
@@ -398,7 +407,7 @@ module bnc_chest
 
   bnc_chest_noise u_noise (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_n),
       .i_start    (divide_start),
       .i_energy   (energy_r[report_frame_r]),
       .i_weight   (weight_r[report_frame_r]),
@@ -417,7 +426,7 @@ module bnc_chest
 
   // frames started and not yet reported
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       outstanding_r <= '0;
       open_r <= '0;
     end else begin
@@ -432,33 +441,33 @@ module bnc_chest
   end
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chan_release |-> size_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_chan_release |-> size_valid);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= (RING_W + 1)'(RING_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!rst_n) used_r <= (RING_W + 1)'(RING_ENTRIES));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) size_count <= FRAMES_W'(CHAN_FRAMES));
+  assert property (@(posedge i_clk) disable iff (!rst_n) size_count <= FRAMES_W'(CHAN_FRAMES));
 
   // one report per started frame, at most two frames in the estimator
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan_frame.valid |-> outstanding_r != '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_chan_frame.valid |-> outstanding_r != '0);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_frame |-> outstanding_r < 2'd2);
+  assert property (@(posedge i_clk) disable iff (!rst_n) new_frame |-> outstanding_r < 2'd2);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_frame |-> !open_r[!parity_r]);
+  assert property (@(posedge i_clk) disable iff (!rst_n) new_frame |-> !open_r[!parity_r]);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_chan_frame.valid |-> open_r[report_frame_r]);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_chan_frame.valid |-> open_r[report_frame_r]);
 
   // a lane has issued every block of an antenna before the antenna's next pilot arrives
   for (genvar antenna = 0; antenna < NUM_ANT; antenna++) begin : g_pace_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!rst_n)
         value_valid && value_first && value_antenna == ANT_W'(antenna) |->
         !(lane_busy[antenna%CHEST_LANES] && lane_busy_select[antenna%CHEST_LANES] == 1'(antenna / CHEST_LANES) &&
           lane_busy_frame[antenna%CHEST_LANES] == antenna_frame_r[antenna]));
   end
 
   // the end-value store keeps the slots of the interval table only
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) value_close |-> value_slot_ok);
+  assert property (@(posedge i_clk) disable iff (!rst_n) value_close |-> value_slot_ok);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_pilot_valid |-> i_pilot_last == (i_pilot_sc == i_pilot_cfg.num_sc - 1'b1));
 
 endmodule

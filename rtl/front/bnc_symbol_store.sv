@@ -14,6 +14,15 @@ module bnc_symbol_store
     output iq_t [NUM_ANT-1:0] o_rd_data
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   // request register, macro, slot read register, output register
   localparam int RETURN_STAGES = 3;
 
@@ -33,7 +42,7 @@ module bnc_symbol_store
     assign slot_read  = i_rd_valid && i_rd_slot == slot_t'(slot);
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n) begin
         request_read_r  <= 1'b0;
         request_write_r <= '0;
       end else begin
@@ -75,7 +84,7 @@ module bnc_symbol_store
   iq_t [NUM_ANT-1:0] read_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       return_valid_r <= '0;
     end else begin
       return_valid_r <= {return_valid_r[RETURN_STAGES-2:0], i_rd_valid};
@@ -87,7 +96,7 @@ module bnc_symbol_store
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && return_valid_r[RETURN_STAGES-1]) begin
+    if (rst_n && return_valid_r[RETURN_STAGES-1]) begin
       for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
         read_data_r[antenna] <= bank_rdata[return_slot_r[RETURN_STAGES-1]][antenna];
       end
@@ -101,22 +110,22 @@ module bnc_symbol_store
     $error("bnc_symbol_store returns reads after RETURN_STAGES + 1 cycles");
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_wr_valid && i_rd_valid |-> i_wr_slot != i_rd_slot);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> i_wr_sc < SC_W'(SC_MAX));
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_wr_valid |-> i_wr_sc < SC_W'(SC_MAX));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_sc < SC_W'(SC_MAX));
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> i_rd_sc < SC_W'(SC_MAX));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_wr_valid |-> !$isunknown(
       {i_wr_slot, i_wr_antenna, i_wr_sc}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> !$isunknown(
       {i_rd_slot, i_rd_sc}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !return_valid_r[RETURN_STAGES-1] |=> $stable(o_rd_data));
 
 endmodule

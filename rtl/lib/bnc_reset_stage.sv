@@ -4,9 +4,10 @@ module bnc_reset_stage (
     output logic o_rst_n
 );
 
-  // kept apart per unit so that synthesis does not merge the copies
-  (* keep *) logic rst_n_r;
+  logic rst_n_r;
 
+  // kept so that a flat synthesis of several units does not merge the copies
+  (* keep *)
   always_ff @(posedge i_clk) begin
     rst_n_r <= i_rst_n;
   end

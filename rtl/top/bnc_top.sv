@@ -214,25 +214,6 @@ module bnc_top
   logic                                       dma_done_valid;
   dma_done_t                                  dma_done;
 
-  // unit resets
-  logic ingress_rst_n;
-  logic symbol_store_rst_n;
-  logic chest_rst_n;
-  logic channel_ring_rst_n;
-  logic gram_rst_n;
-  logic qr_rst_n;
-  logic backsub_rst_n;
-  logic weight_ring_rst_n;
-  logic detector_rst_n;
-  logic demapper_rst_n;
-  logic remapper_rst_n;
-  logic soft_store_rst_n;
-  logic rate_recovery_rst_n;
-  logic scheduler_rst_n;
-  logic host_rst_n;
-  logic dma_rst_n;
-  logic [NUM_ENGINES-1:0] ldpc_engine_rst_n;
-
   // jobs and completions
   logic                                       job_valid;
   logic                                       job_ready;
@@ -244,116 +225,10 @@ module bnc_top
   logic                                       compl_ready;
   completion_t                                compl;
 
-  // The reset is registered once for each unit, and every unit leaves reset in
-  // the same cycle, one after i_rst_n rises.
-  bnc_reset_stage u_reset_ingress (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (ingress_rst_n)
-  );
-
-  bnc_reset_stage u_reset_symbol_store (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (symbol_store_rst_n)
-  );
-
-  bnc_reset_stage u_reset_chest (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (chest_rst_n)
-  );
-
-  bnc_reset_stage u_reset_channel_ring (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (channel_ring_rst_n)
-  );
-
-  bnc_reset_stage u_reset_gram (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (gram_rst_n)
-  );
-
-  bnc_reset_stage u_reset_qr (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (qr_rst_n)
-  );
-
-  bnc_reset_stage u_reset_backsub (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (backsub_rst_n)
-  );
-
-  bnc_reset_stage u_reset_weight_ring (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (weight_ring_rst_n)
-  );
-
-  bnc_reset_stage u_reset_detector (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (detector_rst_n)
-  );
-
-  bnc_reset_stage u_reset_demapper (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (demapper_rst_n)
-  );
-
-  bnc_reset_stage u_reset_remapper (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (remapper_rst_n)
-  );
-
-  bnc_reset_stage u_reset_soft_store (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (soft_store_rst_n)
-  );
-
-  bnc_reset_stage u_reset_rate_recovery (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (rate_recovery_rst_n)
-  );
-
-  bnc_reset_stage u_reset_scheduler (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (scheduler_rst_n)
-  );
-
-  bnc_reset_stage u_reset_host (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (host_rst_n)
-  );
-
-  bnc_reset_stage u_reset_dma (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (dma_rst_n)
-  );
-
-  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_engine_reset
-    bnc_reset_stage u_reset_ldpc_engine (
-        .i_clk   (i_clk),
-        .i_rst_n (i_rst_n),
-        .o_rst_n (ldpc_engine_rst_n[engine])
-    );
-  end
-
   // front end
   bnc_ingress u_ingress (
       .i_clk           (i_clk),
-      .i_rst_n         (ingress_rst_n),
+      .i_rst_n         (i_rst_n),
       .i_enable        (enable),
       .i_ant_tvalid    (i_ant_tvalid),
       .i_ant_tdata     (i_ant_tdata),
@@ -380,7 +255,7 @@ module bnc_top
 
   bnc_symbol_store u_symbol_store (
       .i_clk        (i_clk),
-      .i_rst_n      (symbol_store_rst_n),
+      .i_rst_n      (i_rst_n),
       .i_wr_valid   (store_valid),
       .i_wr_slot    (store_slot),
       .i_wr_antenna (store_antenna),
@@ -394,7 +269,7 @@ module bnc_top
 
   bnc_chest u_chest (
       .i_clk             (i_clk),
-      .i_rst_n           (chest_rst_n),
+      .i_rst_n           (i_rst_n),
       .i_jobs            (jobs),
       .i_pilot_valid     (pilot_valid),
       .i_pilot_antenna   (pilot_antenna),
@@ -415,7 +290,7 @@ module bnc_top
 
   bnc_channel_ring u_channel_ring (
       .i_clk        (i_clk),
-      .i_rst_n      (channel_ring_rst_n),
+      .i_rst_n      (i_rst_n),
       .i_wr_valid   (chan_wr_valid),
       .i_wr_entry   (chan_wr_entry),
       .i_wr_antenna (chan_wr_antenna),
@@ -432,7 +307,7 @@ module bnc_top
   // channel inversion
   bnc_gram u_gram (
       .i_clk           (i_clk),
-      .i_rst_n         (gram_rst_n),
+      .i_rst_n         (i_rst_n),
       .i_chan_frame    (chan_frame),
       .o_chan_rd_valid (chan_rd_valid),
       .o_chan_rd_entry (chan_rd_entry),
@@ -450,7 +325,7 @@ module bnc_top
 
   bnc_qr u_qr (
       .i_clk   (i_clk),
-      .i_rst_n (qr_rst_n),
+      .i_rst_n (i_rst_n),
       .i_valid (qr_in_valid),
       .o_ready (qr_in_ready),
       .i_data  (qr_in_data),
@@ -461,7 +336,7 @@ module bnc_top
 
   bnc_backsub u_backsub (
       .i_clk      (i_clk),
-      .i_rst_n    (backsub_rst_n),
+      .i_rst_n    (i_rst_n),
       .i_qr_valid (qr_out_valid),
       .o_qr_ready (qr_out_ready),
       .i_qr_data  (qr_out_data),
@@ -476,7 +351,7 @@ module bnc_top
 
   bnc_weight_ring u_weight_ring (
       .i_clk      (i_clk),
-      .i_rst_n    (weight_ring_rst_n),
+      .i_rst_n    (i_rst_n),
       .i_wr_valid (weight_wr_valid),
       .o_wr_ready (weight_wr_ready),
       .i_wr_tag   (weight_wr_tag),
@@ -491,7 +366,7 @@ module bnc_top
   // detection and soft symbols
   bnc_detector u_detector (
       .i_clk              (i_clk),
-      .i_rst_n            (detector_rst_n),
+      .i_rst_n            (i_rst_n),
       .i_event            (frame_event),
       .i_slot_marks       (slot_marks),
       .i_weight_progress  (weight_progress),
@@ -525,7 +400,7 @@ module bnc_top
 
   bnc_demapper u_demapper (
       .i_clk   (i_clk),
-      .i_rst_n (demapper_rst_n),
+      .i_rst_n (i_rst_n),
       .i_valid (det_valid),
       .o_ready (det_ready),
       .i_data  (det_data),
@@ -536,7 +411,7 @@ module bnc_top
 
   bnc_remapper u_remapper (
       .i_clk             (i_clk),
-      .i_rst_n           (remapper_rst_n),
+      .i_rst_n           (i_rst_n),
       .i_jobs            (jobs),
       .i_code_write      (code_write),
       .i_cw_start_valid  (cw_start_valid),
@@ -558,7 +433,7 @@ module bnc_top
 
   bnc_soft_store u_soft_store (
       .i_clk        (i_clk),
-      .i_rst_n      (soft_store_rst_n),
+      .i_rst_n      (i_rst_n),
       .i_wr_valid   (soft_wr_valid),
       .o_wr_ready   (soft_wr_ready),
       .i_wr_slot    (soft_wr_slot),
@@ -576,7 +451,7 @@ module bnc_top
   // rate recovery and decoders
   bnc_rate_recovery u_rate_recovery (
       .i_clk                (i_clk),
-      .i_rst_n              (rate_recovery_rst_n),
+      .i_rst_n              (i_rst_n),
       .i_users              (users),
       .i_jobs               (jobs),
       .i_code_write         (code_write),
@@ -617,7 +492,7 @@ module bnc_top
         .ENGINE(engine)
     ) u_ldpc_engine (
         .i_clk             (i_clk),
-        .i_rst_n           (ldpc_engine_rst_n[engine]),
+        .i_rst_n           (i_rst_n),
         .i_code_write      (code_write),
         .i_crc_poly        (crc_poly),
         .i_load_valid      (load_valid[engine]),
@@ -648,7 +523,7 @@ module bnc_top
   // control
   bnc_scheduler u_scheduler (
       .i_clk              (i_clk),
-      .i_rst_n            (scheduler_rst_n),
+      .i_rst_n            (i_rst_n),
       .i_cycle            (cycle),
       .i_watchdog_limit   (watchdog_limit),
       .i_latency_budget   (latency_budget),
@@ -694,7 +569,7 @@ module bnc_top
 
   bnc_host u_host (
       .i_clk            (i_clk),
-      .i_rst_n          (host_rst_n),
+      .i_rst_n          (i_rst_n),
       .i_s_axil_awvalid (i_s_axil_awvalid),
       .o_s_axil_awready (o_s_axil_awready),
       .i_s_axil_awaddr  (i_s_axil_awaddr),
@@ -745,7 +620,7 @@ module bnc_top
 
   bnc_dma u_dma (
       .i_clk           (i_clk),
-      .i_rst_n         (dma_rst_n),
+      .i_rst_n         (i_rst_n),
       .i_users         (users),
       .i_wr_req_valid  (dma_wr_req_valid),
       .o_wr_req_ready  (dma_wr_req_ready),

@@ -19,6 +19,15 @@ module bnc_gram
     output h_pass_t o_h_data
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int FRAME_DEPTH = 8;
   localparam int QR_DEPTH = 3;
   localparam int H_DEPTH = 2;
@@ -158,7 +167,7 @@ module bnc_gram
   logic [2:0] phase_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       phase_r <= '0;
     end else begin
       phase_r <= phase_r + 1'b1;
@@ -191,7 +200,7 @@ module bnc_gram
       .USE_RAM(1'b0)
   ) u_frame_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(frame_push),
       .o_push_ready(frame_push_ready),
       .i_push_data (frame_in),
@@ -226,7 +235,7 @@ module bnc_gram
   assign frame_pop = frame_valid && !a_active_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       a_active_r <= 1'b0;
       a_sc_r <= '0;
       a_read_r <= 1'b0;
@@ -309,7 +318,7 @@ module bnc_gram
 
   // step counter
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       step_r <= 3'(-STEP_PHASE);
     end else begin
       step_r <= step_r + 1'b1;
@@ -502,7 +511,7 @@ module bnc_gram
       .USE_RAM(1'b0)
   ) u_qr_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(a_push),
       .o_push_ready(qr_push_ready),
       .i_push_data (qr_out_r),
@@ -518,7 +527,7 @@ module bnc_gram
       .USE_RAM(1'b1)
   ) u_pending_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(a_push),
       .o_push_ready(pending_push_ready),
       .i_push_data (pending_out_r),
@@ -541,7 +550,7 @@ module bnc_gram
       && (32'(h_count) + 32'(h_in_flight) < H_DEPTH);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       h_pipe_r  <= '0;
       release_r <= 1'b0;
     end else begin
@@ -586,7 +595,7 @@ module bnc_gram
       .USE_RAM(1'b0)
   ) u_h_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(h_pipe_r[3]),
       .o_push_ready(h_push_ready),
       .i_push_data (h_out_r),
@@ -597,16 +606,16 @@ module bnc_gram
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_push || frame_push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(frame_count) <= FRAME_DEPTH);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) !frame_push || frame_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) 32'(frame_count) <= FRAME_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !a_push || (qr_push_ready && pending_push_ready));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !h_pipe_r[3] || h_push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(a_read_r && h_read_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !a_read_r || (phase_r == 3'd0));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !h_read_r || (phase_r == 3'd4));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) step_r == phase_r - 3'(STEP_PHASE));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) !h_pipe_r[3] || h_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(a_read_r && h_read_r));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !a_read_r || (phase_r == 3'd0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !h_read_r || (phase_r == 3'd4));
+  assert property (@(posedge i_clk) disable iff (!rst_n) step_r == phase_r - 3'(STEP_PHASE));
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(i_chan_frame.valid && !i_chan_frame.lost) || (i_chan_frame.cfg.num_sc != '0));
 
 endmodule

@@ -12,6 +12,15 @@ module bnc_qr
     output qr_out_t o_data
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   typedef logic [QR_SLOT_W-1:0] qr_slot_t;
   typedef logic [$clog2(QR_PERIOD)-1:0] phase_t;
   typedef logic signed [MANT_W-1:0] mant_t;
@@ -132,11 +141,11 @@ module bnc_qr
   qr_slot_t slot_r;
   logic accept;
 
-  assign o_ready = i_rst_n & advance_r & (phase_r == '0);
+  assign o_ready = rst_n & advance_r & (phase_r == '0);
   assign accept  = i_valid & o_ready;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       advance_r <= 1'b0;
       phase_r <= '0;
       slot_r <= '0;
@@ -370,7 +379,7 @@ module bnc_qr
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       mul_valid_r <= 1'b0;
     end else if (advance_r) begin
       mul_valid_r <= mul_capture && slot_valid_r[slot_back(slot_r, mul_tick(mul_rotation))];
@@ -560,7 +569,7 @@ module bnc_qr
   assign pivot_slot = sub_slot;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       slot_valid_r  <= '0;
       pivot_error_r <= '0;
       out_valid_r   <= 1'b0;
@@ -603,7 +612,7 @@ module bnc_qr
       .USE_RAM(1'b0)
   ) u_out_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(out_push),
       .o_push_ready(out_push_ready),
       .i_push_data (out_r),
@@ -620,17 +629,17 @@ module bnc_qr
     $error("bnc_qr schedule has a port conflict or exceeds the slot count");
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !out_push || out_push_ready);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(advance_r && pivot_check_en && slot_valid_r[pivot_slot]) || (!imag_out_of_bound(
       pivot_check
   )));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(advance_r && out_tick && slot_valid_r[out_slot]) || (!r44_error));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !mul_valid_r || (rotation_tag[3:0] == {mul_rotation_r, 1'b1}));
 
   // nothing to eliminate gives the identity rotation, up to the pivot sign
@@ -641,7 +650,7 @@ module bnc_qr
   assign identity_rotation = rotation_s == '0
       && (rotation_c == COEF_ONE || rotation_c == -COEF_ONE);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(mul_valid_r && rotation_tag[4]) || identity_rotation);
 
   // every rotation is unitary within the coefficient rounding
@@ -654,10 +663,10 @@ module bnc_qr
       + longint'(rotation_s.re) * longint'(rotation_s.re)
       + longint'(rotation_s.im) * longint'(rotation_s.im);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !mul_valid_r || (unit_norm - UNIT < UNIT_TOLERANCE && UNIT - unit_norm < UNIT_TOLERANCE));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !magnitude_valid || (magnitude >= 0 && magnitude_tag[3:0] == {magnitude_rotation, 1'b1}));
 
   logic diag_nonnegative;
@@ -669,6 +678,6 @@ module bnc_qr
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_valid || diag_nonnegative);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !o_valid || diag_nonnegative);
 
 endmodule
