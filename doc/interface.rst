@@ -64,9 +64,23 @@ Every port is synchronous to ``i_clk``.
 Clock and reset
 ---------------
 
-There is one clock and one reset. ``i_rst_n`` is sampled on the rising edge of ``i_clk`` and registered once before it reaches the logic, so the block enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every register of the register map to its reset value, empties the job queue and the completion ring, clears the armed configuration, the job table, the codeword table, every counter and every code table valid bit. RAM contents (symbol, channel, weight, soft and LLR stores, queue storage) are not cleared, and nothing reads them before it has been written again.
+There is one clock and one reset. ``i_rst_n`` is sampled on the rising edge of ``i_clk``, and every unit registers it once, so the logic enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every register of the register map to its reset value, empties the job queue and the completion ring, clears the armed configuration, the job table, the codeword table, every counter and every code table valid bit. RAM contents (symbol, channel, weight, soft and LLR stores, queue storage) are not cleared, and nothing reads them before it has been written again.
 
-While the block is in reset no port accepts a transfer. ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, and the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low. The interrupt outputs are low. In the first cycle after ``i_rst_n`` rises the block is still in reset, and a sample offered then is lost. A transfer offered from the second cycle after ``i_rst_n`` rises, the first cycle after reset, is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards. A host read or write that is in progress when ``i_rst_n`` falls, or is taken in that cycle, gets no response, so the AXI4-Lite master must be reset together with the block or be idle.
+While ``i_rst_n`` is low, and in the cycle after it rises, no port accepts a transfer. From the first cycle in which ``i_rst_n`` is low, ``o_ant_tready`` is low, ``o_s_axil_awready``, ``o_s_axil_wready`` and ``o_s_axil_arready`` are low, ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` are low, the AXI4 master drives ``awvalid``, ``wvalid`` and ``arvalid`` low with ``bready`` and ``rready`` low, and the interrupt outputs are low. In the first cycle after ``i_rst_n`` rises the logic is still in reset, the outputs stay so, and a sample offered then is lost. A transfer offered from the second cycle after ``i_rst_n`` rises, the first cycle after reset, is accepted by the normal rules. The memory system behind the AXI4 master must be reset together with the block, because responses to transactions issued before the reset are not expected afterwards. A host read or write that is in progress when ``i_rst_n`` falls, or is taken in that cycle, gets no response, so the AXI4-Lite master must be reset together with the block or be idle.
+
+Port timing
+-----------
+
+Every input and output other than ``i_clk`` is timed against the rising edge of ``i_clk`` at the slow corner for setup and the fast corner for hold. The register that drives an input or takes an output must meet the following.
+
+==================================== =========================================
+Port                                 Requirement
+==================================== =========================================
+``i_rst_n``                          arrives within 200 ps of the edge
+Every other input                    arrives within 800 ps of the edge, changes no earlier than 20 ps after it
+Every output                         settles within 400 ps of the edge, changes no earlier than 70 ps after it
+Input drive, output load             as a ``BUFx2_ASAP7_75t_R``, 10 fF
+==================================== =========================================
 
 Antenna streams
 ---------------
