@@ -50,17 +50,17 @@ Constraints
 
 ``syn/asap7.sdc`` defines one 2,604 ps clock on ``i_clk`` and the port budgets of the architecture (Timing between units), which every unit shares. No unit has a combinational path from an input to an output other than its reset, so a path between units starts at a register of one unit and ends at a register of the next, and the budgets of the two units cover it whole.
 
-==================================== ==================== =====================================================
-Port                                 Delay                Meaning
-==================================== ==================== =====================================================
-Output, maximum                      2,204 ps             the output settles within 400 ps of the edge
-Output, minimum                      -70 ps               the output changes no earlier than 70 ps after the edge
-Input other than the reset, maximum  800 ps               350 ps of wiring and 50 ps of skew after 400 ps
-Input, minimum                       20 ps                70 ps less the skew between units
-``i_rst_n``, maximum                 200 ps               from the system's reset register
+==================================== ======================= =====================================================
+Port                                 Delay                   Meaning
+==================================== ======================= =====================================================
+Output, maximum                      2,204 ps                the output settles within 400 ps of the edge
+Output, minimum                      -70 ps                  the output changes no earlier than 70 ps after the edge
+Input other than the reset, maximum  800 ps                  350 ps of wiring and 50 ps of skew after 400 ps
+Input, minimum                       20 ps                   70 ps less the skew between units
+``i_rst_n``, maximum                 200 ps                  from the system's reset register
 Input drive                          ``BUFx2_ASAP7_75t_R``
 Output load                          10 fF
-==================================== ==================== =====================================================
+==================================== ======================= =====================================================
 
 The reset input of a unit goes to its reset stage (``bnc_reset_stage``), whose register drives every other register of the unit, and to the handshakes of the block's ports in the units that hold them. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file, and it holds no timing exception. The reset is timed like any other path, because every register must leave reset in the same cycle. The stage's net reaches every register of the unit, so the timing before placement (``syn/sta_synth.tcl``) reports the netlist as written and then again after ``buffer_ports`` and ``repair_design -pre_placement`` have buffered the ports and the high-fanout nets, as the placement steps of the flow do, and only the second figure is a unit's result. The timing run also counts the paths from an input other than the reset to an output, and ``syn/synth_report.py`` fails a unit that has one.
 
