@@ -248,7 +248,7 @@ DMA
 
 Each write stream has a front end that takes one request, forms its end address, checks it against the user's window in the next cycle and then either issues bursts or discards the request's data beats. A stream's data arrives in request order, so a refused request drains its beats only after the stream's earlier bursts have taken theirs. Bursts of the three streams are granted round robin into one AW register. Each grant reserves a place in a four-entry W order queue and records the burst in the stream's own eight-entry record queue, and the stream and length enter the W order queue when the AW transfer takes place, so no W beat is offered before its address has been accepted. W beats leave through a skid buffer, and B responses arrive through another, so no AXI ready depends on an AXI valid. A response pops the head record of the stream its ID names, and the last burst of a request reports on ``o_done``. A refused request leaves a record that reports without a response, in its place in the stream's order.
 
-The read stream works the same way. A refused read, or one whose bursts return errors, still delivers its full number of beats to rate recovery, with ``error`` set on each affected beat and data zero for a refused one. Rate recovery must consume them.
+The read stream works the same way, and its beats leave for rate recovery through a skid buffer. A refused read, or one whose bursts return errors, still delivers its full number of beats to rate recovery, with ``error`` set on each affected beat and data zero for a refused one. Rate recovery must consume them.
 
 HARQ write requests are kept in a four-entry table from acceptance until their completion is reported. A read waits after its window check until no entry overlaps it, and the HARQ write stream stops taking requests while the table is full. Completions from the four sources are granted round robin into the ``o_done`` register, one per cycle. A source that is not granted holds its response, and the B or R channel waits behind it.
 

@@ -107,6 +107,9 @@ module bnc_dma_read
   logic beat_last;
   logic request_last;
   logic take;
+  logic beat_valid;
+  logic beat_ready;
+  dma_rdata_t beat;
   logic error_r;
   logic done_valid_r;
   logic done_valid_nxt;
@@ -254,22 +257,37 @@ module bnc_dma_read
   assign request_last = record_head.last && beat_last;
 
   always_comb begin
-    o_data_valid = 1'b0;
-    o_data.data  = '0;
-    o_data.error = 1'b1;
-    o_data.last  = request_last;
+    beat_valid = 1'b0;
+    beat.data  = '0;
+    beat.error = 1'b1;
+    beat.last  = request_last;
     if (record_valid && !(request_last && done_pending)) begin
       if (record_head.window) begin
-        o_data_valid = 1'b1;
+        beat_valid = 1'b1;
       end else begin
-        o_data_valid = r_valid;
-        o_data.data  = r_head.data;
-        o_data.error = r_head.resp[1];
+        beat_valid = r_valid;
+        beat.data  = r_head.data;
+        beat.error = r_head.resp[1];
       end
     end
   end
 
-  assign take = o_data_valid && i_data_ready;
+  assign take = beat_valid && beat_ready;
+
+  // output register, so that the beat's select does not reach rate recovery
+  bnc_skid #(
+      .WIDTH($bits(dma_rdata_t))
+  ) u_out_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(beat_valid),
+      .o_ready(beat_ready),
+      .i_data (beat),
+      .o_valid(o_data_valid),
+      .i_ready(i_data_ready),
+      .o_data (o_data)
+  );
+
   assign r_ready = take && !record_head.window;
   assign record_pop = take && beat_last;
 
