@@ -115,7 +115,7 @@ For resource element (k, n) with the 16-bit antenna samples y_a of the symbol ri
 
       v = \nu_n + \sum_{m \ne n,\ m < L} |g_{nm}|^2 v_m
 
-   formed exactly with 37 fraction bits (``noise_gain`` shifted left by 17 plus the squares of the 18-bit gains times the 6-bit variances), then rounded up to ``NOISE_FRAC`` = 24 fraction bits and saturated to 2^24 - 1. Rounding up keeps a positive sum positive, and an assertion checks that every lane carries a nonzero noise. The effective noise is never formed as a difference. With every v_m = 1, which is the sweep and pass 0, the value equals the sum with 32 fraction bits rounded up to 24.
+   formed exactly with 37 fraction bits (``noise_gain`` shifted left by 17 plus the squares of the 18-bit gains times the 6-bit variances), then rounded up to ``NOISE_FRAC`` = 24 fraction bits and saturated to 2^24 - 1. Rounding up keeps a positive sum positive, so v is 0 only when the exact sum is 0, and an assertion checks this on every lane. The sum is 0 when ``noise_gain`` and every term |g_nm|^2 v_m are 0. A layer whose estimated channel is near zero (a dead receive antenna with tiny sigma^2) has a noise gain of 0 and a zero row of G, so its lanes carry v = 0 and b = 0, and the demapper gives them LLRs of 0. The effective noise is never formed as a difference. With every v_m = 1, which is the sweep and pass 0, the value equals the sum with 32 fraction bits rounded up to 24.
 
 The sweep's priors are zero prior on every layer.
 
@@ -373,7 +373,7 @@ Verification
 ==================== =======================================================================================================
 Testbench            Checks and results
 ==================== =======================================================================================================
-``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The testbench's rings return data only in the cycle ``SYMBOL_RD_LATENCY`` and ``WEIGHT_RD_LATENCY`` after the read and random data in every other cycle, so a capture in another cycle fails the bit-exact checks. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset. For the data-slot guard the testbench marks the slot of the second frame's second symbol under write with a new number once the sweep has issued the symbol's sixth read. No later read of the slot is issued, the 174 lanes of the rest of the symbol carry ``rewritten`` with every other field as the model gives it, and the symbol's sweep report follows.
+``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. On subcarriers 40 to 47 of the second frame, layer 1 has a zero row of W and G and a noise gain of 0, as the channel inversion gives a layer whose channel vanishes, and its 8 lanes in the first symbol carry a bias and a noise of 0 (those in the second symbol are rewritten and not checked). These lanes are left out of the output error. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The testbench's rings return data only in the cycle ``SYMBOL_RD_LATENCY`` and ``WEIGHT_RD_LATENCY`` after the read and random data in every other cycle, so a capture in another cycle fails the bit-exact checks. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset. For the data-slot guard the testbench marks the slot of the second frame's second symbol under write with a new number once the sweep has issued the symbol's sixth read. No later read of the slot is issued, the 174 lanes of the rest of the symbol carry ``rewritten`` with every other field as the model gives it, and the symbol's sweep report follows.
 ``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 24 passes run in six groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. Every done report comes exactly 6 cycles after its pass's last step, which is checked for every pass, among them three of pass 0 and the rewritten pass of the data-slot guard. The testbench's rings and soft store return data only in the cycle ``SYMBOL_RD_LATENCY``, ``WEIGHT_RD_LATENCY`` and ``SOFT_RD_LATENCY`` after the read and random data in every other cycle. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of \|g_nm\|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.2 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset. A sixth group tests the data-slot guard. The testbench numbers the ring's symbols as the ingress does, and once a second pass of codeword 60 (45 steps over slots 15, 0 and 1) has issued its first soft-store read, it marks slot 0 under write with a new number. The pass issues exactly its 15 ring reads of slot 15 and none of slot 0 or 1, its lanes of the first 15 steps match the model bit for bit, the 30 lanes of the later steps carry ``rewritten`` with every other field as the model gives it, and its done report follows. A pass whose start slot's record has been replaced by a newer symbol is not tested.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
 ``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream and between the last write and the flip (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.

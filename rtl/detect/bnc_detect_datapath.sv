@@ -394,9 +394,11 @@ module bnc_detect_datapath
     $error("bnc_detect_datapath needs equal ring and soft-store read latencies of at least 2");
   end
 
+  // a zero noise only from an exactly zero sum, which a dead layer's zero gains give
   for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_noise_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_valid && o_lanes[lane].valid && !o_lanes[lane].rewritten |-> o_lanes[lane].noise != '0);
+        o_valid && o_lanes[lane].valid |->
+        (o_lanes[lane].noise == '0) == ($past(g_lane[lane].noise_exact_r) == '0));
   end
 
 endmodule

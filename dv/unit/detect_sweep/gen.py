@@ -35,6 +35,11 @@ FRAMES = [
 # starts a new symbol in the slot, so that the rest of the symbol is swept without reads
 REWRITE = (18, 2, 6)
 
+# a layer whose estimated channel vanishes on some subcarriers (frame, layer, subcarriers): the
+# channel inversion rounds its row of W and G and its noise gain to zero, so its lanes carry a
+# bias and an effective noise of exactly 0
+DEAD_LAYER = (18, 1, range(40, 48))
+
 # job slot: frame, modulation bits, layer mask, ranges (first, last), cw_base, columns, stopped
 # (2: stopped by the testbench while the sweep waits for weights that never come)
 JOBS = {
@@ -172,6 +177,7 @@ def main():
     slot = 5
     rewrite_slot = None
     rewritten_lanes = 0
+    zero_noise_lanes = 0
     for frame_id, k_count, layers, d_count, base, interval in FRAMES:
         scenario_file.write("%d %d %d %d %d %d %d\n" % (frame_id, k_count, layers, d_count, base,
                                                         interval, slot))
@@ -197,6 +203,10 @@ def main():
             g[:layers, layers:] = 0.25 * (rng.standard_normal((layers, 4 - layers))
                                           + 1j * rng.standard_normal((layers, 4 - layers)))
             noise_gain = sigma2 * np.sum(np.abs(w) ** 2, axis=1)
+            if frame_id == DEAD_LAYER[0] and k in DEAD_LAYER[2]:
+                w[DEAD_LAYER[1]] = 0
+                g[DEAD_LAYER[1]] = 0
+                noise_gain[DEAD_LAYER[1]] = 0
             entry = quantize_entry(w, g, noise_gain, layers)
             entries.append(entry)
             weights.append(w)
@@ -251,19 +261,25 @@ def main():
                     column = position % job["columns"]
                     cw = (job["cw_base"] + codeword) % 512
                     s_re, s_im, bias, noise_value = detect_exact(entries[k], samples, layer, layers)
+                    dead = frame_id == DEAD_LAYER[0] and layer == DEAD_LAYER[1] and k in DEAD_LAYER[2]
                     lanes.append({"cw": cw, "job": owner, "bits": job["bits"], "column": column,
                                   "columns": job["columns"],
                                   "last": int(column == job["columns"] - 1), "s_re": s_re,
                                   "s_im": s_im, "bias": bias, "noise": noise_value,
-                                  "reference": reference[layer]})
+                                  "reference": None if dead else reference[layer]})
                     owner_word |= (512 | cw) << (10 * layer)
                     if column == 0:
                         start_file.write("%d %d %d %d %d\n" % (cw, slot, symbol, k, layer))
+                    if dead:
+                        assert noise_value == 0 and bias == 0
+                        continue
                     error_power += abs(complex(s_re, s_im) / 4096.0 - reference[layer]) ** 2
                     symbol_power += abs(sent[layer]) ** 2
                     elements += 1
                 owner_file.write("%d %d %010x\n" % (slot, k, owner_word))
                 rewritten = int(target and owned_index >= REWRITE[2])
+                if not rewritten:
+                    zero_noise_lanes += sum(lane["noise"] == 0 for lane in lanes)
                 if lanes:
                     owned_index += 1
                     rewritten_lanes += rewritten * len(lanes)
@@ -272,7 +288,7 @@ def main():
                     beats_file.write("%031x %031x\n" % (lane_word(pair[0], rewritten),
                                                          lane_word(pair[1], rewritten)))
                     for lane in pair[:2]:
-                        if lane is None:
+                        if lane is None or lane["reference"] is None:
                             reference_file.write("0 0 0\n")
                         else:
                             reference_file.write("1 %.17g %.17g\n" % (lane["reference"].real,
@@ -291,6 +307,9 @@ def main():
         handle.write("%d\n" % beats)
     with open(os.path.join(outdir, "rewrite.txt"), "w") as handle:
         handle.write("%d %d %d\n" % (rewrite_slot, REWRITE[2], rewritten_lanes))
+    assert zero_noise_lanes > 0
+    with open(os.path.join(outdir, "zero_noise.txt"), "w") as handle:
+        handle.write("%d\n" % zero_noise_lanes)
     print("beats %d, resource elements %d, condition number of A: median %.0f, max %.0f"
           % (beats, elements, np.median(conditions), np.max(conditions)))
     print("model detector error %.1f dB (integer rules of the specification against double)"

@@ -55,6 +55,8 @@ module tb_detect_sweep;
   int guard_after;
   int guard_lanes_expected;
   int guard_lanes = 0;
+  int zero_noise_expected;
+  int zero_noise_lanes = 0;
   int guard_set = 0;
 
   bnc_detector u_dut (
@@ -180,6 +182,10 @@ module tb_detect_sweep;
     if ($fscanf(handle, "%d %d %d", guard_slot, guard_after, guard_lanes_expected) != 3) begin
       $fatal(1, "short rewrite file");
     end
+    $fclose(handle);
+
+    handle = $fopen({outdir, "/zero_noise.txt"}, "r");
+    if ($fscanf(handle, "%d", zero_noise_expected) != 1) $fatal(1, "short zero-noise file");
     $fclose(handle);
 
     handle = $fopen({outdir, "/beats.hex"}, "r");
@@ -391,6 +397,7 @@ module tb_detect_sweep;
             want.s_re, want.s_im, want.bias, want.noise);
         $fatal(1, "detector lane mismatch");
       end
+      if (run == 2 && want.valid && !want.rewritten && want.noise == '0) zero_noise_lanes++;
       if (run == 2 && reference_valid[2*beats_seen+lane] && !want.rewritten) begin
         error_power += (real'(got.s_re) / 4096.0 - reference_re[2*beats_seen+lane]) ** 2 +
             (real'(got.s_im) / 4096.0 - reference_im[2*beats_seen+lane]) ** 2;
@@ -611,6 +618,10 @@ module tb_detect_sweep;
       $display(
           "detector: data-slot guard: slot %0d rewritten after %0d sweep reads, %0d lanes rewritten and no later read",
           guard_slot, guard_after, guard_lanes);
+      if (zero_noise_lanes != zero_noise_expected)
+        $fatal(1, "%0d lanes of zero noise, want %0d", zero_noise_lanes, zero_noise_expected);
+      $display("detector: %0d lanes of a dead layer with zero bias and noise matched",
+               zero_noise_lanes);
       error_db = 10.0 * $log10(error_power / real'(elements));
       $display("detector: %0d beats and %0d sweep reports matched bit for bit", beat_count,
                done_count);
