@@ -42,11 +42,70 @@ module bnc_soft_store
         bank_addr_t'(sc);
   endfunction
 
-  logic write;
+  typedef struct packed {
+    slot_t slot;
+    sc_t sc;
+    logic [LAYER_W-1:0] layer;
+    logic version;
+    soft_value_t data;
+  } write_entry_t;
 
-  // reads take every bank, so a write waits out a read cycle
-  assign o_wr_ready = i_rst_n && !i_rd_valid;
-  assign write = i_wr_valid && o_wr_ready;
+  // write queue, head first
+  localparam int QUEUE_DEPTH = 2;
+
+  logic [QUEUE_DEPTH-1:0] queue_valid_r;
+  write_entry_t [QUEUE_DEPTH-1:0] queue_r;
+  logic [QUEUE_DEPTH-1:0] queue_valid_nxt;
+  write_entry_t [QUEUE_DEPTH-1:0] queue_nxt;
+  logic accept;
+  logic write;
+  write_entry_t head;
+  write_entry_t incoming;
+
+  // A write goes to the banks from a two-entry queue, in a cycle without a read, so that the
+  // ready is a register and still allows one write per cycle. Reads also look in the queue,
+  // because a write held there must already be visible.
+  assign o_wr_ready = i_rst_n && !queue_valid_r[QUEUE_DEPTH-1];
+  assign accept = i_wr_valid && o_wr_ready;
+  assign head = queue_r[0];
+  assign write = i_rst_n && queue_valid_r[0] && !i_rd_valid;
+  assign incoming = '{
+      slot: i_wr_slot,
+      sc: i_wr_sc,
+      layer: i_wr_layer,
+      version: i_wr_version,
+      data: i_wr_data
+  };
+
+  always_comb begin
+    queue_valid_nxt = queue_valid_r;
+    queue_nxt = queue_r;
+    if (write) begin
+      queue_valid_nxt = {1'b0, queue_valid_r[QUEUE_DEPTH-1:1]};
+      queue_nxt = {queue_r[QUEUE_DEPTH-1], queue_r[QUEUE_DEPTH-1:1]};
+    end
+    if (accept) begin
+      if (!queue_valid_nxt[0]) begin
+        queue_valid_nxt[0] = 1'b1;
+        queue_nxt[0] = incoming;
+      end else begin
+        queue_valid_nxt[1] = 1'b1;
+        queue_nxt[1] = incoming;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_valid_r <= '0;
+    end else begin
+      queue_valid_r <= queue_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    queue_r <= queue_nxt;
+  end
 
   // read return, shared by the layers
   logic [RETURN_STAGES-1:0] return_valid_r;
@@ -67,13 +126,18 @@ module bnc_soft_store
     soft_value_t [GROUPS-1:0] group_rdata;
     group_t [RETURN_STAGES-1:0] return_group_r;
     soft_value_t read_data_r;
+    logic [QUEUE_DEPTH-1:0] queue_hit;
+    logic forward;
+    soft_value_t forward_data;
+    logic [RETURN_STAGES-1:0] forward_r;
+    soft_value_t [RETURN_STAGES-1:0] forward_data_r;
 
-    assign bank_write = write && i_wr_layer == LAYER_W'(layer);
+    assign bank_write = write && head.layer == LAYER_W'(layer);
     assign bank_access = (i_rst_n && i_rd_valid) || bank_write;
     assign bank_address = i_rd_valid ? word_address(
         i_rd_version[layer], i_rd_slot, i_rd_sc
     ) : word_address(
-        i_wr_version, i_wr_slot, i_wr_sc
+        head.version, head.slot, head.sc
     );
     assign bank_group = bank_address[BANK_ADDR_W-1-:GROUP_W];
 
@@ -106,7 +170,7 @@ module bnc_soft_store
           request_address_r <= bank_address[ROW_W-1:0];
         end
         if (hit && bank_write) begin
-          request_data_r <= i_wr_data;
+          request_data_r <= head.data;
         end
       end
 
@@ -128,9 +192,27 @@ module bnc_soft_store
       return_group_r <= {return_group_r[RETURN_STAGES-2:0], bank_group};
     end
 
+    // queued writes to the word read, the newer entry first
+    always_comb begin
+      for (int entry = 0; entry < QUEUE_DEPTH; entry++) begin
+        queue_hit[entry] = queue_valid_r[entry] && queue_r[entry].layer == LAYER_W'(layer) &&
+            queue_r[entry].version == i_rd_version[layer] && queue_r[entry].slot == i_rd_slot &&
+            queue_r[entry].sc == i_rd_sc;
+      end
+    end
+
+    assign forward = queue_hit != '0;
+    assign forward_data = queue_hit[1] ? queue_r[1].data : queue_r[0].data;
+
+    always_ff @(posedge i_clk) begin
+      forward_r <= {forward_r[RETURN_STAGES-2:0], forward};
+      forward_data_r <= {forward_data_r[RETURN_STAGES-2:0], forward_data};
+    end
+
     always_ff @(posedge i_clk) begin
       if (i_rst_n && return_valid_r[RETURN_STAGES-1]) begin
-        read_data_r <= group_rdata[return_group_r[RETURN_STAGES-1]];
+        read_data_r <= forward_r[RETURN_STAGES-1] ? forward_data_r[RETURN_STAGES-1] :
+            group_rdata[return_group_r[RETURN_STAGES-1]];
       end
     end
 
@@ -146,17 +228,26 @@ module bnc_soft_store
     $error("bnc_soft_store groups do not cover the bank");
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !o_wr_ready);
+  if (QUEUE_DEPTH != 2) begin : g_queue_check
+    $error("bnc_soft_store forwards from exactly two queue entries");
+  end
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !write);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      queue_valid_r[1] && !write |-> !o_wr_ready);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_sc < SC_W'(SC_MAX));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> i_wr_sc < SC_W'(SC_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_wr_sc < SC_W'(SC_MAX));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !$isunknown(
       {i_rd_slot, i_rd_sc, i_rd_version}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !$isunknown(
       {i_wr_slot, i_wr_sc, i_wr_layer, i_wr_version, i_wr_data}
   ));
 

@@ -130,32 +130,50 @@ module tb_soft_protocol;
       end
     end
 
-    // a write offered in a read cycle is not taken
-    @(negedge clk);
-    s_wr_valid = 1'b1;
-    s_wr_slot = 4'd15;
-    s_wr_sc = sc_t'(1599);
-    s_wr_layer = 2'd3;
-    s_wr_version = 1'b0;
-    s_wr_data = pattern(15, 1599, 3, 0, 9);
-    s_rd_valid = 1'b1;
-    s_rd_slot = 4'd15;
-    s_rd_sc = sc_t'(1599);
-    s_rd_version = 4'b0000;
-    #0;
-    if (s_wr_ready) $fatal(1, "store took a write in a read cycle");
-    @(negedge clk);
-    s_rd_valid = 1'b0;
-    #0;
-    if (!s_wr_ready) $fatal(1, "store refused the waiting write");
-    @(negedge clk);
-    s_wr_valid = 1'b0;
-    repeat (SOFT_RD_LATENCY - 2) @(negedge clk);
-    if (s_rd_data[3] !== pattern(15, 1599, 3, 0, 0)) $fatal(1, "store: read in the write's cycle");
+    // Writes offered in read cycles wait in the store's queue, which takes two. A read returns a
+    // queued write from the cycle after its handshake, and the newer of two writes to one word.
+    begin
+      soft_value_t [NUM_LAYERS-1:0] seen[10];
+      logic ready_seen[10];
+      for (int step = 0; step < 10; step++) begin
+        @(negedge clk);
+        s_rd_valid = step inside {0, 1, 2, 4, 5};
+        s_rd_slot = 4'd15;
+        s_rd_sc = sc_t'(1599);
+        s_rd_version = 4'b0000;
+        s_wr_valid = step <= 4;
+        s_wr_slot = 4'd15;
+        s_wr_sc = sc_t'(1599);
+        s_wr_layer = step == 1 ? 2'd1 : 2'd3;
+        s_wr_version = 1'b0;
+        s_wr_data = pattern(15, 1599, int'(s_wr_layer), 0, step == 0 ? 9 : step == 1 ? 10 : 11);
+        #0;
+        ready_seen[step] = s_wr_ready;
+        seen[step] = s_rd_data;
+      end
+      @(negedge clk);
+      s_wr_valid = 1'b0;
+      s_rd_valid = 1'b0;
+      if (ready_seen[0] !== 1'b1 || ready_seen[1] !== 1'b1 || ready_seen[2] !== 1'b0 ||
+          ready_seen[3] !== 1'b0 || ready_seen[4] !== 1'b1)
+        $fatal(1, "store: write ready %b %b %b %b %b, expected 1 1 0 0 1", ready_seen[0],
+               ready_seen[1], ready_seen[2], ready_seen[3], ready_seen[4]);
+      if (seen[4][3] !== pattern(15, 1599, 3, 0, 0) || seen[4][1] !== pattern(15, 1599, 1, 0, 0))
+        $fatal(1, "store: a read returned a write of its own cycle");
+      if (seen[5][3] !== pattern(15, 1599, 3, 0, 9) || seen[5][1] !== pattern(15, 1599, 1, 0, 0))
+        $fatal(1, "store: a read in the cycle after a queued write");
+      if (seen[6][3] !== pattern(15, 1599, 3, 0, 9) || seen[6][1] !== pattern(15, 1599, 1, 0, 10))
+        $fatal(1, "store: a read with two writes queued");
+      if (seen[8][3] !== pattern(15, 1599, 3, 0, 9) || seen[8][1] !== pattern(15, 1599, 1, 0, 10))
+        $fatal(1, "store: a read in the cycle of the write that was held");
+      if (seen[9][3] !== pattern(15, 1599, 3, 0, 11) || seen[9][1] !== pattern(15, 1599, 1, 0, 10))
+        $fatal(1, "store: a read of the newer queued write");
+    end
     direct_read(15, 1599, 4'b0000, data);
-    if (data[3] !== pattern(15, 1599, 3, 0, 9)) $fatal(1, "store: the waiting write was lost");
+    if (data[3] !== pattern(15, 1599, 3, 0, 11) || data[1] !== pattern(15, 1599, 1, 0, 10))
+      $fatal(1, "store: a queued write was lost");
     $display(
-        "soft store: every layer and version at four addresses, read after write, read priority");
+        "soft store: every layer and version at four addresses, read after write, queued writes");
   endtask
 
   logic [LIFT_MAX*APP_W-1:0] beats[PASSES][NB];
@@ -292,6 +310,23 @@ module tb_soft_protocol;
       if (publish.flipped)
         cw_soft[publish.cw] <= '{state: SOFT_PUBLISHED, version: publish.version};
     end
+  end
+
+  // the store takes a write while fewer than two wait, and one leaves in each cycle without a read
+  int store_waiting = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      store_waiting <= 0;
+    end else begin
+      store_waiting <= store_waiting + int'(wr_valid && wr_ready) -
+          int'(store_waiting != 0 && !rd_valid);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && wr_ready != (store_waiting < 2))
+      $fatal(1, "store write ready %0d with %0d writes waiting", wr_ready, store_waiting);
   end
 
   // read triggers per case; a read's owner-map cycle has no port activity, so
@@ -441,7 +476,8 @@ module tb_soft_protocol;
     expect_read(0, -1, 0, "version select, R0 before the flip");
     expect_read(1, PASS_A1, 3, "version select, R after the flip");
 
-    // flip timed from the last accepted write: R1 and R2 hold back writes
+    // flip timed from the last accepted write: R1 fills the store's queue and holds back the
+    // fourth write
     test_case = CASE_FIRST_WRITE;
     offer(1, PASS_B1, CW_B, JOB_B);
     wait_publishes(2);
@@ -449,14 +485,14 @@ module tb_soft_protocol;
     first_write = write_cycle[3];
     for (int n = 0; n < 4; n++) begin
       int want;
-      want = first_write + (n == 0 ? 0 : n == 1 ? 1 : n == 2 ? 3 : 5);
+      want = first_write + (n == 3 ? 4 : n);
       if (write_cycle[3+n] != want)
         $fatal(1, "B1 write %0d accepted in cycle %0d, expected %0d", n, write_cycle[3+n], want);
       if (write_data[3+n] !== expected[PASS_B1][write_layer[3+n]])
         $fatal(1, "B1 write %0d data", n);
     end
-    if (publish_cycle[1] != first_write + 7)
-      $fatal(1, "B1 flipped in cycle %0d, expected %0d", publish_cycle[1], first_write + 7);
+    if (publish_cycle[1] != first_write + 6)
+      $fatal(1, "B1 flipped in cycle %0d, expected %0d", publish_cycle[1], first_write + 6);
     expect_read(2, -1, 0, "flip from the last write, R1");
     expect_read(3, -1, 0, "flip from the last write, R2");
     expect_read(4, PASS_B1, 4, "flip from the last write, R3 after the flip");

@@ -330,6 +330,17 @@ module tb_stores;
   int soft_reset_version;
   logic soft_wr_ready_taken = 1'b0;
 
+  // writes accepted and not yet in their bank, oldest first
+  typedef struct {
+    int layer;
+    int version;
+    int slot;
+    int pick;
+  } soft_place_t;
+  soft_place_t soft_queue[$];
+  int soft_queue_peak = 0;
+  int soft_read_cycle_writes = 0;
+
   initial begin
     foreach (soft_write_cycle[l, v, s, p]) soft_write_cycle[l][v][s][p] = -100;
     foreach (soft_read_cycle[l, v, s, p]) soft_read_cycle[l][v][s][p] = -100;
@@ -404,11 +415,26 @@ module tb_stores;
       $display("soft store: cycle %0d write ready in reset", cycle);
       errors++;
     end
-    if (soft_rd_valid && soft_wr_ready) begin
-      $display("soft store: cycle %0d write ready in a read cycle", cycle);
+    if (rst_n && soft_wr_ready != (soft_queue.size() < 2)) begin
+      $display("soft store: cycle %0d write ready %0d with %0d writes waiting", cycle,
+               soft_wr_ready, soft_queue.size());
       errors++;
     end
     if (rst_n && soft_wr_valid && !soft_wr_ready) soft_waits++;
+    if (rst_n && soft_wr_valid && soft_wr_ready && soft_rd_valid) soft_read_cycle_writes++;
+
+    // reset drops the writes still waiting, and their words are no longer known
+    if (!rst_n) begin
+      foreach (soft_queue[n])
+        soft_known[soft_queue[n].layer][soft_queue[n].version][soft_queue[n].slot][soft_queue[n].pick] = 1'b0;
+      soft_queue.delete();
+    end else if (soft_queue.size() != 0 && !soft_rd_valid) begin
+      soft_reset_slot = soft_queue[0].slot;
+      soft_reset_pick = soft_queue[0].pick;
+      soft_reset_layer = soft_queue[0].layer;
+      soft_reset_version = soft_queue[0].version;
+      void'(soft_queue.pop_front());
+    end
 
     if (rst_n && soft_rd_valid) begin
       slot = int'(soft_rd_slot);
@@ -439,14 +465,12 @@ module tb_stores;
       soft_mem[layer][version][slot][pick] = soft_wr_data;
       soft_known[layer][version][slot][pick] = 1'b1;
       soft_write_cycle[layer][version][slot][pick] = cycle;
-      begin
-        soft_reset_slot = slot;
-        soft_reset_pick = pick;
-        soft_reset_layer = layer;
-        soft_reset_version = version;
-      end
+      soft_queue.push_back('{layer: layer, version: version, slot: slot, pick: pick});
+      if (soft_queue.size() > soft_queue_peak) soft_queue_peak = soft_queue.size();
     end
-    if (rst_n && soft_rd_valid && after_reset) soft_reset_checks++;
+    if (rst_n && soft_rd_valid && after_reset &&
+        soft_known[soft_reset_layer][soft_reset_version][soft_reset_slot][soft_reset_pick])
+      soft_reset_checks++;
   end
 
   soft_value_t [NUM_LAYERS-1:0] soft_last;
@@ -537,9 +561,17 @@ module tb_stores;
     return (base + offset) % RING_ENTRIES;
   endfunction
 
+  // a reset that falls in a gap between entries also ends the frame
+  int weight_resets = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) weight_resets <= weight_resets + 1;
+  end
+
   // frames of random size, released once three are resident, a new frame after reset
   initial begin
     int size;
+    int resets;
     bit aborted;
     frame_id_t frame;
     frame = '0;
@@ -547,11 +579,16 @@ module tb_stores;
     while (cycle < CYCLES) begin
       size = $urandom_range(1, 400);
       aborted = 1'b0;
+      resets = weight_resets;
       for (int k = 0; k < size && !aborted; k++) begin
         @(negedge clk);
         while ($urandom_range(0, 3) == 0) begin
           weight_wr_valid = 1'b0;
           @(negedge clk);
+        end
+        if (weight_resets != resets || !rst_n) begin
+          aborted = 1'b1;
+          break;
         end
         weight_wr_valid = 1'b1;
         weight_wr_tag = '{frame_id: frame, sc: sc_t'(k), first: k == 0, last: k == size - 1};
@@ -725,6 +762,8 @@ module tb_stores;
              soft_checked, soft_after_write[1], soft_after_write[2], soft_after_write[3],
              soft_after_write[4], soft_after_write[5], soft_before_write[1],
              soft_before_write[2], soft_before_write[3], soft_before_write[4], soft_waits);
+    $display("soft store: %0d writes taken in a read cycle, up to %0d writes waiting",
+             soft_read_cycle_writes, soft_queue_peak);
     $display("weight ring: %0d reads checked, %0d in the cycle of their report, %0d of the entry on its way, %0d commits held by a read, %0d entries rewritten, %0d frames written, %0d released",
              weight_checked, weight_first_cycle_reads, weight_pending_reads, weight_slow_commits,
              weight_wraps, weight_frames_written, weight_frames_released);
@@ -744,6 +783,8 @@ module tb_stores;
       end
     end
     if (sym_reset_checks != 4 || soft_reset_checks != 2) $fatal(1, "reset cases not reached");
+    if (soft_read_cycle_writes == 0 || soft_queue_peak != 2 || soft_waits == 0)
+      $fatal(1, "soft store queue cases not reached");
     if (weight_first_cycle_reads == 0 || weight_pending_reads == 0 || weight_wraps == 0 ||
         weight_slow_commits == 0 || weight_banks_read != 2'b11)
       $fatal(1, "weight ring cases not reached");
