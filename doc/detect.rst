@@ -187,7 +187,9 @@ The remapper (``bnc_remapper``) turns the extrinsic LLRs of a decoded pass into 
 Extrinsic streams
 ~~~~~~~~~~~~~~~~~
 
-An extrinsic stream is the nb beats that an engine sends for one pass, as the decoder specification describes. The remapper takes one stream at a time. When it is between streams and both engines offer a first beat, the engine that was not served last is taken. A stream is taken only while one of the four stream buffers is free, so an engine can be held at its first beat. Each buffer holds 40 rows of 128 x 8 bits, one row per base-matrix column, and beat c is stored in row c. The buffers share one RAM of 160 x 1024 bits behind ``bnc_ram_1p``. A read for the resource-element walk has priority over a beat, so a beat is taken in a cycle without a walk read.
+An extrinsic stream is the nb beats that an engine sends for one pass, as the decoder specification describes. The remapper takes one stream at a time, and ``o_extrinsic_ready`` is high for at most one engine. Between streams it is ready for the engine that was not served last, and it turns to the other engine in the cycle after one in which only the other engine offers a beat. After reset it is ready for engine 1 first. A stream claims one of the four stream buffers with its first beat, and a first beat is taken only while a buffer is unclaimed, so an engine can be held at its first beat. A buffer is released when its stream has been walked. Each buffer holds 40 rows of 128 x 8 bits, one row per base-matrix column, and beat c is stored in row c. The buffers share one RAM of 160 x 1024 bits behind ``bnc_ram_1p``.
+
+Beats pass a skid register of two beats on their way to the RAM, so that ``o_extrinsic_ready`` comes from registers. A read for the resource-element walk has priority over a beat leaving the skid register. An engine that offers a beat in every cycle therefore sends its stream at one beat per cycle until walk reads fill the skid register, and then waits.
 
 The remapper keeps its own copy of what it needs from the code table (``i_code_write`` words 0, 2 and 3 of each entry, that is Z, nb and the four k0 values) and of the codeword start records (``i_cw_start``, at most two per cycle, one per lane). Like the engines' tables, the code table copy is kept through reset. The start records sit in one RAM per lane with a bit per codeword that names the lane of the newest record, and reset clears those bits, so a record written before a reset must be written again before it is used.
 
@@ -224,7 +226,7 @@ Writes and flip
 
 The soft values of a stream leave in walk order, one write per resource element at (slot, k, l), into version ``!i_cw_soft[cw].version`` as it reads when the stream's first element reaches the output. The streams keep the order in which they were taken, and the next stream's first write comes at the earliest in the second cycle after the previous stream's publish report.
 
-Before every write and in the cycle of the flip the remapper tests ``i_jobs[job].release_due`` and whether ``i_cw_soft[cw].state`` is SOFT_ABORTED. Once either holds, the remaining writes of the stream are dropped (``o_soft_wr_valid`` stays low and the elements are discarded at one per cycle) and the flip is dropped. ``o_soft_wr_valid`` can therefore fall without a transfer when release or abort arrives. The flip is ``o_publish_valid`` for one cycle, exactly two cycles after the last accepted write, with ``publish`` = {cw, job, version written, ``flipped`` = 1}. Every stream taken gets exactly one report, and a stream whose writes or flip were dropped gets ``flipped`` = 0 as soon as its last element has left.
+The remapper registers ``i_jobs[job].release_due`` and whether ``i_cw_soft[cw].state`` is SOFT_ABORTED in every cycle, and tests the registered values before every write and in the cycle of the flip. A release or abort therefore acts from the cycle after it arrives. Once either holds, the remaining writes of the stream are dropped (``o_soft_wr_valid`` stays low and the elements are discarded at one per cycle) and the flip is dropped. ``o_soft_wr_valid`` can therefore fall without a transfer when release or abort arrives. The flip is ``o_publish_valid`` for one cycle, exactly two cycles after the last accepted write, with ``publish`` = {cw, job, version written, ``flipped`` = 1}. Every stream taken gets exactly one report, and a stream whose writes or flip were dropped gets ``flipped`` = 0 as soon as its last element has left.
 
 An assertion checks rule 14 of the soft-symbol protocol: no accepted write reaches the older version of a codeword (the version other than the one just published) within 5 cycles of its flip (``WRITE_GAP`` of the read pipeline model). The scheduler keeps the gap by granting no pass of a codeword whose previous pass is in flight, so the assertion can only fire when two passes of one codeword are offered back to back.
 
@@ -239,8 +241,8 @@ Figure                                                      Value
 Intake, one stream of 24 beats                              24 to 56 cycles
 Walk and writes, soft store always ready                    one resource element per cycle
 Streams back to back, soft store always ready               395 cycles per stream
-Last beat of a stream to its first write (idle remapper)    67 cycles
-Last beat of a stream to its publish report (idle remapper) 452 cycles
+Last beat of a stream to its first write (idle remapper)    68 cycles
+Last beat of a stream to its publish report (idle remapper) 453 cycles
 Streams buffered                                            4
 =========================================================== ==========================
 
@@ -376,6 +378,6 @@ Testbench            Checks and results
 ``detect_sweep``     Four frames (K = 96, 64, 32 and 32, L = 4, 3, 4 and 2) with eight jobs, a stopped job and a job of another frame. Every lane, every sweep report, the owner map and the codeword starts match a NumPy model of the resource mapping and the rules above bit for bit. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 851) and are quantized to the weight entry format, with nonzero gains towards unconfigured layers. On subcarriers 40 to 47 of the second frame, layer 1 has a zero row of W and G and a noise gain of 0, as the channel inversion gives a layer whose channel vanishes, and its 8 lanes in the first symbol carry a bias and a noise of 0 (those in the second symbol are rewritten and not checked). These lanes are left out of the output error. The output error against double-precision weights is 79.8 dB below unit symbol power (limit 38 dB). The sweep chases a weight path that writes one entry every 7 cycles and never reads ahead of it. The testbench's rings return data only in the cycle ``SYMBOL_RD_LATENCY`` and ``WEIGHT_RD_LATENCY`` after the read and random data in every other cycle, so a capture in another cycle fails the bit-exact checks. The last frame never gets weights, and its symbol waits until the testbench stops its job. A reset lands in the middle of the first frame, and the next run starts with a SYMBOL_DONE in the first cycle after reset. For the data-slot guard the testbench marks the slot of the second frame's second symbol under write with a new number once the sweep has issued the symbol's sixth read. No later read of the slot is issued, the 174 lanes of the rest of the symbol carry ``rewritten`` with every other field as the model gives it, and the symbol's sweep report follows.
 ``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 24 passes run in six groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. Every done report comes exactly 6 cycles after its pass's last step, which is checked for every pass, among them three of pass 0 and the rewritten pass of the data-slot guard. The testbench's rings and soft store return data only in the cycle ``SYMBOL_RD_LATENCY``, ``WEIGHT_RD_LATENCY`` and ``SOFT_RD_LATENCY`` after the read and random data in every other cycle. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of \|g_nm\|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.2 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset. A sixth group tests the data-slot guard. The testbench numbers the ring's symbols as the ingress does, and once a second pass of codeword 60 (45 steps over slots 15, 0 and 1) has issued its first soft-store read, it marks slot 0 under write with a new number. The pass issues exactly its 15 ring reads of slot 15 and none of slot 0 or 1, its lanes of the first 15 steps match the model bit for bit, the 30 lanes of the later steps carry ``rewritten`` with every other field as the model gives it, and its done report follows. A pass whose start slot's record has been replaced by a newer symbol is not tested.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
-``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in mid-stream and between the last write and the flip (writes and flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
+``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in the cycle of a stream's n-th write in mid-stream and at its last write (later writes and the flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
 ``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and three writes offered in consecutive cycles, with reads in all but one of them. The first two are taken and the third waits two cycles until a queued write has left. Reads return each queued write from the cycle after its handshake and the newer of two writes to one word, and no write is lost. In every cycle ``o_wr_ready`` of the store behind the remapper matches the queue rule above. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (a read fills the store's queue and holds the fourth write back by one cycle, both reads find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).
 ==================== =======================================================================================================

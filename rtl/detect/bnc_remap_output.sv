@@ -44,6 +44,10 @@ module bnc_remap_output
   logic pop;
   logic write;
   logic stop;
+  logic stop_seen_r;
+  logic stream_start;
+  cw_t stop_cw;
+  job_t stop_job;
   logic dropped_r;
   logic wrote_r;
   logic version_r;
@@ -80,8 +84,21 @@ module bnc_remap_output
 
   assign o_credit = credits_r != '0;
 
-  // release and abort are tested before every write and before the flip
-  assign stop = dropped_r || i_jobs[job_r].release_due || i_cw_soft[cw_r].state == SOFT_ABORTED;
+  // Release and abort are registered before they are tested, so that no output depends on an
+  // input. A write or flip therefore sees them as they stood one cycle earlier.
+  assign stream_start = state_r == STATE_IDLE && head_valid;
+  assign stop_cw = stream_start ? head.tag.cw : cw_r;
+  assign stop_job = stream_start ? head.tag.job : job_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_seen_r <= 1'b0;
+    end else begin
+      stop_seen_r <= i_jobs[stop_job].release_due || i_cw_soft[stop_cw].state == SOFT_ABORTED;
+    end
+  end
+
+  assign stop = dropped_r || stop_seen_r;
 
   assign o_soft_wr_valid = i_rst_n && state_r == STATE_STREAM && head_valid && !stop;
   assign write = o_soft_wr_valid && i_soft_wr_ready;
@@ -139,7 +156,7 @@ module bnc_remap_output
 
   // the unpublished version is taken when the stream's first entry arrives
   always_ff @(posedge i_clk) begin
-    if (state_r == STATE_IDLE && head_valid) begin
+    if (stream_start) begin
       cw_r <= head.tag.cw;
       job_r <= head.tag.job;
       version_r <= !i_cw_soft[head.tag.cw].version;

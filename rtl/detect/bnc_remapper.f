@@ -4,6 +4,7 @@ rtl/detect/bnc_remap_pkg.sv
 rtl/lib/bnc_ram_1p.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_skid.sv
 rtl/detect/bnc_remap_codes.sv
 rtl/detect/bnc_remap_starts.sv
 rtl/detect/bnc_remap_divide.sv

@@ -27,9 +27,20 @@ module bnc_remapper
   remap_code_t [NUM_CODES-1:0] codes;
 
   // intake
-  logic in_stream_r;
   logic engine_r;
-  logic engine_pick;
+  logic engine_nxt;
+  logic intake_open_r;
+  logic intake_open_nxt;
+  logic intake_stream_r;
+  logic [BUFFER_W:0] claimed_r;
+  logic [BUFFER_W:0] claimed_nxt;
+  logic intake_valid;
+  logic intake_ready;
+  logic intake_take;
+  logic intake_first;
+  logic held_valid;
+  extrinsic_beat_t held;
+  logic in_stream_r;
   logic [BUFFER_W-1:0] fill_r;
   logic [BUFFERS-1:0] busy_r;
   logic [BUFFERS-1:0] filled_r;
@@ -81,32 +92,75 @@ module bnc_remapper
       .o_rd_data (start_record)
   );
 
-  // one stream at a time, engines taken in turn at stream boundaries
-  assign engine_pick = i_extrinsic_valid[!engine_r] ? !engine_r : engine_r;
-  assign stream_open = !in_stream_r && i_extrinsic_valid[engine_pick] && !busy_r[fill_r];
-  assign beat = i_extrinsic[in_stream_r?engine_r : engine_pick];
-  assign beat_valid = in_stream_r ? i_extrinsic_valid[engine_r] : stream_open;
-
-  // the walker's fetch has the buffer RAM first
-  assign beat_take = beat_valid && !fetch;
+  // One stream at a time, and the ready goes to one engine only, chosen a cycle ahead so that it
+  // is a register. A stream claims a buffer with its first beat, before the beat reaches it.
+  assign intake_valid = intake_open_r && i_extrinsic_valid[engine_r];
+  assign intake_take = intake_valid && intake_ready;
+  assign intake_first = intake_take && !intake_stream_r;
 
   always_comb begin
     o_extrinsic_ready = '0;
-    if (i_rst_n && beat_take) begin
-      o_extrinsic_ready[in_stream_r?engine_r : engine_pick] = 1'b1;
+    o_extrinsic_ready[engine_r] = intake_open_r && intake_ready;
+  end
+
+  // engines in turn, the other engine first after a stream
+  always_comb begin
+    engine_nxt = engine_r;
+    if (intake_take && i_extrinsic[engine_r].last) begin
+      engine_nxt = !engine_r;
+    end else if (!intake_stream_r && !intake_take && !i_extrinsic_valid[engine_r] &&
+                 i_extrinsic_valid[!engine_r]) begin
+      engine_nxt = !engine_r;
     end
+    claimed_nxt = claimed_r + (BUFFER_W + 1)'(intake_first) - (BUFFER_W + 1)'(buffer_done);
+    intake_open_nxt = (intake_stream_r && !(intake_take && i_extrinsic[engine_r].last)) ||
+        (intake_first && !i_extrinsic[engine_r].last) || claimed_nxt < (BUFFER_W + 1)'(BUFFERS);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      engine_r <= 1'b1;
+      intake_open_r <= 1'b1;
+      intake_stream_r <= 1'b0;
+      claimed_r <= '0;
+    end else begin
+      engine_r <= engine_nxt;
+      intake_open_r <= intake_open_nxt;
+      claimed_r <= claimed_nxt;
+      if (intake_take) begin
+        intake_stream_r <= !i_extrinsic[engine_r].last;
+      end
+    end
+  end
+
+  bnc_skid #(
+      .WIDTH($bits(extrinsic_beat_t))
+  ) u_intake (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(intake_valid),
+      .o_ready(intake_ready),
+      .i_data (i_extrinsic[engine_r]),
+      .o_valid(held_valid),
+      .i_ready(beat_take),
+      .o_data (held)
+  );
+
+  assign stream_open = !in_stream_r && held_valid && !busy_r[fill_r];
+  assign beat = held;
+  assign beat_valid = in_stream_r ? held_valid : stream_open;
+
+  // the walker's fetch has the buffer RAM first
+  assign beat_take = beat_valid && !fetch;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       in_stream_r <= 1'b0;
-      engine_r <= 1'b0;
       fill_r <= '0;
       busy_r <= '0;
       filled_r <= '0;
     end else begin
       if (beat_take && !in_stream_r) begin
-        engine_r <= engine_pick;
         busy_r[fill_r] <= 1'b1;
       end
       if (beat_take) begin
@@ -233,5 +287,9 @@ module bnc_remapper
       beat_take && !in_stream_r |-> beat.column == '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_extrinsic_ready));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid && !in_stream_r |-> !busy_r[fill_r]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_r <= (BUFFER_W + 1)'(BUFFERS));
 
 endmodule

@@ -241,6 +241,19 @@ module tb_remap;
     rd_version <= 4'(next_random(16));
   end
 
+  // Release and abort come in the cycle of the stream's n-th write. The remapper sees them one
+  // cycle later, so the writes after the n-th and the flip are dropped.
+  always @(negedge clk) begin
+    int index;
+    if (rst_n && phase != PHASE_RESET && wr_valid && wr_ready && order.size() != 0) begin
+      index = order[0];
+      if (streams[index].event_kind != 0 && written[index] + 1 == streams[index].event_count) begin
+        if (streams[index].event_kind == EVENT_RELEASE) jobs[streams[index].job].release_due = 1'b1;
+        else cw_soft[streams[index].cw].state = SOFT_ABORTED;
+      end
+    end
+  end
+
   // checker
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -305,11 +318,6 @@ module tb_remap;
         last_write_of[index] = cycle;
         checked_writes++;
         last_write_cycle = cycle;
-        if (streams[index].event_kind != 0 && written[index] == streams[index].event_count) begin
-          if (streams[index].event_kind == EVENT_RELEASE)
-            jobs[streams[index].job].release_due <= 1'b1;
-          else cw_soft[streams[index].cw].state <= SOFT_ABORTED;
-        end
       end
 
       if (publish_valid && phase != PHASE_RESET) begin
