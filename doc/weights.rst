@@ -80,7 +80,7 @@ With the detector's s = W y and y in FFT-output LSBs, s comes out in unit-power 
 Weight ring
 -----------
 
-The ring holds 3200 entries. Frames take contiguous entries in arrival order, wrapping from entry 3199 to entry 0, and the first frame after reset starts at entry 0. A frame of K subcarriers takes K entries from where the previous frame ended, and subcarrier k of the frame is at entry (base + k) mod 3200. Back substitution waits (``o_wr_ready`` low) while the next entry still belongs to an unreleased frame, so a region in use is never overwritten. Each ``i_release`` pulse frees the oldest unreleased frame. A pulse that arrives before that frame's last entry is written is remembered and takes effect when the last entry is written. The ring holds at most 16 unreleased frames and waits at the first entry of a seventeenth.
+The ring holds 3200 entries. Frames take contiguous entries in arrival order, wrapping from entry 3199 to entry 0, and the first frame after reset starts at entry 0. A frame of K subcarriers takes K entries from where the previous frame ended, and subcarrier k of the frame is at entry (base + k) mod 3200. Back substitution waits (``o_wr_ready`` low) while the next entry still belongs to an unreleased frame, so a region in use is never overwritten. Each ``i_release`` pulse frees the oldest unreleased frame. A pulse that arrives before that frame's last entry is written is remembered and takes effect when the last entry is written. The ring holds at most 16 unreleased frames. While 16 written frames are unreleased, ``o_wr_ready`` is low whether or not an entry is offered, so the first entry of a seventeenth waits. ``o_wr_ready`` depends only on the ring's own registers and ``i_rst_n``.
 
 ``o_progress`` describes the frame being written, or the last frame written when none is in progress.
 

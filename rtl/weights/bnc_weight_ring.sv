@@ -42,9 +42,10 @@ module bnc_weight_ring
   logic accept;
   logic commit;
 
+  // The ready is held low while 16 whole frames are resident, so that it does not depend on the
+  // tag. Entries arrive in frame order, so only a first entry can be offered then.
   assign frames_full = frame_count == FRAME_COUNT_W'(FRAMES);
-  assign o_wr_ready = i_rst_n && !pending_r && used_r < USED_W'(RING_ENTRIES)
-      && !(i_wr_tag.first && frames_full);
+  assign o_wr_ready = i_rst_n && !pending_r && used_r < USED_W'(RING_ENTRIES) && !frames_full;
   assign accept = i_wr_valid && o_wr_ready;
 
   always_ff @(posedge i_clk) begin
@@ -231,6 +232,8 @@ module bnc_weight_ring
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_push || frame_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && frames_full |-> i_wr_tag.first);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(commit && !pending_tag_r.first) || (pending_tag_r.sc == progress_r.written));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
