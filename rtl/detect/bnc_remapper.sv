@@ -103,7 +103,7 @@ module bnc_remapper
     o_extrinsic_ready[engine_r] = intake_open_r && intake_ready;
   end
 
-  // engines in turn, the other engine first after a stream
+  // engines in turn, the other engine first after a stream, and buffer claims
   always_comb begin
     engine_nxt = engine_r;
     if (intake_take && i_extrinsic[engine_r].last) begin
@@ -288,7 +288,8 @@ module bnc_remapper
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_extrinsic_ready));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_valid && !in_stream_r |-> !busy_r[fill_r]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_valid && !in_stream_r |-> !busy_r[fill_r]);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_r <= (BUFFER_W + 1)'(BUFFERS));
 

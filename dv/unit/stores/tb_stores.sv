@@ -425,8 +425,11 @@ module tb_stores;
 
     // reset drops the writes still waiting, and their words are no longer known
     if (!rst_n) begin
-      foreach (soft_queue[n])
-        soft_known[soft_queue[n].layer][soft_queue[n].version][soft_queue[n].slot][soft_queue[n].pick] = 1'b0;
+      foreach (soft_queue[n]) begin
+        soft_place_t place;
+        place = soft_queue[n];
+        soft_known[place.layer][place.version][place.slot][place.pick] = 1'b0;
+      end
       soft_queue.delete();
     end else if (soft_queue.size() != 0 && !soft_rd_valid) begin
       soft_reset_slot = soft_queue[0].slot;
