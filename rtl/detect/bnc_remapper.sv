@@ -24,6 +24,15 @@ module bnc_remapper
     output publish_t o_publish
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   remap_code_t [NUM_CODES-1:0] codes;
 
   // intake
@@ -77,14 +86,14 @@ module bnc_remapper
 
   bnc_remap_codes u_codes (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_code_write(i_code_write),
       .o_codes     (codes)
   );
 
   bnc_remap_starts u_starts (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n),
       .i_wr_valid(i_cw_start_valid),
       .i_wr      (i_cw_start),
       .i_rd      (start_read),
@@ -118,7 +127,7 @@ module bnc_remapper
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       engine_r <= 1'b1;
       intake_open_r <= 1'b1;
       intake_stream_r <= 1'b0;
@@ -137,7 +146,7 @@ module bnc_remapper
       .WIDTH($bits(extrinsic_beat_t))
   ) u_intake (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(intake_valid),
       .o_ready(intake_ready),
       .i_data (i_extrinsic[engine_r]),
@@ -154,7 +163,7 @@ module bnc_remapper
   assign beat_take = beat_valid && !fetch;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       in_stream_r <= 1'b0;
       fill_r <= '0;
       busy_r <= '0;
@@ -201,7 +210,7 @@ module bnc_remapper
   assign setup_start = !setup_busy_r && filled_r[setup_r];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       setup_r <= '0;
       setup_busy_r <= 1'b0;
     end else begin
@@ -216,7 +225,7 @@ module bnc_remapper
 
   bnc_remap_setup u_setup (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_jobs         (i_jobs),
       .i_codes        (codes),
       .i_start_valid  (setup_start),
@@ -233,7 +242,7 @@ module bnc_remapper
 
   bnc_remap_walk u_walk (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_stream_valid  (stream_valid),
       .o_stream_ready  (stream_ready),
       .i_stream        (stream),
@@ -251,7 +260,7 @@ module bnc_remapper
 
   bnc_remap_soft u_soft (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_n),
       .i_valid    (walk_valid),
       .i_bits     (walk_bits),
       .i_extrinsic(walk_extrinsic),
@@ -263,7 +272,7 @@ module bnc_remapper
 
   bnc_remap_output u_output (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_jobs           (i_jobs),
       .i_cw_soft        (i_cw_soft),
       .i_valid          (soft_valid),
@@ -283,14 +292,14 @@ module bnc_remapper
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       beat_take && !in_stream_r |-> beat.column == '0);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_extrinsic_ready));
+  assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(o_extrinsic_ready));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       held_valid && !in_stream_r |-> !busy_r[fill_r]);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) claimed_r <= (BUFFER_W + 1)'(BUFFERS));
+  assert property (@(posedge i_clk) disable iff (!rst_n) claimed_r <= (BUFFER_W + 1)'(BUFFERS));
 
 endmodule

@@ -18,6 +18,15 @@ module bnc_soft_store
     output soft_value_t [NUM_LAYERS-1:0] o_rd_data
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   // one bank per layer, a word per version, slot and subcarrier
   localparam int VERSION_WORDS = NUM_SLOTS * SC_MAX;
   localparam int BANK_DEPTH = 2 * VERSION_WORDS;
@@ -65,10 +74,10 @@ module bnc_soft_store
   // A write goes to the banks from a two-entry queue, in a cycle without a read, so that the
   // ready is a register and still allows one write per cycle. Reads also look in the queue,
   // because a write held there must already be visible.
-  assign o_wr_ready = i_rst_n && !queue_valid_r[QUEUE_DEPTH-1];
+  assign o_wr_ready = rst_n && !queue_valid_r[QUEUE_DEPTH-1];
   assign accept = i_wr_valid && o_wr_ready;
   assign head = queue_r[0];
-  assign write = i_rst_n && queue_valid_r[0] && !i_rd_valid;
+  assign write = rst_n && queue_valid_r[0] && !i_rd_valid;
   assign incoming = '{
       slot: i_wr_slot,
       sc: i_wr_sc,
@@ -96,7 +105,7 @@ module bnc_soft_store
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       queue_valid_r <= '0;
     end else begin
       queue_valid_r <= queue_valid_nxt;
@@ -111,7 +120,7 @@ module bnc_soft_store
   logic [RETURN_STAGES-1:0] return_valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       return_valid_r <= '0;
     end else begin
       return_valid_r <= {return_valid_r[RETURN_STAGES-2:0], i_rd_valid};
@@ -133,7 +142,7 @@ module bnc_soft_store
     soft_value_t [RETURN_STAGES-1:0] forward_data_r;
 
     assign bank_write = write && head.layer == LAYER_W'(layer);
-    assign bank_access = (i_rst_n && i_rd_valid) || bank_write;
+    assign bank_access = (rst_n && i_rd_valid) || bank_write;
     assign bank_address = i_rd_valid ? word_address(
         i_rd_version[layer], i_rd_slot, i_rd_sc
     ) : word_address(
@@ -156,7 +165,7 @@ module bnc_soft_store
       assign hit = bank_access && bank_group == group_t'(group);
 
       always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
+        if (!rst_n) begin
           request_enable_r <= 1'b0;
           request_write_r  <= 1'b0;
         end else begin
@@ -210,7 +219,7 @@ module bnc_soft_store
     end
 
     always_ff @(posedge i_clk) begin
-      if (i_rst_n && return_valid_r[RETURN_STAGES-1]) begin
+      if (rst_n && return_valid_r[RETURN_STAGES-1]) begin
         read_data_r <= forward_r[RETURN_STAGES-1] ? forward_data_r[RETURN_STAGES-1] :
             group_rdata[return_group_r[RETURN_STAGES-1]];
       end
@@ -232,26 +241,26 @@ module bnc_soft_store
     $error("bnc_soft_store forwards from exactly two queue entries");
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !write);
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> !write);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (!rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       queue_valid_r[1] && !write |-> !o_wr_ready);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_sc < SC_W'(SC_MAX));
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> i_rd_sc < SC_W'(SC_MAX));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> i_wr_sc < SC_W'(SC_MAX));
+  assert property (@(posedge i_clk) disable iff (!rst_n) accept |-> i_wr_sc < SC_W'(SC_MAX));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> !$isunknown(
       {i_rd_slot, i_rd_sc, i_rd_version}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !$isunknown(
+  assert property (@(posedge i_clk) disable iff (!rst_n) accept |-> !$isunknown(
       {i_wr_slot, i_wr_sc, i_wr_layer, i_wr_version, i_wr_data}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !return_valid_r[RETURN_STAGES-1] |=> $stable(o_rd_data));
 
 endmodule

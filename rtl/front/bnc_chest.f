@@ -1,5 +1,6 @@
 -f rtl/front/bnc_fft.f
 rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_fifo.sv
 rtl/front/bnc_chest_zc.sv
 rtl/front/bnc_chest_deficit.sv

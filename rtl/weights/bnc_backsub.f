@@ -1,6 +1,7 @@
 rtl/pkg/bnc_pkg.sv
 rtl/weights/bnc_weights_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_ram_1p.sv
 rtl/lib/bnc_fifo.sv
 rtl/lib/bnc_lzc.sv

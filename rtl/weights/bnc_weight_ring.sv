@@ -15,6 +15,15 @@ module bnc_weight_ring
     input logic i_release
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int BANKS = 2;
   localparam int BANK_DEPTH = RING_ENTRIES / BANKS;
   localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
@@ -45,7 +54,7 @@ module bnc_weight_ring
   // The ready is held low while 16 whole frames are resident, so that it does not depend on the
   // tag. Entries arrive in frame order, so only a first entry can be offered then.
   assign frames_full = frame_count == FRAME_COUNT_W'(FRAMES);
-  assign o_wr_ready = i_rst_n && !pending_r && used_r < USED_W'(RING_ENTRIES) && !frames_full;
+  assign o_wr_ready = rst_n && !pending_r && used_r < USED_W'(RING_ENTRIES) && !frames_full;
   assign accept = i_wr_valid && o_wr_ready;
 
   always_ff @(posedge i_clk) begin
@@ -91,7 +100,7 @@ module bnc_weight_ring
     logic [ENTRY_W-1:0] request_data_r;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
+      if (!rst_n) begin
         request_enable_r <= 1'b0;
         request_write_r  <= 1'b0;
       end else begin
@@ -129,7 +138,7 @@ module bnc_weight_ring
   weight_entry_t read_data_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       return_valid_r <= '0;
     end else begin
       return_valid_r <= {return_valid_r[RETURN_STAGES-2:0], i_rd_valid};
@@ -141,7 +150,7 @@ module bnc_weight_ring
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && return_valid_r[RETURN_STAGES-1]) begin
+    if (rst_n && return_valid_r[RETURN_STAGES-1]) begin
       read_data_r <= bank_rdata[return_bank_r[RETURN_STAGES-1]];
     end
   end
@@ -169,7 +178,7 @@ module bnc_weight_ring
       .USE_RAM(1'b0)
   ) u_frames (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(frame_push),
       .o_push_ready(frame_push_ready),
       .i_push_data (pending_tag_r.sc + 1'b1),
@@ -182,13 +191,13 @@ module bnc_weight_ring
   // The counters' adders read their operands masked by the reset. Otherwise
   // the synthesized adder can carry an unknown power-up value through a
   // one-cycle reset.
-  assign used_held = i_rst_n ? used_r : '0;
-  assign release_owed_held = i_rst_n ? release_owed_r : '0;
-  assign frame_pop_held = frame_pop && i_rst_n;
+  assign used_held = rst_n ? used_r : '0;
+  assign release_owed_held = rst_n ? release_owed_r : '0;
+  assign frame_pop_held = frame_pop && rst_n;
   assign used_freed = frame_pop_held ? USED_W'(frame_size) : '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       pending_r <= 1'b0;
       write_ptr_r <= '0;
       used_r <= '0;
@@ -209,7 +218,7 @@ module bnc_weight_ring
   weight_progress_t progress_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       progress_r <= '0;
     end else if (commit) begin
       progress_r.valid <= 1'b1;
@@ -231,20 +240,20 @@ module bnc_weight_ring
     $error("bnc_weight_ring returns reads after RETURN_STAGES + 1 cycles");
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !frame_push || frame_push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) !frame_push || frame_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_wr_valid && frames_full |-> i_wr_tag.first);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(commit && !pending_tag_r.first) || (pending_tag_r.sc == progress_r.written));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(commit && pending_tag_r.first) || (progress_r.complete || !progress_r.valid));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !(commit && pending_tag_r.first) || (pending_tag_r.sc == '0));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) used_r <= USED_W'(RING_ENTRIES));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) used_r <= USED_W'(RING_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       release_owed_r <= FRAME_COUNT_W'(FRAMES));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(bank_we[0] && bank_we[1]));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(bank_we[0] && bank_we[1]));
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !return_valid_r[RETURN_STAGES-1] |=> $stable(o_rd_data));
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/pkg/bnc_pkg.sv
 rtl/detect/bnc_detect_pkg.sv
 rtl/lib/bnc_lzc.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_recip_seed.sv
 rtl/lib/bnc_recip.sv
 rtl/lib/bnc_fifo.sv

@@ -1,5 +1,6 @@
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_fifo.sv
 rtl/lib/bnc_skid.sv
 rtl/lib/bnc_rr_arbiter.sv

@@ -1,6 +1,7 @@
 rtl/pkg/bnc_pkg.sv
 rtl/control/bnc_control_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_fifo.sv
 rtl/control/bnc_host_frame.sv
 rtl/control/bnc_code_shadow.sv

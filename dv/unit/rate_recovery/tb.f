@@ -2,6 +2,7 @@ rtl/pkg/bnc_pkg.sv
 rtl/decode/bnc_decode_pkg.sv
 rtl/decode/bnc_rr_pkg.sv
 rtl/lib/bnc_ram_1p.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv
 rtl/decode/bnc_rr_code_table.sv

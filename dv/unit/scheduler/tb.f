@@ -5,6 +5,7 @@
 -MAKEFLAGS OPT_FAST=-O1
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_fifo.sv
 rtl/control/bnc_control_pkg.sv
 rtl/control/bnc_frame_table.sv

@@ -3,6 +3,7 @@ rtl/pkg/bnc_pkg.sv
 rtl/detect/bnc_detect_pkg.sv
 rtl/weights/bnc_weights_pkg.sv
 rtl/lib/bnc_ram_macro_pkg.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_ram_fakeram.sv
 rtl/lib/bnc_ram_fakeregfile.sv
 rtl/lib/bnc_ram_1p_macros.sv
