@@ -57,9 +57,9 @@ def rotate(vector, shift):
 
 # crc
 
-def crc_remainder(bits, poly=CRC_POLY_RESET):
+def crc_register(bits, poly=CRC_POLY_RESET):
     mask = (1 << CRC_W) - 1
-    register = 0
+    register = mask
     for bit in np.asarray(bits, dtype=np.uint8).tolist():
         feedback = ((register >> (CRC_W - 1)) & 1) ^ bit
         register = (register << 1) & mask
@@ -69,8 +69,8 @@ def crc_remainder(bits, poly=CRC_POLY_RESET):
 
 
 def crc_bits(payload, poly=CRC_POLY_RESET):
-    remainder = crc_remainder(payload, poly)
-    return np.array([(remainder >> (CRC_W - 1 - i)) & 1 for i in range(CRC_W)], dtype=np.uint8)
+    register = crc_register(payload, poly)
+    return np.array([(register >> (CRC_W - 1 - i)) & 1 for i in range(CRC_W)], dtype=np.uint8)
 
 
 def crc_attach(payload, poly=CRC_POLY_RESET):
@@ -79,7 +79,7 @@ def crc_attach(payload, poly=CRC_POLY_RESET):
 
 
 def crc_check(block, poly=CRC_POLY_RESET):
-    return crc_remainder(block, poly) == 0
+    return crc_register(block, poly) == 0
 
 
 # parity check and encoding

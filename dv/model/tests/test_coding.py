@@ -9,9 +9,40 @@ def bits_of(data):
     return np.unpackbits(np.frombuffer(data, dtype=np.uint8))
 
 
-def test_crc_check_value():
-    # CRC-24 with this generator, zero start and no reflection, over "123456789"
-    assert coding.crc_remainder(bits_of(b"123456789"), 0x864CFB) == 0xCDE703
+def polynomial_crc(bits, poly, initial):
+    # (M(x) x^24 + initial(x) x^n) mod (x^24 + P(x)), by long division over GF(2)
+    generator = 1 << coding.CRC_W | poly
+    value = 0
+    for bit in bits:
+        value = value << 1 | int(bit)
+    value = value << coding.CRC_W ^ initial << len(bits)
+    for degree in range(value.bit_length() - 1, coding.CRC_W - 1, -1):
+        if value >> degree & 1:
+            value ^= generator << (degree - coding.CRC_W)
+    return value
+
+
+def test_polynomial_crc_check_values():
+    # catalogue values over "123456789" for this generator, zero start and the OpenPGP start
+    message = bits_of(b"123456789")
+    assert polynomial_crc(message, 0x864CFB, 0) == 0xCDE703
+    assert polynomial_crc(message, 0x864CFB, 0xB704CE) == 0x21CF02
+
+
+@pytest.mark.parametrize("poly", [coding.CRC_POLY_RESET, 0x800063, 0x5D6DCB, 0x000001])
+def test_crc_register_starts_at_ones(rng, poly):
+    for length in (0, 1, 25, 576):
+        bits = rng.integers(0, 2, length, dtype=np.uint8)
+        assert coding.crc_register(bits, poly) == polynomial_crc(bits, poly, 0xFFFFFF)
+
+
+@pytest.mark.parametrize("poly", [coding.CRC_POLY_RESET, 0x800063, 0x5D6DCB, 0x000001])
+def test_crc_zero_block_fails(rng, poly):
+    for k_info in (25, 600, 2560):
+        assert not coding.crc_check(np.zeros(k_info, dtype=np.uint8), poly)
+        payload = rng.integers(0, 2, k_info - coding.CRC_W, dtype=np.uint8)
+        assert coding.crc_check(coding.crc_attach(payload, poly), poly)
+        assert coding.crc_check(coding.crc_attach(np.zeros_like(payload), poly), poly)
 
 
 def test_crc_detects_every_single_flip(rng):
@@ -26,9 +57,9 @@ def test_crc_detects_every_single_flip(rng):
 
 def test_crc_appended_msb_first(rng):
     payload = rng.integers(0, 2, 100, dtype=np.uint8)
-    remainder = coding.crc_remainder(payload)
+    register = coding.crc_register(payload)
     tail = coding.crc_attach(payload)[100:]
-    assert int("".join(map(str, tail)), 2) == remainder
+    assert int("".join(map(str, tail)), 2) == register
 
 
 @pytest.mark.parametrize("shape", [(4, 24, 128), (8, 24, 32), (12, 24, 27)])

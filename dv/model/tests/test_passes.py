@@ -145,7 +145,8 @@ def test_pass_loop_cancels_a_decoded_neighbour(rng):
     code = project_code("bg_4x24_z30")
     elements = 768
     h = np.array([[1.0, 0.95], [0.9, 1.0], [0.3, 0.25], [0.2, 0.3]], dtype=complex)
-    noise = 0.02
+    # layer 0 decodes at once in every draw at this noise, and from about 0.02 only in some
+    noise = 0.0125
     weights = receiver.mmse_weights(np.broadcast_to(h, (elements, 4, 2)), noise)
     entry = passes.EntryWeights(weights.w, weights.g, weights.noise_gain)
 

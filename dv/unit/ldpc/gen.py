@@ -14,8 +14,10 @@ import numpy as np
 SEED = 7
 ROOT = pathlib.Path(__file__).resolve().parents[3]
 CODE_DIR = ROOT / "dv" / "tests" / "cases" / "codes"
-CRC_W = 24
-CRC_POLY_RESET = 0x864CFB
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from bnc_model.coding import CRC_POLY_RESET, CRC_W, crc_attach, crc_check  # noqa: E402
+
 CRC_POLY_OTHER = 0x5D6DCB
 APP_MAX = 127
 LLR_MAX = 31
@@ -146,23 +148,6 @@ def saturate(values, limit=APP_MAX):
     return np.clip(values, -limit, limit)
 
 
-def crc_remainder(bits, poly):
-    mask = (1 << CRC_W) - 1
-    register = 0
-    for bit in bits:
-        feedback = ((register >> (CRC_W - 1)) & 1) ^ int(bit)
-        register = (register << 1) & mask
-        if feedback:
-            register ^= poly
-    return register
-
-
-def crc_attach(payload, poly):
-    remainder = crc_remainder(payload, poly)
-    tail = [(remainder >> (CRC_W - 1 - i)) & 1 for i in range(CRC_W)]
-    return np.concatenate([np.asarray(payload, dtype=np.uint8), np.array(tail, dtype=np.uint8)])
-
-
 def decode(code, l_in, change_rule="every"):
     # change_rule "every" is the specification; "none" and "not_last" (no
     # flag from the final circulant of an iteration) only find stimulus
@@ -271,7 +256,7 @@ class Generator:
             l_in = self.channel(code, codeword, sigma, rv, e_len, prior_sigma)
         app, iterations = decode(code, l_in)
         hard = (app < 0).astype(np.uint8)
-        crc_ok = crc_remainder(hard[:code.k_info], check_poly or poly) == 0
+        crc_ok = crc_check(hard[:code.k_info], check_poly or poly)
         extrinsic = saturate(app - l_in)
         garbage_lanes = self.rng.integers(0, 256, LANES) if garbage else None
         record = {
@@ -419,7 +404,7 @@ def main():
     gen.add(PHASE_ABORT, 3, sigma_clean[3], job=30, publish=1, abort_mode=ABORT_FIRST_BEAT, wait=True)
 
     # drop loads back to back with normal passes, one in each context
-    # an all-zero input, as rate recovery sends for a dead job, would decode with a passing crc
+    # an all-zero input, as rate recovery sends for a dead job
     zero = np.zeros(target.ncb, dtype=np.int64)
     gen.add(PHASE_DROP, 0, sigma_fail[0], job=15, publish=1, wait=True)
     gen.add(PHASE_DROP, 0, 0.0, job=31, publish=1, drop=True, l_in=zero)
