@@ -49,7 +49,8 @@ stores_macros          the same testbench built from the ASAP7 macro models unde
 detect_demap           demapper bit-exact for every modulation and edge value
 rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort,
                        rewritten lanes
-ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
+ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, an input of zero LLRs
+                       failing its CRC, rate, abort in every phase
 host                   registers, commit, every validation reason, completion ring, interrupts, refused frames,
                        reset mid-traffic
 scheduler              deadline order, one completion per job after its write responses, watchdog, abort, frame release,

@@ -363,6 +363,12 @@ def main():
     for seed, rule in ((1, "none"), (5, "not_last")):
         gen.add(PHASE_BASIC, 3, 0.0, publish=1, l_in=change_matters(seed, tiny, rule), wait=True)
 
+    # no information at all decodes to a block of zeros, which must fail its crc
+    for entry in (3, 4):
+        silent = gen.add(PHASE_BASIC, entry, 0.0, publish=1, l_in=np.zeros(entries[entry].ncb, dtype=np.int64),
+                         wait=True)
+        assert not silent["crc_ok"]
+
     # sustained rate on the target code, every pass to the maximum iterations
     # with its write-back and extrinsic stream
     for number in range(16):
@@ -383,6 +389,8 @@ def main():
         gen.add(PHASE_CRC, entry, sigma_clean[entry], poly=CRC_POLY_OTHER, publish=1)
     gen.add(PHASE_CRC, 0, sigma_clean[0], poly=CRC_POLY_RESET, check_poly=CRC_POLY_OTHER)
     gen.add(PHASE_CRC, 2, sigma_clean[2], poly=CRC_POLY_RESET, check_poly=CRC_POLY_OTHER, publish=1)
+    silent = gen.add(PHASE_CRC, 3, 0.0, poly=CRC_POLY_OTHER, l_in=np.zeros(tiny.ncb, dtype=np.int64))
+    assert not silent["crc_ok"]
 
     # aborts in every phase; jobs 20 and up are aborted, 10 and up are bystanders
     gen.add(PHASE_ABORT, 0, sigma_fail[0], job=10, wait=True)
