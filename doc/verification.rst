@@ -115,6 +115,10 @@ top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames:
                          above K (into the guard band) refused with reason RANGES, NOISE_FRAME and NOISE_VAR of each
                          frame against the model
 top_corner_guard_layers  the same allocations on four layers with two data symbols per frame
+top_silent_user          a valid job of 64 codewords of E = 14 with one payload bit each on a layer that reaches no
+                         antenna, beside a user that decodes: CRC_PASS 0 and DECODE_FAIL 64
+top_dead_layer           two layers on an identity channel with antenna 1 delivering zeros at 60 dB and NOISE_FLOOR
+                         4: no assertion, DECODE_FAIL on every codeword of the dead layer, the other layer decoded
 top_ic                   four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at
                          once, after one extra pass and never, with every grant replayed against deficit round robin
 top_dead                 antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third

@@ -27,6 +27,10 @@ class Scenario:
     crc_poly: int = coding.CRC_POLY_RESET
     noise_floor: int = host.NOISE_FLOOR_RESET
     lead: int = 64
+    # antennas whose samples are replaced by zeros after the channel and noise
+    dead_antennas: tuple = ()
+    # put failing codewords through the margin trials as well, so that a failure can be checked
+    check_failures: bool = False
 
 
 @dataclass
@@ -35,6 +39,8 @@ class CodewordResult:
     sent: coding.Transmitted
     robust: bool
     truth_pass: bool = False
+    # the codeword fails its CRC in the model and in every margin trial
+    certain_fail: bool = False
 
 
 @dataclass
@@ -83,9 +89,10 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
 
         # a codeword counts as robust when it still decodes with extra detector noise
         robust = received.crc_pass
+        failed = scenario.check_failures and not received.crc_pass
         extra = (factor - 1) * noise_values[part] * 2.0 ** (2 * detect.SYM_FRAC - detect.NOISE_FRAC)
         louder = np.minimum(np.ceil(noise_values[part] * factor), (1 << detect.NOISE_FRAC) - 1).astype(np.int64)
-        for _ in range(3 if robust else 0):
+        for _ in range(3 if robust or failed else 0):
             disturbed = values[part] + np.sqrt(extra / 2) * (
                 rng.standard_normal(per_codeword) + 1j * rng.standard_normal(per_codeword))
             disturbed = (np.clip(np.round(disturbed.real), -32768, 32767)
@@ -94,10 +101,11 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
                 job.code, detect.demap(disturbed, bias_values[part], louder, job.qm).reshape(-1),
                 job.rv, job.qm, poly=scenario.crc_poly)
             robust &= again.crc_pass
+            failed &= not again.crc_pass
 
         # The rounding trials move every detector output by up to two LSB and every noise value by
         # up to 3%, about as far as the RTL's own weights move them from the model's.
-        for _ in range(3 if robust else 0):
+        for _ in range(3 if robust or failed else 0):
             moved = (values[part] + rng.integers(-2, 3, per_codeword)
                      + 1j * rng.integers(-2, 3, per_codeword))
             moved = (np.clip(moved.real, -32768, 32767) + 1j * np.clip(moved.imag, -32768, 32767))
@@ -107,11 +115,12 @@ def decode_job(scenario, entry, symbols, bias, noise, rng, margin_db):
                 job.code, detect.demap(moved, bias_values[part], scaled, job.qm).reshape(-1),
                 job.rv, job.qm, poly=scenario.crc_poly)
             robust &= again.crc_pass
+            failed &= not again.crc_pass
 
         # A decode that stops only in the last allowed iteration is left out, because a one-LSB
         # difference in a few detector outputs can push it past the limit.
         robust &= received.result.iterations < job.code.max_iterations
-        results.append(CodewordResult(received, None, robust))
+        results.append(CodewordResult(received, None, robust, certain_fail=bool(failed)))
     return results
 
 
@@ -138,6 +147,7 @@ def run_model(scenario, margin_db=3.0, check_truth=False):
     grid, transmissions = frame.data_grid(config, [entry.job for entry in scenario.jobs], rng, scenario.crc_poly)
     signal = frame.FrameSignal(config, scenario.taps, grid, transmissions)
     stream = frame.build_stream([signal], 10 ** (-scenario.snr_db / 10), rng, lead=scenario.lead)
+    stream.samples[list(scenario.dead_antennas)] = 0
 
     # the estimator works on the intervals of the admitted jobs of the frame
     admitted = []
@@ -303,6 +313,10 @@ CHECKED_ALWAYS = ["tag", "user", "frame_id", "num_cw", "invalid_reason", "overfl
                   "data_valid", "extra_passes", "slot_drop_count"]
 
 
+def outcome_known(result):
+    return all(codeword.robust or codeword.certain_fail for codeword in result.codewords)
+
+
 def run_script(run, timeout):
     script = host.Script()
     results = run.jobs
@@ -322,11 +336,11 @@ def run_script(run, timeout):
     script.read(host.NOISE_FRAME, host.noise_frame_word(run.scenario.frame_id, 1))
     script.read(host.NOISE_VAR, run.estimate.noise_var)
     script.comment("per-user error counters, which do not depend on completion order")
-    robust_users = {result.entry.descriptor.user: all(codeword.robust for codeword in result.codewords)
-                    for result in admitted}
     for user in sorted(run.scenario.users):
-        decode_mask = 0xFFFF if robust_users.get(user, True) else 0
-        script.read(host.user_register(user, host.USER_ERRORS0), 0, 0xFFFF0000 | decode_mask)
+        mine = [result for result in admitted if result.entry.descriptor.user == user]
+        decode_mask = 0xFFFF if all(outcome_known(result) for result in mine) else 0
+        decode_fail = sum(result.completion.decode_fail for result in mine) & decode_mask
+        script.read(host.user_register(user, host.USER_ERRORS0), decode_fail, 0xFFFF0000 | decode_mask)
         script.read(host.user_register(user, host.USER_ERRORS1), 0)
         script.read(host.slot_drops_register(user), 0)
     return script
@@ -336,10 +350,9 @@ def completion_lines(run):
     """One line per job, TAG then the eight words and masks, for matching in any order."""
     lines = ["# tag word0 mask0 ... word7 mask7"]
     for result in run.jobs:
-        robust = all(codeword.robust for codeword in result.codewords)
         checked = list(CHECKED_ALWAYS)
         checked += ["passes"]
-        if result.reason or robust:
+        if result.reason or outcome_known(result):
             checked += ["status", "crc_pass", "decode_fail"]
         words = result.completion.pack()
         masks = host.Completion.masks(checked)
