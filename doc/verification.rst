@@ -49,7 +49,8 @@ stores_macros          the same testbench built from the ASAP7 macro models unde
 detect_demap           demapper bit-exact for every modulation and edge value
 rate_recovery          deinterleaving, pages and quota, loads for every Qm, rv and E, HARQ prior and write-back, abort,
                        rewritten lanes
-ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, rate, abort in every phase
+ldpc                   decoder bit-exact on the project codes, early stop, CRC polynomial, an input of zero LLRs
+                       failing its CRC, rate, abort in every phase
 host                   registers, commit, every validation reason, completion ring, interrupts, refused frames,
                        reset mid-traffic
 scheduler              deadline order, one completion per job after its write responses, watchdog, abort, frame release,
@@ -114,6 +115,10 @@ top_corner_guard         K = N - N/8 at N = 512 and 1024 in back-to-back frames:
                          above K (into the guard band) refused with reason RANGES, NOISE_FRAME and NOISE_VAR of each
                          frame against the model
 top_corner_guard_layers  the same allocations on four layers with two data symbols per frame
+top_silent_user          a valid job of 64 codewords of E = 14 with one payload bit each on a layer that reaches no
+                         antenna, beside a user that decodes: CRC_PASS 0 and DECODE_FAIL 64
+top_dead_layer           two layers on an identity channel with antenna 1 delivering zeros at 60 dB and NOISE_FLOOR
+                         4: no assertion, DECODE_FAIL on every codeword of the dead layer, the other layer decoded
 top_ic                   four users, one per layer, N = 512, correlated channel at 19 dB: codewords that decode at
                          once, after one extra pass and never, with every grant replayed against deficit round robin
 top_dead                 antenna 3 dead and sigma^2 at its floor, four layers: a codeword that decodes on its third
