@@ -194,9 +194,13 @@ and version bit in cycle ``OWNER_MAP_LATENCY``, and addresses the soft store
 read addressed in cycle t + 1. The soft store delays reads and writes alike by
 its request register, so the model takes both at the store's ports. A flip in cycle f updates the register at the end
 of f, so lookups see it from cycle f + 1. The soft store is one-port, and the
-detector's read takes every layer bank in its cycle. A remapper write offered
-in that cycle is not accepted and waits one cycle, which is the only stall. The
-model has no bypass.
+detector's read takes every layer bank in its cycle. The store takes a
+remapper write into a two-entry queue and writes it to the banks in a cycle
+without a read, and a read also returns the queued writes, so the rule above
+holds for a write that waits in the queue. A write is held only while two
+wait. The model keeps one stall, a write offered in a read cycle that waits one
+cycle, and has no queue and no bypass. Longer holds of a write when the queue
+stays full, and the queue's bypass, are left out.
 
 The data check is the one of the lifetime model, split into three messages: a
 half-written version, a mix of two passes, and a version other than the one
