@@ -96,9 +96,11 @@ top_regs_map             reset value and access type of every register, unmapped
                          bits and the error interrupt, a full job queue and a full completion ring
 top_regs_shadow          pending configuration rewritten after the commit, a refused commit of the same FRAME_ID,
                          a dropped write to a code entry in use and a refused invalidate, then the frame decoded
-top_reset_traffic        reset with a memory burst open and decodes in flight, a sample and a register read in
-                         the first cycle after it (ID checked), then a frame decoded
-top_reset_first_write    as top_reset_traffic, with CTRL.ENABLE written in the first cycle after reset and read back
+top_reset_traffic        reset with a memory burst open and decodes in flight, a sample and a register read offered in
+                         the cycle after ``i_rst_n`` rises and refused, the read taken in the next cycle (ID checked),
+                         then a frame decoded
+top_reset_first_write    as top_reset_traffic, with a write of CTRL.ENABLE taken in the first cycle after reset and
+                         read back, and the next antenna sample accepted
 top_rand_init_small      top_small from random initial state
 top_rand_init_multi      top_multi from random initial state
 top_corner_dead_antenna  antenna 3 delivering zeros with a flat channel and no noise beyond quantization, three layers,
@@ -827,12 +829,12 @@ A job counts as admitted when its completion has a STATUS other than INVALID or 
      - top_reset_traffic
    * - ``c_reset_first_host_access``
      - 
-     - a host access offered in the first cycle after a mid-run reset
+     - a host access offered in the cycle after ``i_rst_n`` rises at the end of a mid-run reset
      - reset
      - top_reset_traffic
    * - ``c_reset_first_sample_refused``
      - 
-     - a sample offered and refused in the first cycle after a mid-run reset
+     - a sample offered and refused in the cycle after ``i_rst_n`` rises at the end of a mid-run reset
      - reset
      - top_reset_traffic
 

@@ -10,6 +10,8 @@ module tb_top;
   localparam int unsigned AXI_ID_WIDTH = 4;
   localparam int unsigned START_RESET_CYCLES = 16;
   localparam int unsigned PROBE_TIMEOUT = 1000;
+  localparam logic [LITE_ADDR_WIDTH-1:0] CTRL_ADDRESS = 'h0004;
+  localparam int unsigned ENABLE_SLACK = 2;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [AXI_ADDR_WIDTH-1:0] MEMORY_TOP = '1;
   localparam int unsigned MEMORY_WRITES = 32;
@@ -22,6 +24,7 @@ module tb_top;
 
   logic                                                      clk;
   logic                                                      rst_n;
+  logic                                                      block_rst_n;
   longint unsigned                                           cycle;
 
   // antennas
@@ -356,9 +359,15 @@ module tb_top;
       .i_irq_frame     (irq_frame)
   );
 
+  // The block registers i_rst_n once, so it is in reset from the cycle after i_rst_n falls to
+  // the cycle after it rises. Cycle 0 of the run is not checked, because that register has not
+  // been loaded yet.
+  initial block_rst_n = 1'b1;
+  always @(posedge clk) block_rst_n <= rst_n;
+
   // ports idle in reset
   always @(posedge clk) begin
-    if (!rst_n &&
+    if (!block_rst_n &&
         (ant_tready != '0 || s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
          s_axil_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready ||
          m_axi_rready || irq_completion || irq_error || irq_frame))
@@ -369,7 +378,7 @@ module tb_top;
   // until the script after the reset sets it.
   always @(posedge clk) begin
     for (int a = 0; a < ANTENNAS; a++) begin
-      if (rst_n && ant_tvalid[a] && !ant_tready[a]) begin
+      if (block_rst_n && ant_tvalid[a] && !ant_tready[a]) begin
         if (reset_done) lost_after_reset[a]++;
         else lost_in_operation[a]++;
       end
@@ -393,8 +402,8 @@ module tb_top;
     while (cycle < reset_at) @(posedge clk);
 
     // With +reset_open, reset waits for a memory burst in flight, and with +reset_host for a host
-    // request. With +reset_align, it is placed so that antenna 0 offers a sample in the first cycle
-    // after it.
+    // request. With +reset_align, it is placed so that antenna 0 offers a sample in the cycle after
+    // i_rst_n rises.
     aligned = 0;
     while (!aligned) begin
       if (reset_open != 0) while (u_mem.outstanding() == 0) @(posedge clk);
@@ -426,17 +435,18 @@ module tb_top;
           if (!ant_tvalid[0] || ant_tready[0])
             $fatal(
                 1,
-                "no sample refused in the first cycle after reset (valid %0d, ready %0d)",
+                "no sample refused in the cycle after i_rst_n rises (valid %0d, ready %0d)",
                 ant_tvalid[0],
                 ant_tready[0]
             );
-          $display("tb_top: antenna sample offered and refused in the first cycle after reset");
+          $display("tb_top: antenna sample offered and refused in the cycle after i_rst_n rises");
         end
       join_none
     end
 
-    // A read, or with +reset_write a write and then a read of the same register, is presented in
-    // the first cycle out of reset and must be answered.
+    // A read, or with +reset_write a write and then a read of the same register, is offered in
+    // the cycle after i_rst_n rises, while the block is still in reset. It must be refused then
+    // and taken in the next cycle, the first out of reset.
     u_host.set_delays(0, 0);
     rst_n <= 1'b1;
     probe_pending = 1;
@@ -444,9 +454,26 @@ module tb_top;
       begin
         @(posedge clk);
         if (reset_write_on && !(s_axil_awvalid && s_axil_wvalid))
-          $fatal(1, "probe write missed the first cycle after reset");
+          $fatal(1, "probe write not offered in the cycle after i_rst_n rises");
         if (!reset_write_on && !s_axil_arvalid)
-          $fatal(1, "probe read missed the first cycle after reset");
+          $fatal(1, "probe read not offered in the cycle after i_rst_n rises");
+        if (s_axil_awready || s_axil_wready || s_axil_arready)
+          $fatal(1, "probe taken in the cycle after i_rst_n rises, while the block is in reset");
+        @(posedge clk);
+        if (reset_write_on && !(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
+          $fatal(1, "probe write not taken in the first cycle after reset");
+        if (!reset_write_on && !(s_axil_arvalid && s_axil_arready))
+          $fatal(1, "probe read not taken in the first cycle after reset");
+        $display("tb_top: probe refused in the cycle after i_rst_n rises and taken in the next");
+
+        // a probe that sets CTRL.ENABLE opens the antenna inputs within the slack of a clear
+        if (reset_write_on && reset_probe == CTRL_ADDRESS && reset_write[0]) begin
+          repeat (ENABLE_SLACK + 1) @(posedge clk);
+          while (!ant_tvalid[0]) @(posedge clk);
+          if (!ant_tready[0])
+            $fatal(1, "antenna sample refused at cycle %0d after the probe set CTRL.ENABLE", cycle);
+          $display("tb_top: antenna sample taken at cycle %0d after the probe set CTRL.ENABLE", cycle);
+        end
       end
       begin
         repeat (PROBE_TIMEOUT) begin
@@ -473,7 +500,7 @@ module tb_top;
           data,
           reset_probe_data
       );
-    $display("tb_top: probe %s of %h in the first cycle after reset, read back %h",
+    $display("tb_top: probe %s of %h after reset, read back %h",
              reset_write_on ? "write" : "read", reset_probe, data);
     u_host.set_delays(3, 3);
 
