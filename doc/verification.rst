@@ -196,6 +196,16 @@ top_frames_load_short    nine back-to-back frames of the full load with D = 1 an
                          cycles after frame 7 starts (FT-1): frames 1 to 4 admitted and held (32 job slots), the jobs
                          of frames 5 to 7 LATE, frames 3 and 4 swept while frames 1 and 2 hold their records, frames
                          8 and 9 decoded
+top_cut_records          twenty 512-point frames (K = 64, D = 1) with one job each, every frame cut by the next
+                         frame's start two samples after its pilot, then an uncut frame: every job admitted before its
+                         frame starts, INPUT_ERROR for the cut frames' jobs, FRAME_REFUSALS and STATUS.RECORDS_FULL 0
+                         throughout and 20,000 cycles after the end, the last job decoded
+top_cut_pilot,           the same with the cut inside the pilot (samples 300 and 530), inside data symbol 1 (sample
+top_cut_pilot_end,       800) and inside data symbol 2 of frames of D = 2
+top_cut_data,
+top_cut_second_data
+top_cut_weights          seven frames of K = 448 without jobs cut two samples after their pilots, holding 3136 weight-ring
+                         entries, then an uncut frame of K = 448 whose job must decode
 ======================== =================================================================================================
 
 The frame-record tests take the admission and refusal rules from the model of the frame records (``bnc_model.host.FrameRecords``): a job is admitted only while at most 14 records are in use, a record leaves once its frame's completions are formed (with the completion ring full, one of them in the output stage in front of it), a frame start finding 16 in use is refused and marks its FRAME_ID, a job that reaches binding after its frame has started is LATE, or INPUT_ERROR with INPUT_ERROR 1 when the FRAME_ID is marked refused, and records leave oldest first. Every job has exactly one completion, every field but the two times is checked, the LATE jobs' buffers must be untouched and the held jobs' decoded data and untouched HARQ outputs are compared word for word. The release time of the hold is fixed in ``tests.txt`` from the generator's frame layout, which prints the value, so a hold that ended too early would leave frame 17 started and one that ended too late would make the next frame's job LATE, and either fails the run.
@@ -213,6 +223,8 @@ A codeword of a held job is either decoded or dropped for quota, and a dropped o
 * at least one codeword is dropped for quota when some user's held codewords need more pages than its QUOTA (D = 13).
 
 A robust codeword of a held job is preloaded with its transmitted bits, because it ends either decoded to them or untouched, and the write count above tells the two apart. Only the buffers of admitted jobs are listed in ``mem_expect.hex``, so under the strict comparison any write to a buffer of a job that was never admitted fails the run. The replay of ``pass_tests.py`` checks every grant and retry, and its check of PASSES against DROP_COUNT is not applied to jobs of refused frames, which have no pass. Three of the new tests were seen to fail on a wrong expectation: the post-run check of ``top_frames_load_short`` with one job of frame 1 declared robust in both codewords failed on its CRC_PASS of 1 of 2 decoded, ``top_frames_full_fifteen`` with a script that expected STATUS.RECORDS_FULL 1 while 15 records were in use failed at that read, and ``top_frames_full_abort`` with the refused frame's job expected as ABORT failed on its completion.
+
+The cut-frame tests of ``case_cut_release.py`` fail on this revision. In each of the five record cases the job of frame 16 waits at the head of the queue and completes LATE at its frame start, because every cut frame keeps its record, and frame 16 then takes the last one (STATUS.RECORDS_FULL 1). In ``top_cut_weights`` the job of the uncut frame gets no pass and ends by the watchdog with PASSES 0. The six tests are listed in ``dv/known_failures.txt``.
 
 FRAME_REFUSALS has not been driven to saturation. It is a 32-bit count, and each refusal needs a frame start of its own, at least 16 cycles after the previous one, and a commit, so saturation would take more than 6.8 x 10^10 cycles. The case of a commit in the cycle of a refusal is not tested at the top level. The host driver of the testbench draws a random delay of up to three cycles before every address and data valid and logs no handshake, so a register script cannot put a commit into a chosen cycle, and no log shows in which cycle it took effect. Aborts need no such placement, because their outcome is the same in every cycle, so ``top_frames_full_abort`` writes them back to back through the refusal. With the default seed two of them reached the scheduler 5 cycles before and 2 cycles after the refusal event, and no cycle in between is covered.
 
