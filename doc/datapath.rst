@@ -35,7 +35,7 @@ Coding chain
 Every codeword of a job is built the same way. The numbers below use the job's code table entry (base matrix of mb rows and nb columns, lifting size Z, redundancy-version offsets k0[0..3]), its modulation with Qm bits per symbol, and its rate-matched length E.
 
 CRC
-   The information block has K_info = (nb - mb) Z bits. Its first K_info - 24 bits are payload and the last 24 bits are the CRC. The CRC is the remainder of the payload, taken first bit first as the coefficients of the highest power, multiplied by x^24 and divided by the generator x^24 + P(x), where P is the 24-bit CRC_POLY register. The register starts at zero, and neither the input nor the output is reflected or inverted. The remainder is appended most significant bit first. A received block passes when the same division over all K_info bits leaves zero.
+   The information block has K_info = (nb - mb) Z bits. Its first K_info - 24 bits are payload and the last 24 bits are the CRC. The CRC register r is 24 bits wide and starts at all ones. Each bit b is taken in turn, first bit first, as f = r[23] xor b and r = ((r << 1) xor (f ? P : 0)) mod 2^24, where P is the CRC_POLY register. The CRC of a payload is r after its last bit, appended most significant bit first. A received block passes when r, started at all ones, is zero after all K_info bits. A block of zeros therefore fails whenever bit 0 of P is set.
 
 LDPC code
    The parity-check matrix H has mb Z rows and nb Z columns. A base-matrix entry (r, c) with shift s places the Z x Z identity shifted so that row r Z + i has a one in column c Z + ((i + s) mod Z), for i = 0 to Z-1. The code is systematic. The codeword c holds the information block in bits 0 to K_info - 1 and parity after it, and satisfies H c = 0. Nothing is punctured, so the circular buffer length is Ncb = nb Z.

@@ -45,10 +45,10 @@ module bnc_ldpc_crc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      remainder_r <= '0;
+      remainder_r <= '1;
       remaining_r <= '0;
     end else if (i_clear) begin
-      remainder_r <= '0;
+      remainder_r <= '1;
       remaining_r <= '0;
     end else if (remaining_r != '0) begin
       remainder_r <= wide_step ? wide : narrow;
