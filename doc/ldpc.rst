@@ -48,7 +48,7 @@ Port                        Dir  Type                    Meaning
 ``i_abort_job``             in   ``job_t``
 =========================== ==== ======================= ==========================================================
 
-Every transfer except ``o_done`` and the abort uses valid and ready and takes place in a cycle where both are high. Once a valid is high it stays high, with its data unchanged, until the transfer, except for the withdrawal after an abort described below. ``o_done_valid`` has no ready. The decode group structures (``load_beat_t``, ``writeback_beat_t``, ``engine_done_t``) are defined in ``bnc_decode_pkg``. Of the pass's ``decode_cmd_t`` the engine uses ``cw``, ``job``, ``user``, ``code``, ``out_addr`` and ``publish``, and it returns the whole command unchanged on every write-back beat.
+Every transfer except ``o_done`` and the abort uses valid and ready and takes place in a cycle where both are high. Once a valid is high it stays high, with its data unchanged, until the transfer, except for the withdrawal after an abort described below. ``o_done_valid`` has no ready. Every output comes from a register of the engine or from a few gates after one, and no input reaches an output in the same cycle except ``i_rst_n``, which holds ``o_load_ready`` low in reset. The decode group structures (``load_beat_t``, ``writeback_beat_t``, ``engine_done_t``) are defined in ``bnc_decode_pkg``. Of the pass's ``decode_cmd_t`` the engine uses ``cw``, ``job``, ``user``, ``code``, ``out_addr`` and ``publish``, and it returns the whole command unchanged on every write-back beat.
 
 Loading
 -------

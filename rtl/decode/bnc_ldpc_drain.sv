@@ -19,6 +19,8 @@ module bnc_ldpc_drain
     input  logic        [     ITER_W-1:0] i_start_iterations,
     input  logic                          i_start_dropped,
     input  logic        [      BANKS-1:0] i_bank_aborted,
+    input  logic                          i_abort_valid,
+    input  job_t                          i_abort_job,
 
     output logic                      o_read,
     output logic    [     BANK_W-1:0] o_read_bank,
@@ -83,7 +85,9 @@ module bnc_ldpc_drain
   logic [BEATS_W-1:0] beats_r;
   logic [BEATS_W-1:0] beat_r;
   logic started_r;
-  logic aborted_at_result_r;
+  logic started_nxt;
+  logic aborted_nxt;
+  logic withdraw_nxt;
   logic [BITS_W-1:0] info_bits;
 
   // column reader
@@ -114,8 +118,15 @@ module bnc_ldpc_drain
   // write-back and extrinsic beats
   logic byte_pack_ready;
   logic byte_beat_valid;
+  logic byte_beat_take;
   logic [BEAT_BYTES-1:0][APP_W-1:0] byte_beat;
+  logic writeback_valid_r;
+  logic [BEAT_BYTES-1:0][APP_W-1:0] writeback_data_r;
+  logic writeback_last_r;
+  logic writeback_take;
+  logic extrinsic_take;
   logic extrinsic_valid_r;
+  logic extrinsic_offer_r;
   column_t extrinsic_r;
   logic [COLUMN_ID_W-1:0] extrinsic_column_r;
   logic extrinsic_last_r;
@@ -123,6 +134,12 @@ module bnc_ldpc_drain
   logic [LANES-1:0] mask;
 
   assign aborted = i_bank_aborted[bank_r];
+
+  // The stream and request valids are registers, so the abort that the engine sees in its
+  // abort cycle is formed here one cycle early from the abort input and the pass's job.
+  assign aborted_nxt = aborted || (i_abort_valid && i_abort_job == cmd_r.job);
+  assign withdraw_nxt = aborted_nxt && !started_nxt;
+
   assign mask = lane_mask(lift_r);
 
   // sequencing
@@ -160,14 +177,14 @@ module bnc_ldpc_drain
       STATE_WRITEBACK: begin
         if (aborted && !started_r) begin
           state_nxt = STATE_RESULT;
-        end else if (o_writeback_valid && i_writeback_ready && beat_r == beats_r - 1'b1) begin
+        end else if (writeback_take && writeback_last_r) begin
           state_nxt = cmd_r.publish ? STATE_EXTRINSIC : STATE_RESULT;
         end
       end
       STATE_EXTRINSIC: begin
         if (aborted && !started_r) begin
           state_nxt = STATE_RESULT;
-        end else if (o_extrinsic_valid && i_extrinsic_ready && o_extrinsic.last) begin
+        end else if (extrinsic_take && o_extrinsic.last) begin
           state_nxt = STATE_RESULT;
         end
       end
@@ -184,7 +201,20 @@ module bnc_ldpc_drain
 
   assign o_start_ready = i_rst_n && state_r == STATE_IDLE;
   assign phase_clear   = state_r != state_nxt;
+  assign writeback_take = o_writeback_valid && i_writeback_ready;
+  assign extrinsic_take = o_extrinsic_valid && i_extrinsic_ready;
 
+  always_comb begin
+    started_nxt = started_r;
+    if (phase_clear) begin
+      started_nxt = 1'b0;
+    end else if (writeback_take || extrinsic_take) begin
+      started_nxt = 1'b1;
+    end
+  end
+
+  // A pass aborted on its way to the result reports itself dropped, so the result
+  // fields are plain registers by the time it is offered.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
@@ -193,14 +223,13 @@ module bnc_ldpc_drain
       harq_written_r <= 1'b0;
       extrinsic_sent_r <= 1'b0;
       data_written_r <= 1'b0;
-      aborted_at_result_r <= 1'b0;
+      o_result_valid <= 1'b0;
+      o_done_valid <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (phase_clear) begin
-        started_r <= 1'b0;
-      end else if ((o_writeback_valid && i_writeback_ready) || (o_extrinsic_valid && i_extrinsic_ready)) begin
-        started_r <= 1'b1;
-      end
+      started_r <= started_nxt;
+      o_result_valid <= state_nxt == STATE_RESULT;
+      o_done_valid <= state_nxt == STATE_DONE;
       if (state_r == STATE_IDLE) begin
         crc_ok_r <= 1'b0;
         harq_written_r <= 1'b0;
@@ -216,11 +245,11 @@ module bnc_ldpc_drain
       if (state_r == STATE_WRITEBACK && state_nxt != STATE_WRITEBACK && started_r) begin
         harq_written_r <= 1'b1;
       end
-      if (o_extrinsic_valid && i_extrinsic_ready && o_extrinsic.last) begin
+      if (extrinsic_take && o_extrinsic.last) begin
         extrinsic_sent_r <= 1'b1;
       end
-      if (state_r != STATE_RESULT && state_nxt == STATE_RESULT) begin
-        aborted_at_result_r <= aborted;
+      if (state_r != STATE_RESULT && state_nxt == STATE_RESULT && aborted) begin
+        crc_ok_r <= 1'b0;
       end
     end
   end
@@ -233,8 +262,12 @@ module bnc_ldpc_drain
       rows_r <= i_start_rows;
       columns_r <= i_start_columns;
       lift_r <= i_start_lift;
-      iterations_r <= i_start_iterations;
+      iterations_r <= i_start_dropped ? '0 : i_start_iterations;
       dropped_r <= i_start_dropped;
+    end
+    if (state_r != STATE_RESULT && state_nxt == STATE_RESULT && aborted) begin
+      iterations_r <= '0;
+      dropped_r <= 1'b1;
     end
     if (state_r == STATE_SIZE) begin
       info_bits_r   <= info_bits;
@@ -253,13 +286,20 @@ module bnc_ldpc_drain
     end
     if (phase_clear) begin
       beat_r <= '0;
-    end else if ((o_wr_data_valid && i_wr_data_ready) || (o_writeback_valid && i_writeback_ready)) begin
+    end else if ((o_wr_data_valid && i_wr_data_ready) || byte_beat_take) begin
       beat_r <= beat_r + 1'b1;
     end
   end
 
   // data write request
-  assign o_wr_req_valid = state_r == STATE_REQUEST && !aborted;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_wr_req_valid <= 1'b0;
+    end else begin
+      o_wr_req_valid <= state_nxt == STATE_REQUEST && !aborted_nxt;
+    end
+  end
+
   assign o_wr_req = '{addr: cmd_r.out_addr, beats: beats_r, user: cmd_r.user, job: cmd_r.job};
 
   // column reader, one column in flight
@@ -276,8 +316,7 @@ module bnc_ldpc_drain
     case (state_r)
       STATE_DATA: column_take = column_valid_r && bit_pack_ready;
       STATE_WRITEBACK: column_take = column_valid_r && byte_pack_ready;
-      STATE_EXTRINSIC:
-      column_take = column_valid_r && (!extrinsic_valid_r || (o_extrinsic_valid && i_extrinsic_ready));
+      STATE_EXTRINSIC: column_take = column_valid_r && (!extrinsic_valid_r || extrinsic_take);
       default: column_take = 1'b0;
     endcase
   end
@@ -367,7 +406,7 @@ module bnc_ldpc_drain
     end
   end
 
-  assign o_wr_data_valid = state_r == STATE_DATA && dma_pending_r;
+  assign o_wr_data_valid = dma_pending_r;
   assign o_wr_data = '{data: data_beat_r, last: data_last_r};
 
   bnc_ldpc_crc u_crc (
@@ -398,13 +437,35 @@ module bnc_ldpc_drain
       .i_count(lift_r),
       .i_flush(columns_all_taken),
       .o_valid(byte_beat_valid),
-      .i_ready(i_writeback_ready && o_writeback_valid),
+      .i_ready(state_r == STATE_WRITEBACK && (!writeback_valid_r || writeback_take)),
       .o_data (byte_beat)
   );
 
-  assign o_writeback_valid = state_r == STATE_WRITEBACK && byte_beat_valid &&
-      !(aborted && !started_r);
-  assign o_writeback = '{cmd: cmd_r, last: beat_r == beats_r - 1'b1, data: byte_beat};
+  // write-back output register
+  assign byte_beat_take = state_r == STATE_WRITEBACK && byte_beat_valid &&
+      (!writeback_valid_r || writeback_take);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      writeback_valid_r <= 1'b0;
+    end else if (phase_clear || withdraw_nxt) begin
+      writeback_valid_r <= 1'b0;
+    end else if (byte_beat_take) begin
+      writeback_valid_r <= 1'b1;
+    end else if (writeback_take) begin
+      writeback_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (byte_beat_take) begin
+      writeback_data_r <= byte_beat;
+      writeback_last_r <= beat_r == beats_r - 1'b1;
+    end
+  end
+
+  assign o_writeback_valid = writeback_valid_r;
+  assign o_writeback = '{cmd: cmd_r, last: writeback_last_r, data: writeback_data_r};
 
   // extrinsic values
   always_ff @(posedge i_clk) begin
@@ -414,8 +475,21 @@ module bnc_ldpc_drain
       extrinsic_valid_r <= 1'b0;
     end else if (state_r == STATE_EXTRINSIC && column_take) begin
       extrinsic_valid_r <= 1'b1;
-    end else if (o_extrinsic_valid && i_extrinsic_ready) begin
+    end else if (extrinsic_take) begin
       extrinsic_valid_r <= 1'b0;
+    end
+  end
+
+  // the offer is withdrawn in the abort cycle of a stream that has not started
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      extrinsic_offer_r <= 1'b0;
+    end else if (phase_clear || withdraw_nxt) begin
+      extrinsic_offer_r <= 1'b0;
+    end else if (state_r == STATE_EXTRINSIC && column_take) begin
+      extrinsic_offer_r <= 1'b1;
+    end else if (extrinsic_take) begin
+      extrinsic_offer_r <= 1'b0;
     end
   end
 
@@ -441,23 +515,21 @@ module bnc_ldpc_drain
           last: extrinsic_last_r,
           extrinsic: extrinsic_r
       };
-  assign o_extrinsic_valid = state_r == STATE_EXTRINSIC && extrinsic_valid_r && !(aborted && !started_r);
+  assign o_extrinsic_valid = extrinsic_offer_r;
 
   // result and done
-  assign o_result_valid = state_r == STATE_RESULT;
   assign o_result = '{
           cw: cmd_r.cw,
           job: cmd_r.job,
           engine: 1'(ENGINE),
-          crc_ok: crc_ok_r && !dropped_r && !aborted_at_result_r,
-          dropped: dropped_r || aborted_at_result_r,
-          iterations: (dropped_r || aborted_at_result_r) ? '0 : iterations_r,
+          crc_ok: crc_ok_r,
+          dropped: dropped_r,
+          iterations: iterations_r,
           data_written: data_written_r,
           harq_written: harq_written_r,
           extrinsic_sent: extrinsic_sent_r
       };
 
-  assign o_done_valid = state_r == STATE_DONE;
   assign o_done = '{cw: cmd_r.cw, job: cmd_r.job, engine: 1'(ENGINE)};
   assign o_free_valid = state_r == STATE_DONE;
   assign o_free_bank = bank_r;
@@ -492,6 +564,17 @@ module bnc_ldpc_drain
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == STATE_DATA |-> beat_r <= beats_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dma_pending_r |-> state_r == STATE_DATA);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_req_valid |-> state_r == STATE_REQUEST && !aborted);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_writeback_valid |-> state_r == STATE_WRITEBACK && !(aborted && !started_r));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_extrinsic_valid |-> extrinsic_valid_r && !(aborted && !started_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_wr_data_valid && i_wr_data_ready && o_wr_data.last |-> beat_r == beats_r - 1'b1);

@@ -289,6 +289,8 @@ module bnc_ldpc_engine
       .i_start_iterations(finished.iterations),
       .i_start_dropped   (finished.dropped),
       .i_bank_aborted    (aborted),
+      .i_abort_valid     (i_abort_valid),
+      .i_abort_job       (i_abort_job),
       .o_read            (drain_read),
       .o_read_bank       (drain_bank),
       .o_read_column     (drain_column),
