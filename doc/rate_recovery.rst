@@ -36,7 +36,7 @@ Port                                        Dir    Type                         
 ``i_abort_valid``, ``i_abort_job``          in     ``job_t``                      job ended by abort, watchdog or input error
 =========================================== ====== ============================== =========================================================
 
-Every transfer except the codeword report and the abort uses valid and ready and takes place in a cycle where both are high.
+Every transfer except the codeword report and the abort uses valid and ready and takes place in a cycle where both are high. No input reaches an output in the same cycle, except ``i_rst_n``, which holds the handshakes low.
 
 LLR intake
 ----------
@@ -55,7 +55,7 @@ The open codewords are kept in write-combining contexts, one per job slot for th
 
 * in reset,
 * while an abort is being entered (one cycle per abort),
-* while the 8-beat queue between the write-combining buffers and the LLR memory is full.
+* while the 8-entry queue between the write-combining buffers and the LLR memory is full, where a beat in the input stage counts as one more entry whether or not it makes a record.
 
 The queue drains one entry per cycle when a free page is at hand and the words of the entry go to different banks, so it stays nearly empty in normal operation. The LLR memory never holds up the queue for a decoder load, because writes win every bank conflict, and an assertion checks that a bank is never read and written in one cycle.
 
@@ -89,7 +89,7 @@ Decode commands are queued (four entries) and served one at a time in order. For
 
 The combine buffer holds one accumulator per circular-buffer position, 12 bits wide, and is cleared at the start of every command. When ``cmd.harq_combine`` is set, the prior is read first (see below), and its byte for position v, taken as a signed 8-bit value, becomes the accumulator of v. The loader then reads the codeword's words in increasing a, one word per cycle, and adds LLR j C + t (row j, position t < C) to the accumulator of v = (k0 + j C + t) mod Ncb. Every addition saturates to [-2047, 2047]. A position takes at most ceil(E / Ncb) LLRs of magnitude up to 31, on top of a prior of magnitude up to 128, so the accumulators hold the exact sums of the datapath specification for every codeword within the E_RANGE bound of the interface specification (Validation), which is every codeword of an admitted job.
 
-The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. ``drop`` is clear on every beat of a normal load and set on every beat of a zero load (see Abort). Beats leave in order and wait for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it.
+The load then sends nb beats to engine ``cmd.engine``. Beat c carries column c, ``first`` on column 0, ``last`` on column nb - 1 and ``cmd`` on every beat. Lane l < Z carries the accumulator of position c Z + l saturated to [-127, 127], and lanes Z and above are zero. ``drop`` is clear on every beat of a normal load and set on every beat of a zero load (see Abort). Beats leave in order from an output register and wait there for ``i_load_ready`` of their engine, so a command for a busy engine holds back the commands behind it. The register is refilled in the cycle its beat is taken, so a load keeps one beat per cycle.
 
 Pages are freed as the loader passes them. A page stops counting against its user two cycles after the read of its last word.
 
@@ -105,7 +105,7 @@ The request is not raised while a write-back stream whose byte range overlaps it
 HARQ write-back
 ---------------
 
-The write-back path serves one engine stream at a time. When it is idle it takes the first beat of an engine whose ``i_writeback_valid`` is high. When both are, it takes the engine that it did not serve last, and engine 0 first after reset. It then requests a write of ceil(Ncb / 16) beats, with Ncb of ``cmd.code``, at ``cmd.harq_out_addr`` with ``cmd.user`` and ``cmd.job``, and passes the stream's beats through unchanged. No beat is sent before the request is taken. Because the first beat is taken before the request is made, a stream withdrawn by an engine abort never leaves a request without data.
+The write-back path serves one engine stream at a time. When it is idle and its output register is empty, it chooses an engine whose ``i_writeback_valid`` is high. When both are, it chooses the engine that it did not serve last, and engine 0 first after reset. In the next cycle it raises ``o_writeback_ready`` of that engine alone, and takes the first beat if the engine still offers it. A stream withdrawn by an engine abort in the meantime is passed over, and the choice is made again. After the first beat is taken, the path requests a write of ceil(Ncb / 16) beats, with Ncb of ``cmd.code``, at ``cmd.harq_out_addr`` with ``cmd.user`` and ``cmd.job``, two cycles after the take. No beat is sent before the request is taken, so a stream withdrawn by an engine abort never leaves a request without data. The beats then pass unchanged through a skid register to ``o_harq_wr_data``, one per cycle while the DMA takes them.
 
 Abort
 -----
@@ -114,7 +114,7 @@ Abort
 
 Every command that the scheduler issues produces its nb beats, because it must reach an engine. A command of J that the loader takes from its queue in the cycle of the abort or later is a zero load. The loader reads neither pages nor prior for it, every lane is zero and ``drop`` is set on every beat. A command for a codeword that was dropped, has not been reported or was reported for another job is loaded the same way, and an assertion flags it.
 
-A command taken before the abort is loaded normally, and its ``drop`` is settled when its first beat is transferred. It is set when J has been marked aborted by then, that is when the abort was offered in an earlier cycle, and every later beat of the load repeats the first beat's ``drop``. ``drop`` of a first beat can therefore rise while the beat waits for ``i_load_ready``. Because an engine takes the abort one cycle after it is offered, a pass of J whose first beat was transferred in the cycle of the abort or earlier is still held by the engine in its abort cycle and dropped there, and every later pass of J carries ``drop`` = 1. A pass of J whose first beat leaves after the abort is therefore never decoded.
+A command taken before the abort is loaded normally, and its ``drop`` is settled when its first beat is transferred. It is set when J was marked aborted before the cycle of the transfer, that is when the abort was offered two or more cycles earlier, and every later beat of the load repeats the first beat's ``drop``. ``drop`` of a first beat can therefore rise while the beat waits for ``i_load_ready``. Because an engine takes the abort one cycle after it is offered, a pass of J whose first beat was transferred up to one cycle after the abort is still held by the engine in its abort cycle and dropped there, and every later pass of J carries ``drop`` = 1. A pass of J whose first beat leaves after the abort is therefore never decoded.
 
 Reset
 -----
@@ -159,7 +159,7 @@ The banks of the combine buffer (3,840 bits) and the write-combining arrays (1,5
 Timing
 ------
 
-A load takes about Qm ceil(C / 16) + nb + 15 cycles from the loader taking the command to its last beat, when the engine is ready. A combined load adds the ceil(Ncb / 16) prior beats and the DMA read latency.
+A load takes about Qm ceil(C / 16) + nb + 16 cycles from the loader taking the command to its last beat, when the engine is ready. A combined load adds the ceil(Ncb / 16) prior beats and the DMA read latency.
 
 Results below are from the unit testbench (``make unit-rate_recovery``), with random backpressure on the load ports.
 
@@ -168,7 +168,7 @@ Figure                                                              Value
 =================================================================== ======================
 intake rate                                                         2 lanes per cycle
 sweep stalls, 16 single-layer 256-QAM users and a per-codeword pass 0 cycles
-load cycles per codeword, target code, E = 3072, no prior           232 to 271, mean 253
+load cycles per codeword, target code, E = 3072, no prior           234 to 271, mean 254
 =================================================================== ======================
 
 Verification

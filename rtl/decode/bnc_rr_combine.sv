@@ -127,6 +127,9 @@ module bnc_rr_combine
   load_beat_t out_head;
   logic head_drop;
   logic pass_drop_r;
+  logic load_valid_r;
+  load_beat_t load_r;
+  logic load_take;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   function automatic acc_t saturate_add(acc_t value, logic [LLR_W-1:0] llr);
@@ -441,36 +444,60 @@ module bnc_rr_combine
       .o_count     (out_count)
   );
 
-  assign out_pop = out_pop_valid && i_load_ready[out_head.cmd.engine];
+  assign out_pop = out_pop_valid && (!load_valid_r || load_take);
   assign o_emit_busy = emit_active_r || emit_stage_valid_r != '0;
 
   // A load that began before its job's abort may leave after the engine's abort cycle, which
-  // would then miss it. Drop is therefore settled as the first beat leaves, from the abort
-  // mark of that cycle, and the later beats repeat it. It can rise while the first beat waits.
-  assign head_drop = out_head.first ? out_head.drop || i_dead[out_head.cmd.job] : pass_drop_r;
+  // would then miss it. Drop is therefore settled as the first beat leaves, and the later
+  // beats repeat it. The first beat's drop follows the abort marks while it waits in the
+  // output register, one cycle behind them, which the engine's own abort cycle covers.
+  assign load_take = load_valid_r && i_load_ready[load_r.cmd.engine];
+  assign head_drop = out_head.first ? out_head.drop || i_dead[out_head.cmd.job] :
+      (load_take && load_r.first) ? load_r.drop : pass_drop_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pass_drop_r <= 1'b0;
-    end else if (out_pop && out_head.first) begin
-      pass_drop_r <= head_drop;
+      load_valid_r <= 1'b0;
+      pass_drop_r  <= 1'b0;
+    end else begin
+      if (out_pop) begin
+        load_valid_r <= 1'b1;
+      end else if (load_take) begin
+        load_valid_r <= 1'b0;
+      end
+      if (load_take && load_r.first) begin
+        pass_drop_r <= load_r.drop;
+      end
+    end
+  end
+
+  // output register
+  always_ff @(posedge i_clk) begin
+    if (out_pop) begin
+      load_r <= out_head;
+      load_r.drop <= head_drop;
+    end else if (load_valid_r && load_r.first) begin
+      load_r.drop <= load_r.drop || i_dead[load_r.cmd.job];
     end
   end
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      o_load_valid[engine] = out_pop_valid && out_head.cmd.engine == 1'(engine);
-      o_load[engine] = out_head;
-      o_load[engine].drop = head_drop;
+      o_load_valid[engine] = i_rst_n && load_valid_r && load_r.cmd.engine == 1'(engine);
+      o_load[engine] = load_r;
     end
   end
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_pop_valid && out_head.drop |-> head_drop);
+      out_pop && out_head.drop |-> head_drop);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_pop_valid && out_head.first && i_dead[out_head.cmd.job] |-> head_drop);
+      load_valid_r && !load_take && load_r.first && i_dead[load_r.cmd.job] |=> load_r.drop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_valid_r && !load_take |=> load_valid_r && $stable(
+      {load_r.cmd, load_r.first, load_r.last, load_r.column, load_r.app}
+  ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_emit_start && o_emit_busy));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_chunk_valid && emit_active_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_prior_valid && !o_fill_idle));

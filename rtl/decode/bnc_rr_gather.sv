@@ -91,7 +91,9 @@ module bnc_rr_gather
   logic room;
 
   // input stage
-  assign room = COUNT_W'(i_record_count) + COUNT_W'(push) < COUNT_W'(RECORD_DEPTH);
+  // Room counts a record for every beat in the stage, pushed or not, so that the ready
+  // never waits on the job and quota lookups of that beat.
+  assign room = COUNT_W'(i_record_count) + COUNT_W'(beat_valid_r) < COUNT_W'(RECORD_DEPTH);
   assign o_llr_ready = i_rst_n && abort_pending_r == '0 && room;
   assign accept = i_llr_valid && o_llr_ready;
 

@@ -104,6 +104,7 @@ module bnc_rr_loader
   logic [WORDS_W-1:0] lookup_words;
   logic zero_r;
   code_header_t header_r;
+  logic [BEATS_W-1:0] prior_beats_r;
   logic [WORDS_W-1:0] words_r;
   logic rotate_r;
   logic [CW_WORD_W-1:0] total_words_r;
@@ -301,6 +302,7 @@ module bnc_rr_loader
       header_r <= i_headers[take_cmd.code];
     end
     if (state_r == LOAD_LOOKUP) begin
+      prior_beats_r <= harq_beats(header_r.ncb);
       words_r <= lookup_words;
       rotate_r <= !lookup_words[0] && lookup_words >= WORDS_W'(LLR_BANKS);
       total_words_r <= CW_WORD_W'(cmd_r.bits) * CW_WORD_W'(lookup_words);
@@ -348,7 +350,7 @@ module bnc_rr_loader
 
   assign o_harq_rd_req_valid = harq_req_valid_r;
   assign o_harq_rd_req.addr = cmd_r.harq_in_addr;
-  assign o_harq_rd_req.beats = harq_beats(header_r.ncb);
+  assign o_harq_rd_req.beats = prior_beats_r;
   assign o_harq_rd_req.user = cmd_r.user;
   assign o_harq_rd_req.job = cmd_r.job;
 

@@ -18,8 +18,10 @@ module bnc_rr_writeback
     output harq_range_t [2:0] o_write_ranges
 );
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WRITE_IDLE,
+    WRITE_OFFER,
+    WRITE_SIZE,
     WRITE_REQUEST,
     WRITE_FIRST,
     WRITE_STREAM
@@ -28,48 +30,62 @@ module bnc_rr_writeback
   write_state_e state_r;
   logic engine_r;
   logic last_served_r;
+  logic [NUM_ENGINES-1:0] offer_r;
+  logic request_valid_r;
+  dma_req_t request_r;
   writeback_beat_t held_r;
   logic pick;
   logic pick_engine;
+  logic first_take;
   logic stream_take;
+  logic beat_valid;
+  dma_wdata_t beat;
+  logic beat_ready;
 
-  // engine 0 goes first unless it was served last
-  assign pick = state_r == WRITE_IDLE && i_writeback_valid != '0;
+  // Engine 0 goes first unless it was served last. The ready is a register, so the
+  // choice is offered in the next cycle and a stream withdrawn meanwhile is passed over.
+  // A new stream waits until the last one has left the output register.
+  assign pick = state_r == WRITE_IDLE && i_writeback_valid != '0 && !o_harq_wr_data_valid;
   assign pick_engine = (i_writeback_valid == 2'b10) ||
       (i_writeback_valid == 2'b11 && !last_served_r);
-
-  always_comb begin
-    o_writeback_ready = '0;
-    if (pick) begin
-      o_writeback_ready[pick_engine] = 1'b1;
-    end else if (state_r == WRITE_STREAM) begin
-      o_writeback_ready[engine_r] = i_harq_wr_data_ready;
-    end
-    o_writeback_ready = o_writeback_ready & {NUM_ENGINES{i_rst_n}};
-  end
-
-  assign stream_take = state_r == WRITE_STREAM && i_writeback_valid[engine_r] &&
-      i_harq_wr_data_ready;
+  assign first_take = state_r == WRITE_OFFER && i_writeback_valid[engine_r];
+  assign stream_take = state_r == WRITE_STREAM && i_writeback_valid[engine_r] && beat_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= WRITE_IDLE;
       last_served_r <= 1'b1;
+      offer_r <= '0;
+      request_valid_r <= 1'b0;
     end else begin
       case (state_r)
         WRITE_IDLE: begin
           if (pick) begin
-            state_r <= WRITE_REQUEST;
-            last_served_r <= pick_engine;
+            state_r <= WRITE_OFFER;
+            offer_r[pick_engine] <= 1'b1;
           end
+        end
+        WRITE_OFFER: begin
+          offer_r <= '0;
+          if (first_take) begin
+            state_r <= WRITE_SIZE;
+            last_served_r <= engine_r;
+          end else begin
+            state_r <= WRITE_IDLE;
+          end
+        end
+        WRITE_SIZE: begin
+          state_r <= WRITE_REQUEST;
+          request_valid_r <= 1'b1;
         end
         WRITE_REQUEST: begin
           if (i_harq_wr_req_ready) begin
             state_r <= WRITE_FIRST;
+            request_valid_r <= 1'b0;
           end
         end
         WRITE_FIRST: begin
-          if (i_harq_wr_data_ready) begin
+          if (beat_ready) begin
             state_r <= held_r.last ? WRITE_IDLE : WRITE_STREAM;
           end
         end
@@ -85,28 +101,50 @@ module bnc_rr_writeback
   always_ff @(posedge i_clk) begin
     if (pick) begin
       engine_r <= pick_engine;
-      held_r   <= i_writeback[pick_engine];
+    end
+    if (first_take) begin
+      held_r <= i_writeback[engine_r];
+    end
+    if (state_r == WRITE_SIZE) begin
+      request_r.addr  <= held_r.cmd.harq_out_addr;
+      request_r.beats <= harq_beats(i_headers[held_r.cmd.code].ncb);
+      request_r.user  <= held_r.cmd.user;
+      request_r.job   <= held_r.cmd.job;
     end
   end
 
-  assign o_harq_wr_req_valid = i_rst_n && state_r == WRITE_REQUEST;
-  assign o_harq_wr_req.addr  = held_r.cmd.harq_out_addr;
-  assign o_harq_wr_req.beats = harq_beats(i_headers[held_r.cmd.code].ncb);
-  assign o_harq_wr_req.user  = held_r.cmd.user;
-  assign o_harq_wr_req.job   = held_r.cmd.job;
+  assign o_writeback_ready = (offer_r | ({NUM_ENGINES{state_r == WRITE_STREAM && beat_ready}} &
+      (NUM_ENGINES'(1) << engine_r))) & {NUM_ENGINES{i_rst_n}};
 
+  assign o_harq_wr_req_valid = i_rst_n && request_valid_r;
+  assign o_harq_wr_req = request_r;
+
+  // data beats, held first beat then the stream, through a skid register
   always_comb begin
-    o_harq_wr_data_valid = 1'b0;
-    o_harq_wr_data.data  = held_r.data;
-    o_harq_wr_data.last  = held_r.last;
+    beat_valid = 1'b0;
+    beat.data  = held_r.data;
+    beat.last  = held_r.last;
     if (state_r == WRITE_FIRST) begin
-      o_harq_wr_data_valid = i_rst_n;
+      beat_valid = 1'b1;
     end else if (state_r == WRITE_STREAM) begin
-      o_harq_wr_data_valid = i_rst_n && i_writeback_valid[engine_r];
-      o_harq_wr_data.data  = i_writeback[engine_r].data;
-      o_harq_wr_data.last  = i_writeback[engine_r].last;
+      beat_valid = i_writeback_valid[engine_r];
+      beat.data  = i_writeback[engine_r].data;
+      beat.last  = i_writeback[engine_r].last;
     end
   end
+
+  bnc_skid #(
+      .WIDTH($bits(dma_wdata_t))
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(beat_valid),
+      .o_ready(beat_ready),
+      .i_data (beat),
+      .o_valid(o_harq_wr_data_valid),
+      .i_ready(i_harq_wr_data_ready),
+      .o_data (o_harq_wr_data)
+  );
 
   // write-backs not yet taken by the DMA
   always_comb begin
@@ -116,7 +154,7 @@ module bnc_rr_writeback
       o_write_ranges[engine].stop = harq_stop(i_writeback[engine].cmd.harq_out_addr,
                                               i_headers[i_writeback[engine].cmd.code].ncb);
     end
-    o_write_ranges[2].valid = state_r == WRITE_REQUEST;
+    o_write_ranges[2].valid = state_r == WRITE_SIZE || state_r == WRITE_REQUEST;
     o_write_ranges[2].start = held_r.cmd.harq_out_addr;
     o_write_ranges[2].stop  = harq_stop(held_r.cmd.harq_out_addr, i_headers[held_r.cmd.code].ncb);
   end
@@ -129,5 +167,8 @@ module bnc_rr_writeback
   ));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_take |-> i_writeback[engine_r].cmd == held_r.cmd);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(o_writeback_ready) <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_harq_wr_data_valid |-> state_r != WRITE_SIZE && state_r != WRITE_REQUEST);
 
 endmodule

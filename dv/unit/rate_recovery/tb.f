@@ -4,6 +4,7 @@ rtl/decode/bnc_rr_pkg.sv
 rtl/lib/bnc_ram_1p.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_skid.sv
 rtl/decode/bnc_rr_code_table.sv
 rtl/decode/bnc_rr_pages.sv
 rtl/decode/bnc_rr_llr_mem.sv

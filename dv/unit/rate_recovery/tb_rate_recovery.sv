@@ -126,7 +126,7 @@ module tb_rate_recovery;
   // A race load is one whose job is aborted close to its command's take or its first beat.
   // Its expected drop and lanes follow from the cycles of the abort (a), the take (t) and the
   // first beat's transfer (f): the load is zero when a <= t, and drop is set on every beat when
-  // the load is zero or f > a.
+  // the load is zero or f > a + 1.
   bit race_active = 1'b0;
   int race_job = -1;
   int race_hold = 0;
@@ -360,7 +360,7 @@ module tb_rate_recovery;
       end
       if (beat.first) begin
         race_zero  = race_abort >= 0 && race_abort <= race_take;
-        race_drop  = race_zero || (race_abort >= 0 && cycle > race_abort);
+        race_drop  = race_zero || (race_abort >= 0 && cycle > race_abort + 1);
         race_first = cycle;
       end
       drop = int'(race_drop);
