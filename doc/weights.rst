@@ -59,7 +59,7 @@ The QR runs a fixed schedule with a period of 8 cycles. A matrix is accepted onl
 Back substitution
 -----------------
 
-Back substitution is the two-dimensional systolic array of the "Hardware implementation of MIMO transceiver" dissertation (section 3.2, "Back substitution"). Four boundary cells multiply by the reciprocals of the diagonal of R, and six internal cells subtract r_ij x_j. The columns of Z, one per receive antenna, enter on consecutive cycles. The reciprocals come from ``bnc_recip`` (seed table and one Newton step), and a zero diagonal element gives the largest reciprocal, so its row saturates. Z is rounded to 18 fraction bits on entry, and the solution W_n is held with 18 fraction bits and saturates at +-512. G_nl = sum over a of W_n[n,a] H_n[a,l] and the noise gains sigma_n^2 ||w_n||^2 are formed from the unrounded W_n after the whole matrix is solved. Results leave through an eight-entry buffer, and a subcarrier is accepted only when the buffer has room for it and for every subcarrier still in the array.
+Back substitution is the two-dimensional systolic array of the "Hardware implementation of MIMO transceiver" dissertation (section 3.2, "Back substitution"). Four boundary cells multiply by the reciprocals of the diagonal of R, and six internal cells subtract r_ij x_j. The columns of Z, one per receive antenna, enter on consecutive cycles. The reciprocals come from ``bnc_recip`` (seed table and one Newton step), and a zero diagonal element gives the largest reciprocal, so its row saturates. Z is rounded to 18 fraction bits on entry, and the solution W_n is held with 18 fraction bits and saturates at +-512. G_nl = sum over a of W_n[n,a] H_n[a,l] and the noise gains sigma_n^2 ||w_n||^2 are formed from the unrounded W_n after the whole matrix is solved. The QR result and the H pass of a subcarrier are each taken into a holding register of their own whenever that register is empty, so neither ready depends on the other input, and one input can run at most one subcarrier ahead of the other. The array takes the two registers together at the start of its 8-cycle period, and only when the eight-entry output buffer has room for the subcarrier and for every subcarrier still in the array.
 
 Weight entry format
 -------------------
@@ -119,11 +119,11 @@ Figure                                          Value
 =============================================== ===========================================
 Rate of every stage                             8.000 cycles per subcarrier (1600-subcarrier frame)
 QR, input handshake to output handshake         463 cycles, 58 matrices in flight
-Back substitution, input to ring write          41 cycles
-First channel read to first weight write        521 cycles
+Back substitution, input to ring write          49 cycles
+First channel read to first weight write        529 cycles
 =============================================== ===========================================
 
-A frame of K subcarriers is therefore written about 8 K + 521 cycles after its first channel read.
+A frame of K subcarriers is therefore written about 8 K + 529 cycles after its first channel read.
 
 The QR and back substitution are too large to synthesize whole in a few minutes with the scripts in ``syn/``, so their parts were synthesized one at a time at the slow corner (ASAP7 RVT, SS) against a 2604 ps clock, with 100 ps of input and output delay. Slack is given for the synthesized netlist and after the high-fanout nets are buffered before placement (``repair_design -pre_placement``), with no wire parasitics. The unit's hold enable and reset are not timed here because they are buffered as trees in layout.
 

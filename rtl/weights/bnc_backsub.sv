@@ -51,6 +51,10 @@ module bnc_backsub
 
   // phase counter and admission
   logic [2:0] phase_r;
+  logic qr_held_r;
+  logic h_held_r;
+  qr_out_t qr_hold_r;
+  h_pass_t h_hold_r;
   logic accept;
   logic credit;
   logic [COUNT_W-1:0] in_flight_r;
@@ -59,17 +63,31 @@ module bnc_backsub
   logic out_push_ready;
   logic [POST_START:0] pipe_r;
 
+  // The two inputs are taken into holding registers one at a time, so that neither
+  // ready waits on the other valid. The array takes both together at phase 0.
   assign credit = 32'(in_flight_r) + 32'(out_count) < OUT_DEPTH;
-  assign accept = i_rst_n && phase_r == '0 && i_qr_valid && i_h_valid && credit;
-  assign o_qr_ready = accept;
-  assign o_h_ready = accept;
+  assign accept = phase_r == '0 && qr_held_r && h_held_r && credit;
+  assign o_qr_ready = i_rst_n && !qr_held_r;
+  assign o_h_ready = i_rst_n && !h_held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phase_r <= '0;
+      qr_held_r <= 1'b0;
+      h_held_r <= 1'b0;
       in_flight_r <= '0;
       pipe_r <= '0;
     end else begin
+      if (i_qr_valid && o_qr_ready) begin
+        qr_held_r <= 1'b1;
+      end else if (accept) begin
+        qr_held_r <= 1'b0;
+      end
+      if (i_h_valid && o_h_ready) begin
+        h_held_r <= 1'b1;
+      end else if (accept) begin
+        h_held_r <= 1'b0;
+      end
       phase_r <= phase_r + 1'b1;
       pipe_r  <= {pipe_r[POST_START-1:0], accept};
       if (accept && !out_push) begin
@@ -90,9 +108,15 @@ module bnc_backsub
   cplx_t r12_stage_r;
 
   always_ff @(posedge i_clk) begin
+    if (i_qr_valid && o_qr_ready) begin
+      qr_hold_r <= i_qr_data;
+    end
+    if (i_h_valid && o_h_ready) begin
+      h_hold_r <= i_h_data;
+    end
     if (accept) begin
-      in_r   <= i_qr_data;
-      h_in_r <= i_h_data;
+      in_r   <= qr_hold_r;
+      h_in_r <= h_hold_r;
     end
     if (phase_r == '0) begin
       h_stage_r[0] <= h_in_r;
@@ -365,7 +389,11 @@ module bnc_backsub
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !accept || (i_qr_data.tag == i_h_data.tag && i_qr_data.exponent == i_h_data.exponent));
+      !accept || (qr_hold_r.tag == h_hold_r.tag && qr_hold_r.exponent == h_hold_r.exponent));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      qr_held_r && !accept |=> qr_held_r && $stable(qr_hold_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      h_held_r && !accept |=> h_held_r && $stable(h_hold_r));
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !pipe_r[5] || recip_out_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(in_flight_r) + 32'(out_count) <= OUT_DEPTH);

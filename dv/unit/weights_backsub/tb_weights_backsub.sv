@@ -300,7 +300,11 @@ module tb_weights_backsub;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: cycle limit");
     if (rst_n && qr_valid && qr_ready) send_qr <= send_qr + 1;
     if (rst_n && h_valid && h_ready) send_h <= send_h + 1;
-    if (qr_ready != h_ready) $fatal(1, "the two inputs were not taken together");
+    // each input has one holding register, and the array takes the two together
+    if (send_qr > send_h + 1 || send_h > send_qr + 1) begin
+      $fatal(1, "one input ran %0d subcarriers ahead of the other", send_qr > send_h ?
+             send_qr - send_h : send_h - send_qr);
+    end
   end
 
   always @(negedge clk) begin
