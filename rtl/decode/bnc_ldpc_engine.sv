@@ -33,6 +33,15 @@ module bnc_ldpc_engine
     input job_t i_abort_job
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     logic [ITER_W-1:0] iterations;
@@ -100,7 +109,7 @@ module bnc_ldpc_engine
 
   bnc_ldpc_code_table u_code_table (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_code_write(i_code_write),
       .o_headers   (headers),
       .i_read      (table_read),
@@ -121,7 +130,7 @@ module bnc_ldpc_engine
     end
   end
 
-  assign o_load_ready = i_rst_n && (load_open_r || any_free);
+  assign o_load_ready = rst_n && (load_open_r || any_free);
   assign load = i_load_valid && o_load_ready;
   assign load_first = load && !load_open_r;
   assign load_bank = load_open_r ? load_bank_r : free_bank;
@@ -129,7 +138,7 @@ module bnc_ldpc_engine
   // the abort is registered so that no path runs from it to an output; it
   // acts on every pass held in the next cycle, a first beat included
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       abort_valid_r <= 1'b0;
     end else begin
       abort_valid_r <= i_abort_valid;
@@ -148,7 +157,7 @@ module bnc_ldpc_engine
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       busy_r <= '0;
       aborted_r <= '0;
       load_open_r <= 1'b0;
@@ -194,7 +203,7 @@ module bnc_ldpc_engine
       .USE_RAM(1'b0)
   ) u_ready (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(load && i_load.last),
       .o_push_ready(ready_push_ready),
       .i_push_data (load_bank),
@@ -206,7 +215,7 @@ module bnc_ldpc_engine
 
   bnc_ldpc_banks u_banks (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_load_we       (load_we_r),
       .i_load_bank     (load_wbank_r),
       .i_load_column   (load_column_r),
@@ -229,7 +238,7 @@ module bnc_ldpc_engine
   // decoding
   bnc_ldpc_core u_core (
       .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
+      .i_rst_n               (rst_n),
       .i_start_valid         (ready_valid),
       .o_start_ready         (start_ready),
       .i_start_bank          (ready_bank),
@@ -262,7 +271,7 @@ module bnc_ldpc_engine
       .USE_RAM(1'b0)
   ) u_finished (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(finish_valid),
       .o_push_ready(finished_push_ready),
       .i_push_data (finish),
@@ -277,7 +286,7 @@ module bnc_ldpc_engine
       .ENGINE(ENGINE)
   ) u_drain (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
+      .i_rst_n           (rst_n),
       .i_crc_poly        (i_crc_poly),
       .i_start_valid     (finished_valid),
       .o_start_ready     (drain_ready),
@@ -318,36 +327,36 @@ module bnc_ldpc_engine
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_load_valid && !o_load_ready |=> $stable(
       i_load_valid
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_load.first == load_first);
+  assert property (@(posedge i_clk) disable iff (!rst_n) load |-> i_load.first == load_first);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       load && !load_first |-> i_load.cmd.cw == bank_cmd_r[load_bank_r].cw);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       load |-> i_load.column < headers[i_load.cmd.code].columns);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       load && i_load.last |-> i_load.column == headers[i_load.cmd.code].columns - 1'b1);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && i_load.last |-> ready_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) load && i_load.last |-> ready_push_ready);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) finish_valid |-> finished_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) finish_valid |-> finished_push_ready);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_valid |-> busy_r[free_bank_done]);
+  assert property (@(posedge i_clk) disable iff (!rst_n) free_valid |-> busy_r[free_bank_done]);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+  assert property (@(posedge i_clk) disable iff (!rst_n) $countones(
       busy_r
   ) >= int'(ready_count) + int'(finished_count) + int'(load_open_r));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       free_valid && load_first |-> free_bank != free_bank_done);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       decode_we |-> busy_r[decode_wbank] && !(load_we_r && load_wbank_r == decode_wbank));
 
 endmodule

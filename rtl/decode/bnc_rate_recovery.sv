@@ -40,6 +40,15 @@ module bnc_rate_recovery
     input job_t i_abort_job
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int RECORD_DEPTH = 8;
   localparam int STAGE_COUNT_W = $clog2(ROWS_MAX + 1);
 
@@ -123,7 +132,7 @@ module bnc_rate_recovery
 
   bnc_rr_code_table u_code_table (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_code_write(i_code_write),
       .o_headers   (headers)
   );
@@ -132,7 +141,7 @@ module bnc_rate_recovery
       .RECORD_DEPTH(RECORD_DEPTH)
   ) u_gather (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_users       (i_users),
       .i_jobs        (i_jobs),
       .i_llr_valid   (i_llr_valid),
@@ -157,7 +166,7 @@ module bnc_rate_recovery
       .USE_RAM(1'b1)
   ) u_records (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(record_push),
       .o_push_ready(record_push_ready),
       .i_push_data (record_in),
@@ -169,7 +178,7 @@ module bnc_rate_recovery
 
   bnc_rr_flush u_flush (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_record_valid  (record_valid),
       .o_record_ready  (record_pop),
       .i_record        (record_head),
@@ -203,7 +212,7 @@ module bnc_rate_recovery
 
   bnc_rr_pages u_pages (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_charge_valid (charge_valid),
       .i_charge_user  (charge_user),
       .i_charge_pages (charge_pages),
@@ -230,7 +239,7 @@ module bnc_rate_recovery
 
   bnc_rr_llr_mem u_llr_mem (
       .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
+      .i_rst_n          (rst_n),
       .i_write          (write),
       .i_write_addr     (write_addr),
       .i_write_data     (write_data),
@@ -244,7 +253,7 @@ module bnc_rate_recovery
 
   bnc_rr_loader u_loader (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (rst_n),
       .i_headers           (headers),
       .i_dead              (dead),
       .i_decode_valid      (i_decode_valid),
@@ -300,7 +309,7 @@ module bnc_rate_recovery
 
   bnc_rr_combine u_combine (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_clear         (clear),
       .i_prior_valid   (prior_valid),
       .i_prior_index   (prior_index),
@@ -326,7 +335,7 @@ module bnc_rate_recovery
 
   bnc_rr_writeback u_writeback (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (rst_n),
       .i_headers           (headers),
       .i_writeback_valid   (i_writeback_valid),
       .o_writeback_ready   (o_writeback_ready),
@@ -345,6 +354,6 @@ module bnc_rate_recovery
   assign unused_done = ^{i_engine_done_valid, i_engine_done};
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !record_push || record_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !record_push || record_push_ready);
 
 endmodule

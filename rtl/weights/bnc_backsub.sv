@@ -16,6 +16,15 @@ module bnc_backsub
     output weight_entry_t o_wr_data
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
   localparam int POST_START = 28;
   localparam int OUT_DEPTH = 8;
   localparam int OUT_W = $bits(weight_tag_t) + $bits(weight_entry_t);
@@ -67,11 +76,11 @@ module bnc_backsub
   // ready waits on the other valid. The array takes both together at phase 0.
   assign credit = 32'(in_flight_r) + 32'(out_count) < OUT_DEPTH;
   assign accept = phase_r == '0 && qr_held_r && h_held_r && credit;
-  assign o_qr_ready = i_rst_n && !qr_held_r;
-  assign o_h_ready = i_rst_n && !h_held_r;
+  assign o_qr_ready = rst_n && !qr_held_r;
+  assign o_h_ready = rst_n && !h_held_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       phase_r <= '0;
       qr_held_r <= 1'b0;
       h_held_r <= 1'b0;
@@ -156,7 +165,7 @@ module bnc_backsub
       .SEED_BITS(8)
   ) u_recip (
       .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
+      .i_rst_n   (rst_n),
       .i_valid   (recip_in_valid),
       .i_value   (recip_in),
       .o_valid   (recip_out_valid),
@@ -356,7 +365,7 @@ module bnc_backsub
 
   bnc_backsub_post u_post (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (rst_n),
       .i_start    (pipe_r[POST_START-1]),
       .i_w        (w_col_r),
       .i_h        (h_stage_r[2].h),
@@ -376,7 +385,7 @@ module bnc_backsub
       .USE_RAM(1'b1)
   ) u_out_fifo (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(out_push),
       .o_push_ready(out_push_ready),
       .i_push_data ({post_tag, post_entry}),
@@ -387,15 +396,15 @@ module bnc_backsub
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) !out_push || out_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       !accept || (qr_hold_r.tag == h_hold_r.tag && qr_hold_r.exponent == h_hold_r.exponent));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       qr_held_r && !accept |=> qr_held_r && $stable(qr_hold_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       h_held_r && !accept |=> h_held_r && $stable(h_hold_r));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !pipe_r[5] || recip_out_valid);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) !pipe_r[5] || recip_out_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       32'(in_flight_r) + 32'(out_count) <= OUT_DEPTH);
 
 endmodule
