@@ -313,7 +313,7 @@ module bnc_dma_read
       done_valid_r <= done_valid_nxt;
       if (take) begin
         beat_r  <= beat_last ? '0 : beat_r + 1'b1;
-        error_r <= !request_last && (error_r || o_data.error);
+        error_r <= !request_last && (error_r || beat.error);
       end
       if (take && request_last) begin
         done_r.job <= record_head.job;
@@ -321,7 +321,7 @@ module bnc_dma_read
         done_r.is_read <= 1'b1;
         done_r.client <= '0;
         done_r.window <= record_head.window;
-        done_r.error <= !record_head.window && (error_r || o_data.error);
+        done_r.error <= !record_head.window && (error_r || beat.error);
       end
     end
   end

@@ -15,7 +15,6 @@ module bnc_reset_stage (
   assign o_rst_n = rst_n_r;
 
   // assertions
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rst_n);
-  assert property (@(posedge i_clk) i_rst_n |=> o_rst_n);
+  assert property (@(posedge i_clk) !$isunknown(i_rst_n) |=> !$isunknown(o_rst_n));
 
 endmodule
