@@ -26,7 +26,7 @@ PIN_PITCH = 0.048  # um, the M4 pin pitch of the fakeram macros
 PIN_WIDTH = 0.036
 PIN_HEIGHT = 0.024
 MACRO_WIDTH = 10.0
-BUDGETS = ("clk_period", "output_settle", "input_arrival", "output_hold", "input_hold")
+DELAYS = ("input_delay_max", "input_delay_min", "output_delay_max", "output_delay_min")
 SIMPLE_NAME = re.compile(r"[A-Za-z_][A-Za-z0-9_$]*$")
 
 
@@ -35,20 +35,14 @@ class Failure(Exception):
 
 
 def read_delays(sdc):
-    """The port delays of a unit, as the SDC derives them from its budgets."""
     text = Path(sdc).read_text()
-    budgets = {}
-    for name in BUDGETS:
+    delays = {}
+    for name in DELAYS:
         found = re.findall(r"^set\s+%s\s+([0-9.]+)\s*$" % name, text, re.M)
         if len(found) != 1:
             raise Failure(f"{sdc}: no single value of {name}")
-        budgets[name] = float(found[0])
-    return {
-        "input_delay_max": budgets["input_arrival"],
-        "input_delay_min": budgets["input_hold"],
-        "output_delay_max": budgets["clk_period"] - budgets["output_settle"],
-        "output_delay_min": -budgets["output_hold"],
-    }
+        delays[name] = float(found[0])
+    return delays
 
 
 def find_instances(memory, modules):

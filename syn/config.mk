@@ -9,6 +9,14 @@ export VERILOG_FILES = $(addprefix $(BNC_ROOT)/,$(shell cat $(BNC_ROOT)/syn/macr
 export VERILOG_DEFINES = -D BNC_ASAP7_MACROS
 export SDC_FILE = $(BNC_ROOT)/syn/asap7.sdc
 
+# Parts of a unit synthesized on their own have ports inside the unit, so they
+# take the budgets of syn/asap7_part.sdc instead of the unit's.
+BNC_PARTS = bnc_chest_bridge bnc_chest_layers bnc_chest_lane.shell0 bnc_chest_lane.shell1 \
+            bnc_chest_interval_noise bnc_chest_interval_noise.shell bnc_chest_noise bnc_cw_table
+ifneq ($(filter $(FLOW_VARIANT),$(BNC_PARTS)),)
+export SDC_FILE = $(BNC_ROOT)/syn/asap7_part.sdc
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 # Yosys's SAT-based resource sharing ran for more than ten minutes on the Gram
 # unit without finishing, so it is turned off.
@@ -86,7 +94,7 @@ export WC_LIB_FILES += $(BNC_ABSTRACT_DIR)/blackboxes_wc.lib
 export BC_LIB_FILES += $(BNC_ABSTRACT_DIR)/blackboxes_bc.lib
 
 $(BNC_ABSTRACT_DIR)/blackboxes.lef: $(BNC_SHELL_RESULTS)/1_2_yosys.v
-	python3 $(BNC_ROOT)/syn/blackbox_abstract.py $(SDC_FILE) $(BNC_SHELL_RESULTS) \
+	python3 $(BNC_ROOT)/syn/blackbox_abstract.py $(BNC_ROOT)/syn/asap7_part.sdc $(BNC_SHELL_RESULTS) \
 	  $(WORK_HOME)/logs/$(PLATFORM)/$(DESIGN_NICKNAME)/$(FLOW_VARIANT) $(BNC_ABSTRACT_DIR) $(SYNTH_BLACKBOXES)
 endif
 

@@ -56,13 +56,18 @@ proc report_stage { stage } {
 }
 
 # Paths from an input other than the reset to an output would chain units
-# within one cycle. They are counted, listed and fail the run.
+# within one cycle. They are counted, listed and fail the run. A part of a unit
+# has its ports inside the unit, where such paths are allowed.
+if {[string match *asap7_part.sdc $::env(SDC_FILE)]} {
+  puts "bnc_feedthrough part"
+} else {
 set through_inputs [delete_from_list [all_inputs] [get_ports {i_clk i_rst_n}]]
 set through [find_timing_paths -path_delay max -from $through_inputs -to [all_outputs] \
   -group_path_count 1000 -endpoint_path_count 1 -sort_by_slack]
 puts "bnc_feedthrough [llength $through]"
 foreach path_end $through {
   puts "bnc_feedthrough_path [path_start $path_end] [get_full_name [$path_end pin]]"
+}
 }
 
 report_stage netlist

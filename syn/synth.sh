@@ -48,9 +48,14 @@ retime_unit() {
     echo "FAIL timing $unit (no netlist in $results)"
     return 0
   fi
-  cp "$work/src/syn/asap7.sdc" "$results/1_synth.sdc"
+  sdc=asap7.sdc
+  parts=$(awk '/^BNC_PARTS =/ { found = 1 } found { print } found && !/\\$/ { exit }' "$work/src/syn/config.mk")
+  if echo " ${parts//\\/ } " | grep -q " $unit "; then
+    sdc=asap7_part.sdc
+  fi
+  cp "$work/src/syn/$sdc" "$results/1_synth.sdc"
   if [ -f "$abstract/blackboxes.txt" ]; then
-    python3 "$work/src/syn/blackbox_abstract.py" "$work/src/syn/asap7.sdc" "$results" \
+    python3 "$work/src/syn/blackbox_abstract.py" "$work/src/syn/asap7_part.sdc" "$results" \
       "$work/logs/asap7/bancroft/$unit" "$abstract" $(awk '{print $2}' "$abstract/blackboxes.txt" | sort -u) ||
       { echo "FAIL timing $unit (abstracts)"; return 0; }
   fi

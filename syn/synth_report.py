@@ -82,10 +82,11 @@ def parse_timing(text, unit):
             result[stage] = (float(slack[0]), float(tns[0]), int(count[0]), float(hold[0]), paths)
         except ValueError as error:
             raise Missing(f"{unit}: {stage} slack cannot be parsed ({error})")
-    through = re.findall(r"^bnc_feedthrough (\d+)$", text, re.M)
+    through = re.findall(r"^bnc_feedthrough (\d+|part)$", text, re.M)
     if len(through) != 1:
         raise Missing(f"{unit}: no count of paths from inputs to outputs in the timing log")
-    result["through"] = (int(through[0]), re.findall(r"^bnc_feedthrough_path (\S+) (\S+)", text, re.M))
+    count = 0 if through[0] == "part" else int(through[0])
+    result["through"] = (count, re.findall(r"^bnc_feedthrough_path (\S+) (\S+)", text, re.M))
     return result
 
 
