@@ -32,6 +32,9 @@ module bnc_demapper
   logic [LLR_LANES-1:0] lane_valid;
   llr_beat_t result;
   logic push_ready;
+  logic fifo_valid;
+  logic fifo_ready;
+  llr_beat_t fifo_data;
 
   assign o_ready = rst_n && (COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) <
       (COUNT_W + 1)'(OUT_DEPTH);
@@ -66,10 +69,24 @@ module bnc_demapper
       .i_push_valid(lane_valid[0]),
       .o_push_ready(push_ready),
       .i_push_data (result),
-      .o_pop_valid (o_valid),
-      .i_pop_ready (i_ready),
-      .o_pop_data  (o_data),
+      .o_pop_valid (fifo_valid),
+      .i_pop_ready (fifo_ready),
+      .o_pop_data  (fifo_data),
       .o_count     (out_count)
+  );
+
+  // output register, so that the FIFO's read select stays inside the unit
+  bnc_skid #(
+      .WIDTH($bits(llr_beat_t))
+  ) u_out_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_valid(fifo_valid),
+      .o_ready(fifo_ready),
+      .i_data (fifo_data),
+      .o_valid(o_valid),
+      .i_ready(i_ready),
+      .o_data (o_data)
   );
 
   // assertions

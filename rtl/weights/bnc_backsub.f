@@ -4,6 +4,7 @@ rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_ram_1p.sv
 rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_skid.sv
 rtl/lib/bnc_lzc.sv
 rtl/lib/bnc_recip_seed.sv
 rtl/lib/bnc_recip.sv

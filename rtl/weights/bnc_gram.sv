@@ -502,6 +502,9 @@ module bnc_gram
   logic pending_valid;
   logic [$clog2(H_DEPTH+1)-1:0] h_count;
   logic [1:0] h_in_flight;
+  logic qr_fifo_valid;
+  logic qr_fifo_ready;
+  qr_in_t qr_fifo_data;
 
   assign a_push = a_pipe_r[A_PIPE-1];
 
@@ -515,10 +518,24 @@ module bnc_gram
       .i_push_valid(a_push),
       .o_push_ready(qr_push_ready),
       .i_push_data (qr_out_r),
-      .o_pop_valid (o_qr_valid),
-      .i_pop_ready (i_qr_ready),
-      .o_pop_data  (o_qr_data),
+      .o_pop_valid (qr_fifo_valid),
+      .i_pop_ready (qr_fifo_ready),
+      .o_pop_data  (qr_fifo_data),
       .o_count     (qr_count)
+  );
+
+  // output register, so that the FIFO's read select stays inside the unit
+  bnc_skid #(
+      .WIDTH($bits(qr_in_t))
+  ) u_qr_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n),
+      .i_valid(qr_fifo_valid),
+      .o_ready(qr_fifo_ready),
+      .i_data (qr_fifo_data),
+      .o_valid(o_qr_valid),
+      .i_ready(i_qr_ready),
+      .o_data (o_qr_data)
   );
 
   bnc_fifo #(

@@ -52,9 +52,20 @@ module bnc_weight_ring
   logic commit;
 
   // The ready is held low while 16 whole frames are resident, so that it does not depend on the
-  // tag. Entries arrive in frame order, so only a first entry can be offered then.
+  // tag. Entries arrive in frame order, so only a first entry can be offered then. It is formed a
+  // cycle ahead and gated by a reset copy of its own, so that the port sees a register.
+  logic ready_r;
+  logic ready_nxt;
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   assign frames_full = frame_count == FRAME_COUNT_W'(FRAMES);
-  assign o_wr_ready = rst_n && !pending_r && used_r < USED_W'(RING_ENTRIES) && !frames_full;
+  assign o_wr_ready = port_rst_n && ready_r;
   assign accept = i_wr_valid && o_wr_ready;
 
   always_ff @(posedge i_clk) begin
@@ -168,6 +179,8 @@ module bnc_weight_ring
   logic frame_pop_held;
   logic [USED_W-1:0] used_held;
   logic [USED_W-1:0] used_freed;
+  logic [USED_W-1:0] used_nxt;
+  logic [FRAME_COUNT_W-1:0] frame_count_nxt;
 
   assign frame_push = commit && pending_tag_r.last;
   assign frame_pop  = frame_valid && (release_owed_r != '0 || i_release);
@@ -195,6 +208,19 @@ module bnc_weight_ring
   assign release_owed_held = rst_n ? release_owed_r : '0;
   assign frame_pop_held = frame_pop && rst_n;
   assign used_freed = frame_pop_held ? USED_W'(frame_size) : '0;
+  assign used_nxt = used_held + USED_W'(accept) - used_freed;
+  assign frame_count_nxt = frame_count + FRAME_COUNT_W'(frame_push && frame_push_ready) -
+      FRAME_COUNT_W'(frame_pop_held);
+  assign ready_nxt = !(accept || (pending_r && !commit)) && used_nxt < USED_W'(RING_ENTRIES) &&
+      frame_count_nxt != FRAME_COUNT_W'(FRAMES);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= ready_nxt;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -209,7 +235,7 @@ module bnc_weight_ring
       end else if (commit) begin
         pending_r <= 1'b0;
       end
-      used_r <= used_held + USED_W'(accept) - used_freed;
+      used_r <= used_nxt;
       release_owed_r <= release_owed_held + FRAME_COUNT_W'(i_release) - FRAME_COUNT_W'(frame_pop_held);
     end
   end
@@ -250,6 +276,8 @@ module bnc_weight_ring
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !(commit && pending_tag_r.first) || (pending_tag_r.sc == '0));
   assert property (@(posedge i_clk) disable iff (!rst_n) used_r <= USED_W'(RING_ENTRIES));
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      ready_r == (!pending_r && used_r < USED_W'(RING_ENTRIES) && !frames_full));
   assert property (@(posedge i_clk) disable iff (!rst_n)
       release_owed_r <= FRAME_COUNT_W'(FRAMES));
   assert property (@(posedge i_clk) disable iff (!rst_n) !(bank_we[0] && bank_we[1]));

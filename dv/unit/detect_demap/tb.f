@@ -5,6 +5,7 @@ rtl/lib/bnc_reset_stage.sv
 rtl/lib/bnc_recip_seed.sv
 rtl/lib/bnc_recip.sv
 rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_skid.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/detect/bnc_demap_lane.sv
 rtl/detect/bnc_demapper.sv
