@@ -83,6 +83,9 @@ module bnc_chest
   logic [CHEST_LANES-1:0] noise_frame;
   logic [CHEST_LANES-1:0][INTERVAL_W-1:0] noise_slot;
   logic [CHEST_LANES-1:0] wr_zero;
+  logic noise_wr_valid;
+  ring_addr_t noise_wr_entry;
+  logic [NOISE_VAR_W-1:0] noise_wr_data;
   logic [CHEST_LANES-1:0][ENERGY_W-1:0] noise_energy;
   logic [CHEST_LANES-1:0][NOISE_WEIGHT_W-1:0] noise_weight;
   logic [CHEST_LANES-1:0] lane_done;
@@ -375,13 +378,30 @@ module bnc_chest
       .i_open        (open_r),
       .i_zero_valid  (o_chan_wr_valid[0] && wr_zero[0] && o_chan_wr_antenna[0] == '0),
       .i_zero_entry  (o_chan_wr_entry[0]),
-      .o_wr_valid    (o_noise_wr_valid),
-      .o_wr_entry    (o_noise_wr_entry),
-      .o_wr_data     (o_noise_wr_data),
+      .o_wr_valid    (noise_wr_valid),
+      .o_wr_entry    (noise_wr_entry),
+      .o_wr_data     (noise_wr_data),
       .i_clear       (frame_r.valid),
       .i_clear_frame (report_frame_r),
       .o_busy        (interval_busy)
   );
+
+  // Noise bank writes leave from a register. The report waits for the pooled
+  // division after the last of them, so the extra cycle never reaches it.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      o_noise_wr_valid <= 1'b0;
+    end else begin
+      o_noise_wr_valid <= noise_wr_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (noise_wr_valid) begin
+      o_noise_wr_entry <= noise_wr_entry;
+      o_noise_wr_data  <= noise_wr_data;
+    end
+  end
 
   // reports in frame order, after both lanes, the noise bank and the pooled division
   assign divide_start = !dividing_r && !frame_r.valid && &finished_r[report_frame_r] &&
