@@ -80,7 +80,7 @@ The FFT queues at most eight complete symbols. A stream that runs so far ahead o
 Host port
 ---------
 
-The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together, in a cycle in which both ``awvalid`` and ``wvalid`` are high and no earlier write is still in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
+The AXI4-Lite slave handles one write and one read at a time, independently of each other. ``awready`` and ``wready`` are asserted together for one cycle, in the cycle after one in which both ``awvalid`` and ``wvalid`` are high and no earlier write is in progress, so the address and data of a write are always taken in the same cycle. The write takes effect in the next cycle and ``bvalid`` is asserted in the cycle after that. A write is in progress from its handshake until its response is taken, and no longer in the cycle in which that happens. ``arready`` is high while no read is in progress, and ``rvalid`` is asserted two cycles after the address is taken. A read and a write that are in progress together may see each other in either order. Addresses are byte addresses and bits [1:0] are ignored. Byte strobes are ignored, so every write writes the whole word.
 
 Every address listed in the register map responds OKAY. Any other address responds SLVERR, a write to it has no effect and a read returns zero. Writes to read-only registers and reads of write-only registers respond OKAY, the write is ignored and the read returns zero. Reserved bits read as zero and ignore writes, except in JOB_DESC0 to JOB_DESC12 and in the code table's header words 0 to 3, which keep every bit.
 

@@ -136,6 +136,7 @@ module bnc_host
   endfunction
 
   // bus state
+  logic write_ready_r;
   logic write_accept;
   logic write_r;
   word_t write_word_r;
@@ -235,17 +236,23 @@ module bnc_host
   logic [COMPL_WORDS-1:0][31:0] compl_words;
   logic compl_level_hit;
 
-  // write channel
-  assign write_accept = i_s_axil_awvalid && i_s_axil_wvalid && !write_r && !bvalid_r && i_rst_n;
-  assign o_s_axil_awready = write_accept;
-  assign o_s_axil_wready = write_accept;
+  // Write channel. The address and data are taken together in the cycle after
+  // both are seen valid, so that awready and wready come from a register. The
+  // ready can rise as the previous response is taken, which keeps one write
+  // every three cycles.
+  assign o_s_axil_awready = write_ready_r && i_rst_n;
+  assign o_s_axil_wready = write_ready_r && i_rst_n;
+  assign write_accept = o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_r  <= 1'b0;
-      bvalid_r <= 1'b0;
-      bresp_r  <= RESP_OKAY;
+      write_ready_r <= 1'b0;
+      write_r       <= 1'b0;
+      bvalid_r      <= 1'b0;
+      bresp_r       <= RESP_OKAY;
     end else begin
+      write_ready_r <= i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
+          (!bvalid_r || i_s_axil_bready);
       write_r <= write_accept;
       if (write_r) begin
         bvalid_r <= 1'b1;
@@ -646,6 +653,9 @@ module bnc_host
   ));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_accept |-> !write_r && !bvalid_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_axil_wready |-> $past(i_s_axil_awvalid && i_s_axil_wvalid));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read_accept |-> !rvalid_r);
 

@@ -59,6 +59,8 @@ module bnc_job_check
   job_desc_t desc_r;
   logic late_r;
   logic late_nxt;
+  logic [5:0] out_beats_r;
+  logic [8:0] harq_beats_r;
   logic refused_r;
   logic refused_nxt;
   invalid_reason_e reason_r;
@@ -243,6 +245,20 @@ module bnc_job_check
       refused_r <= refused_nxt;
       reason_r <= reason_nxt;
       step_r <= (state_r == CHECK_RUN) ? step_r + 1'b1 : '0;
+    end
+  end
+
+  // beat counts of an admissible offer, registered for the scheduler
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_beats_r  <= '0;
+      harq_beats_r <= '0;
+    end else if (state_nxt == CHECK_OFFER && !late_nxt && reason_nxt == INVALID_NONE) begin
+      out_beats_r  <= 6'(out_words_r);
+      harq_beats_r <= harq_words_r;
+    end else begin
+      out_beats_r  <= '0;
+      harq_beats_r <= '0;
     end
   end
 
@@ -452,8 +468,8 @@ module bnc_job_check
   assign o_level = level;
   assign o_job_valid = state_r == CHECK_OFFER;
   assign o_job.desc = desc_r;
-  assign o_job.out_beats = o_admit_pending ? 6'(out_words_r) : '0;
-  assign o_job.harq_beats = o_admit_pending ? harq_words_r : '0;
+  assign o_job.out_beats = out_beats_r;
+  assign o_job.harq_beats = harq_beats_r;
   assign o_job.late = late_r;
   assign o_job.refused = refused_r;
   assign o_job.reason = reason_r;
@@ -476,6 +492,9 @@ module bnc_job_check
       o_job_valid && !i_job_ready && late_r |=> o_job_valid && $stable(
       o_job
   ));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_admit_pending |-> out_beats_r == 6'(out_words_r) && harq_beats_r == harq_words_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == CHECK_RUN |-> step_r <= STEP_W'(DECIDE_STEP));
