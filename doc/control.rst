@@ -42,7 +42,7 @@ The job queue is a ``bnc_fifo`` of 16 descriptors held in RAM, and the descripto
    * - OFFER
      - presents ``o_job`` until the scheduler takes it, and returns to BIND if the armed configuration changes before an admissible job is taken
 
-Validation is a free-running pipeline over the descriptor and the armed configuration, five register stages deep, beside a scan of the 32 job table entries at one per cycle for OVERLAP and DUPLICATE. The stages hold the range lengths and field checks, the sums and products (C x E, C x nnz, budget x D), the capacity and buffer sizes, the buffer ends (41-bit sums) and the window and HARQ comparisons. The decision is taken in RUN step 35, after the scan's last entry has been compared. From the cycle the descriptor reaches BIND with its frame armed to the offer is 38 cycles, and the interface section rounds this to 40.
+Validation is a free-running pipeline over the descriptor and the armed configuration, five register stages deep, beside a scan of the 32 job table entries at one per cycle for OVERLAP and DUPLICATE. The stages hold the range lengths and field checks, the sums and products (C x E, C x nnz, budget x D), the capacity and buffer sizes, the buffer ends (41-bit sums) and the window and HARQ comparisons. The decision is taken in RUN step 35, after the scan's last entry has been compared. From the cycle the descriptor reaches BIND with its frame armed to the offer is 38 cycles, the scheduler takes the offer one cycle later at the earliest, and the interface section rounds this to 40.
 
 The scan reads the scheduler's job table directly. A job handed over in OFFER is written into the table at the end of that cycle, and the next descriptor cannot start its scan until two cycles later, so every scan sees every earlier admission.
 
@@ -106,7 +106,9 @@ A job slot is taken at admission and given back when the job's frame record is r
 
 A RUN job is finished when every codeword is final, every decode command has its result, every granted pass has been reported done by the detector, every extrinsic stream has its publish report and every write its result announced has ended. A DRAIN job moves on when the same holds for its passes and writes and its waiting codewords have been closed, whatever its codewords' state. Writes are counted up when a result announces them (one decoded-data write unless the result is marked dropped, and one HARQ write when ``harq_written`` is set) and down when ``i_dma_done`` reports them. The count is signed, because a write can end before its result is taken.
 
-Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one within the record limit of the interface section (Frames in flight). It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
+Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one within the record limit of the interface section (Frames in flight). It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. A LATE or INVALID job needs only the one-entry register that holds an immediate completion.
+
+``o_job_ready`` is a register. The scheduler judges the job offered in one cycle and raises ``o_job_ready`` in the next when the job can be admitted, so a job is admitted in the second cycle of its offer at the earliest and the ready is high for that one cycle. Between the two cycles only an admission, an immediate completion or a frame start can take room away, and each of them keeps the ready low. A job taken in the cycle of an EVENT_FRAME_START event waits in a holding register, with ``o_job_ready`` low, and is admitted in the first later cycle with room. The host withdraws an admissible offer in the cycle after the armed configuration is taken, which is before the event, so this does not happen in the block.
 
 Codeword indices are allocated as a ring, each job taking the next C indices modulo 512. They are freed when the job's frame record is released. Records are released in order and jobs are admitted in frame order, so the freed indices are always the oldest ones and a count of free indices is enough.
 
@@ -125,6 +127,8 @@ Dispatch
 ~~~~~~~~
 
 A job is a candidate while it is in RUN, has its deadline and has reported first-pass codewords not yet dispatched. ``bnc_edf_select`` compares all pairs of each group of four in parallel, so one 32-bit subtraction lies between registers, and ties go to the lower slot. Its choice is three cycles old, so ``bnc_dispatch`` checks the job again. Codewords are dispatched in index order within a job. A codeword reported as dropped is passed over in one cycle. Otherwise the job's parameters are read, the codeword's offsets (number times beats times 16) are formed in the next cycle and its addresses in the one after, and the command is held on ``o_decode`` until it is taken. The engine with fewer commands outstanding is chosen, alternating on a tie.
+
+Results are taken one per cycle. When both engines have one, they alternate, and the result that waits is taken in the next cycle. ``o_result_ready`` of an engine is high while the engine's holding register is empty, so a result is accepted when it is offered and one that loses the arbitration is kept in that register, with the engine's ready low for the cycle in which it is taken.
 
 A per-codeword pass (an extra pass or a retry) enters a four-entry queue when rate recovery reports it (``extra`` = 1, not dropped). The queue is served only in a cycle in which no job is a first-pass candidate, so a per-codeword decode never overtakes a first pass that is waiting. Its command carries the pass number and is built like a first-pass command. ``publish`` is set unless the job's release is due when the command is formed.
 
@@ -219,6 +223,8 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
      - one report per data symbol of every frame whose estimate was stored, jobs or none
    * - ``i_cw_ready``
      - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped, ``rewritten`` as well when the drop came from the detector's data-slot guard, and ``partial`` when some were lost, and none after the job's stop notice. A rewritten report makes its codeword final without a retry and is counted as the interface section gives (Data-slot guard). One report with ``extra`` = 1 for every per-codeword pass taken on ``o_pass``, unless the job's stop notice came first
+   * - ``i_job``
+     - held unchanged while ``i_job_valid`` is high and ``o_job_ready`` is low, or withdrawn
    * - ``o_decode``
      - per-codeword buffer addresses, ``pass`` 0 for a first pass and a retry and n for extra pass n, ``publish`` unless the job's release was due when the command was formed, ``harq_combine`` set when NEW_DATA is 0
    * - ``i_result``

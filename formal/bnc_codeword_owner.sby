@@ -24,6 +24,7 @@ owner_bmc: read_slang -D FORMAL_PROBES -D NO_INVARIANTS -Wno-undefined-param-ove
 owner_cover: read_slang -D FORMAL_PROBES -D NO_INVARIANTS -Wno-undefined-param-override --top bnc_codeword_owner_fv bnc_pkg.sv bnc_control_pkg.sv bnc_codeword_owner_fv.sv
 select -none
 select -add bnc_codeword_owner_fv/w:admit %ci1 t:$buf %i
+select -add bnc_codeword_owner_fv/w:admit_job %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:slot %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:alloc %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:free_count %ci1 t:$buf %i
@@ -45,6 +46,7 @@ hierarchy -top bnc_codeword_owner_fv
 proc
 flatten
 connect -nounset -set admit u_scheduler.admit
+connect -nounset -set admit_job u_scheduler.admit_job
 connect -nounset -set slot u_scheduler.slot
 connect -nounset -set alloc u_scheduler.alloc_r
 connect -nounset -set free_count u_scheduler.free_cw_r

@@ -118,6 +118,7 @@ module bnc_codeword_owner_fv
   // The proof connects these to registers and nets inside the scheduler
   // after flattening, because the RTL is read apart from this module.
   logic admit;
+  host_job_t admit_job;
   job_t slot;
   cw_t alloc;
   logic [CW_W:0] free_count;
@@ -155,7 +156,7 @@ module bnc_codeword_owner_fv
   pos_t used;
   record_t newest;
 
-  assign admit_count = span_t'(i_job.desc.num_cw);
+  assign admit_count = span_t'(admit_job.desc.num_cw);
   assign freed_count = span_t'(retire_count);
   assign used = alloc_pos_r - oldest_pos_r;
   assign newest = tail - 1'b1;

@@ -140,7 +140,7 @@ bind bnc_scheduler bnc_codeword_owner_sva #(
     .i_admit        (admit),
     .i_slot         (slot),
     .i_alloc        (alloc_r),
-    .i_admit_count  (i_job.desc.num_cw),
+    .i_admit_count  (admit_job.desc.num_cw),
     .i_retire       (retire),
     .i_retire_record(retire_record),
     .i_retire_count (retire_cw),

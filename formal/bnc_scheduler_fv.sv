@@ -704,6 +704,9 @@ module bnc_scheduler_fv
 
   // environment rules
   assume property (@(posedge i_clk) disable iff (!rst_n)
+      i_job_valid && !job_ready |=> !i_job_valid || $stable(i_job));
+
+  assume property (@(posedge i_clk) disable iff (!rst_n)
       !(i_job_valid && job.desc.tag == tracked_r && admitted_r));
 
   assume property (@(posedge i_clk) disable iff (!rst_n)

@@ -5,6 +5,7 @@ module tb_scheduler_fv;
 
   logic clk = 1'b0;
   logic job_valid;
+  logic job_taken;
   host_job_t job;
   logic abort_valid;
   logic [15:0] abort_tag;
@@ -92,22 +93,34 @@ module tb_scheduler_fv;
 
   // random inputs that keep to the wrapper's assumptions
   task automatic drive();
-    job = '0;
-    job.desc.tag = 16'($urandom % 4);
-    job.late = chance(5);
-    job.reason = chance(5) ? INVALID_RANGES : INVALID_NONE;
-    job.desc.frame_id = u_fv.next_frame_r;
-    job.desc.num_cw = chance(50) ? 9'd1 : 9'd2;
-    job.desc.user = user_t'($urandom % 2);
-    job.desc.pass_weight = chance(20) ? 4'd0 : 4'($urandom % 16);
-    job.desc.max_passes = 4'($urandom % 4);
-    job_valid = chance(30);
-    if (job.desc.tag == u_fv.tracked_r && u_fv.admitted_r) begin
-      job.desc.tag = u_fv.tracked_r ^ 16'd1;
+    bit waiting;
+    waiting = job_valid && !job_taken;
+
+    // an offer that was not taken is kept as it is or withdrawn
+    if (waiting && chance(90) &&
+        !(job.desc.tag == u_fv.tracked_r && u_fv.admitted_r) &&
+        (job.late || job.reason != INVALID_NONE ||
+         (job.desc.frame_id == u_fv.next_frame_r && u_fv.valid_count < 2))) begin
+      job_valid = 1'b1;
+    end else begin
+      job = '0;
+      job.desc.tag = 16'($urandom % 4);
+      job.late = chance(5);
+      job.reason = chance(5) ? INVALID_RANGES : INVALID_NONE;
+      job.desc.frame_id = u_fv.next_frame_r;
+      job.desc.num_cw = chance(50) ? 9'd1 : 9'd2;
+      job.desc.user = user_t'($urandom % 2);
+      job.desc.pass_weight = chance(20) ? 4'd0 : 4'($urandom % 16);
+      job.desc.max_passes = 4'($urandom % 4);
+      job_valid = chance(30);
+      if (job.desc.tag == u_fv.tracked_r && u_fv.admitted_r) begin
+        job.desc.tag = u_fv.tracked_r ^ 16'd1;
+      end
+      if (waiting || (!job.late && job.reason == INVALID_NONE && u_fv.valid_count >= 2)) begin
+        job_valid = 1'b0;
+      end
     end
-    if (!job.late && job.reason == INVALID_NONE && u_fv.valid_count >= 2) begin
-      job_valid = 1'b0;
-    end
+
     abort_valid = chance(2);
     abort_tag = 16'($urandom % 4);
     start = chance(10);
@@ -139,6 +152,7 @@ module tb_scheduler_fv;
   endtask
 
   always @(posedge clk) begin
+    job_taken <= job_valid && u_fv.job_ready;
     if (u_fv.tracked_compl) begin
       completions <= completions + 1;
     end

@@ -94,6 +94,7 @@ module bnc_job_table
   cycle_t [NUM_JOBS-1:0] deadline_r;
   logic [NUM_JOBS-1:0] deadline_valid_r;
   end_kind_e [NUM_JOBS-1:0] end_kind_r;
+  logic [NUM_JOBS-1:0] stopped_r;
 
   // outcome
   logic [NUM_JOBS-1:0] watchdog_hit;
@@ -154,6 +155,7 @@ module bnc_job_table
       phase_r <= '{default: PHASE_WAIT};
       deadline_valid_r <= '0;
       end_kind_r <= '{default: END_NONE};
+      stopped_r <= '0;
       notify_r <= '0;
     end else begin
       notify_r <= (notify_r & ~notify_grant) | notify_set;
@@ -188,7 +190,8 @@ module bnc_job_table
           end
           PHASE_DONE: begin
             if (i_pushed[job]) begin
-              phase_r[job] <= PHASE_STOPPED;
+              phase_r[job]   <= PHASE_STOPPED;
+              stopped_r[job] <= 1'b1;
             end
           end
           default: ;
@@ -206,6 +209,7 @@ module bnc_job_table
           valid_r[job] <= 1'b1;
           phase_r[job] <= PHASE_WAIT;
           end_kind_r[job] <= END_NONE;
+          stopped_r[job] <= 1'b0;
           deadline_valid_r[job] <= 1'b0;
         end
       end
@@ -308,7 +312,7 @@ module bnc_job_table
       o_jobs[job].code = code_r[job];
       o_jobs[job].rv = rv_r[job];
       o_jobs[job].release_due = i_release_due[job];
-      o_jobs[job].stopped = phase_r[job] == PHASE_STOPPED;
+      o_jobs[job].stopped = stopped_r[job];
     end
   end
 
@@ -343,6 +347,9 @@ module bnc_job_table
 
   // assertions
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        stopped_r[job] == (phase_r[job] == PHASE_STOPPED));
+
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire && valid_r[job] && record_r[job] == i_retire_record |->
         phase_r[job] == PHASE_STOPPED);

@@ -85,7 +85,15 @@ module bnc_scheduler
   logic signed [NUM_JOBS-1:0][OUTSTANDING_W-1:0] outstanding_r;
 
   // admission
+  host_job_t admit_job;
+  logic job_taken;
+  logic job_ready_r;
+  logic job_ready_nxt;
+  logic job_held_r;
+  host_job_t job_hold_r;
+  logic admissible;
   logic immediate;
+  logic offer_immediate;
   logic start_event;
   logic [NUM_JOBS-1:0] free_slots;
   logic slot_found;
@@ -158,6 +166,10 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] abort_hit;
   logic [NUM_JOBS-1:0] pushed;
   logic abort_miss_r;
+  logic [NUM_ENGINES-1:0] result_held_r;
+  decode_result_t [NUM_ENGINES-1:0] result_hold_r;
+  logic [NUM_ENGINES-1:0] result_pending;
+  decode_result_t [NUM_ENGINES-1:0] result_offer;
   logic result_take;
   logic result_engine;
   logic result_priority_r;
@@ -175,9 +187,12 @@ module bnc_scheduler
   logic compl_immediate;
 
   // admission
-  assign immediate   = i_job.late || i_job.reason != INVALID_NONE;
-  assign start_event = i_event.valid && i_event.kind == EVENT_FRAME_START;
-  assign free_slots  = ~valid_r;
+  assign admit_job       = job_held_r ? job_hold_r : i_job;
+  assign job_taken       = i_job_valid && o_job_ready;
+  assign offer_immediate = i_job.late || i_job.reason != INVALID_NONE;
+  assign immediate       = admit_job.late || admit_job.reason != INVALID_NONE;
+  assign start_event     = i_event.valid && i_event.kind == EVENT_FRAME_START;
+  assign free_slots      = ~valid_r;
 
   always_comb begin
     slot_found = 1'b0;
@@ -192,16 +207,39 @@ module bnc_scheduler
 
   // Admission waits for a free slot, enough codeword indices and a frame
   // record, and is closed in the cycle of a frame start.
+  assign admissible = slot_found && admit_room && free_cw_r >= (CW_W + 1)'(admit_job.desc.num_cw);
+  assign admit = (job_held_r || (job_taken && !immediate)) && admissible && !start_event;
+
+  // The offer is judged in one cycle and taken in the next, so that o_job_ready
+  // comes from a register. Only an admission, an immediate completion or a
+  // frame start can take room away in between, and each keeps the ready low. A
+  // job taken in the cycle of a frame start waits in job_hold_r.
   always_comb begin
-    if (immediate) begin
-      o_job_ready = i_rst_n && !immediate_valid_r;
+    if (offer_immediate) begin
+      job_ready_nxt = !immediate_valid_r;
     end else begin
-      o_job_ready = i_rst_n && !start_event && slot_found && admit_room &&
-          free_cw_r >= (CW_W + 1)'(i_job.desc.num_cw);
+      job_ready_nxt = !start_event && admissible;
+    end
+    job_ready_nxt = job_ready_nxt && i_job_valid && !job_taken && !job_held_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_ready_r <= 1'b0;
+      job_held_r  <= 1'b0;
+    end else begin
+      job_ready_r <= job_ready_nxt;
+      job_held_r  <= (job_held_r || (job_taken && !immediate)) && !admit;
     end
   end
 
-  assign admit = i_job_valid && o_job_ready && !immediate;
+  always_ff @(posedge i_clk) begin
+    if (job_taken) begin
+      job_hold_r <= i_job;
+    end
+  end
+
+  assign o_job_ready = job_ready_r && i_rst_n;
 
   // codeword indices, allocated as a ring and freed in frame order
   always_ff @(posedge i_clk) begin
@@ -209,22 +247,22 @@ module bnc_scheduler
       free_cw_r <= (CW_W + 1)'(CODEWORDS);
       alloc_r   <= '0;
     end else begin
-      free_cw_r <= free_cw_r - (admit ? (CW_W + 1)'(i_job.desc.num_cw) : '0) +
+      free_cw_r <= free_cw_r - (admit ? (CW_W + 1)'(admit_job.desc.num_cw) : '0) +
           (retire ? retire_cw : '0);
       if (admit) begin
-        alloc_r <= (alloc_r + CW_W'(i_job.desc.num_cw)) & CW_MASK;
+        alloc_r <= (alloc_r + CW_W'(admit_job.desc.num_cw)) & CW_MASK;
       end
     end
   end
 
-  assign admit_param.rv = i_job.desc.rv;
-  assign admit_param.new_data = i_job.desc.new_data;
-  assign admit_param.e_len = i_job.desc.e_len;
-  assign admit_param.harq_in_addr = i_job.desc.harq_in_addr;
-  assign admit_param.harq_out_addr = i_job.desc.harq_out_addr;
-  assign admit_param.out_addr = i_job.desc.out_addr;
-  assign admit_param.out_beats = i_job.out_beats;
-  assign admit_param.harq_beats = i_job.harq_beats;
+  assign admit_param.rv = admit_job.desc.rv;
+  assign admit_param.new_data = admit_job.desc.new_data;
+  assign admit_param.e_len = admit_job.desc.e_len;
+  assign admit_param.harq_in_addr = admit_job.desc.harq_in_addr;
+  assign admit_param.harq_out_addr = admit_job.desc.harq_out_addr;
+  assign admit_param.out_addr = admit_job.desc.out_addr;
+  assign admit_param.out_beats = admit_job.out_beats;
+  assign admit_param.harq_beats = admit_job.harq_beats;
 
   // Frame records. A record's weights can still be read while one of its
   // jobs has a pass in detection, or can be granted one, which needs a
@@ -259,8 +297,8 @@ module bnc_scheduler
       .i_sweep_done_valid(i_sweep_done_valid),
       .i_sweep_done      (i_sweep_done),
       .i_admit           (admit),
-      .i_admit_frame     (i_job.desc.frame_id),
-      .i_admit_cw        (i_job.desc.num_cw),
+      .i_admit_frame     (admit_job.desc.frame_id),
+      .i_admit_cw        (admit_job.desc.num_cw),
       .o_admit_room      (admit_room),
       .o_admit_record    (admit_record),
       .i_busy            (record_busy),
@@ -289,24 +327,44 @@ module bnc_scheduler
       .o_start_room      (o_start_room)
   );
 
-  // per-job events
-  assign result_engine = (i_result_valid[1] && (!i_result_valid[0] || result_priority_r));
-  assign result_take = i_result_valid != '0;
-  assign result = i_result[result_engine];
-
+  // Decode results. An engine's ready is high while its holding register is
+  // empty, and a result that loses the arbitration waits there, so a result is
+  // taken in the same cycle as it would be with a combinational ready.
   always_comb begin
-    o_result_ready = '0;
-    o_result_ready[result_engine] = i_rst_n && result_take;
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      result_pending[engine] = result_held_r[engine] || i_result_valid[engine];
+      result_offer[engine] = result_held_r[engine] ? result_hold_r[engine] : i_result[engine];
+    end
   end
+
+  assign result_engine = result_pending[1] && (!result_pending[0] || result_priority_r);
+  assign result_take = result_pending != '0;
+  assign result = result_offer[result_engine];
+  assign o_result_ready = ~result_held_r & {NUM_ENGINES{i_rst_n}};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       result_priority_r <= 1'b0;
-    end else if (result_take) begin
-      result_priority_r <= !result_engine;
+      result_held_r     <= '0;
+    end else begin
+      if (result_take) begin
+        result_priority_r <= !result_engine;
+      end
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        result_held_r[engine] <= result_pending[engine] && result_engine != 1'(engine);
+      end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+      if (!result_held_r[engine]) begin
+        result_hold_r[engine] <= i_result[engine];
+      end
+    end
+  end
+
+  // per-job events
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       ready_hit[job] = i_cw_ready_valid && !i_cw_ready.extra && i_cw_ready.job == job_t'(job) &&
@@ -335,7 +393,7 @@ module bnc_scheduler
       .i_watchdog_limit    (i_watchdog_limit),
       .i_admit             (admit),
       .i_admit_slot        (slot),
-      .i_job               (i_job),
+      .i_job               (admit_job),
       .i_admit_base        (alloc_r),
       .i_admit_record      (admit_record),
       .i_abort_hit         (abort_hit),
@@ -378,7 +436,7 @@ module bnc_scheduler
       .o_jobs              (o_jobs)
   );
 
-  assign compl_immediate = i_job_valid && o_job_ready && immediate;
+  assign compl_immediate = job_taken && immediate;
 
   bnc_job_account #(
       .CODEWORDS    (CODEWORDS),
@@ -389,7 +447,7 @@ module bnc_scheduler
       .i_rst_n             (i_rst_n),
       .i_cycle             (i_cycle),
       .i_immediate_load    (compl_immediate),
-      .i_job               (i_job),
+      .i_job               (admit_job),
       .i_admit             (admit),
       .i_admit_slot        (slot),
       .i_valid             (valid_r),
@@ -511,10 +569,10 @@ module bnc_scheduler
       .i_admit          (admit),
       .i_admit_slot     (slot),
       .i_admit_base     (alloc_r),
-      .i_admit_count    (i_job.desc.num_cw),
-      .i_admit_user     (i_job.desc.user),
-      .i_admit_weight   (i_job.desc.pass_weight),
-      .i_admit_max      (i_job.desc.max_passes),
+      .i_admit_count    (admit_job.desc.num_cw),
+      .i_admit_user     (admit_job.desc.user),
+      .i_admit_weight   (admit_job.desc.pass_weight),
+      .i_admit_max      (admit_job.desc.max_passes),
       .i_valid          (valid_r),
       .i_wait           (job_wait),
       .i_run            (job_run),
@@ -576,6 +634,12 @@ module bnc_scheduler
                            result.iterations};
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_job_valid && !o_job_ready |=> !i_job_valid || $stable(i_job));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      job_taken && !immediate && !start_event |-> admit);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_decode_valid && !i_decode_ready |=> o_decode_valid && $stable(
       o_decode

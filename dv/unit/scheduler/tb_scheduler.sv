@@ -1831,20 +1831,28 @@ module tb_scheduler;
     end
   endtask
 
-  // A choice of the round robin timed against an admission: the offer is set
-  // a number of cycles after the choice starts, and the cycle in which the
-  // choice reaches its commit step is recorded.
+  // A choice of the round robin timed against an admission. The user's other
+  // codeword waits for quota room, and the choice starts two cycles after the
+  // pages of the pass in flight are given back. The offer is set from that
+  // cycle, so that the job, taken in the cycle after its offer, is admitted a
+  // number of cycles after the choice starts. The cycle in which the choice
+  // reaches its commit step is recorded.
   bit room_race_armed;
   int room_race_delay;
   cycle_t room_race_choice;
   cycle_t room_race_commit;
 
   always @(posedge clk) begin
+    if (rst_n && room_race_armed && offer_at == 0 &&
+        u_dut.u_pass_control.user_held_r[room_race_user] != 0 &&
+        u_dut.u_pass_control.user_held_next[room_race_user] == 0) begin
+      offer_at = cycle + cycle_t'(room_race_delay) + 2'd2;
+    end
     if (rst_n && room_race_armed && u_dut.u_pass_control.u_pass_select.drr_start) begin
+      if (offer_at == 0) $fatal(1, "choice started before the user's pages were given back");
       room_race_armed = 0;
       room_race_choice = cycle;
       room_race_commit = 0;
-      offer_at = cycle + cycle_t'(room_race_delay) + 1'b1;
     end
     if (rst_n && room_race_choice != 0 && room_race_commit == 0 &&
         int'(u_dut.u_pass_control.u_pass_select.state_r) == 4) begin
