@@ -553,7 +553,7 @@ Admission for a frame closes at its frame start. A job that has not been admitte
 Validation
 ~~~~~~~~~~
 
-A job is checked against the armed configuration (D, K and the number of layers), its user's table entry, its code table entry and every job already admitted. A job that fails a check completes at once with status INVALID and the reason below. When several reasons apply, the one listed first in the table is reported. Validation of one job takes at most 40 cycles from the cycle in which it is at the head of the queue and its frame is armed. It is then handed to the job table as soon as there is room.
+A job is checked against the armed configuration (D, K and the number of layers), its user's table entry, its code table entry and every job already admitted. A job that fails a check completes at once with status INVALID and the reason below. When several reasons apply, the one listed first in the table is reported. Validation of one job takes at most 40 cycles from the cycle in which it is at the head of the queue and its frame is armed. It is then handed to the job table in the cycle after the one in which room for it is found.
 
 In the table, Qm is the modulation's bits per symbol, L is popcount(LAYER_MASK), S is the sum over the active ranges of LAST - FIRST + 1, and for the job's code entry (mb rows, nb columns, lifting Z, nnz circulants, maximum iterations I) K_info = (nb - mb) Z and Ncb = nb Z.
 
