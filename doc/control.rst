@@ -42,7 +42,7 @@ The job queue is a ``bnc_fifo`` of 16 descriptors held in RAM, and the descripto
    * - OFFER
      - presents ``o_job`` until the scheduler takes it, and returns to BIND if the armed configuration changes before an admissible job is taken
 
-Validation is a free-running pipeline over the descriptor and the armed configuration, five register stages deep, beside a scan of the 32 job table entries at one per cycle for OVERLAP and DUPLICATE. The stages hold the range lengths and field checks, the sums and products (C x E, C x nnz, budget x D), the capacity and buffer sizes, the buffer ends (41-bit sums) and the window and HARQ comparisons. The decision is taken in RUN step 35, after the scan's last entry has been compared. From the cycle the descriptor reaches BIND with its frame armed to the offer is 38 cycles, and the interface section rounds this to 40.
+Validation is a free-running pipeline over the descriptor and the armed configuration, five register stages deep, beside a scan of the 32 job table entries at one per cycle for OVERLAP and DUPLICATE. The stages hold the range lengths and field checks, the sums and products (C x E, C x nnz, budget x D), the capacity and buffer sizes, the buffer ends (41-bit sums) and the window and HARQ comparisons. The decision is taken in RUN step 35, after the scan's last entry has been compared. From the cycle the descriptor reaches BIND with its frame armed to the offer is 38 cycles, the scheduler takes the offer one cycle later at the earliest, and the interface section rounds this to 40.
 
 The scan reads the scheduler's job table directly. A job handed over in OFFER is written into the table at the end of that cycle, and the next descriptor cannot start its scan until two cycles later, so every scan sees every earlier admission.
 
@@ -106,7 +106,9 @@ A job slot is taken at admission and given back when the job's frame record is r
 
 A RUN job is finished when every codeword is final, every decode command has its result, every granted pass has been reported done by the detector, every extrinsic stream has its publish report and every write its result announced has ended. A DRAIN job moves on when the same holds for its passes and writes and its waiting codewords have been closed, whatever its codewords' state. Writes are counted up when a result announces them (one decoded-data write unless the result is marked dropped, and one HARQ write when ``harq_written`` is set) and down when ``i_dma_done`` reports them. The count is signed, because a write can end before its result is taken.
 
-Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one within the record limit of the interface section (Frames in flight). It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. ``o_job_ready`` depends on the offered job: a LATE or INVALID job needs only the one-entry register that holds an immediate completion.
+Admission needs a free slot, as many free codeword indices as the job has codewords and a frame record, either the newest record when it is the unstarted record of the job's frame or a new one within the record limit of the interface section (Frames in flight). It is refused in the cycle of an EVENT_FRAME_START event, so that a record is never created and started in one cycle. A LATE or INVALID job needs only the one-entry register that holds an immediate completion.
+
+``o_job_ready`` is a register. The scheduler judges the job offered in one cycle and raises ``o_job_ready`` in the next when the job can be admitted, so a job is admitted in the second cycle of its offer at the earliest and the ready is high for that one cycle. Between the two cycles only an admission, an immediate completion or a frame start can take room away, and each of them keeps the ready low. A job taken in the cycle of an EVENT_FRAME_START event waits in a holding register, with ``o_job_ready`` low, and is admitted in the first later cycle with room. The host withdraws an admissible offer in the cycle after the armed configuration is taken, which is before the event, so this does not happen in the block.
 
 Codeword indices are allocated as a ring, each job taking the next C indices modulo 512. They are freed when the job's frame record is released. Records are released in order and jobs are admitted in frame order, so the freed indices are always the oldest ones and a count of free indices is enough.
 
@@ -125,6 +127,8 @@ Dispatch
 ~~~~~~~~
 
 A job is a candidate while it is in RUN, has its deadline and has reported first-pass codewords not yet dispatched. ``bnc_edf_select`` compares all pairs of each group of four in parallel, so one 32-bit subtraction lies between registers, and ties go to the lower slot. Its choice is three cycles old, so ``bnc_dispatch`` checks the job again. Codewords are dispatched in index order within a job. A codeword reported as dropped is passed over in one cycle. Otherwise the job's parameters are read, the codeword's offsets (number times beats times 16) are formed in the next cycle and its addresses in the one after, and the command is held on ``o_decode`` until it is taken. The engine with fewer commands outstanding is chosen, alternating on a tie.
+
+Results are taken one per cycle. When both engines have one, they alternate, and the result that waits is taken in the next cycle. ``o_result_ready`` of an engine is high while the engine's holding register is empty, so a result is accepted when it is offered and one that loses the arbitration is kept in that register, with the engine's ready low for the cycle in which it is taken.
 
 A per-codeword pass (an extra pass or a retry) enters a four-entry queue when rate recovery reports it (``extra`` = 1, not dropped). The queue is served only in a cycle in which no job is a first-pass candidate, so a per-codeword decode never overtakes a first pass that is waiting. Its command carries the pass number and is built like a first-pass command. ``publish`` is set unless the job's release is due when the command is formed.
 
@@ -219,6 +223,8 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
      - one report per data symbol of every frame whose estimate was stored, jobs or none
    * - ``i_cw_ready``
      - one report per codeword of a started job, in index order within the job, ``dropped`` when its LLRs were dropped, ``rewritten`` as well when the drop came from the detector's data-slot guard, and ``partial`` when some were lost, and none after the job's stop notice. A rewritten report makes its codeword final without a retry and is counted as the interface section gives (Data-slot guard). One report with ``extra`` = 1 for every per-codeword pass taken on ``o_pass``, unless the job's stop notice came first
+   * - ``i_job``
+     - held unchanged while ``i_job_valid`` is high and ``o_job_ready`` is low, or withdrawn
    * - ``o_decode``
      - per-codeword buffer addresses, ``pass`` 0 for a first pass and a retry and n for extra pass n, ``publish`` unless the job's release was due when the command was formed, ``harq_combine`` set when NEW_DATA is 0
    * - ``i_result``
@@ -279,10 +285,10 @@ Each unit has its own testbench with an independent model of the rules above and
      - Result
    * - host
      - 1 to 4 and 9
-     - passed, 851 register and job checks per seed
+     - passed, 933 register checks per seed
    * - scheduler
      - 1 to 8
-     - passed, 232 to 270 completions, 2,932 to 3,301 decodes and 766 to 779 grants checked per seed, each also for quota room and the slot rule (52 to 60 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 or 9 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 195, 129, 64 and 12 of 400 extra passes (shares 0.488, 0.323, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
+     - passed, 249 to 265 completions, 3,068 to 3,308 decodes and 766 to 775 grants checked per seed, each also for quota room and the slot rule (52 to 60 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 or 9 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 195, 129, 64 and 12 of 400 extra passes (shares 0.488, 0.323, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed

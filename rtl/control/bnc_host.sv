@@ -51,6 +51,29 @@ module bnc_host
     input completion_t i_compl
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
+  // The port's handshakes and interrupts follow the reset input at once, as
+  // AXI4 asks, and otherwise a reset copy of their own, so that they do not
+  // wait for the unit's reset tree.
+  logic port_stage_rst_n;
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_stage_rst_n)
+  );
+
+  assign port_rst_n = port_stage_rst_n && i_rst_n;
+
   import bnc_control_pkg::*;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
@@ -136,6 +159,7 @@ module bnc_host
   endfunction
 
   // bus state
+  logic write_ready_r;
   logic write_accept;
   logic write_r;
   word_t write_word_r;
@@ -235,17 +259,23 @@ module bnc_host
   logic [COMPL_WORDS-1:0][31:0] compl_words;
   logic compl_level_hit;
 
-  // write channel
-  assign write_accept = i_s_axil_awvalid && i_s_axil_wvalid && !write_r && !bvalid_r && i_rst_n;
-  assign o_s_axil_awready = write_accept;
-  assign o_s_axil_wready = write_accept;
+  // Write channel. The address and data are taken together in the cycle after
+  // both are seen valid, so that awready and wready come from a register. The
+  // ready can rise as the previous response is taken, which keeps one write
+  // every three cycles.
+  assign o_s_axil_awready = write_ready_r && port_rst_n;
+  assign o_s_axil_wready = write_ready_r && port_rst_n;
+  assign write_accept = o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_r  <= 1'b0;
-      bvalid_r <= 1'b0;
-      bresp_r  <= RESP_OKAY;
+    if (!rst_n) begin
+      write_ready_r <= 1'b0;
+      write_r       <= 1'b0;
+      bvalid_r      <= 1'b0;
+      bresp_r       <= RESP_OKAY;
     end else begin
+      write_ready_r <= i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
+          (!bvalid_r || i_s_axil_bready);
       write_r <= write_accept;
       if (write_r) begin
         bvalid_r <= 1'b1;
@@ -264,15 +294,15 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
+  assign o_s_axil_bvalid = bvalid_r && port_rst_n;
   assign o_s_axil_bresp = bresp_r;
 
   // read channel
-  assign read_accept = i_s_axil_arvalid && !read_pending_r && !rvalid_r && i_rst_n;
-  assign o_s_axil_arready = !read_pending_r && !rvalid_r && i_rst_n;
+  assign read_accept = i_s_axil_arvalid && !read_pending_r && !rvalid_r && rst_n;
+  assign o_s_axil_arready = !read_pending_r && !rvalid_r && port_rst_n;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       read_pending_r <= 1'b0;
       rvalid_r <= 1'b0;
       rresp_r <= RESP_OKAY;
@@ -295,7 +325,7 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
+  assign o_s_axil_rvalid = rvalid_r && port_rst_n;
   assign o_s_axil_rdata = rdata_r;
   assign o_s_axil_rresp = rresp_r;
 
@@ -321,7 +351,7 @@ module bnc_host
 
   // control registers
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       enable_r <= 1'b0;
       irq_enable_r <= '0;
       watchdog_r <= WATCHDOG_RESET;
@@ -350,7 +380,7 @@ module bnc_host
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       cycle_r <= '0;
     end else begin
       cycle_r <= cycle_r + 1'b1;
@@ -359,7 +389,7 @@ module bnc_host
 
   // abort
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       abort_valid_r <= 1'b0;
       abort_tag_r   <= '0;
     end else begin
@@ -382,7 +412,7 @@ module bnc_host
 
   bnc_host_frame u_frame (
       .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
+      .i_rst_n         (rst_n),
       .i_cfg_write     (cfg_write),
       .i_commit        (commit_write),
       .i_wdata         (write_data_r),
@@ -424,7 +454,7 @@ module bnc_host
 
   bnc_job_check u_job_check (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_push         (push_write),
       .i_push_desc    (desc_from_words(desc_words_r)),
       .o_overflow     (job_overflow),
@@ -450,7 +480,7 @@ module bnc_host
   // code table
   bnc_code_shadow u_code_shadow (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_write        (code_write),
       .i_word         (12'(write_word_r - WORD_CODE_FIRST)),
       .i_wdata        (write_data_r),
@@ -469,7 +499,7 @@ module bnc_host
   // users
   bnc_user_table u_user_table (
       .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
+      .i_rst_n             (rst_n),
       .i_write             (user_write),
       .i_word              (7'(write_word_r - WORD_USER_FIRST)),
       .i_wdata             (write_data_r),
@@ -494,7 +524,7 @@ module bnc_host
       .USE_RAM(1'b1)
   ) u_compl_ring (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(i_compl_valid),
       .o_push_ready(o_compl_ready),
       .i_push_data (i_compl),
@@ -519,7 +549,7 @@ module bnc_host
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       err_status_r <= '0;
       irq_status_r <= '0;
       irq_completion_r <= 1'b0;
@@ -618,38 +648,41 @@ module bnc_host
   assign unused_bus = ^{i_s_axil_awprot, i_s_axil_arprot, i_s_axil_wstrb, i_s_axil_awaddr[1:0],
                         i_s_axil_araddr[1:0]};
 
-  // outputs, held low while i_rst_n is low
-  assign o_irq_completion = irq_completion_r && i_rst_n;
-  assign o_irq_error = irq_error_r && i_rst_n;
-  assign o_irq_frame = irq_frame_r && i_rst_n;
+  // outputs, held low while rst_n is low
+  assign o_irq_completion = irq_completion_r && port_rst_n;
+  assign o_irq_error = irq_error_r && port_rst_n;
+  assign o_irq_frame = irq_frame_r && port_rst_n;
   assign o_enable = enable_r;
-  assign o_armed_valid = armed_valid && i_rst_n;
+  assign o_armed_valid = armed_valid && rst_n;
   assign o_armed_cfg = armed_cfg;
   assign o_crc_poly = crc_poly_r;
   assign o_noise_floor = noise_floor_r;
   assign o_watchdog_limit = watchdog_r;
   assign o_latency_budget = latency_r;
   assign o_cycle = cycle_r;
-  assign o_abort_valid = abort_valid_r && i_rst_n;
-  assign o_job_valid = job_valid && i_rst_n;
+  assign o_abort_valid = abort_valid_r && rst_n;
+  assign o_job_valid = job_valid && rst_n;
   assign o_abort_tag = abort_tag_r;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
       o_s_axil_bresp
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
       {o_s_axil_rdata, o_s_axil_rresp}
   ));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_accept |-> !write_r && !bvalid_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) write_accept |-> !write_r && !bvalid_r);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_accept |-> !rvalid_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_s_axil_wready |-> $past(i_s_axil_awvalid && i_s_axil_wvalid));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n)
       i_compl_valid && !o_compl_ready |=> i_compl_valid && $stable(
       i_compl
   ));
