@@ -113,9 +113,9 @@ Codeword indices are allocated as a ring, each job taking the next C indices mod
 Frame records
 ~~~~~~~~~~~~~
 
-A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them.
+A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them. A started record expects its D data symbols to be swept. After a cut it expects one fewer than the symbols the cut event counts, because that count includes the pilot. A frame cut before its pilot was queued will get no channel report, so its record is marked as lost at the cut and is finished at once.
 
-Weights are given up in record order, one record per cycle, by the oldest record that still holds them. It gives them up when it is an orphan, its channel estimate was lost, or its estimate was stored and every data symbol has been swept (the count from the cut event for a cut frame), and no job of it has a granted pass without its ``i_pass_done`` (``i_detecting``). Its release must also be due, or no job of it may be in WAIT or RUN with a codeword that is not final (``i_reading``). ``o_weight_release`` pulses when a record whose estimate was stored gives them up, and the record's release is due from the next cycle. A grant needs a waiting codeword of a running job whose release is not due in the grant cycle, and is counted in ``i_detecting`` from the next cycle, so none can meet or follow the cycle in which the weights are given up. Because a record short of weight room makes the oldest holder due, decodes that wait for write responses hold the weights only until another frame needs them. The oldest record is released when it has given up its weights and none of its jobs is waiting for its completion to be formed. Completions that are held back therefore hold records, job slots and codeword indices, but no weight-ring room.
+Weights are given up in record order, one record per cycle, by the oldest record that still holds them. It gives them up when it is an orphan, its channel estimate was lost, or its estimate was stored and every expected data symbol has been swept, and no job of it has a granted pass without its ``i_pass_done`` (``i_detecting``). Its release must also be due, or no job of it may be in WAIT or RUN with a codeword that is not final (``i_reading``). ``o_weight_release`` pulses when a record whose estimate was stored gives them up, and the record's release is due from the next cycle. A grant needs a waiting codeword of a running job whose release is not due in the grant cycle, and is counted in ``i_detecting`` from the next cycle, so none can meet or follow the cycle in which the weights are given up. Because a record short of weight room makes the oldest holder due, decodes that wait for write responses hold the weights only until another frame needs them. The oldest record is released when it has given up its weights and none of its jobs is waiting for its completion to be formed. Completions that are held back therefore hold records, job slots and codeword indices, but no weight-ring room.
 
 ``o_start_room`` is a register that is low in the cycle after one in which all 16 records were in use. The ingress refuses a frame start in a cycle in which it is low (interface section, Frames in flight), so an EVENT_FRAME_START never needs a record while 16 are in use. One that would need a record anyway creates none, starts no job and orphans none, so that the oldest record is never overwritten, and the assertions of ``bnc_frame_table`` and ``bnc_scheduler`` report it. EVENT_FRAME_REFUSED is ignored by the scheduler.
 
@@ -212,7 +212,7 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - ``o_start_room``
      - the ingress refuses a frame start in a cycle in which it is low and recognizes at most one frame start in 16 cycles
    * - ``i_event``
-     - every event carries its frame's ``cfg``, so that events of a frame that arrive after the next frame started still find it. EVENT_PILOT_DONE and EVENT_SYMBOL_DONE carry in ``overflow_count`` the samples dropped in that symbol, and the host and scheduler add them up. EVENT_FRAME_CUT carries in ``symbol`` the number of data symbols the frame will still be swept for
+     - every event carries its frame's ``cfg``, so that events of a frame that arrive after the next frame started still find it. EVENT_PILOT_DONE and EVENT_SYMBOL_DONE carry in ``overflow_count`` the samples dropped in that symbol, and the host and scheduler add them up. EVENT_FRAME_CUT carries in ``symbol`` the symbols of the frame queued for the FFT, pilot included, whether a frame start or a full symbol queue cut it
    * - ``i_chan_frame``
      - one single-cycle report per started frame, in start order, with ``lost`` set when the frame found no channel-ring room
    * - ``i_sweep_done``
@@ -266,7 +266,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - ``dv/unit/host``
      - reset value and access type of every register (the per-user words of users 0, 5, 10 and 15) and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, the slot-drop counters with their saturation and clear, the noise status with a lost frame and the count's wrap, interrupts, abort forwarding and miss, refused frames (FRAME_REFUSALS, ERR_STATUS.FRAME_REFUSED, STATUS.RECORDS_FULL, FRAME_CURRENT and IRQ_STATUS.FRAME_START, a job offered when its frame is refused and one pushed later both marked refused, an older frame's job only late, the mark cleared by a commit of the FRAME_ID), reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, weights given up only with no pass of the frame in detection or on ``o_pass`` and no grant after, a frame with every first-pass decode held keeping its weights until its release is due and giving them up then, a record released only after its jobs' completions were formed, reset in mid-traffic. A section holds completions until all 16 records are in use (16 frames): admission of a new frame waits with 15 and with 16 in use, ``o_start_room`` falls two cycles after the sixteenth record is taken and rises two cycles after the first release, an EVENT_FRAME_REFUSED leaves every record, orphan flag and job phase as it was, and a frame with jobs runs normally after the records have left. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop``, ``full`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames (cut after the pilot with no data symbol and with one received, and cut before the pilot was queued, each released and followed by a frame that runs), waiting for codeword indices, release order after the sweep, weights given up only with no pass of the frame in detection or on ``o_pass`` and no grant after, a frame with every first-pass decode held keeping its weights until its release is due and giving them up then, a record released only after its jobs' completions were formed, reset in mid-traffic. A section holds completions until all 16 records are in use (16 frames): admission of a new frame waits with 15 and with 16 in use, ``o_start_room`` falls two cycles after the sixteenth record is taken and rises two cycles after the first release, an EVENT_FRAME_REFUSED leaves every record, orphan flag and job phase as it was, and a frame with jobs runs normally after the records have left. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop``, ``full`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 
@@ -282,7 +282,7 @@ Each unit has its own testbench with an independent model of the rules above and
      - passed, 851 register and job checks per seed
    * - scheduler
      - 1 to 8
-     - passed, 232 to 270 completions, 2,932 to 3,301 decodes and 766 to 779 grants checked per seed, each also for quota room and the slot rule (52 to 60 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 or 9 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 195, 129, 64 and 12 of 400 extra passes (shares 0.488, 0.323, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
+     - passed, 232 to 270 completions, 2,932 to 3,301 decodes and 766 to 779 grants checked per seed, each also for quota room and the slot rule (52 to 60 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 or 9 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The three cut frames of the frames section have been run with seed 1 only. A copy of the frame table that took the cut count as the data symbols still to be swept failed there at the first cut, whose frame never gave up its weights. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 195, 129, 64 and 12 of 400 extra passes (shares 0.488, 0.323, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed

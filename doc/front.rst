@@ -99,7 +99,7 @@ Events
      - cfg of the refused frame, symbol = 0
    * - FRAME_CUT
      - at a frame start while a frame runs, ahead of that start's FRAME_START, FRAME_DROP or FRAME_REFUSED; also when the symbol queue is full (below)
-     - cfg of the cut frame, symbol = symbols queued, pilot included
+     - cfg of the cut frame, symbol = symbols queued for the FFT, pilot included (0 when the pilot was not queued)
    * - PILOT_DONE
      - after ``o_pilot_last`` of antenna 3
      - cfg, symbol = 0, overflow, overflow_count
@@ -130,7 +130,7 @@ Error cases
    * - frame start with a configuration armed and ``i_start_room`` low
      - FRAME_REFUSED with the configuration, which is taken, and the frame's samples are ignored
    * - a symbol completes while eight symbols are queued
-     - the frame is cut there (FRAME_CUT with the symbols queued so far)
+     - FRAME_CUT, and the symbol that completed is not queued
    * - ``i_enable`` low
      - frame starts are ignored, a running frame keeps its timing and its stored samples are dropped and counted
    * - an antenna without TUSER within 16 cycles of the frame start

@@ -429,7 +429,7 @@ When a commit is accepted in the same cycle as a frame start, the frame takes th
 Frames in flight
 ----------------
 
-The block keeps 16 frame records. A record is created by the first admission of a job for a frame, or by a frame start when no job of the frame was admitted. It stays in use until the frame is finished and the completion of every job of the frame has been formed. A frame is finished when its channel estimate was lost, when it was orphaned (its configuration was replaced before it started), or when its estimate was stored and every data symbol it received has been swept by the detector. A completion is formed when it enters the one-entry output stage in front of the completion ring. While the ring is full that stage holds one formed completion, so one of the completions that wait is formed and the others are not. Records are released oldest first, at most one per cycle, so a frame whose jobs wait keeps every later frame's record in use.
+The block keeps 16 frame records. A record is created by the first admission of a job for a frame, or by a frame start when no job of the frame was admitted. It stays in use until the frame is finished and the completion of every job of the frame has been formed. A frame is finished when its channel estimate was lost, when it was orphaned (its configuration was replaced before it started), when it was cut before its pilot was queued for the FFT, or when its estimate was stored and every data symbol it received has been swept by the detector. A completion is formed when it enters the one-entry output stage in front of the completion ring. While the ring is full that stage holds one formed completion, so one of the completions that wait is formed and the others are not. Records are released oldest first, at most one per cycle, so a frame whose jobs wait keeps every later frame's record in use.
 
 A frame's weight-ring region is released earlier, in frame order, once the frame is finished and no pass of it can still read its weights. That is when no pass of it is in detection and no further pass of it can be granted, either because every job of it has ended or has every codeword final, or because its release is due (Pass scheduling). A frame whose completions wait, or whose decodes wait for write responses, therefore keeps its weight-ring region only until a later frame needs the room, which makes its release due.
 
@@ -1020,7 +1020,7 @@ Room is judged on settled state. A grant made in cycle c (the pass is first offe
 
 The release of a frame becomes due when a later frame needs its weight region or one of its data slots, and when it has given up its weight region (Frames in flight). The weight ring is needed when the frames whose channel estimate was stored and whose region is still held take more than its 3200 entries together, and the oldest of them is then due. A data slot is needed when the next data symbol to arrive is at most one slot before the frame's first data slot, so that the frame is due at least one symbol period before the slot is written. A pass of a codeword with C columns (E / Qm) is granted only when its detection bound, 4 C + 3328 cycles, fits in the 2048-cycle minimum symbol periods before its frame's first slot is written again: ceil((4 C + 3328) / 2048) + 1 slots must remain. A codeword whose passes no longer fit is final after its pass in flight.
 
-The fixed bound allows for one full-band symbol of sweep work waiting ahead of the pass. At each frame start the sweep first trails the weights and then sweeps the data symbols that arrived meanwhile back to back, with priority over passes, so for a while more sweep work waits than one symbol. That work is charged to every grant while it waits, and only then. The sweep backlog P is the sum, over started frames whose channel estimate has not been lost, of K times the number of the frame's data symbols that have been received (written to the data-symbol ring, up to the frame's number of data symbols or the count of a cut) and not yet swept. The catch-up charge is X = ceil((P - 1600) / 512) slots when P exceeds 1600, and 0 otherwise, which is twice the backlog's sweep time beyond one full-band symbol (2 x 2 (P - 1600) cycles) in 2048-cycle slots. A pass is granted only when ceil((4 C + 3328) / 2048) + 1 + X slots remain. A codeword whose passes do not fit only because of X is not made final. It takes no part in the round robin (and a retry is not chosen) until the backlog has shrunk enough. A grant in cycle c counts the symbols received and the sweep reports made before cycle c - 4. No pass is granted in the four cycles after a data symbol is received, and a choice whose grant falls in them waits and is judged in the fifth cycle, so every grant counts every symbol received before it, in its slots and in its charge. A sweep report lowers the charge only from the fifth cycle after it.
+The fixed bound allows for one full-band symbol of sweep work waiting ahead of the pass. At each frame start the sweep first trails the weights and then sweeps the data symbols that arrived meanwhile back to back, with priority over passes, so for a while more sweep work waits than one symbol. That work is charged to every grant while it waits, and only then. The sweep backlog P is the sum, over started frames whose channel estimate has not been lost, of K times the number of the frame's data symbols that have been received (written to the data-symbol ring) and not yet swept. The catch-up charge is X = ceil((P - 1600) / 512) slots when P exceeds 1600, and 0 otherwise, which is twice the backlog's sweep time beyond one full-band symbol (2 x 2 (P - 1600) cycles) in 2048-cycle slots. A pass is granted only when ceil((4 C + 3328) / 2048) + 1 + X slots remain. A codeword whose passes do not fit only because of X is not made final. It takes no part in the round robin (and a retry is not chosen) until the backlog has shrunk enough. A grant in cycle c counts the symbols received and the sweep reports made before cycle c - 4. No pass is granted in the four cycles after a data symbol is received, and a choice whose grant falls in them waits and is judged in the fifth cycle, so every grant counts every symbol received before it, in its slots and in its charge. A sweep report lowers the charge only from the fifth cycle after it.
 
 In steady state the sweep of a data symbol (2K cycles) ends before the next one arrives, so P stays at most 1600 and X is 0, and passes are granted with the fixed bound alone. While a frame's sweep catches up with, for example, three full-band symbols waiting (P = 4800), X is 7, and a codeword of 256-QAM with E = 3072 (C = 384) is granted only while 11 slots remain. A pass granted under this rule ends its detection before the first write to its frame's first slot (the bound is derived in the control section), so the detector's check of the slot's write mark never drops a pass in legal operation.
 

@@ -352,9 +352,17 @@ module bnc_frame_table
         if (valid_r[index] && records_r[index].has_slot && slot_distance_r[index] <= SLOT_W'(1)) begin
           records_r[index].slot_due <= 1'b1;
         end
+        // The cut count includes the pilot. Without the pilot no channel
+        // report will come, so the frame is finished as if its estimate was lost.
         if (event_hit[index] && cut_event) begin
           records_r[index].input_error <= 1'b1;
-          records_r[index].expected <= i_event.symbol;
+          if (i_event.symbol == '0) begin
+            records_r[index].expected <= '0;
+            records_r[index].chan_done <= 1'b1;
+            records_r[index].lost <= 1'b1;
+          end else begin
+            records_r[index].expected <= i_event.symbol - 1'b1;
+          end
         end
       end
 

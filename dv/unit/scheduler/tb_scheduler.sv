@@ -517,10 +517,13 @@ module tb_scheduler;
     frame_event <= '0;
   endtask
 
-  task automatic cut_frame(input int frame, input int symbols);
-    send_event(EVENT_FRAME_CUT, frame, symbols, 0);
+  // The count of a cut includes the pilot. A frame cut before its pilot was
+  // queued gets no channel report, so it is modelled as a lost estimate.
+  task automatic cut_frame(input int frame, input int queued);
+    send_event(EVENT_FRAME_CUT, frame, queued, 0);
     frames[frame].cut = 1;
-    frames[frame].symbols = symbols;
+    frames[frame].symbols = queued > 0 ? queued - 1 : 0;
+    if (queued == 0) frames[frame].lost = 1;
   endtask
 
   task automatic report_channel(input int frame, input bit lost);
@@ -1780,6 +1783,22 @@ module tb_scheduler;
     end
   endtask
 
+  // every job of the frame leaves the job table once the frame's record is released
+  task automatic check_records_left(input int frame);
+    int guard;
+    guard = 0;
+    forever begin
+      bit held;
+      held = 0;
+      for (int index = 0; index < job_count; index++) begin
+        if (model[index].frame == frame && model[index].admitted && model[index].slot != -2) held = 1;
+      end
+      if (!held) break;
+      @(posedge clk);
+      if (++guard > 200) $fatal(1, "record of frame %0d not released", frame);
+    end
+  endtask
+
   // a job whose codewords keep failing, for passes beyond the first
   function automatic int extra_job(input int frame, input user_t user, input int num_cw,
                                    input int weight, input int max_passes);
@@ -1992,6 +2011,58 @@ module tb_scheduler;
     sweep_frame(frame_a);
     wait_cycles(20);
     check_released();
+
+    section("a frame cut after its pilot, with no data symbol received");
+    frame_a = new_frame(8'd11, FFT_512, 3);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 2));
+    wait_admitted(frame_a);
+    start_frame(frame_a);
+    wait_cycles(40);
+    cut_frame(frame_a, 1);
+    sweep_frame(frame_a);
+    send_event(EVENT_PILOT_DONE, frame_a, 0, 0);
+    report_channel(frame_a, 1'b0);
+    wait_completions(5000);
+    wait_cycles(20);
+    check_released();
+    check_records_left(frame_a);
+
+    section("a frame cut inside data symbol 2, with data symbol 1 received");
+    frame_a = new_frame(8'd12, FFT_512, 3);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 2));
+    wait_admitted(frame_a);
+    start_frame(frame_a);
+    wait_cycles(40);
+    cut_frame(frame_a, 2);
+    send_event(EVENT_PILOT_DONE, frame_a, 0, 0);
+    report_channel(frame_a, 1'b0);
+    send_symbol(frame_a, 1, 0);
+    wait_completions(5000);
+    wait_cycles(200);
+    if (frames[frame_a].released) $fatal(1, "frame %0d released before its sweep", frame_a);
+    sweep_frame(frame_a);
+    wait_cycles(20);
+    check_released();
+    check_records_left(frame_a);
+
+    section("a frame cut before its pilot was queued, then a complete frame");
+    frame_a = new_frame(8'd13, FFT_512, 2);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_a, 4'(user), 2));
+    wait_admitted(frame_a);
+    start_frame(frame_a);
+    wait_cycles(40);
+    cut_frame(frame_a, 0);
+    wait_completions(5000);
+    check_records_left(frame_a);
+    frame_b = new_frame(8'd14, FFT_512, 2);
+    for (int user = 0; user < 2; user++) offer_queue.push_back(new_job(frame_b, 4'(user), 2));
+    wait_admitted(frame_b);
+    run_frame(frame_b, 0);
+    wait_completions(20000);
+    sweep_frame(frame_b);
+    wait_cycles(20);
+    check_released();
+    check_records_left(frame_b);
   endtask
 
   task automatic watchdog_section();
