@@ -71,7 +71,7 @@ While the block is in reset no port accepts a transfer. ``o_ant_tready`` is low,
 Antenna streams
 ---------------
 
-Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE is 1 and the antenna's time buffer has room. A sample of a frame's pilot or data symbols (not of a cyclic prefix) that arrives while ``o_ant_tready`` is low is lost and counted as an input overflow, whether the time buffer is full or CTRL.ENABLE was cleared during the frame. The count of a symbol is reported when the symbol has passed the FFT, so losses in a symbol that a cut abandons are not counted.
+Each antenna delivers 96 Msps, so at most one sample per antenna arrives every four cycles. The four streams are aligned to the sample. The source ignores ``o_ant_tready``, and a sample offered while it is low is lost. ``o_ant_tready`` is high while the block is out of reset, CTRL.ENABLE was 1 in the previous cycle and the antenna's time buffer has room. It therefore follows a change of CTRL.ENABLE one cycle later. A sample of a frame's pilot or data symbols (not of a cyclic prefix) that arrives while ``o_ant_tready`` is low is lost and counted as an input overflow, whether the time buffer is full or CTRL.ENABLE was cleared during the frame. The count of a symbol is reported when the symbol has passed the FFT, so losses in a symbol that a cut abandons are not counted.
 
 TUSER[0] marks the first cyclic-prefix sample of a frame's pilot symbol. The pilot is followed by num_symbols data symbols, each of cp_len + N samples. A frame start takes the armed configuration. A frame start with nothing armed drops the frame, which is counted in FRAME_DROPS and reported in ERR_STATUS. A frame start that finds all 16 frame records in use is refused as given under Frames in flight. A frame start inside a frame ends the current frame early (the frame is cut) and then starts, drops or refuses the new one. A frame start is taken from TUSER whenever CTRL.ENABLE is 1, also while ``o_ant_tready`` is low because the time buffer is full, so the frame timing holds through an input overflow although the sample itself is lost. The samples of a dropped or refused frame are neither stored nor counted as overflow.
 

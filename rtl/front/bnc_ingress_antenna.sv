@@ -84,7 +84,8 @@ module bnc_ingress_antenna
   assign take = i_valid && (running || starting);
   assign position = starting ? '0 : position_r;
   assign body = position - 12'(i_cp_len);
-  assign in_body = position >= 12'(i_cp_len);
+  // sample 0 is in the cyclic prefix, also while the reset configuration shows none
+  assign in_body = !starting && position >= 12'(i_cp_len);
   assign symbol_end = position == 12'(i_cp_len) + i_points - 1'b1;
   assign word_end = body[1:0] == 2'd3;
 

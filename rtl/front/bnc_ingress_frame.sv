@@ -35,6 +35,7 @@ module bnc_ingress_frame
   localparam int DROPS_MAX = 65535;
 
   logic active_r;
+  logic enable_r;
   frame_cfg_t cfg_r;
   logic [SINCE_W-1:0] since_r;
   logic [SYMBOL_W-1:0] pushed_r;
@@ -113,7 +114,7 @@ module bnc_ingress_frame
     ) u_antenna (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
-        .i_enable     (i_enable),
+        .i_enable     (enable_r),
         .i_valid      (i_ant_tvalid[antenna]),
         .i_user       (i_ant_tuser[antenna]),
         .i_data       (i_ant_tdata[antenna]),
@@ -173,6 +174,16 @@ module bnc_ingress_frame
       cfg_r <= '0;
     end else if (take) begin
       cfg_r <= i_armed_cfg;
+    end
+  end
+
+  // The ready outputs follow i_enable one cycle late, so that no input of the
+  // unit drives them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+    end else begin
+      enable_r <= i_enable;
     end
   end
 

@@ -52,6 +52,7 @@ module bnc_ingress_output
   logic [10:0] position;
 
   logic s2_used_r;
+  logic s2_store_r;
   logic s2_end_r;
   sc_t s2_sc_r;
   iq_t s2_data_r;
@@ -126,11 +127,13 @@ module bnc_ingress_output
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_used_r <= 1'b0;
-      s2_end_r  <= 1'b0;
+      s2_used_r  <= 1'b0;
+      s2_store_r <= 1'b0;
+      s2_end_r   <= 1'b0;
     end else begin
-      s2_used_r <= s1_valid_r && used;
-      s2_end_r  <= block_end;
+      s2_used_r  <= s1_valid_r && used;
+      s2_store_r <= s1_valid_r && used && tag_r.symbol != '0;
+      s2_end_r   <= block_end;
     end
   end
 
@@ -141,7 +144,7 @@ module bnc_ingress_output
   end
 
   // data symbols go straight to the ring
-  assign o_store_valid = s2_used_r && s2_tag_r.symbol != '0;
+  assign o_store_valid = s2_store_r;
   assign o_store_slot = s2_tag_r.slot;
   assign o_store_antenna = s2_tag_r.antenna;
   assign o_store_sc = s2_sc_r;
