@@ -25,6 +25,8 @@ Host unit
 
 A register write is taken from the bus in one cycle, decoded from registered address and data in the next and answered in the cycle after that. Every side effect (commit, push, pop, abort, code command) therefore happens in one known cycle, and the next write cannot take effect until two cycles later. A read is answered from a registered address through one multiplexer stage.
 
+The ingress registers its take of the armed configuration, which therefore reaches ``bnc_host_frame`` in the cycle after the frame start, and the armed configuration is cleared at the end of that cycle. A take that arrives in the cycle after an accepted commit is ignored. The ingress read the armed registers before the commit had changed them, so the take belongs to the replaced configuration, and the committed one stays armed for the next frame as the interface section requires for a commit in the cycle of a frame start. A commit accepted in the cycle in which the take arrives is kept armed as well, because that frame also read the configuration armed before it.
+
 The job queue is a ``bnc_fifo`` of 16 descriptors held in RAM, and the descriptor at its head moves into ``bnc_job_check``, which counts it in JOB_LEVEL. The head then passes through four states.
 
 .. list-table::
@@ -208,7 +210,7 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - Signal
      - Rule
    * - ``i_armed_take``
-     - asserted once per frame start with a configuration armed, followed within four cycles by the EVENT_FRAME_START or EVENT_FRAME_REFUSED event whose ``cfg`` is the configuration taken, before any other event of that frame
+     - asserted once per frame start with a configuration armed, in the cycle after it, followed within four cycles by the EVENT_FRAME_START or EVENT_FRAME_REFUSED event whose ``cfg`` is the configuration taken, before any other event of that frame
    * - ``o_start_room``
      - the ingress refuses a frame start in a cycle in which it is low and recognizes at most one frame start in 16 cycles
    * - ``i_event``

@@ -13,7 +13,7 @@ Frame alignment
 
 A sample is taken from antenna a in every cycle in which ``i_ant_tvalid[a]`` is high, whatever ``o_ant_tready[a]`` shows, because the source cannot be held.
 
-A frame start is a sample with ``i_ant_tuser[a]`` set, on any antenna, while ``i_enable`` is high and no frame start was recognised in the previous 15 cycles. In that cycle the ingress takes the armed configuration. If ``i_armed_valid`` and ``i_start_room`` are high, ``o_armed_take`` is high for that one cycle and the frame runs with ``i_armed_cfg``. If ``i_armed_valid`` is high and ``i_start_room`` is low, because all of the scheduler's frame records are in use, ``o_armed_take`` is high as well and the frame is refused. If ``i_armed_valid`` is low the frame is dropped. A dropped or refused frame has every sample ignored until the next frame start. A TUSER sample within 15 cycles after a frame start belongs to that frame: it aligns its antenna if that antenna is not aligned yet, and is an ordinary sample otherwise.
+A frame start is a sample with ``i_ant_tuser[a]`` set, on any antenna, while ``i_enable`` is high and no frame start was recognised in the previous 15 cycles. In that cycle the ingress takes the armed configuration. If ``i_armed_valid`` and ``i_start_room`` are high, the frame runs with ``i_armed_cfg``. If ``i_armed_valid`` is high and ``i_start_room`` is low, because all of the scheduler's frame records are in use, the frame is refused. In both cases ``o_armed_take`` is high for one cycle, the cycle after the frame start. If ``i_armed_valid`` is low the frame is dropped. A dropped or refused frame has every sample ignored until the next frame start. A TUSER sample within 15 cycles after a frame start belongs to that frame: it aligns its antenna if that antenna is not aligned yet, and is an ordinary sample otherwise.
 
 Each antenna counts its own samples from its own TUSER sample, which is sample 0 of the pilot cyclic prefix. An antenna that has shown no TUSER sample 16 cycles after the frame start takes its next sample as sample 0. Symbol j of the frame (j = 0 for the pilot, 1 to D for data) occupies samples j (Ncp + N) to (j + 1)(Ncp + N) - 1 of the antenna. The first Ncp samples of each symbol are discarded and the remaining N are stored. Samples after the last data symbol, and every sample while no frame runs, are ignored.
 

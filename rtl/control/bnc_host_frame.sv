@@ -43,6 +43,8 @@ module bnc_host_frame
   logic [SC_W:0] points;
   logic commit_accept;
   logic commit_refuse;
+  logic commit_last_r;
+  logic take;
   logic armed_valid_r;
   frame_cfg_t armed_cfg_r;
   logic started_r;
@@ -129,6 +131,19 @@ module bnc_host_frame
   assign commit_refuse = i_commit && pending_ok && i_frame_busy;
   assign commit_accept = i_commit && pending_ok && !commit_refuse;
 
+  // The ingress registers its take, so the take arrives one cycle after the
+  // frame start. One that follows an accepted commit belongs to the replaced
+  // configuration and leaves the committed one armed.
+  assign take = i_armed_take && !commit_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_last_r <= 1'b0;
+    end else begin
+      commit_last_r <= commit_accept;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       armed_valid_r <= 1'b0;
@@ -136,7 +151,7 @@ module bnc_host_frame
     end else if (commit_accept) begin
       armed_valid_r <= 1'b1;
       armed_cfg_r   <= pending;
-    end else if (i_armed_take) begin
+    end else if (take) begin
       armed_valid_r <= 1'b0;
     end
   end
@@ -230,7 +245,7 @@ module bnc_host_frame
   assign o_pending_id = pending.frame_id;
   assign o_armed_valid = armed_valid_r;
   assign o_armed_cfg = armed_cfg_r;
-  assign o_armed_change = commit_accept || (i_armed_take && armed_valid_r);
+  assign o_armed_change = commit_accept || (take && armed_valid_r);
   assign o_started = started_r;
   assign o_current = current_r;
   assign o_frame_drops = frame_drops_r;

@@ -36,6 +36,7 @@ module bnc_ingress_frame
 
   logic active_r;
   logic enable_r;
+  logic armed_take_r;
   frame_cfg_t cfg_r;
   logic [SINCE_W-1:0] since_r;
   logic [SYMBOL_W-1:0] pushed_r;
@@ -177,20 +178,22 @@ module bnc_ingress_frame
     end
   end
 
-  // The ready outputs follow i_enable one cycle late, so that no input of the
-  // unit drives them.
+  // The ready outputs follow i_enable, and the take reaches the host, one
+  // cycle late so that no input of the unit drives its outputs. A refused frame
+  // still uses up the armed configuration, so that the next frame is never
+  // bound to the refused frame's identifier and jobs.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_r <= 1'b0;
+      armed_take_r <= 1'b0;
     end else begin
       enable_r <= i_enable;
+      armed_take_r <= take || refuse;
     end
   end
 
   // events
-  // A refused frame still uses up the armed configuration, so that the next
-  // frame is never bound to the refused frame's identifier and jobs.
-  assign o_armed_take = take || refuse;
+  assign o_armed_take = armed_take_r;
   assign o_cut = (start_now && active_r) || queue_full_cut;
   assign o_cut_cfg = cfg_r;
   assign o_cut_symbols = pushed_after;
@@ -204,7 +207,9 @@ module bnc_ingress_frame
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_desc_valid && !i_desc_ready |-> o_cut);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_armed_take |-> i_armed_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_armed_take |-> $past(i_armed_valid));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_armed_take |-> !start_now);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) refuse |=> !active_r);
 

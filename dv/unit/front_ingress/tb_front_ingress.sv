@@ -742,6 +742,29 @@ module tb_front_ingress;
     if (!rst_n && tready != '0) $fatal(1, "o_ant_tready high in reset");
   end
 
+  // A frame start is a TUSER sample 16 or more cycles after the previous one,
+  // or the first after reset. Its take comes in the next cycle, if armed.
+  int last_start;
+  bit take_expected;
+  int takes_checked;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_start = -1;
+      take_expected <= 1'b0;
+    end else begin
+      if (armed_take !== take_expected) begin
+        $fatal(1, "o_armed_take %b at cycle %0d, expected %b", armed_take, cycle, take_expected);
+      end
+      if (take_expected) takes_checked++;
+      take_expected <= 1'b0;
+      if ((tvalid & tuser) != '0 && (last_start < 0 || cycle - last_start >= 16)) begin
+        last_start = cycle;
+        take_expected <= armed_valid;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog at cycle %0d", cycle);
@@ -826,6 +849,7 @@ module tb_front_ingress;
     if (mark_writes == 0) $fatal(1, "no ring write seen");
     if (refused_starts == 0) $fatal(1, "no frame start refused");
     $display("ingress: %0d frame starts refused", refused_starts);
+    $display("ingress: %0d configuration takes checked", takes_checked);
     $display("TEST PASSED");
     $finish;
   end
