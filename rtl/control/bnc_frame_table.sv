@@ -108,6 +108,7 @@ module bnc_frame_table
   logic [RECORDS-1:0] weights_given_r;
   record_t weight_head_r;
   logic give_up;
+  logic weight_release_r;
   logic start_room_r;
 
   // sweep backlog and catch-up charge
@@ -269,6 +270,16 @@ module bnc_frame_table
       (records_r[weight_head_r].started && records_r[weight_head_r].chan_done &&
       (records_r[weight_head_r].lost ||
       records_r[weight_head_r].swept >= records_r[weight_head_r].expected)));
+
+  // The release is registered because it drives the weight ring's pop and
+  // adder, so the ring frees the region one cycle after it was given up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_release_r <= 1'b0;
+    end else begin
+      weight_release_r <= give_up && weight_holder[weight_head_r];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -501,7 +512,7 @@ module bnc_frame_table
   assign o_retire = retire;
   assign o_retire_record = head_r;
   assign o_retire_cw = records_r[head_r].cw_total;
-  assign o_weight_release = give_up && weight_holder[weight_head_r];
+  assign o_weight_release = weight_release_r;
   assign o_full = count_r == COUNT_W'(RECORDS);
   assign o_start_room = start_room_r;
 

@@ -1653,6 +1653,13 @@ module tb_scheduler;
       if (pass_valid && slot_job[pass.job] >= 0 && model[slot_job[pass.job]].frame == frame) begin
         $fatal(1, "weights of frame %0d released with a pass held on o_pass", frame);
       end
+      // the pulse comes a cycle after the weights were given up, with the release already due
+      for (int slot = 0; slot < NUM_JOBS; slot++) begin
+        if (jobs[slot].valid && slot_job[slot] >= 0 && model[slot_job[slot]].frame == frame &&
+            !jobs[slot].release_due) begin
+          $fatal(1, "weights of frame %0d released while slot %0d shows no release due", frame, slot);
+        end
+      end
       frames[frame].released = 1;
       released_frames++;
     end
