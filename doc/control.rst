@@ -115,7 +115,7 @@ Codeword indices are allocated as a ring, each job taking the next C indices mod
 Frame records
 ~~~~~~~~~~~~~
 
-A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them. A started record expects its D data symbols to be swept. After a cut it expects one fewer than the symbols the cut event counts, because that count includes the pilot. A frame cut before its pilot was queued will get no channel report, so its record is marked as lost at the cut and is finished at once.
+A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. The record of a frame whose estimate was lost can leave before the frame's cut and its last queued symbols have passed the FFT, and their events then find no record and change nothing. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them. A started record expects its D data symbols to be swept. After a cut it expects one fewer than the symbols the cut event counts, because that count includes the pilot. A frame cut before its pilot was queued will get no channel report, so its record is marked as lost at the cut and is finished at once.
 
 Weights are given up in record order, one record per cycle, by the oldest record that still holds them. It gives them up when it is an orphan, its channel estimate was lost, or its estimate was stored and every expected data symbol has been swept, and no job of it has a granted pass without its ``i_pass_done`` (``i_detecting``). Its release must also be due, or no job of it may be in WAIT or RUN with a codeword that is not final (``i_reading``). ``o_weight_release`` pulses in the cycle after a record whose estimate was stored gives them up, which is the first cycle in which the record's release is due. It is registered because it drives the weight ring's pop and adder, and the ring frees the region one cycle later. A grant needs a waiting codeword of a running job whose release is not due in the grant cycle, and is counted in ``i_detecting`` from the next cycle, so none can meet or follow the cycle in which the weights are given up. Because a record short of weight room makes the oldest holder due, decodes that wait for write responses hold the weights only until another frame needs them. The oldest record is released when it has given up its weights and none of its jobs is waiting for its completion to be formed. Completions that are held back therefore hold records, job slots and codeword indices, but no weight-ring room.
 

@@ -577,8 +577,26 @@ module bnc_frame_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_catchup_settling |-> catchup_r >= catchup_now);
 
+  // A frame whose estimate was lost is finished at its channel report, so its
+  // record can leave before its cut and its queued symbols have passed the FFT.
+  // Only such a frame may send an event that finds no record.
+  logic [FRAME_IDS-1:0] lost_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_left_r <= '0;
+    end else begin
+      if (retire && records_r[head_r].started && records_r[head_r].lost) begin
+        lost_left_r[records_r[head_r].frame_id] <= 1'b1;
+      end
+      if (start_accept) begin
+        lost_left_r[i_event.cfg.frame_id] <= 1'b0;
+      end
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (symbol_event || cut_event) |-> event_hit != '0);
+      (symbol_event || cut_event) |-> event_hit != '0 || lost_left_r[i_event.cfg.frame_id]);
 
   // every slotted record's distance against the slot registers as they stand
   for (genvar index = 0; index < RECORDS; index++) begin : g_distance_checks
