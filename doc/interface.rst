@@ -433,7 +433,7 @@ The block keeps 16 frame records. A record is created by the first admission of 
 
 A frame's weight-ring region is released earlier, in frame order, once the frame is finished and no pass of it can still read its weights. That is when no pass of it is in detection and no further pass of it can be granted, either because every job of it has ended or has every codeword final, or because its release is due (Pass scheduling). A frame whose completions wait, or whose decodes wait for write responses, therefore keeps its weight-ring region only until a later frame needs the room, which makes its release due.
 
-Admission creates a record only while at most 14 records are in use. A job that needs a new record waits at the head of the queue (STATUS.JOB_WAIT) while 15 or 16 are in use. A frame is therefore decoded only when its jobs reach admission while at most 14 records are in use, and a frame whose job was admitted always finds its record at its frame start. A frame that starts while 15 records are in use takes the last record and runs without jobs: its samples are stored, estimated and swept, and its jobs complete as LATE under Frame binding.
+Admission creates a record only while at most 14 records are in use. A job that needs a new record waits at the head of the queue (STATUS.JOB_WAIT) while 15 or 16 are in use, and also in the first cycle after one in which a frame start would have been refused. A frame is therefore decoded only when its jobs reach admission while at most 14 records are in use, and a frame whose job was admitted always finds its record at its frame start. A frame that starts while 15 records are in use takes the last record and runs without jobs: its samples are stored, estimated and swept, and its jobs complete as LATE under Frame binding.
 
 When the DMA's write responses are held back, or software leaves the completion ring full, for about 16 frame periods, all 16 records can be in use at a frame start. That frame is refused, and STATUS.RECORDS_FULL reads 1 while a frame start would be refused. A refused frame:
 

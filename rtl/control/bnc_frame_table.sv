@@ -110,6 +110,7 @@ module bnc_frame_table
   logic give_up;
   logic weight_release_r;
   logic start_room_r;
+  logic start_room_last_r;
 
   // sweep backlog and catch-up charge
   logic [RECORDS-1:0][WORK_W-1:0] work_r;
@@ -128,7 +129,11 @@ module bnc_frame_table
   assign newest = tail_r - 1'b1;
   assign joinable = count_r != '0 && valid_r[newest] && !records_r[newest].started &&
       !records_r[newest].orphan && records_r[newest].frame_id == i_admit_frame;
-  assign o_admit_room = joinable || count_r < COUNT_W'(RECORDS - 1);
+  // The take of a frame refused in cycle T reaches the host in T + 1, where
+  // a job of that frame can still be offered while two releases have left 14
+  // records in use. No new record is therefore created in the cycle after
+  // o_start_room was low.
+  assign o_admit_room = joinable || (count_r < COUNT_W'(RECORDS - 1) && start_room_last_r);
   assign o_admit_record = joinable ? newest : tail_r;
   assign admit_new = i_admit && !joinable;
 
@@ -305,8 +310,10 @@ module bnc_frame_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_room_r <= 1'b1;
+      start_room_last_r <= 1'b1;
     end else begin
       start_room_r <= count_r != COUNT_W'(RECORDS);
+      start_room_last_r <= start_room_r;
     end
   end
 
