@@ -196,6 +196,7 @@ module bnc_scheduler_fv
   logic cut_done_r;
   logic [SYMBOL_W-1:0] expected_r;
   logic [SYMBOL_W-1:0] swept_r;
+  logic [SYMBOL_W-1:0] cut_count;
   logic start;
   logic cut;
   logic chan;
@@ -203,8 +204,17 @@ module bnc_scheduler_fv
 
   assign start = i_start && !active_r && next_frame_r < frame_id_t'(MAX_FRAMES);
   assign cut   = i_cut && !start && active_r && !cut_done_r;
-  assign chan  = i_chan && active_r && !chan_done_r;
+  assign chan  = i_chan && active_r && !chan_done_r && !(cut && cut_count == '0);
   assign sweep = i_sweep && active_r && chan_done_r && !lost_r && swept_r < expected_r;
+
+  // The cut counts the pilot. A frame with a channel report had its pilot
+  // queued, and one with a sweep report its data symbol as well.
+  always_comb begin
+    cut_count = i_cut_symbols;
+    if (chan_done_r && cut_count <= swept_r) begin
+      cut_count = swept_r + 1'b1;
+    end
+  end
 
   always_comb begin
     event_in = '0;
@@ -213,7 +223,7 @@ module bnc_scheduler_fv
     event_in.cfg.frame_id = start ? next_frame_r : active_frame_r;
     event_in.cfg.fft_size = FFT_512;
     event_in.cfg.num_symbols = SYMBOL_W'(1);
-    event_in.symbol = i_cut_symbols;
+    event_in.symbol = cut_count;
     chan_frame = '0;
     chan_frame.valid = chan;
     chan_frame.cfg.frame_id = active_frame_r;
@@ -243,9 +253,16 @@ module bnc_scheduler_fv
       expected_r <= SYMBOL_W'(1);
       swept_r <= '0;
     end else begin
+      // nothing queued, so no channel report will come
       if (cut) begin
         cut_done_r <= 1'b1;
-        expected_r <= i_cut_symbols;
+        if (cut_count == '0) begin
+          expected_r <= '0;
+          chan_done_r <= 1'b1;
+          lost_r <= 1'b1;
+        end else begin
+          expected_r <= cut_count - 1'b1;
+        end
       end
       if (chan) begin
         chan_done_r <= 1'b1;
@@ -711,7 +728,7 @@ module bnc_scheduler_fv
       (i_job.desc.num_cw == NUM_CW_JOB_W'(1) || i_job.desc.num_cw == NUM_CW_JOB_W'(2)) &&
       i_job.desc.max_passes <= 4'(MAX_PASS_LIMIT) && valid_count < MAX_JOBS));
 
-  assume property (@(posedge i_clk) disable iff (!rst_n) !cut || i_cut_symbols <= SYMBOL_W'(1));
+  assume property (@(posedge i_clk) disable iff (!rst_n) !cut || i_cut_symbols <= SYMBOL_W'(2));
 
 `ifndef NO_UNIQUE
   // exactly one completion, never before admission

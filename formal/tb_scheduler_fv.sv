@@ -112,7 +112,7 @@ module tb_scheduler_fv;
     abort_tag = 16'($urandom % 4);
     start = chance(10);
     cut = chance(2);
-    cut_symbols = SYMBOL_W'($urandom % 2);
+    cut_symbols = SYMBOL_W'($urandom % 3);
     chan = chance(20);
     chan_lost = chance(10);
     sweep = chance(20);
