@@ -34,9 +34,9 @@ Environment
    * - ``i_abort_valid``, ``i_abort_tag``
      - free, tag narrowed to TAG_W bits
    * - ``i_event``
-     - frames start in identifier order, at most MAX_FRAMES (4) of them, each with one data symbol at 512 points. A frame can be cut once, to zero or one symbol. The next frame starts only after the channel report and the sweep of the previous one
+     - frames start in identifier order, at most MAX_FRAMES (4) of them, each with one data symbol at 512 points. A frame can be cut once, with a count of 0 to 2 queued symbols, pilot included, that is never below what its reports so far imply. The next frame starts only after the channel report and the sweep of the previous one, or after a cut with nothing queued
    * - ``i_chan_frame``, ``i_sweep_done``
-     - one channel report per started frame with ``lost`` free, then one sweep report per data symbol unless the estimate was lost
+     - one channel report per started frame with ``lost`` free, none for a frame cut before its pilot was queued, then one sweep report per data symbol still expected unless the estimate was lost
    * - ``i_cw_ready``
      - for a started job in slot 0 or 1, codewords in index order with ``dropped`` and ``partial`` free, none after the job's stop notice on ``o_abort_job``. The report of a per-codeword pass (``extra`` = 1, ``dropped`` free) follows its ``i_pass_done`` by one cycle unless the stop notice came first, and a first-pass report waits behind it
    * - ``i_pass_ready``, ``i_pass_done``
