@@ -25,6 +25,8 @@ Host unit
 
 A register write is taken from the bus in one cycle, decoded from registered address and data in the next and answered in the cycle after that. Every side effect (commit, push, pop, abort, code command) therefore happens in one known cycle, and the next write cannot take effect until two cycles later. A read is answered from a registered address through one multiplexer stage.
 
+The ingress registers its take of the armed configuration, which therefore reaches ``bnc_host_frame`` in the cycle after the frame start, and the armed configuration is cleared at the end of that cycle. A take that arrives in the cycle after an accepted commit is ignored. The ingress read the armed registers before the commit had changed them, so the take belongs to the replaced configuration, and the committed one stays armed for the next frame as the interface section requires for a commit in the cycle of a frame start. A commit accepted in the cycle in which the take arrives is kept armed as well, because that frame also read the configuration armed before it.
+
 The job queue is a ``bnc_fifo`` of 16 descriptors held in RAM, and the descriptor at its head moves into ``bnc_job_check``, which counts it in JOB_LEVEL. The head then passes through four states.
 
 .. list-table::
@@ -115,11 +117,11 @@ Codeword indices are allocated as a ring, each job taking the next C indices mod
 Frame records
 ~~~~~~~~~~~~~
 
-A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them.
+A record is created by the first admission for a frame, or by a frame start that finds none. Admission leaves one record for a frame start without jobs, so with 16 records in use every record has started or is an orphan, which an assertion checks. At a frame start every unstarted record of another FRAME_ID becomes an orphan, and its jobs complete with INPUT_ERROR. The deadline of a started record is computed a cycle after the start and copied into each of its jobs. Symbol, end and cut events, channel reports and sweep reports find their record by FRAME_ID among the started records, because the events of one frame can arrive after the next frame has started. The record of a frame whose estimate was lost can leave before the frame's cut and its last queued symbols have passed the FFT, and their events then find no record and change nothing. An overflow in any symbol marks the frame's jobs with an input error, and a cut ends them. A started record expects its D data symbols to be swept. After a cut it expects one fewer than the symbols the cut event counts, because that count includes the pilot. A frame cut before its pilot was queued will get no channel report, so its record is marked as lost at the cut and is finished at once.
 
-Weights are given up in record order, one record per cycle, by the oldest record that still holds them. It gives them up when it is an orphan, its channel estimate was lost, or its estimate was stored and every data symbol has been swept (the count from the cut event for a cut frame), and no job of it has a granted pass without its ``i_pass_done`` (``i_detecting``). Its release must also be due, or no job of it may be in WAIT or RUN with a codeword that is not final (``i_reading``). ``o_weight_release`` pulses when a record whose estimate was stored gives them up, and the record's release is due from the next cycle. A grant needs a waiting codeword of a running job whose release is not due in the grant cycle, and is counted in ``i_detecting`` from the next cycle, so none can meet or follow the cycle in which the weights are given up. Because a record short of weight room makes the oldest holder due, decodes that wait for write responses hold the weights only until another frame needs them. The oldest record is released when it has given up its weights and none of its jobs is waiting for its completion to be formed. Completions that are held back therefore hold records, job slots and codeword indices, but no weight-ring room.
+Weights are given up in record order, one record per cycle, by the oldest record that still holds them. It gives them up when it is an orphan, its channel estimate was lost, or its estimate was stored and every expected data symbol has been swept, and no job of it has a granted pass without its ``i_pass_done`` (``i_detecting``). Its release must also be due, or no job of it may be in WAIT or RUN with a codeword that is not final (``i_reading``). ``o_weight_release`` pulses in the cycle after a record whose estimate was stored gives them up, which is the first cycle in which the record's release is due. It is registered because it drives the weight ring's pop and adder, and the ring frees the region one cycle later. A grant needs a waiting codeword of a running job whose release is not due in the grant cycle, and is counted in ``i_detecting`` from the next cycle, so none can meet or follow the cycle in which the weights are given up. Because a record short of weight room makes the oldest holder due, decodes that wait for write responses hold the weights only until another frame needs them. The oldest record is released when it has given up its weights and none of its jobs is waiting for its completion to be formed. Completions that are held back therefore hold records, job slots and codeword indices, but no weight-ring room.
 
-``o_start_room`` is a register that is low in the cycle after one in which all 16 records were in use. The ingress refuses a frame start in a cycle in which it is low (interface section, Frames in flight), so an EVENT_FRAME_START never needs a record while 16 are in use. One that would need a record anyway creates none, starts no job and orphans none, so that the oldest record is never overwritten, and the assertions of ``bnc_frame_table`` and ``bnc_scheduler`` report it. EVENT_FRAME_REFUSED is ignored by the scheduler.
+``o_start_room`` is a register that is low in the cycle after one in which all 16 records were in use. The ingress refuses a frame start in a cycle in which it is low (interface section, Frames in flight), so an EVENT_FRAME_START never needs a record while 16 are in use. One that would need a record anyway creates none, starts no job and orphans none, so that the oldest record is never overwritten, and the assertions of ``bnc_frame_table`` and ``bnc_scheduler`` report it. EVENT_FRAME_REFUSED is ignored by the scheduler. No new record is created in the cycle after one in which ``o_start_room`` was low. The take of a frame refused in the cycle before reaches the host only in that cycle, and a job of that frame waiting in OFFER could otherwise be admitted once two releases had left 14 records in use.
 
 A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record gives up its weights. While the sum exceeds the ring's 3200 entries, the oldest record that still holds weights is due. ``o_jobs[j].release_due`` shows the flag of the job's record.
 
@@ -212,11 +214,11 @@ The scheduler relies on the following rules. Each is checked by an assertion whe
    * - Signal
      - Rule
    * - ``i_armed_take``
-     - asserted once per frame start with a configuration armed, followed within four cycles by the EVENT_FRAME_START or EVENT_FRAME_REFUSED event whose ``cfg`` is the configuration taken, before any other event of that frame
+     - asserted once per frame start with a configuration armed, in the cycle after it, followed within four cycles by the EVENT_FRAME_START or EVENT_FRAME_REFUSED event whose ``cfg`` is the configuration taken, before any other event of that frame
    * - ``o_start_room``
      - the ingress refuses a frame start in a cycle in which it is low and recognizes at most one frame start in 16 cycles
    * - ``i_event``
-     - every event carries its frame's ``cfg``, so that events of a frame that arrive after the next frame started still find it. EVENT_PILOT_DONE and EVENT_SYMBOL_DONE carry in ``overflow_count`` the samples dropped in that symbol, and the host and scheduler add them up. EVENT_FRAME_CUT carries in ``symbol`` the number of data symbols the frame will still be swept for
+     - every event carries its frame's ``cfg``, so that events of a frame that arrive after the next frame started still find it. EVENT_PILOT_DONE and EVENT_SYMBOL_DONE carry in ``overflow_count`` the samples dropped in that symbol, and the host and scheduler add them up. EVENT_FRAME_CUT carries in ``symbol`` the symbols of the frame queued for the FFT, pilot included, whether a frame start or a full symbol queue cut it
    * - ``i_chan_frame``
      - one single-cycle report per started frame, in start order, with ``lost`` set when the frame found no channel-ring room
    * - ``i_sweep_done``
@@ -272,7 +274,7 @@ Each unit has its own testbench with an independent model of the rules above and
    * - ``dv/unit/host``
      - reset value and access type of every register (the per-user words of users 0, 5, 10 and 15) and 15 unmapped addresses, an access in the first cycle after reset, every commit rule, arming, replacement, refusal and frame start, every validation reason with descending, touching and self-overlapping ranges (DR-6), budget at and one past its limit, LATE and waiting jobs, 300 random descriptors against a reference, queue overflow, code table commands and forwarding, completion ring push, pop, empty, full and hold-back, per-user counters, the slot-drop counters with their saturation and clear, the noise status with a lost frame and the count's wrap, interrupts, abort forwarding and miss, refused frames (FRAME_REFUSALS, ERR_STATUS.FRAME_REFUSED, STATUS.RECORDS_FULL, FRAME_CURRENT and IRQ_STATUS.FRAME_START, a job offered when its frame is refused and one pushed later both marked refused, an older frame's job only late, the mark cleared by a commit of the FRAME_ID), reset in mid-traffic
    * - ``dv/unit/scheduler``
-     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames, waiting for codeword indices, release order after the sweep, weights given up only with no pass of the frame in detection or on ``o_pass`` and no grant after, a frame with every first-pass decode held keeping its weights until its release is due and giving them up then, a record released only after its jobs' completions were formed, reset in mid-traffic. A section holds completions until all 16 records are in use (16 frames): admission of a new frame waits with 15 and with 16 in use, ``o_start_room`` falls two cycles after the sixteenth record is taken and rises two cycles after the first release, an EVENT_FRAME_REFUSED leaves every record, orphan flag and job phase as it was, and a frame with jobs runs normally after the records have left. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop``, ``full`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
+     - immediate completions, every completion field against a model of rate recovery, decoders, detector, remapper reports and DMA with random errors and delays, earliest-deadline order (a short frame started after a long one goes first), completion only after every announced write has ended, watchdog timing, abort against normal completion, orphaned, lost and cut frames (cut after the pilot with no data symbol and with one received, and cut before the pilot was queued, each released and followed by a frame that runs), waiting for codeword indices, release order after the sweep, weights given up only with no pass of the frame in detection or on ``o_pass`` and no grant after, a frame with every first-pass decode held keeping its weights until its release is due and giving them up then, a record released only after its jobs' completions were formed, reset in mid-traffic. A section holds completions until all 16 records are in use (16 frames): admission of a new frame waits with 15 and with 16 in use, ``o_start_room`` falls two cycles after the sixteenth record is taken and rises two cycles after the first release, an EVENT_FRAME_REFUSED leaves every record, orphan flag and job phase as it was, and a frame with jobs runs normally after the records have left. For passes beyond the first: every round robin decision against a reference written from the rule in the interface section, whose deficits and position advance only when the chosen pass is granted, the deficits and position of ``bnc_drr`` against the reference at every start, the eligibility of every grant, at most two undecoded per-codeword passes, no per-codeword decode ahead of a waiting first pass, ``publish`` against the release flag, ``o_cw_soft`` after every flip and stop notice, shares of saturated users of weights 15, 10, 5 and 1, weight 0, MAX_PASSES 2 and 3, users leaving as their CRCs pass, quota retries and a quota too small for any, release forced by a later frame's symbols with an extra pass in flight, abort with a pass in detection, watchdog in mid-pass, a granted pass held before the detector while release becomes due, a QUOTA of one codeword's pages with every first pass dropped, the quota room of every grant (the fewest pages counted over the 12 cycles before it, plus the largest codeword of the user's jobs admitted before the grant cycle, within QUOTA), the release flag and the slot rule of every grant judged in its grant cycle (the cycle before the pass is first offered), with the catch-up charge recomputed from the data symbols and sweep reports seen at the ports and no grant in the four cycles after a data symbol. Four directed sections cover the admission rules: a round robin choice of a user with a QUOTA of one page reaching its commit step from five cycles before to five after the admission of the user's job of two pages per codeword, where no grant may follow the admission; an abort from two cycles before to two after a held publish report, with the codeword's state and version checked in every cycle against the interface's table; and a later frame's data symbols received and swept one at a time (backlogs of none to five full-band symbols) while an earlier frame's job takes extra passes, which go on while the charge fits, stop while it does not and come back without the job being closed; and a choice of user 12 (weights 15, 10, 5 and 8 for users 9 to 12) dropped at its commit step because a later frame's data symbol raised the catch-up charge beyond what user 12's longer codewords fit, while users 9 to 11 still fit, after which the deficits must be those of the decisions before it and user 12 must come back when one symbol is swept. ``+section=NAME`` runs one section alone from reset (``immediate``, ``one_frame``, ``edf``, ``frames``, ``watchdog``, ``indices``, ``random``, ``abort_race``, ``shares``, ``weight``, ``retry``, ``release``, ``abort_pass``, ``held``, ``quota_one``, ``retry_abort``, ``room``, ``abort``, ``catchup``, ``drop``, ``full`` or ``reset``), with the settings that the full run leaves it, and ``+keep_going`` lists every broken rule before failing
    * - ``dv/unit/dma``
      - data and order against ``bnc_axi_mem`` with random latency, backpressure and SLVERR ranges, splits at 16 beats and 4 KB against a reference split, window refusals never issued and never written, error reporting on both directions, HARQ read held behind an overlapping write-back, 400 random requests on every stream, reset in mid-traffic with traffic from the first cycle after it
 

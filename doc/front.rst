@@ -13,7 +13,7 @@ Frame alignment
 
 A sample is taken from antenna a in every cycle in which ``i_ant_tvalid[a]`` is high, whatever ``o_ant_tready[a]`` shows, because the source cannot be held.
 
-A frame start is a sample with ``i_ant_tuser[a]`` set, on any antenna, while ``i_enable`` is high and no frame start was recognised in the previous 15 cycles. In that cycle the ingress takes the armed configuration. If ``i_armed_valid`` and ``i_start_room`` are high, ``o_armed_take`` is high for that one cycle and the frame runs with ``i_armed_cfg``. If ``i_armed_valid`` is high and ``i_start_room`` is low, because all of the scheduler's frame records are in use, ``o_armed_take`` is high as well and the frame is refused. If ``i_armed_valid`` is low the frame is dropped. A dropped or refused frame has every sample ignored until the next frame start. A TUSER sample within 15 cycles after a frame start belongs to that frame: it aligns its antenna if that antenna is not aligned yet, and is an ordinary sample otherwise.
+A frame start is a sample with ``i_ant_tuser[a]`` set, on any antenna, while ``i_enable`` is high and no frame start was recognised in the previous 15 cycles. In that cycle the ingress takes the armed configuration. If ``i_armed_valid`` and ``i_start_room`` are high, the frame runs with ``i_armed_cfg``. If ``i_armed_valid`` is high and ``i_start_room`` is low, because all of the scheduler's frame records are in use, the frame is refused. In both cases ``o_armed_take`` is high for one cycle, the cycle after the frame start. If ``i_armed_valid`` is low the frame is dropped. A dropped or refused frame has every sample ignored until the next frame start. A TUSER sample within 15 cycles after a frame start belongs to that frame: it aligns its antenna if that antenna is not aligned yet, and is an ordinary sample otherwise.
 
 Each antenna counts its own samples from its own TUSER sample, which is sample 0 of the pilot cyclic prefix. An antenna that has shown no TUSER sample 16 cycles after the frame start takes its next sample as sample 0. Symbol j of the frame (j = 0 for the pilot, 1 to D for data) occupies samples j (Ncp + N) to (j + 1)(Ncp + N) - 1 of the antenna. The first Ncp samples of each symbol are discarded and the remaining N are stored. Samples after the last data symbol, and every sample while no frame runs, are ignored.
 
@@ -24,7 +24,7 @@ Time buffer and overflow
 
 Each antenna has a circular buffer of 4096 samples, held as 1024 words of four samples in a single-port RAM. The stored samples of consecutive symbols follow each other in the buffer, and the space of an abandoned symbol is reused by the next frame. The FFT frees a word when it reads it.
 
-A stored sample belongs to word w of its antenna. If w is 1024 or more words ahead of the antenna's oldest unread word, the buffer is full and the sample is dropped. The drop is counted for its symbol, and the symbol is still processed, with whatever the dropped positions held. ``o_ant_tready[a]`` is high while the word that antenna a writes next has room, ``i_enable`` is high and ``i_rst_n`` is high, so a stored sample is dropped exactly when it arrives with ``o_ant_tready`` low. Cyclic-prefix samples are never stored and never counted, even when they arrive with ``o_ant_tready`` low.
+A stored sample belongs to word w of its antenna. If w is 1024 or more words ahead of the antenna's oldest unread word, the buffer is full and the sample is dropped. The drop is counted for its symbol, and the symbol is still processed, with whatever the dropped positions held. ``o_ant_tready[a]`` is high while the word that antenna a writes next has room, ``i_enable`` was high in the cycle before and ``i_rst_n`` is high, so a stored sample is dropped exactly when it arrives with ``o_ant_tready`` low. Cyclic-prefix samples are never stored and never counted, even when they arrive with ``o_ant_tready`` low.
 
 The positions of a symbol advance whether its samples are stored or dropped. A stream that stays faster than the FFT therefore keeps the buffer full, and every later stored sample of that frame is dropped and counted.
 
@@ -99,7 +99,7 @@ Events
      - cfg of the refused frame, symbol = 0
    * - FRAME_CUT
      - at a frame start while a frame runs, ahead of that start's FRAME_START, FRAME_DROP or FRAME_REFUSED; also when the symbol queue is full (below)
-     - cfg of the cut frame, symbol = symbols queued, pilot included
+     - cfg of the cut frame, symbol = symbols queued for the FFT, pilot included (0 when the pilot was not queued)
    * - PILOT_DONE
      - after ``o_pilot_last`` of antenna 3
      - cfg, symbol = 0, overflow, overflow_count
@@ -130,7 +130,7 @@ Error cases
    * - frame start with a configuration armed and ``i_start_room`` low
      - FRAME_REFUSED with the configuration, which is taken, and the frame's samples are ignored
    * - a symbol completes while eight symbols are queued
-     - the frame is cut there (FRAME_CUT with the symbols queued so far)
+     - FRAME_CUT, and the symbol that completed is not queued
    * - ``i_enable`` low
      - frame starts are ignored, a running frame keeps its timing and its stored samples are dropped and counted
    * - an antenna without TUSER within 16 cycles of the frame start

@@ -108,7 +108,9 @@ module bnc_frame_table
   logic [RECORDS-1:0] weights_given_r;
   record_t weight_head_r;
   logic give_up;
+  logic weight_release_r;
   logic start_room_r;
+  logic start_room_last_r;
 
   // sweep backlog and catch-up charge
   logic [RECORDS-1:0][WORK_W-1:0] work_r;
@@ -127,7 +129,11 @@ module bnc_frame_table
   assign newest = tail_r - 1'b1;
   assign joinable = count_r != '0 && valid_r[newest] && !records_r[newest].started &&
       !records_r[newest].orphan && records_r[newest].frame_id == i_admit_frame;
-  assign o_admit_room = joinable || count_r < COUNT_W'(RECORDS - 1);
+  // The take of a frame refused in cycle T reaches the host in T + 1, where
+  // a job of that frame can still be offered while two releases have left 14
+  // records in use. No new record is therefore created in the cycle after
+  // o_start_room was low.
+  assign o_admit_room = joinable || (count_r < COUNT_W'(RECORDS - 1) && start_room_last_r);
   assign o_admit_record = joinable ? newest : tail_r;
   assign admit_new = i_admit && !joinable;
 
@@ -270,6 +276,16 @@ module bnc_frame_table
       (records_r[weight_head_r].lost ||
       records_r[weight_head_r].swept >= records_r[weight_head_r].expected)));
 
+  // The release is registered because it drives the weight ring's pop and
+  // adder, so the ring frees the region one cycle after it was given up.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      weight_release_r <= 1'b0;
+    end else begin
+      weight_release_r <= give_up && weight_holder[weight_head_r];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       weights_given_r <= '0;
@@ -294,8 +310,10 @@ module bnc_frame_table
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       start_room_r <= 1'b1;
+      start_room_last_r <= 1'b1;
     end else begin
       start_room_r <= count_r != COUNT_W'(RECORDS);
+      start_room_last_r <= start_room_r;
     end
   end
 
@@ -352,9 +370,17 @@ module bnc_frame_table
         if (valid_r[index] && records_r[index].has_slot && slot_distance_r[index] <= SLOT_W'(1)) begin
           records_r[index].slot_due <= 1'b1;
         end
+        // The cut count includes the pilot. Without the pilot no channel
+        // report will come, so the frame is finished as if its estimate was lost.
         if (event_hit[index] && cut_event) begin
           records_r[index].input_error <= 1'b1;
-          records_r[index].expected <= i_event.symbol;
+          if (i_event.symbol == '0) begin
+            records_r[index].expected <= '0;
+            records_r[index].chan_done <= 1'b1;
+            records_r[index].lost <= 1'b1;
+          end else begin
+            records_r[index].expected <= i_event.symbol - 1'b1;
+          end
         end
       end
 
@@ -493,7 +519,7 @@ module bnc_frame_table
   assign o_retire = retire;
   assign o_retire_record = head_r;
   assign o_retire_cw = records_r[head_r].cw_total;
-  assign o_weight_release = give_up && weight_holder[weight_head_r];
+  assign o_weight_release = weight_release_r;
   assign o_full = count_r == COUNT_W'(RECORDS);
   assign o_start_room = start_room_r;
 
@@ -558,8 +584,26 @@ module bnc_frame_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !o_catchup_settling |-> catchup_r >= catchup_now);
 
+  // A frame whose estimate was lost is finished at its channel report, so its
+  // record can leave before its cut and its queued symbols have passed the FFT.
+  // Only such a frame may send an event that finds no record.
+  logic [FRAME_IDS-1:0] lost_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_left_r <= '0;
+    end else begin
+      if (retire && records_r[head_r].started && records_r[head_r].lost) begin
+        lost_left_r[records_r[head_r].frame_id] <= 1'b1;
+      end
+      if (start_accept) begin
+        lost_left_r[i_event.cfg.frame_id] <= 1'b0;
+      end
+    end
+  end
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (symbol_event || cut_event) |-> event_hit != '0);
+      (symbol_event || cut_event) |-> event_hit != '0 || lost_left_r[i_event.cfg.frame_id]);
 
   // every slotted record's distance against the slot registers as they stand
   for (genvar index = 0; index < RECORDS; index++) begin : g_distance_checks

@@ -28,6 +28,28 @@ module bnc_ingress
     output slot_mark_t [NUM_SLOTS-1:0] o_slot_marks
 );
 
+  logic rst_n;
+
+  // reset, registered once for the unit
+  bnc_reset_stage u_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
+  );
+
+  // The antenna ready follows the reset input at once, and otherwise a reset
+  // copy of its own, so that it does not wait for the unit's reset tree.
+  logic port_stage_rst_n;
+  logic [NUM_ANT-1:0] ant_tready;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_stage_rst_n)
+  );
+
+  assign o_ant_tready = ant_tready & {NUM_ANT{port_stage_rst_n && i_rst_n}};
+
   localparam int DESC_W = $bits(symbol_desc_t);
   localparam int TAG_W = $bits(block_tag_t);
 
@@ -95,12 +117,12 @@ module bnc_ingress
 
   bnc_ingress_frame u_frame (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_enable       (i_enable),
       .i_ant_tvalid   (i_ant_tvalid),
       .i_ant_tdata    (i_ant_tdata),
       .i_ant_tuser    (i_ant_tuser),
-      .o_ant_tready   (o_ant_tready),
+      .o_ant_tready   (ant_tready),
       .i_armed_valid  (i_armed_valid),
       .i_armed_cfg    (i_armed_cfg),
       .i_start_room   (i_start_room),
@@ -124,7 +146,7 @@ module bnc_ingress
 
   bnc_ingress_buffer u_buffer (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_write_valid (write_valid),
       .i_write_addr  (write_addr),
       .i_write_data  (write_data),
@@ -140,7 +162,7 @@ module bnc_ingress
       .DEPTH(SYMBOL_QUEUE_DEPTH)
   ) u_symbol_queue (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(desc_push_valid),
       .o_push_ready(desc_push_ready),
       .i_push_data (desc_push),
@@ -152,7 +174,7 @@ module bnc_ingress
 
   bnc_ingress_reader u_reader (
       .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
+      .i_rst_n       (rst_n),
       .i_desc_valid  (desc_valid),
       .o_desc_ready  (desc_ready),
       .i_desc        (desc),
@@ -174,7 +196,7 @@ module bnc_ingress
       .DEPTH(BLOCK_QUEUE_DEPTH)
   ) u_block_queue (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(tag_push_valid),
       .o_push_ready(tag_push_ready),
       .i_push_data (tag_push),
@@ -191,7 +213,7 @@ module bnc_ingress
       .SCALE   (INGRESS_SCALE)
   ) u_fft (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(fft_in_valid),
       .i_first(fft_in_first),
       .i_re   (fft_in_re),
@@ -204,7 +226,7 @@ module bnc_ingress
 
   bnc_ingress_output u_output (
       .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
+      .i_rst_n        (rst_n),
       .i_fft_valid    (fft_out_valid),
       .i_fft_first    (fft_out_first),
       .i_fft_re       (fft_out_re),
@@ -276,7 +298,7 @@ module bnc_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!rst_n) begin
       pending_r <= '0;
       event_r.valid <= 1'b0;
     end else begin
@@ -306,14 +328,14 @@ module bnc_ingress
   assign o_event = event_r;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pilot_done |-> done_tag.antenna == ANT_W'(NUM_ANT - 1));
+  assert property (@(posedge i_clk) disable iff (!rst_n) pilot_done |-> done_tag.antenna == ANT_W'(NUM_ANT - 1));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) frame_end |-> done_tag.last && symbol_done);
+  assert property (@(posedge i_clk) disable iff (!rst_n) frame_end |-> done_tag.last && symbol_done);
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_event_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) raise[source] |-> !pending_r[source] || grant[source]);
+    assert property (@(posedge i_clk) disable iff (!rst_n) raise[source] |-> !pending_r[source] || grant[source]);
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_push_valid |-> tag_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) tag_push_valid |-> tag_push_ready);
 
 endmodule
