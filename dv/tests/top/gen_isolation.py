@@ -21,6 +21,9 @@ STRONG = 1
 # cycles after the frame start at which the abort is written
 ABORT_DELAY = 3000
 
+# the stop notice on o_abort_job follows the abort's arrival at the scheduler by this many cycles
+STOP_LAG = 2
+
 
 def faulty_user(fault):
     # "none" is the stimulus of the abort_ cases without the abort
@@ -113,6 +116,20 @@ def classify(plan, faulty_tag, margin_db=gen_ic.MARGIN_DB):
     return summary, problems
 
 
+def calibrate(plan, job, outdir):
+    """Print the abort delay for the stimulus of plan, from a run on the testbench that dv/run_top.sh
+    built, in which the abort matches no job and so leaves the publish report in its cycle."""
+    import case_abort_publish
+
+    arrival, report, codeword = case_abort_publish.calibrate(plan, job, outdir)
+    delay = case_abort_publish.CALIBRATION_DELAY + report - arrival - STOP_LAG - 1
+    print(f"abort written {case_abort_publish.CALIBRATION_DELAY} cycles after the frame start reaches the scheduler "
+          f"in cycle {arrival}, publish report of codeword {codeword} in cycle {report}")
+    print(f"--abort-delay {delay} puts the arrival in cycle {report - STOP_LAG - 1} and the stop notice in cycle "
+          f"{report - 1}")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description="isolation test files, one fault per run")
     parser.add_argument("outdir")
@@ -122,10 +139,15 @@ def main():
                         help="cycles from the frame start seen by the host to the abort, for --fault abort_at")
     parser.add_argument("--publish-within", type=int,
                         help="the aborted job's publish report must follow its abort within this many cycles")
+    parser.add_argument("--calibrate", action="store_true",
+                        help="for --fault abort_at, run the testbench with an abort that matches no job and print the "
+                             "--abort-delay that puts the stop notice one cycle before the publish report")
     parser.add_argument("--check", action="store_true", help="check the monitor logs of a finished run")
     args = parser.parse_args()
     if args.check:
         return pass_tests.main_check(args.outdir)
+    if args.calibrate and args.fault != "abort_at":
+        parser.error("--calibrate needs --fault abort_at")
 
     plan, job = build(args.fault, args.seed, args.abort_delay)
     pass_tests.transmit(plan)
@@ -143,6 +165,8 @@ def main():
         return 1
     if args.fault != "none":
         faulty_checks(args.fault, job)
+    if args.calibrate:
+        return calibrate(plan, job, args.outdir)
     extra = None
     if args.fault.startswith("abort_"):
         extra = dict(abort_check=(job.tag, args.fault == "abort_in_decode"))
