@@ -147,7 +147,7 @@ top_iso_pilot_root       a user whose pilot uses a wrong Zadoff-Chu root, on sub
                          the fault and compares every completion field of the other users except the two times, and
                          both runs check each byte of the other users' buffers and the pooled noise variance against
                          the model
-top_iso_pilot_delay      the same with the faulty user on two equal paths 28 samples apart, beyond the 14 that its
+top_iso_pilot_delay      the same with the faulty user on two equal paths 30 samples apart, beyond the 14 that its
                          interval of 192 supports, against 8 apart in the frame without the fault
 top_abort_publish_m2,    the same user aborted so that the abort reaches the scheduler two cycles before, one cycle
 top_abort_publish_m1,    before, in, one cycle after and two cycles after its publish report, each placed from a
