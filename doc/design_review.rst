@@ -247,6 +247,36 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Two figures of the proposal were wrong: the weight ring's bank of 35 macros with halos is at least 377 um square, not 300, and groups of 10 macros would add 14,784 flip-flops, not 17,000.
      - Corrected in the synthesis specification.
      - none needed
+   * - T1
+     - high
+     - Unit outputs formed in the same cycle from unit inputs (the soft store's write ready from the detector's read, rate recovery's write-back ready from the DMA, the remapper's intake ready from the engines' valid, the scheduler's job ready from the offered job, the host's AXI4-Lite write ready from both valids, the antenna ready from the host's enable) chain two or three units in one cycle, which no unit's timing covers.
+     - No unit has a path from an input other than its reset to an output. Every such output is registered, with a skid or holding register where a ready is involved, and the timing run of every unit counts these paths and fails on one.
+     - ``make synth`` (``bnc_feedthrough`` in every unit's timing log, ``doc/synthesis.rst``, Results) and the unit and top-level tests of each changed unit.
+   * - T2
+     - high
+     - Reset registers in the top level, outside every unit, are placed and timed by no run, and their clock differs from the units' trees, so a unit with a deep tree could leave reset a cycle apart from the others.
+     - Each unit registers its reset itself (``bnc_reset_stage``), on its own clock tree, and the unit's run times the stage's net to every register after buffering.
+     - ``make synth`` (reset paths timed in every unit) and ``top_reset_traffic``, ``top_reset_first_write`` and ``top_reset_host_busy``, which check the registered reset at the ports.
+   * - T3
+     - medium
+     - Outputs held to 0 ps and inputs assumed to change 20 ps after the edge left no hold margin and no room for skew between the units' clock trees.
+     - Outputs change no earlier than 70 ps after the edge and inputs are taken to change no earlier than 20 ps, which allows 50 ps of skew between units (architecture, Timing between units).
+     - ``syn/asap7.sdc``. The skew between units is an assumption of the block's assembly, which no run here checks.
+   * - T4
+     - medium
+     - 100 ps of wiring between units and a 2 fF output load are too little for nets that cross units of 0.6 to 1 mm.
+     - Outputs settle within 400 ps and inputs arrive at 800 ps, which leaves 350 ps of wiring and 50 ps of skew, and outputs drive 10 fF.
+     - ``syn/asap7.sdc``. The wiring between units is not laid out here.
+   * - T5
+     - medium
+     - With the reset registered, the block's port handshakes stayed active in the first cycle of ``i_rst_n`` low, against the AXI4 rule that valid signals are low in reset.
+     - The host, the ingress and the DMA gate their port handshakes and interrupts with ``i_rst_n`` as well, so they are low from its first cycle (interface specification, Clock and reset).
+     - ``top_reset_traffic`` and ``top_reset_host_busy``, which check the ports from the cycle in which ``i_rst_n`` falls.
+   * - T6
+     - low
+     - The port budgets were stated only in the synthesis document.
+     - The interface specification states them (Port timing).
+     - none needed
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 

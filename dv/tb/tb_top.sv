@@ -360,14 +360,14 @@ module tb_top;
   );
 
   // The block registers i_rst_n once, so it is in reset from the cycle after i_rst_n falls to
-  // the cycle after it rises. Cycle 0 of the run is not checked, because that register has not
-  // been loaded yet.
+  // the cycle after it rises, and the port handshakes also follow i_rst_n itself. Cycle 0 of the
+  // run is not checked, because that register has not been loaded yet.
   initial block_rst_n = 1'b1;
   always @(posedge clk) block_rst_n <= rst_n;
 
   // ports idle in reset
   always @(posedge clk) begin
-    if (!block_rst_n &&
+    if ((!block_rst_n || !rst_n) &&
         (ant_tready != '0 || s_axil_awready || s_axil_wready || s_axil_arready || s_axil_bvalid ||
          s_axil_rvalid || m_axi_awvalid || m_axi_wvalid || m_axi_arvalid || m_axi_bready ||
          m_axi_rready || irq_completion || irq_error || irq_frame))
