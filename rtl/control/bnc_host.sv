@@ -661,7 +661,7 @@ module bnc_host
   assign o_latency_budget = latency_r;
   assign o_cycle = cycle_r;
   assign o_abort_valid = abort_valid_r && rst_n;
-  assign o_job_valid = job_valid && rst_n;
+  assign o_job_valid = job_valid && port_stage_rst_n;
   assign o_abort_tag = abort_tag_r;
 
   // assertions

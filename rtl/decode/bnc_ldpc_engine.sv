@@ -42,6 +42,16 @@ module bnc_ldpc_engine
       .o_rst_n (rst_n)
   );
 
+  // Ready outputs are gated by a reset copy of their own, so that they do not
+  // wait for the unit's reset tree.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   typedef struct packed {
     logic [BANK_W-1:0] bank;
     logic [ITER_W-1:0] iterations;
@@ -130,7 +140,7 @@ module bnc_ldpc_engine
     end
   end
 
-  assign o_load_ready = rst_n && (load_open_r || any_free);
+  assign o_load_ready = port_rst_n && (load_open_r || any_free);
   assign load = i_load_valid && o_load_ready;
   assign load_first = load && !load_open_r;
   assign load_bank = load_open_r ? load_bank_r : free_bank;

@@ -21,6 +21,16 @@ module bnc_demapper
       .o_rst_n (rst_n)
   );
 
+  // Ready outputs are gated by a reset copy of their own, so that they do not
+  // wait for the unit's reset tree.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   localparam int OUT_DEPTH = 16;
   localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -32,12 +42,22 @@ module bnc_demapper
   logic [LLR_LANES-1:0] lane_valid;
   llr_beat_t result;
   logic push_ready;
+  logic ready_r;
   logic fifo_valid;
   logic fifo_ready;
   llr_beat_t fifo_data;
 
-  assign o_ready = rst_n && (COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) <
-      (COUNT_W + 1)'(OUT_DEPTH);
+  // the ready is formed a cycle ahead from the count that the cycle leaves
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= (COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) + (COUNT_W + 1)'(accept) -
+          (COUNT_W + 1)'(fifo_valid && fifo_ready) < (COUNT_W + 1)'(OUT_DEPTH);
+    end
+  end
+
+  assign o_ready = port_rst_n && ready_r;
   assign accept = i_valid && o_ready;
 
   for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_lane
@@ -90,6 +110,8 @@ module bnc_demapper
   );
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      ready_r == ((COUNT_W + 1)'(in_flight_r) + (COUNT_W + 1)'(out_count) < (COUNT_W + 1)'(OUT_DEPTH)));
   assert property (@(posedge i_clk) disable iff (!rst_n) lane_valid[0] |-> push_ready);
   assert property (@(posedge i_clk) disable iff (!rst_n) lane_valid[0] == lane_valid[1]);
   assert property (@(posedge i_clk) disable iff (!rst_n)
