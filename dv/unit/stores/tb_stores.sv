@@ -35,17 +35,23 @@ module tb_stores;
     return weight_entry_t'(bits[ENTRY_W-1:0]);
   endfunction
 
+  // The units register their reset once, so they are in reset from the cycle after rst_n falls
+  // to the cycle after it rises. The models and checks follow this copy.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   // reset window, stimulus of the last cycle before it and of the reset cycles
   logic in_reset;
   logic before_reset;
   logic after_reset;
 
-  assign in_reset = !rst_n;
+  assign in_reset = !unit_rst_n;
   logic after_reset_next;
 
-  assign before_reset = cycle == RESET_AT - 1 || cycle == SHORT_RESET_AT - 1;
-  assign after_reset = cycle == RESET_AT + RESET_CYCLES || cycle == SHORT_RESET_AT + 1;
-  assign after_reset_next = cycle == RESET_AT + RESET_CYCLES + 1 || cycle == SHORT_RESET_AT + 2;
+  assign before_reset = cycle == RESET_AT || cycle == SHORT_RESET_AT;
+  assign after_reset = cycle == RESET_AT + RESET_CYCLES + 1 || cycle == SHORT_RESET_AT + 2;
+  assign after_reset_next = cycle == RESET_AT + RESET_CYCLES + 2 || cycle == SHORT_RESET_AT + 3;
 
   initial begin
     void'($urandom(32'd2718));
@@ -198,11 +204,11 @@ module tb_stores;
       sym_reads[age]  <= sym_reads[age-1];
       sym_writes[age] <= sym_writes[age-1];
     end
-    sym_reads[0]  <= '{slot: int'(sym_rd_slot), sc: sc_pick(sym_rd_sc), cycle: cycle, valid: rst_n && sym_rd_valid};
-    sym_writes[0] <= '{slot: int'(sym_wr_slot), sc: sc_pick(sym_wr_sc), cycle: cycle, valid: rst_n && sym_wr_valid};
+    sym_reads[0]  <= '{slot: int'(sym_rd_slot), sc: sc_pick(sym_rd_sc), cycle: cycle, valid: unit_rst_n && sym_rd_valid};
+    sym_writes[0] <= '{slot: int'(sym_wr_slot), sc: sc_pick(sym_wr_sc), cycle: cycle, valid: unit_rst_n && sym_wr_valid};
 
     // a read returns what was written before its cycle
-    if (rst_n && sym_rd_valid) begin
+    if (unit_rst_n && sym_rd_valid) begin
       slot = int'(sym_rd_slot);
       pick = sc_pick(sym_rd_sc);
       known = 1'b1;
@@ -221,7 +227,7 @@ module tb_stores;
       end
     end
 
-    if (rst_n && sym_wr_valid) begin
+    if (unit_rst_n && sym_wr_valid) begin
       slot = int'(sym_wr_slot);
       pick = sc_pick(sym_wr_sc);
       antenna = int'(sym_wr_antenna);
@@ -235,11 +241,11 @@ module tb_stores;
         sym_reset_pick = pick;
       end
     end
-    if (!rst_n && sym_wr_valid) begin
+    if (!unit_rst_n && sym_wr_valid) begin
       sym_ignored_slot = int'(sym_wr_slot);
       sym_ignored_pick = sc_pick(sym_wr_sc);
     end
-    if (rst_n && sym_rd_valid && (after_reset || after_reset_next))
+    if (unit_rst_n && sym_rd_valid && (after_reset || after_reset_next))
       sym_reset_checks++;
   end
 
@@ -268,7 +274,7 @@ module tb_stores;
     end
 
     // reads still in flight when reset is asserted return nothing
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       sym_stale.delete();
       foreach (sym_expect[when]) if (when > cycle) sym_stale.push_back(when);
       foreach (sym_stale[n]) begin
@@ -411,20 +417,20 @@ module tb_stores;
     logic [NUM_LAYERS-1:0] known;
 
     soft_wr_ready_taken <= soft_wr_valid && soft_wr_ready;
-    if (!rst_n && soft_wr_ready) begin
+    if (!unit_rst_n && soft_wr_ready) begin
       $display("soft store: cycle %0d write ready in reset", cycle);
       errors++;
     end
-    if (rst_n && soft_wr_ready != (soft_queue.size() < 2)) begin
+    if (unit_rst_n && soft_wr_ready != (soft_queue.size() < 2)) begin
       $display("soft store: cycle %0d write ready %0d with %0d writes waiting", cycle,
                soft_wr_ready, soft_queue.size());
       errors++;
     end
-    if (rst_n && soft_wr_valid && !soft_wr_ready) soft_waits++;
-    if (rst_n && soft_wr_valid && soft_wr_ready && soft_rd_valid) soft_read_cycle_writes++;
+    if (unit_rst_n && soft_wr_valid && !soft_wr_ready) soft_waits++;
+    if (unit_rst_n && soft_wr_valid && soft_wr_ready && soft_rd_valid) soft_read_cycle_writes++;
 
     // reset drops the writes still waiting, and their words are no longer known
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       foreach (soft_queue[n]) begin
         soft_place_t place;
         place = soft_queue[n];
@@ -439,7 +445,7 @@ module tb_stores;
       void'(soft_queue.pop_front());
     end
 
-    if (rst_n && soft_rd_valid) begin
+    if (unit_rst_n && soft_rd_valid) begin
       slot = int'(soft_rd_slot);
       pick = sc_pick(soft_rd_sc);
       for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -457,7 +463,7 @@ module tb_stores;
       soft_check[cycle+SOFT_RD_LATENCY]  = known;
     end
 
-    if (rst_n && soft_wr_valid && soft_wr_ready) begin
+    if (unit_rst_n && soft_wr_valid && soft_wr_ready) begin
       slot = int'(soft_wr_slot);
       pick = sc_pick(soft_wr_sc);
       layer = int'(soft_wr_layer);
@@ -471,7 +477,7 @@ module tb_stores;
       soft_queue.push_back('{layer: layer, version: version, slot: slot, pick: pick});
       if (soft_queue.size() > soft_queue_peak) soft_queue_peak = soft_queue.size();
     end
-    if (rst_n && soft_rd_valid && after_reset &&
+    if (unit_rst_n && soft_rd_valid && after_reset &&
         soft_known[soft_reset_layer][soft_reset_version][soft_reset_slot][soft_reset_pick])
       soft_reset_checks++;
   end
@@ -502,7 +508,7 @@ module tb_stores;
     end
 
     // reads still in flight when reset is asserted return nothing
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       soft_stale.delete();
       foreach (soft_expect[when]) if (when > cycle) soft_stale.push_back(when);
       foreach (soft_stale[n]) begin
@@ -568,7 +574,7 @@ module tb_stores;
   int weight_resets = 0;
 
   always @(posedge clk) begin
-    if (!rst_n) weight_resets <= weight_resets + 1;
+    if (!unit_rst_n) weight_resets <= weight_resets + 1;
   end
 
   // frames of random size, released once three are resident, a new frame after reset
@@ -589,7 +595,7 @@ module tb_stores;
           weight_wr_valid = 1'b0;
           @(negedge clk);
         end
-        if (weight_resets != resets || !rst_n) begin
+        if (weight_resets != resets || !unit_rst_n) begin
           aborted = 1'b1;
           break;
         end
@@ -598,7 +604,7 @@ module tb_stores;
         weight_wr_data = random_entry();
         forever begin
           @(posedge clk);
-          if (!rst_n) begin
+          if (!unit_rst_n) begin
             aborted = 1'b1;
             break;
           end
@@ -607,7 +613,7 @@ module tb_stores;
       end
       @(negedge clk);
       weight_wr_valid = 1'b0;
-      if (aborted) wait (rst_n);
+      if (aborted) wait (unit_rst_n);
       frame++;
     end
   end
@@ -615,7 +621,7 @@ module tb_stores;
   int weight_resident = 0;
 
   always @(negedge clk) begin
-    weight_release = rst_n && weight_resident > 3 && $urandom_range(0, 50) == 0;
+    weight_release = unit_rst_n && weight_resident > 3 && $urandom_range(0, 50) == 0;
   end
 
   // reads of the newest reported entry, of the entry on its way, and at random
@@ -640,7 +646,7 @@ module tb_stores;
     int entry;
     int reported;
 
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       // a handshake whose entry was not reported may or may not have reached the RAM
       foreach (weight_pending_entry[n]) weight_known[weight_pending_entry[n]] = 1'b0;
       weight_pending.delete();
@@ -733,7 +739,7 @@ module tb_stores;
     end
 
     // reads still in flight when reset is asserted return nothing
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       weight_stale.delete();
       foreach (weight_expect[when]) if (when > cycle) weight_stale.push_back(when);
       foreach (weight_stale[n]) begin
