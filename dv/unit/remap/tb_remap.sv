@@ -36,6 +36,12 @@ module tb_remap;
   // remapper and soft store
   `include "bnc_remap_harness.svh"
 
+  // The remapper and the store register their reset once, so they are in reset from the cycle
+  // after rst_n falls to the cycle after it rises.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   // stimulus tables
   stream_t streams[MAX_STREAMS];
   logic [LIFT_MAX*APP_W-1:0] beats[MAX_STREAMS][MAX_COLUMNS];
@@ -214,7 +220,7 @@ module tb_remap;
 
   always @(posedge clk) begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         engine_beat[engine] <= 0;
         engine_gap[engine]  <= 0;
       end else if (ext_valid[engine] && ext_ready[engine]) begin
@@ -257,7 +263,7 @@ module tb_remap;
   // checker
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       if (wr_valid || publish_valid || ext_ready != '0) $fatal(1, "output active in reset");
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -402,7 +408,7 @@ module tb_remap;
     start_valid = '0;
     start_wr = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) engine_position[engine] = 0;
-    repeat (4) @(posedge clk);
+    repeat (4) @(negedge clk);
     rst_n = 1'b1;
     load_files();
 
@@ -422,9 +428,11 @@ module tb_remap;
     phase = 2;
     for (int engine = 0; engine < NUM_ENGINES; engine++) engine_position[engine] = 0;
     @(negedge clk);
-    if (ext_valid == '0) $fatal(1, "no beat waiting for the first cycle after reset");
+    if (ext_valid == '0) $fatal(1, "no beat waiting for the end of reset");
     rst_n = 1'b1;
-    @(posedge clk);
+
+    // the checker refuses a beat taken while the remapper is still in reset
+    repeat (2) @(posedge clk);
     if ((ext_valid & ext_ready) == '0) $fatal(1, "beat in the first cycle after reset not taken");
 
     // reset forgets which lane holds a record, so the records are written again
