@@ -41,6 +41,12 @@ module tb_detect_demap;
 
   always #1 clk = ~clk;
 
+  // The demapper registers its reset once, so it is in reset from the cycle after rst_n falls to
+  // the cycle after it rises.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   bnc_demapper u_dut (
       .i_clk  (clk),
       .i_rst_n(rst_n),
@@ -76,25 +82,31 @@ module tb_detect_demap;
       $fatal(1, "watchdog: %0d beats sent, %0d compared", next_beat, compared);
     end
 
-    if (!rst_n && (in_ready || out_valid)) begin
+    if (!unit_rst_n && (in_ready || out_valid)) begin
       $fatal(1, "handshake active during reset at cycle %0d", cycle);
     end
 
-    if (rst_n && first_after_reset && !checked_first_after_reset) begin
+    // beats still inside when the demapper enters reset are lost
+    if (!unit_rst_n) begin
+      lost = lost + queue.size();
+      queue.delete();
+    end
+
+    if (unit_rst_n && first_after_reset && !checked_first_after_reset) begin
       if (!(in_valid && in_ready)) begin
         $fatal(1, "beat in the first cycle after reset was not accepted");
       end
       checked_first_after_reset = 1'b1;
     end
 
-    if (rst_n && in_valid && in_ready) begin
+    if (unit_rst_n && in_valid && in_ready) begin
       queue.push_back(next_beat);
       if (first_accept_cycle < 0) first_accept_cycle = cycle;
       if (next_beat == RATE_BEATS - 1) rate_last_cycle = cycle;
       next_beat = next_beat + 1;
     end
 
-    if (rst_n && out_valid && out_ready) begin
+    if (unit_rst_n && out_valid && out_ready) begin
       int index;
       if (queue.size() == 0) begin
         $fatal(1, "output beat with nothing accepted at cycle %0d", cycle);
@@ -122,8 +134,6 @@ module tb_detect_demap;
         first_after_reset = 1'b1;
       end
     end else if (!reset_done && next_beat >= RESET_BEAT && rst_n) begin
-      lost = queue.size();
-      queue.delete();
       reset_done = 1'b1;
       reset_left = RESET_CYCLES;
       rst_n <= 1'b0;
