@@ -45,6 +45,12 @@ module tb_detect_sweep;
 
   always #1 clk = ~clk;
 
+  // The detector registers its reset once, so it is in reset from the cycle after rst_n falls to
+  // the cycle after it rises.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   assign cw_soft = '0;
   assign pass_cmd = '0;
   assign soft_rd_data = '0;
@@ -458,21 +464,21 @@ module tb_detect_sweep;
     end
 
     // outputs stay quiet in reset
-    if (!rst_n && cycle > 1 && (det_valid || sym_rd_valid || weight_rd_valid || sweep_done_valid)) begin
+    if (!unit_rst_n && cycle > 1 && (det_valid || sym_rd_valid || weight_rd_valid || sweep_done_valid)) begin
       $fatal(1, "output active during reset");
     end
     if (soft_rd_valid) begin
       $fatal(1, "soft-store read without a pass");
     end
 
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         slot_marks[slot] <= '{writing: 1'b0, number: sequence_t'(slot)};
       end
       guard_set = 0;
     end
 
-    if (rst_n) begin
+    if (unit_rst_n) begin
       // ring reads
       if (sym_rd_valid != weight_rd_valid) $fatal(1, "ring reads not paired");
       if (sym_rd_valid) begin
@@ -578,8 +584,8 @@ module tb_detect_sweep;
     end
     rst_n <= rst_next;
 
-    // events for the next cycle
-    if (rst_next) begin
+    // events for the next cycle, the first one in the first cycle out of reset
+    if (rst_next && rst_n) begin
       frame_event_t next_event;
       run_cycle++;
       next_event = event_at(run, run_cycle);
