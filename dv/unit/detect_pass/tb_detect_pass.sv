@@ -54,6 +54,13 @@ module tb_detect_pass;
 
   always #1 clk = ~clk;
 
+  // The detector registers its reset once, so it is in reset from the cycle after rst_n falls to
+  // the cycle after it rises. A pass offered in the first cycle of rst_n low is held, because the
+  // detector can still take it.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   bnc_detector u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
@@ -638,12 +645,12 @@ module tb_detect_pass;
     end
 
     // outputs stay quiet in reset
-    if (!rst_n && cycle > 1 && (det_valid || sym_rd_valid || weight_rd_valid || sweep_done_valid ||
+    if (!unit_rst_n && cycle > 1 && (det_valid || sym_rd_valid || weight_rd_valid || sweep_done_valid ||
                                 pass_ready || soft_rd_valid || pass_done_valid)) begin
       $fatal(1, "output active during reset");
     end
 
-    if (rst_n) begin
+    if (unit_rst_n) begin
       if (sym_rd_valid != weight_rd_valid) $fatal(1, "ring reads not paired");
       // a pass of the late frame reads its slots too, always together with a soft-store read
       if (sym_rd_valid && !soft_rd_valid && late_slot(int'(sym_rd_slot))) begin
@@ -705,7 +712,7 @@ module tb_detect_pass;
 
     // The frames' symbols are numbered in ring order from the first frame's slot, as the
     // ingress numbers them, until the guard case starts a new symbol in one slot.
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
         slot_marks[slot] <= '{
             writing: 1'b0,
@@ -795,14 +802,13 @@ module tb_detect_pass;
     end else if (run == 1 && pass_seen == RESET_AFTER_PASS_BEATS && rst_n) begin
       $display("run 1: reset after %0d sweep and %0d pass beats checked", sweep_seen, pass_seen);
       rst_next = 1'b0;
-      progress   <= '0;
-      pass_valid <= 1'b0;
+      progress <= '0;
       reset_left = RESET_CYCLES;
     end
     rst_n <= rst_next;
 
-    // events for the next cycle
-    if (rst_next) begin
+    // events for the next cycle, the first one in the first cycle out of reset
+    if (rst_next && rst_n) begin
       run_cycle++;
       if (event_queue.size() != 0 && event_cycle[0] <= run_cycle) begin
         frame_event_t item;
