@@ -146,6 +146,12 @@ module tb_ldpc;
 
   always #1 clk = ~clk;
 
+  // The engine registers its reset once, so it is in reset from the cycle after rst_n falls to
+  // the cycle after it rises.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   bnc_ldpc_engine #(
       .ENGINE(ENGINE)
   ) u_dut (
@@ -326,7 +332,7 @@ module tb_ldpc;
       load_beat.last = column == passes[index].columns - 1;
       load_beat.column = COL_W'(column);
       load_beat.app = columns_mem[passes[index].column_base+column];
-      do @(posedge clk); while (!(rst_n && load_ready));
+      do @(posedge clk); while (!(unit_rst_n && load_ready));
     end
     @(negedge clk);
     load_valid = 1'b0;
@@ -400,7 +406,7 @@ module tb_ldpc;
       hold_extrinsic = 1'b0;
     end
 
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       if (load_ready || result_valid || done_valid || wr_req_valid || wr_data_valid || extrinsic_valid ||
           writeback_valid) begin
         $fatal(1, "handshake signal high in reset");
@@ -735,6 +741,10 @@ module tb_ldpc;
     in_reset_check = 1'b1;
     run_phase(PHASE_RESET, 1'b0);
     repeat (RESET_DELAY) @(negedge clk);
+    rst_n = 1'b0;
+
+    // the engine still runs in the first cycle of rst_n low
+    @(negedge clk);
     for (int index = 0; index < pass_count; index++) begin
       if (passes[index].phase == PHASE_RESET) begin
         if (status[index].request || status[index].result)
@@ -742,7 +752,6 @@ module tb_ldpc;
         status[index].lost = 1'b1;
       end
     end
-    rst_n = 1'b0;
     for (int index = 0; index < pass_count; index++) begin
       if (passes[index].phase == PHASE_AFTER_RESET) begin
         load_valid = 1'b1;
@@ -755,10 +764,10 @@ module tb_ldpc;
         break;
       end
     end
-    repeat (RESET_CYCLES) @(negedge clk);
+    repeat (RESET_CYCLES - 1) @(negedge clk);
     rst_n = 1'b1;
     in_reset_check = 1'b0;
-    #0;
+    @(negedge clk);
     if (!load_ready) $fatal(1, "load not ready in the first cycle after reset");
     run_phase(PHASE_AFTER_RESET, 1'b1);
     wait_idle(GROUP_CYCLES);
