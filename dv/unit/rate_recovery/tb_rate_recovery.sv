@@ -43,6 +43,12 @@ module tb_rate_recovery;
 
   always #1 clk = ~clk;
 
+  // Rate recovery registers its reset once, so it is in reset from the cycle after rst_n falls
+  // to the cycle after it rises. The port checks and the client models follow this copy.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   bnc_rate_recovery dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
@@ -90,7 +96,6 @@ module tb_rate_recovery;
   longint cycle = 0;
   int gap_percent = 0;
   bit first_cycle_pending = 1'b0;
-  bit in_reset = 1'b1;
 
   // counters
   int reports_seen = 0;
@@ -189,14 +194,14 @@ module tb_rate_recovery;
     if (stall_window && llr_valid && !llr_ready) begin
       stall_cycles <= stall_cycles + 1;
     end
-    if (rst_n && dut.u_loader.state_r == 3'd2 && dut.u_loader.overlap) begin
+    if (unit_rst_n && dut.u_loader.state_r == 3'd2 && dut.u_loader.overlap) begin
       overlap_wait_cycles <= overlap_wait_cycles + 1;
     end
   end
 
   // nothing is accepted or offered in reset
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       if (llr_ready || decode_ready || writeback_ready != '0 || harq_rd_data_ready ||
           cw_ready_valid || load_valid != '0 || harq_rd_req_valid || harq_wr_req_valid ||
           harq_wr_data_valid) begin
@@ -207,7 +212,7 @@ module tb_rate_recovery;
 
   // codeword reports
   always @(posedge clk) begin
-    if (rst_n && cw_ready_valid) begin
+    if (unit_rst_n && cw_ready_valid) begin
       int line_epoch;
       int cw;
       int job;
@@ -265,7 +270,7 @@ module tb_rate_recovery;
 
   // decode command driver, each command once its codeword has been reported
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       decode_valid <= 1'b0;
     end else if (decode_valid) begin
       if (decode_ready) begin
@@ -281,20 +286,20 @@ module tb_rate_recovery;
 
   // a load starts when the loader takes its command
   always @(posedge clk) begin
-    if (rst_n && dut.u_loader.command_pop) begin
+    if (unit_rst_n && dut.u_loader.command_pop) begin
       start_time.push_back(cycle);
       if (race_active && int'(dut.u_loader.command_head.job) == race_job) begin
         race_take = cycle;
       end
     end
-    if (rst_n && abort_valid && race_active && int'(abort_job) == race_job) begin
+    if (unit_rst_n && abort_valid && race_active && int'(abort_job) == race_job) begin
       race_abort = cycle;
     end
   end
 
   // load beats, both engines, with backpressure
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       load_ready <= '0;
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -418,7 +423,7 @@ module tb_rate_recovery;
 
   // HARQ read client of the DMA: requests checked, data from the memory model
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       harq_rd_req_ready  <= 1'b0;
       harq_rd_data_valid <= 1'b0;
       read_queue.delete();
@@ -501,7 +506,7 @@ module tb_rate_recovery;
   int writeback_beat  [NUM_ENGINES];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       last_served = 1;
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -522,7 +527,7 @@ module tb_rate_recovery;
     assign writeback_beat[engine] = beat;
 
     always @(posedge clk) begin
-      if (!rst_n) begin
+      if (!unit_rst_n) begin
         writeback_valid[engine] <= 1'b0;
         beat = 0;
       end else begin
@@ -568,7 +573,7 @@ module tb_rate_recovery;
   int write_beat = -1;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       harq_wr_req_ready  <= 1'b0;
       harq_wr_data_ready <= 1'b0;
       write_beat = -1;
@@ -742,7 +747,9 @@ module tb_rate_recovery;
     @(negedge clk);
     repeat (4) next_cycle();
     rst_n = 1'b1;
-    in_reset = 1'b0;
+
+    // the script starts in the first cycle out of reset
+    next_cycle();
 
     forever begin
       if ($fscanf(script_fd, "%s", command) != 1) begin
@@ -1016,7 +1023,6 @@ module tb_rate_recovery;
           int count;
           void'($fscanf(script_fd, "%d", count));
           rst_n = 1'b0;
-          in_reset = 1'b1;
           repeat (count) next_cycle();
           epoch++;
           commands.delete();
@@ -1027,7 +1033,9 @@ module tb_rate_recovery;
           reports_seen = 0;
           loads_done = 0;
           rst_n = 1'b1;
-          in_reset = 1'b0;
+
+          // the script goes on in the first cycle out of reset
+          next_cycle();
         end
         "first_cycle": first_cycle_pending = 1'b1;
         "end": break;
