@@ -39,6 +39,12 @@ module tb_weights_chain;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // The units register their reset once, so they are in reset from the cycle after rst_n falls
+  // to the cycle after it rises.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   // design under test
   chan_frame_t chan_frame;
   logic chan_rd_valid;
@@ -254,7 +260,7 @@ module tb_weights_chain;
   endfunction
 
   always @(posedge clk) begin
-    if (rst_n && chan_rd_valid) begin
+    if (unit_rst_n && chan_rd_valid) begin
       bit found;
       found = 1'b0;
       foreach (gram_queue[q]) begin
@@ -265,14 +271,13 @@ module tb_weights_chain;
       end
       if (!found) $fatal(1, "gram read entry %0d outside every unreleased frame", chan_rd_entry);
     end
-    if (rst_n && chan_release) begin
+    if (unit_rst_n && chan_release) begin
       if (gram_queue.size() == 0) $fatal(1, "channel release with no frame outstanding");
       void'(gram_queue.pop_front());
     end
   end
 
-  // with now set the caller is at a falling edge and the frame is offered in the next cycle
-  task automatic announce(int j, bit lost, bit now = 1'b0);
+  task automatic announce(int j, bit lost);
     if (!lost) begin
       foreach (gram_queue[q]) begin
         if (overlaps(j, gram_queue[q])) $fatal(1, "testbench announced overlapping frames");
@@ -284,7 +289,7 @@ module tb_weights_chain;
       gram_queue.push_back(j);
       announce_cycle[j] = cycle;
     end
-    if (!now) @(negedge clk);
+    @(negedge clk);
     chan_frame.valid = 1'b1;
     chan_frame.lost = lost;
     chan_frame.cfg.frame_id = frame_id_t'(frame_id[j]);
@@ -337,7 +342,7 @@ module tb_weights_chain;
 
   // gram outputs, bit-exact
   always @(posedge clk) begin
-    if (rst_n && gram_qr_valid && gram_qr_ready) begin
+    if (unit_rst_n && gram_qr_valid && gram_qr_ready) begin
       int g;
       int j;
       if (qr_in_index >= order.size()) $fatal(1, "unexpected qr input");
@@ -385,7 +390,7 @@ module tb_weights_chain;
   end
 
   always @(posedge clk) begin
-    if (rst_n && gram_h_valid && gram_h_ready) begin
+    if (unit_rst_n && gram_h_valid && gram_h_ready) begin
       int g;
       if (h_index >= order.size()) $fatal(1, "unexpected h pass");
       g = global_of(h_index);
@@ -473,7 +478,7 @@ module tb_weights_chain;
   endtask
 
   always @(posedge clk) begin
-    if (rst_n && qr_bs_valid && qr_bs_ready) begin
+    if (unit_rst_n && qr_bs_valid && qr_bs_ready) begin
       int g;
       if (qr_out_index >= order.size()) $fatal(1, "unexpected qr output");
       g = global_of(qr_out_index);
@@ -492,7 +497,7 @@ module tb_weights_chain;
   int progress_frame;
 
   always @(posedge clk) begin
-    if (rst_n && bs_ring_valid && bs_ring_ready) begin
+    if (unit_rst_n && bs_ring_valid && bs_ring_ready) begin
       int g;
       if (write_index >= order.size()) $fatal(1, "unexpected weight write");
       g = global_of(write_index);
@@ -717,7 +722,7 @@ module tb_weights_chain;
 
   always @(negedge clk) begin
     rd_valid <= 1'b0;
-    if (rst_n && progress.valid && chase_frame >= 0 && progress.frame_id == frame_id_t'(frame_id[chase_frame])
+    if (unit_rst_n && progress.valid && chase_frame >= 0 && progress.frame_id == frame_id_t'(frame_id[chase_frame])
         && chase_next < int'(progress.written)) begin
       rd_valid <= 1'b1;
       rd_entry <= ring_addr_t'((int'(progress.base) + chase_next) % RING_ENTRIES);
@@ -725,7 +730,7 @@ module tb_weights_chain;
       read_issue.entry = (int'(progress.base) + chase_next) % RING_ENTRIES;
       ring_base[chase_frame] = int'(progress.base);
       chase_next++;
-    end else if (rst_n && resident.size() > 0 && $urandom_range(99) < random_read_percent) begin
+    end else if (unit_rst_n && resident.size() > 0 && $urandom_range(99) < random_read_percent) begin
       int j;
       int k;
       j = resident[$urandom_range(resident.size()-1)];
@@ -743,13 +748,13 @@ module tb_weights_chain;
   bit read_valid_tb[WEIGHT_RD_LATENCY];
 
   always @(posedge clk) begin
-    read_valid_tb[0] <= rd_valid && rst_n;
+    read_valid_tb[0] <= rd_valid && unit_rst_n;
     read_pipe_tb[0]  <= read_issue;
     for (int stage = 1; stage < WEIGHT_RD_LATENCY; stage++) begin
-      read_valid_tb[stage] <= read_valid_tb[stage-1] && rst_n;
+      read_valid_tb[stage] <= read_valid_tb[stage-1] && unit_rst_n;
       read_pipe_tb[stage]  <= read_pipe_tb[stage-1];
     end
-    if (rst_n && read_valid_tb[WEIGHT_RD_LATENCY-1]) begin
+    if (unit_rst_n && read_valid_tb[WEIGHT_RD_LATENCY-1]) begin
       int g;
       int j;
       g = read_pipe_tb[WEIGHT_RD_LATENCY-1].sc_index;
@@ -770,7 +775,7 @@ module tb_weights_chain;
   weight_progress_t progress_last;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       progress_last <= '0;
     end else begin
       if (progress != progress_last) begin
@@ -949,7 +954,7 @@ module tb_weights_chain;
     chase_frame = -1;
     rst_n = 1'b1;
     expect_frame(11);
-    announce(11, 1'b0, 1'b1);
+    announce(11, 1'b0);
     chase_frames(11, 11, 1'b0);
     if (ring_base[11] != 0) $fatal(1, "first frame after reset starts at entry %0d", ring_base[11]);
     repeat (800) @(posedge clk);
