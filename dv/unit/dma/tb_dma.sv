@@ -203,6 +203,12 @@ module tb_dma;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
+  // The DMA registers its reset once, so it is in reset from the cycle after rst_n falls to the
+  // cycle after it rises.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   // random source
   function automatic logic [31:0] next_random();
     random_state ^= random_state << 13;
@@ -353,7 +359,7 @@ module tb_dma;
 
   // read data against the memory contents
   always @(posedge clk) begin
-    if (rst_n && rd_data_valid && rd_data_ready) begin
+    if (unit_rst_n && rd_data_valid && rd_data_ready) begin
       request_t request;
       addr_t addr;
       logic expect_error;
@@ -381,7 +387,7 @@ module tb_dma;
 
   // completions in request order per client
   always @(posedge clk) begin
-    if (rst_n && done_valid) begin
+    if (unit_rst_n && done_valid) begin
       request_t request;
       if (done.is_read) begin
         if (read_expect.size() == 0) $fatal(1, "read done without a request");
@@ -445,10 +451,14 @@ module tb_dma;
     if (rst_n && wvalid && wstrb !== '1) $fatal(1, "write strobes not all set");
   end
 
-  // nothing is offered while in reset
+  // nothing is offered while in reset, and the AXI4 side is also idle from the first cycle of
+  // rst_n low
   always @(posedge clk) begin
-    if (!rst_n && (awvalid || wvalid || arvalid || bready || rready || done_valid ||
-        wr_req_ready != '0 || wr_data_ready != '0 || rd_req_ready || rd_data_valid)) begin
+    if ((!rst_n || !unit_rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
+      $fatal(1, "AXI4 handshake active in reset");
+    end
+    if (!unit_rst_n && (done_valid || wr_req_ready != '0 || wr_data_ready != '0 || rd_req_ready ||
+                        rd_data_valid)) begin
       $fatal(1, "dma active in reset");
     end
   end
@@ -496,6 +506,7 @@ module tb_dma;
   endtask
 
   task automatic reset_dut(input int cycles);
+    @(negedge clk);
     in_reset = 1;
     traffic_on = 0;
     rst_n = 1'b0;
