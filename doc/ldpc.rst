@@ -48,7 +48,7 @@ Port                        Dir  Type                    Meaning
 ``i_abort_job``             in   ``job_t``
 =========================== ==== ======================= ==========================================================
 
-Every transfer except ``o_done`` and the abort uses valid and ready and takes place in a cycle where both are high. Once a valid is high it stays high, with its data unchanged, until the transfer, except for the withdrawal after an abort described below. ``o_done_valid`` has no ready. Every output comes from a register of the engine or from a few gates after one, and no input reaches an output in the same cycle except ``i_rst_n``, which holds ``o_load_ready`` low in reset. The decode group structures (``load_beat_t``, ``writeback_beat_t``, ``engine_done_t``) are defined in ``bnc_decode_pkg``. Of the pass's ``decode_cmd_t`` the engine uses ``cw``, ``job``, ``user``, ``code``, ``out_addr`` and ``publish``, and it returns the whole command unchanged on every write-back beat.
+Every transfer except ``o_done`` and the abort uses valid and ready and takes place in a cycle where both are high. Once a valid is high it stays high, with its data unchanged, until the transfer, except for the withdrawal after an abort described below. ``o_done_valid`` has no ready. Every output comes from a register of the engine or from a few gates after one, and no input reaches an output in the same cycle. The decode group structures (``load_beat_t``, ``writeback_beat_t``, ``engine_done_t``) are defined in ``bnc_decode_pkg``. Of the pass's ``decode_cmd_t`` the engine uses ``cw``, ``job``, ``user``, ``code``, ``out_addr`` and ``publish``, and it returns the whole command unchanged on every write-back beat.
 
 Loading
 -------
@@ -92,7 +92,7 @@ A pass whose first beat carries ``drop`` = 1 is handled exactly like a pass abor
 Reset
 -----
 
-Reset clears every control register, every bank and context state and all queues, and the engine then holds no pass. RAM contents and the code table are kept, and no RAM word is read before it is written again. While ``i_rst_n`` is low, ``o_load_ready`` and every output valid are low. A pass in the engine at reset is lost without a result, and a load beat is accepted in the first cycle after reset.
+The engine registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every control register, every bank and context state and all queues, and the engine then holds no pass. RAM contents and the code table are kept, and no RAM word is read before it is written again. In reset, ``o_load_ready`` and every output valid are low. A pass in the engine at reset is lost without a result, and a load beat is accepted in the first cycle after reset, the second cycle after ``i_rst_n`` rises.
 
 Structure
 ---------

@@ -36,7 +36,7 @@ Port                                        Dir    Type                         
 ``i_abort_valid``, ``i_abort_job``          in     ``job_t``                      job ended by abort, watchdog or input error
 =========================================== ====== ============================== =========================================================
 
-Every transfer except the codeword report and the abort uses valid and ready and takes place in a cycle where both are high. No input reaches an output in the same cycle, except ``i_rst_n``, which holds the handshakes low.
+Every transfer except the codeword report and the abort uses valid and ready and takes place in a cycle where both are high. No input reaches an output in the same cycle.
 
 LLR intake
 ----------
@@ -119,7 +119,7 @@ A command taken before the abort is loaded normally, and its ``drop`` is settled
 Reset
 -----
 
-Reset clears every control register, the open codewords, the queues, the owner tags, the quota counters, the abort marks and the code table copy, and restarts the free list with pages 0 to 511. RAM contents are kept and read only after they are written again. While ``i_rst_n`` is low ``o_llr_ready``, ``o_decode_ready``, ``o_writeback_ready``, ``o_harq_rd_data_ready`` and every output valid are low. Every input is taken normally in the first cycle after reset, and the code table must be written again before a command is loaded.
+Rate recovery registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every control register, the open codewords, the queues, the owner tags, the quota counters, the abort marks and the code table copy, and restarts the free list with pages 0 to 511. RAM contents are kept and read only after they are written again. In reset ``o_llr_ready``, ``o_decode_ready``, ``o_writeback_ready``, ``o_harq_rd_data_ready`` and every output valid are low. Every input is taken normally from the first cycle after reset, the second cycle after ``i_rst_n`` rises, and the code table must be written again before a command is loaded.
 
 Errors
 ------
