@@ -252,6 +252,8 @@ The read stream works the same way, and its beats leave for rate recovery throug
 
 HARQ write requests are kept in a four-entry table from acceptance until their completion is reported. A read waits after its window check until no entry overlaps it, and the HARQ write stream stops taking requests while the table is full. Completions from the four sources are granted round robin into the ``o_done`` register, one per cycle. A source that is not granted holds its response, and the B or R channel waits behind it.
 
+The DMA registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises, and its client handshakes (``o_wr_req_ready``, ``o_wr_data_ready``, ``o_rd_req_ready``, ``o_rd_data_valid`` and ``o_done_valid``) are low in reset. The AXI4 valid and ready outputs are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low.
+
 Verification
 ------------
 

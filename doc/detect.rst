@@ -3,7 +3,7 @@ Detection
 
 The detector (``bnc_detector``) runs the pass-1 sweep and the per-codeword passes. The sweep detects every data symbol once, over all allocated subcarriers in increasing order, with s = W y from the frame's MMSE weights, and hands each resource element to the demapper together with its bias, its effective noise and the codeword position that it fills. A per-codeword pass walks the resource elements of one codeword and cancels the interference of the other layers with the soft symbols that the remapper has published. Both share one datapath. The demapper (``bnc_demapper``) turns each resource element into Qm max-log LLRs for rate recovery.
 
-The remapper (``bnc_remapper``) turns the decoders' extrinsic values into soft symbols and variances and publishes them in the two-version soft store (``bnc_soft_store``).
+The remapper (``bnc_remapper``) turns the decoders' extrinsic values into soft symbols and variances and publishes them in the two-version soft store (``bnc_soft_store``). Each of these four units registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises.
 
 Detector
 --------
@@ -142,14 +142,14 @@ Field         Width  Meaning
 ``noise``     24     v, unsigned, 24 fraction bits
 ============= ====== ==============================================================
 
-Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low while reset is asserted.
+Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low in reset.
 
 ``o_sweep_done_valid`` is asserted for one cycle, with the symbol's ``frame_id``, symbol index and slot, once every read of the symbol has been issued and its data has returned. Sweep-done reports follow the symbol order, and a symbol with nothing owned still gets one after its walk.
 
 Reset
 ~~~~~
 
-Reset empties the symbol queue, the weight records, the layer counts and symbol records of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. The registered copy of the slot marks follows ``i_slot_marks`` in reset as well. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
+Reset empties the symbol queue, the weight records, the layer counts and symbol records of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. The registered copy of the slot marks follows ``i_slot_marks`` in reset as well. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset, the second cycle after ``i_rst_n`` rises, is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
 
 Demapper
 --------
@@ -177,7 +177,7 @@ The LLR of c_j on the real axis is ``llr[2j]`` and on the imaginary axis ``llr[2
 
 ``valid`` follows the input lane, the other fields (``cw``, ``job``, ``bits``, ``column``, ``columns``, ``last``) pass through, and an invalid lane leaves as all zeros. Beats leave in the order they came in.
 
-The lane pipelines cannot stall, because the reciprocal cannot. ``o_ready`` is therefore high while the 16-beat output FIFO and the beats in the pipeline leave room for one more beat, and it depends only on internal state. A consumer that is always ready sees one beat (16 LLRs) per cycle. ``o_ready`` and ``o_valid`` are low while reset is asserted, and reset discards every beat in the pipeline and the FIFO.
+The lane pipelines cannot stall, because the reciprocal cannot. ``o_ready`` is therefore high while the 16-beat output FIFO and the beats in the pipeline leave room for one more beat, and it depends only on internal state. A consumer that is always ready sees one beat (16 LLRs) per cycle. ``o_ready`` and ``o_valid`` are low in reset, and reset discards every beat in the pipeline and the FIFO.
 
 Remapper
 --------
@@ -263,7 +263,7 @@ Word                ``soft_value_t``: variance [21:16], im [15:8], re [7:0]
 Total               4,505,600 bits
 =================== ======================================================
 
-A read (``i_rd_valid``) names a slot, a subcarrier and a version per layer, and ``o_rd_data`` holds the four words ``SOFT_RD_LATENCY`` = 4 cycles later. It changes only in the cycle in which a read returns. A read takes every bank in its cycle and has priority over writes. Accepted writes wait in a queue of two entries, and the oldest goes to its bank in each cycle without a read, at the earliest in the cycle after its handshake. ``o_wr_ready`` is high while fewer than two writes wait, so the store takes one write per cycle when there are no reads, and it takes writes in read cycles while the queue has room. A read reaches the banks one cycle after it is issued (see Macro placement in the synthesis document), and it also looks in the queue and returns a queued write to the word it reads (the newer of two), as the bank would once the write is done. A write accepted in cycle t is therefore returned by a read issued in cycle t + 1 or later, and a read issued in cycle t never returns a write accepted in cycle t or later, even while its data is still on the way. ``o_wr_ready`` is low while reset is asserted, and a read issued then is ignored. Reset drops the writes still in the queue, and a read issued in any of the last three cycles before reset returns nothing. Reset does not clear the contents, and a word read before it is written is undefined, so the detector qualifies every read by the owner's state. Assertions check that no write goes to a bank in a read cycle and that every address is below 1600.
+A read (``i_rd_valid``) names a slot, a subcarrier and a version per layer, and ``o_rd_data`` holds the four words ``SOFT_RD_LATENCY`` = 4 cycles later. It changes only in the cycle in which a read returns. A read takes every bank in its cycle and has priority over writes. Accepted writes wait in a queue of two entries, and the oldest goes to its bank in each cycle without a read, at the earliest in the cycle after its handshake. ``o_wr_ready`` is high while fewer than two writes wait, so the store takes one write per cycle when there are no reads, and it takes writes in read cycles while the queue has room. A read reaches the banks one cycle after it is issued (see Macro placement in the synthesis document), and it also looks in the queue and returns a queued write to the word it reads (the newer of two), as the bank would once the write is done. A write accepted in cycle t is therefore returned by a read issued in cycle t + 1 or later, and a read issued in cycle t never returns a write accepted in cycle t or later, even while its data is still on the way. ``o_wr_ready`` is low in reset, and a read issued then is ignored. Reset drops the writes still in the queue, and a read issued in any of the last three cycles before reset returns nothing. Reset does not clear the contents, and a word read before it is written is undefined, so the detector qualifies every read by the owner's state. Assertions check that no write goes to a bank in a read cycle and that every address is below 1600.
 
 Versions at the top level
 ~~~~~~~~~~~~~~~~~~~~~~~~~

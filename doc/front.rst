@@ -165,7 +165,7 @@ Reads and writes pass the same one-cycle request stage in front of the RAMs (see
    * - Read and write of the same slot in cycle t
      - not allowed, and an assertion checks it. The write is stored and the read returns undefined data
 
-A request presented while reset is asserted is ignored. A write presented in the last cycle before reset is still stored, in the first reset cycle, and a read presented in any of the last three cycles before reset returns nothing, so ``o_rd_data`` keeps its value. Reset does not clear the contents. The ring never holds pilots.
+The store registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises, and a request presented in reset is ignored. A write presented in the last cycle before reset is still stored, in the first reset cycle, and a read presented in any of the last three cycles before reset returns nothing, so ``o_rd_data`` keeps its value. Reset does not clear the contents. The ring never holds pilots.
 
 Channel estimator
 -----------------
@@ -177,7 +177,7 @@ Each interval is placed at the start of a power-of-two block. The rest of the bl
 Pilot input
 ~~~~~~~~~~~
 
-The estimator takes the pilot spectra of the four antennas of a frame in order 0 to 3. Each antenna's K values must arrive on consecutive cycles with k = 0 to K-1, and an antenna may start no earlier than N cycles after the previous one started. ``i_pilot_last`` must be high exactly on k = K-1. The configuration of antenna 0 decides the frame. The estimator has no ready, and the ingress meets these rules by construction.
+The estimator takes the pilot spectra of the four antennas of a frame in order 0 to 3. Each antenna's K values must arrive on consecutive cycles with k = 0 to K-1, and an antenna may start no earlier than N cycles after the previous one started. ``i_pilot_last`` must be high exactly on k = K-1. The configuration of antenna 0 decides the frame. The estimator has no ready, and the ingress meets these rules by construction. The estimator registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises.
 
 Despreading
 ~~~~~~~~~~~

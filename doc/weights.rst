@@ -80,7 +80,7 @@ With the detector's s = W y and y in FFT-output LSBs, s comes out in unit-power 
 Weight ring
 -----------
 
-The ring holds 3200 entries. Frames take contiguous entries in arrival order, wrapping from entry 3199 to entry 0, and the first frame after reset starts at entry 0. A frame of K subcarriers takes K entries from where the previous frame ended, and subcarrier k of the frame is at entry (base + k) mod 3200. Back substitution waits (``o_wr_ready`` low) while the next entry still belongs to an unreleased frame, so a region in use is never overwritten. Each ``i_release`` pulse frees the oldest unreleased frame. A pulse that arrives before that frame's last entry is written is remembered and takes effect when the last entry is written. The ring holds at most 16 unreleased frames. While 16 written frames are unreleased, ``o_wr_ready`` is low whether or not an entry is offered, so the first entry of a seventeenth waits. ``o_wr_ready`` depends only on the ring's own registers and ``i_rst_n``.
+The ring holds 3200 entries. Frames take contiguous entries in arrival order, wrapping from entry 3199 to entry 0, and the first frame after reset starts at entry 0. A frame of K subcarriers takes K entries from where the previous frame ended, and subcarrier k of the frame is at entry (base + k) mod 3200. Back substitution waits (``o_wr_ready`` low) while the next entry still belongs to an unreleased frame, so a region in use is never overwritten. Each ``i_release`` pulse frees the oldest unreleased frame. A pulse that arrives before that frame's last entry is written is remembered and takes effect when the last entry is written. The ring holds at most 16 unreleased frames. While 16 written frames are unreleased, ``o_wr_ready`` is low whether or not an entry is offered, so the first entry of a seventeenth waits. ``o_wr_ready`` depends only on the ring's own registers.
 
 ``o_progress`` describes the frame being written, or the last frame written when none is in progress.
 
@@ -97,7 +97,7 @@ Field          When it changes
 
 Every field is registered and changes in the cycle after the entry is committed to its bank, so a read issued in that cycle or later returns the new entry. A write is committed one cycle after its handshake, or later while a read in that cycle goes to the same bank, and it reaches the RAM in the cycle after its commit. A read issued in the commit cycle or earlier returns the entry that was there before.
 
-A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exactly ``WEIGHT_RD_LATENCY`` = 4 cycles later, and a read can be issued in every cycle. ``o_rd_data`` changes only in the cycle in which a read returns. Reads take priority over writes. The entries are held in two banks by the least significant bit of the entry number, and a write waits only while a read in the same cycle goes to its bank, so a reader that alternates banks, or leaves every other cycle free, delays a write by at most one cycle. A read of an entry that holds no written weights returns undefined data. Reads and commits pass the same one-cycle request stage in front of the RAMs (see Macro placement in the synthesis document), and a read issued while reset is asserted is ignored. A write committed in the last cycle before reset is still stored, and a read issued in any of the last three cycles before reset returns nothing.
+A read (``i_rd_valid``, ``i_rd_entry``) returns the entry on ``o_rd_data`` exactly ``WEIGHT_RD_LATENCY`` = 4 cycles later, and a read can be issued in every cycle. ``o_rd_data`` changes only in the cycle in which a read returns. Reads take priority over writes. The entries are held in two banks by the least significant bit of the entry number, and a write waits only while a read in the same cycle goes to its bank, so a reader that alternates banks, or leaves every other cycle free, delays a write by at most one cycle. A read of an entry that holds no written weights returns undefined data. Reads and commits pass the same one-cycle request stage in front of the RAMs (see Macro placement in the synthesis document), and a read issued in reset is ignored. A write committed in the last cycle before reset is still stored, and a read issued in any of the last three cycles before reset returns nothing.
 
 Channel ring reads and frames
 -----------------------------
@@ -107,7 +107,7 @@ Gram takes a frame from ``i_chan_frame`` in each cycle in which ``valid`` is hig
 Reset
 -----
 
-Reset clears every frame queue, pipeline valid bit, ring pointer, occupancy count and the progress report, and a reset of these units while traffic is in flight drops every subcarrier that has not been written into the ring. No port accepts a transfer while ``i_rst_n`` is low. The first frame announced after reset, even in the first cycle, is processed normally and is written from entry 0 of the weight ring. The contents of the row memories, the output buffers and the weight ring are not cleared.
+Each unit registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every frame queue, pipeline valid bit, ring pointer, occupancy count and the progress report, and a reset of these units while traffic is in flight drops every subcarrier that has not been written into the ring. No port accepts a transfer in reset. The first frame announced after reset, even in the first cycle after reset (the second after ``i_rst_n`` rises), is processed normally and is written from entry 0 of the weight ring. The contents of the row memories, the output buffers and the weight ring are not cleared.
 
 Timing
 ------
