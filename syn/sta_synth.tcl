@@ -77,4 +77,9 @@ report_stage netlist
 buffer_ports
 repair_design -pre_placement
 report_stage buffered
+
+# The flow repairs setup after placement by sizing, buffering and cloning, so
+# the same repair without wires gives the figure that layout starts from.
+repair_timing -setup -skip_pin_swap
+report_stage repaired
 report_checks -path_delay max -scenes WC -digits 1 -format full

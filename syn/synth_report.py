@@ -67,7 +67,7 @@ def parse_stat(text, unit):
 
 def parse_timing(text, unit):
     result = {}
-    for stage in ("netlist", "buffered"):
+    for stage in ("netlist", "buffered", "repaired"):
         slack = re.findall(r"^bnc_setup_slack %s (\S+)" % stage, text, re.M)
         tns = re.findall(r"^bnc_setup_tns %s (\S+)" % stage, text, re.M)
         count = re.findall(r"^bnc_setup_violations %s (\d+)" % stage, text, re.M)
@@ -237,7 +237,7 @@ def main():
         for name, count in macros.items():
             macro_totals[name] = macro_totals.get(name, 0) + copies * count
         worst_pair = {}
-        for slack, start, end in timing["buffered"][4]:
+        for slack, start, end in timing["repaired"][4]:
             pair = (re.sub(r"\[\d+\]", "[*]", start), re.sub(r"\[\d+\]", "[*]", end))
             if slack < 0 and (pair not in worst_pair or slack < worst_pair[pair]):
                 worst_pair[pair] = slack
@@ -246,15 +246,17 @@ def main():
 
     print()
     print(f"{'Unit':<20} {'Copies':>6} {'Cells':>10} {'Area um^2':>11} {'Macro um^2':>11} "
-          f"{'Macros':>6} {'Slack netlist':>13} {'Slack buffered':>14} {'TNS buffered':>13} "
+          f"{'Macros':>6} {'Slack netlist':>13} {'Slack buffered':>14} {'Slack repaired':>14} {'TNS repaired':>13} "
           f"{'Failing':>7} {'Hold BC':>8} {'Peak GB':>7} {'Synth':>8}")
     for unit, copies, cells, area, macro_area, macros, timing, gigabytes, wall in rows:
         netlist = timing["netlist"]
         buffered = timing["buffered"]
+        repaired = timing["repaired"]
         memory = f"{gigabytes:.1f}" if gigabytes is not None else "?"
         print(f"{unit:<20} {copies:>6} {cells:>10} {area:>11.0f} {macro_area:>11.0f} "
               f"{sum(macros.values()):>6} {slack_text(netlist[0]):>13} {slack_text(buffered[0]):>14} "
-              f"{buffered[1]:>13.1f} {buffered[2]:>7} {slack_text(buffered[3]):>8} {memory:>7} {wall:>8}")
+              f"{slack_text(repaired[0]):>14} {repaired[1]:>13.1f} {repaired[2]:>7} {slack_text(repaired[3]):>8} "
+              f"{memory:>7} {wall:>8}")
     print()
     print(f"total cells {totals['cells']}, area {totals['area']:.0f} um^2, "
           f"of which macros {totals['macro_area']:.0f} um^2")
@@ -263,6 +265,8 @@ def main():
         print(f"macro {name} {macro_totals[name]}")
     print(f"macros {sum(macro_totals.values())}, SRAM bits {bits}")
     if rows:
+        worst = min(rows, key=lambda row: row[6]["repaired"][0])
+        print(f"worst setup slack at WC after timing repair {worst[6]['repaired'][0]:.1f} ps ({worst[0]})")
         worst = min(rows, key=lambda row: row[6]["buffered"][0])
         print(f"worst setup slack at WC after buffering {worst[6]['buffered'][0]:.1f} ps ({worst[0]})")
         worst = min(rows, key=lambda row: row[6]["netlist"][0])
