@@ -49,3 +49,12 @@ set_output_delay -min [expr {-$output_hold}] -clock clk -reference_pin $referenc
 
 set_driving_cell -lib_cell $driving_cell [delete_from_list [all_inputs] [get_ports i_clk]]
 set_load $output_load [all_outputs]
+
+# The antenna sources ignore o_ant_tready (interface specification, Antenna
+# streams), and the drop decision inside the ingress uses the same logic, so
+# the port only reports what happened in the cycle. It is given the whole
+# cycle less the system's register setup instead of the unit budget.
+set monitor_settle 2400
+set_output_delay -max [expr {$clk_period - $monitor_settle}] -clock clk -reference_pin $reference_pin \
+  [get_ports -quiet o_ant_tready*]
+
