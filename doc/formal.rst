@@ -198,7 +198,7 @@ The harness keeps ghost state: for each index, whether it is held and by which s
 
 The invariants written for the induction relate ``alloc_r`` and ``free_cw_r`` to the ghost positions, the frame table's count to its head, tail and valid records, each valid record to a contiguous run of indices that starts where the one before it ends (the oldest at the oldest held index, the newest ending at ``alloc_r``), and the held indices to the allocated part of the ring, each owned by a valid job that has it in its range and lies in that job's record's run. Runs of valid records are also asserted in order, pairwise, so that a freed index cannot lie in a later record's run. Only two tracked slots, free values taken in reset, carry the properties that name a slot (exclusive, no use after free, freed whole), and they stand for every pair because their choice is free. The per-index properties and invariants cover all 32 slots through the owner.
 
-``owner_prove`` runs the k-induction at depth 2 with the invariants, and ``owner_bmc`` checks the properties alone from reset to depth 6, which ``formal/run.sh ci`` runs with a limit of 600 seconds (``OWNER_LIMIT``). Within depth 6 the four indices can be allocated, their record started, reported and released, and freed indices allocated again: the cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 4. The induction has not finished on this host. Its base case passes, and its induction step was still undecided after 42 minutes of wall time and 16 minutes of CPU time at a load average of about 20 to 30. Why it does not close was not found. The frame table's start, orphan and release logic over 16 records stays in the model, and a bounded run from reset also slows down sharply after depth 6. Two variants were tried for about eight minutes each at a load average of about 30 without an answer: the release cut as well, with the frame table's own condition (only a valid oldest record that has started or is an orphan leaves) as an assumption, and abc pdr in place of k-induction. ``owner_prove`` is therefore only in ``make formal``, where it fails on its limit.
+``owner_prove`` runs the k-induction at depth 2 with the invariants, and ``owner_bmc`` checks the properties alone from reset to depth 6, which ``formal/run.sh ci`` runs with a limit of 600 seconds (``OWNER_LIMIT``). Within depth 6 the four indices can be allocated, their record started, reported and released, and freed indices allocated again: the cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 4. The induction does not close. On this revision its base case passes and its induction step fails within a minute, with a counterexample to induction on the invariants of lines 286 and 315 of ``formal/bnc_codeword_owner_fv.sv``, which was not analysed, so the invariants as written are not inductive. The frame table's start, orphan and release logic over 16 records stays in the model, and a bounded run from reset slows down sharply after depth 6. ``owner_prove`` is therefore only in ``make formal``, where it fails.
 
 Decode commands and passes name their codeword on ``o_decode`` and ``o_pass``, which come from the cut units. That they use only held indices of their own job follows from the no-use-after-free property together with the scheduler's own codeword assertion (a decode command's codeword lies in its valid job's range), which the scheduler wrapper proves to its depth and the unit tests simulate. The simulation counterpart below checks the uses directly.
 
@@ -260,7 +260,7 @@ Results
      - as ``owner_bmc``, with the invariants
      - as ``owner_bmc``
      - smtbmc yices, k-induction, depth 2
-     - base case passed, induction step undecided after 42 minutes, 16 minutes of CPU time (not proved)
+     - base case passed, induction step failed in 16 s (not proved)
    * - ``owner_cover``
      - a release and an admission in one cycle, both with indices
      - as ``owner_bmc``
