@@ -229,7 +229,7 @@ A codeword of a held job is either decoded or dropped for quota, and a dropped o
 
 A robust codeword of a held job is preloaded with its transmitted bits, because it ends either decoded to them or untouched, and the write count above tells the two apart. Only the buffers of admitted jobs are listed in ``mem_expect.hex``, so under the strict comparison any write to a buffer of a job that was never admitted fails the run. The replay of ``pass_tests.py`` checks every grant and retry, and its check of PASSES against DROP_COUNT is not applied to jobs of refused frames, which have no pass. Three of the new tests were seen to fail on a wrong expectation: the post-run check of ``top_frames_load_short`` with one job of frame 1 declared robust in both codewords failed on its CRC_PASS of 1 of 2 decoded, ``top_frames_full_fifteen`` with a script that expected STATUS.RECORDS_FULL 1 while 15 records were in use failed at that read, and ``top_frames_full_abort`` with the refused frame's job expected as ABORT failed on its completion.
 
-The cut-frame tests of ``case_cut_release.py`` fail on this revision. In each of the five record cases the job of frame 16 waits at the head of the queue and completes LATE at its frame start, because every cut frame keeps its record, and frame 16 then takes the last one (STATUS.RECORDS_FULL 1). In ``top_cut_weights`` the job of the uncut frame gets no pass and ends by the watchdog with PASSES 0. The six tests are listed in ``dv/known_failures.txt``.
+The cut-frame tests of ``case_cut_release.py`` pass. With a frame table that takes the count of a FRAME_CUT event, pilot included, as the data symbols still to be swept, ``top_cut_records`` fails at the read of FRAME_CURRENT after frame 16's job is pushed, because that job waits at the head until its frame starts, and the job of ``top_cut_weights`` gets no pass and ends by the watchdog with PASSES 0.
 
 FRAME_REFUSALS has not been driven to saturation. It is a 32-bit count, and each refusal needs a frame start of its own, at least 16 cycles after the previous one, and a commit, so saturation would take more than 6.8 x 10^10 cycles. The case of a commit in the cycle of a refusal is not tested at the top level. The host driver of the testbench draws a random delay of up to three cycles before every address and data valid and logs no handshake, so a register script cannot put a commit into a chosen cycle, and no log shows in which cycle it took effect. Aborts need no such placement, because their outcome is the same in every cycle, so ``top_frames_full_abort`` writes them back to back through the refusal. With the default seed two of them reached the scheduler 5 cycles before and 2 cycles after the refusal event, and no cycle in between is covered.
 
