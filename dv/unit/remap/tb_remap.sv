@@ -57,6 +57,11 @@ module tb_remap;
   int gap_max = 2;
   int stream_gap_max = 30;
 
+  // The unit registers its reset, so it enters and leaves reset one cycle after rst_n.
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   // checker state
   int order[$];
   int written[MAX_STREAMS];
@@ -257,7 +262,7 @@ module tb_remap;
   // checker
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       if (wr_valid || publish_valid || ext_ready != '0) $fatal(1, "output active in reset");
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
@@ -424,7 +429,7 @@ module tb_remap;
     @(negedge clk);
     if (ext_valid == '0) $fatal(1, "no beat waiting for the first cycle after reset");
     rst_n = 1'b1;
-    @(posedge clk);
+    @(negedge clk);
     if ((ext_valid & ext_ready) == '0) $fatal(1, "beat in the first cycle after reset not taken");
 
     // reset forgets which lane holds a record, so the records are written again
