@@ -189,7 +189,7 @@ Extrinsic streams
 
 An extrinsic stream is the nb beats that an engine sends for one pass, as the decoder specification describes. The remapper takes one stream at a time, and ``o_extrinsic_ready`` is high for at most one engine. Between streams it is ready for the engine that was not served last, and it turns to the other engine in the cycle after one in which only the other engine offers a beat. After reset it is ready for engine 1 first. A stream claims one of the four stream buffers with its first beat, and a first beat is taken only while a buffer is unclaimed, so an engine can be held at its first beat. A buffer is released when its stream has been walked. Each buffer holds 40 rows of 128 x 8 bits, one row per base-matrix column, and beat c is stored in row c. The buffers share one RAM of 160 x 1024 bits behind ``bnc_ram_1p``.
 
-Beats pass a skid register of two beats on their way to the RAM, so that ``o_extrinsic_ready`` comes from registers. A read for the resource-element walk has priority over a beat leaving the skid register. An engine that offers a beat in every cycle therefore sends its stream at one beat per cycle until walk reads fill the skid register, and then waits.
+Beats pass a skid register of two beats on their way to the RAM. ``o_extrinsic_ready`` is a register, formed a cycle ahead from the next engine and the next fill of the skid register. A read for the resource-element walk has priority over a beat leaving the skid register. An engine that offers a beat in every cycle therefore sends its stream at one beat per cycle until walk reads fill the skid register, and then waits.
 
 The remapper keeps its own copy of what it needs from the code table (``i_code_write`` words 0, 2 and 3 of each entry, that is Z, nb and the four k0 values) and of the codeword start records (``i_cw_start``, at most two per cycle, one per lane). Like the engines' tables, the code table copy is kept through reset. The start records sit in one RAM per lane with a bit per codeword that names the lane of the newest record, and reset clears those bits, so a record written before a reset must be written again before it is used.
 
@@ -224,7 +224,7 @@ With every extrinsic value zero the result is the zero prior (0, 0, 32). Against
 Writes and flip
 ~~~~~~~~~~~~~~~
 
-The soft values of a stream leave in walk order, one write per resource element at (slot, k, l), into version ``!i_cw_soft[cw].version`` as it reads when the stream's first element reaches the output. The streams keep the order in which they were taken, and the next stream's first write comes at the earliest in the second cycle after the previous stream's publish report.
+The soft values of a stream leave in walk order, one write per resource element at (slot, k, l), into version ``!i_cw_soft[cw].version`` as it reads when the stream's first element reaches the output. The output is a register behind the 16-entry output FIFO, and it is refilled in the cycle in which its element is written or dropped, so the store can take one write per cycle. The streams keep the order in which they were taken, and the next stream's first write comes at the earliest in the second cycle after the previous stream's publish report.
 
 The remapper registers ``i_jobs[job].release_due`` and whether ``i_cw_soft[cw].state`` is SOFT_ABORTED in every cycle, and tests the registered values before every write and in the cycle of the flip. A release or abort therefore acts from the cycle after it arrives. Once either holds, the remaining writes of the stream are dropped (``o_soft_wr_valid`` stays low and the elements are discarded at one per cycle) and the flip is dropped. ``o_soft_wr_valid`` can therefore fall without a transfer when release or abort arrives. The flip is ``o_publish_valid`` for one cycle, exactly two cycles after the last accepted write, with ``publish`` = {cw, job, version written, ``flipped`` = 1}. Every stream taken gets exactly one report, and a stream whose writes or flip were dropped gets ``flipped`` = 0 as soon as its last element has left.
 
@@ -241,8 +241,8 @@ Figure                                                      Value
 Intake, one stream of 24 beats                              24 to 56 cycles
 Walk and writes, soft store always ready                    one resource element per cycle
 Streams back to back, soft store always ready               395 cycles per stream
-Last beat of a stream to its first write (idle remapper)    68 cycles
-Last beat of a stream to its publish report (idle remapper) 453 cycles
+Last beat of a stream to its first write (idle remapper)    69 cycles
+Last beat of a stream to its publish report (idle remapper) 454 cycles
 Streams buffered                                            4
 =========================================================== ==========================
 

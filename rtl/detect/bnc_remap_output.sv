@@ -39,8 +39,11 @@ module bnc_remap_output
 
   state_e state_r;
   logic [CREDIT_W-1:0] credits_r;
-  logic head_valid;
-  entry_t head;
+  logic queue_valid;
+  entry_t queue_head;
+  logic queue_pop;
+  logic head_valid_r;
+  entry_t head_r;
   logic pop;
   logic write;
   logic stop;
@@ -67,9 +70,9 @@ module bnc_remap_output
       .i_push_valid(i_valid),
       .o_push_ready(push_ready),
       .i_push_data ({i_tag, i_data}),
-      .o_pop_valid (head_valid),
-      .i_pop_ready (pop),
-      .o_pop_data  (head),
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (queue_pop),
+      .o_pop_data  (queue_head),
       .o_count     (fifo_count)
   );
 
@@ -78,7 +81,26 @@ module bnc_remap_output
     if (!i_rst_n) begin
       credits_r <= CREDIT_W'(OUT_DEPTH);
     end else begin
-      credits_r <= credits_r - CREDIT_W'(i_issue) + CREDIT_W'(pop);
+      credits_r <= credits_r - CREDIT_W'(i_issue) + CREDIT_W'(queue_pop);
+    end
+  end
+
+  // The stream is written and dropped from a register behind the fifo, so
+  // that the fifo's read select stays off the soft-store write outputs. It
+  // refills in the cycle its entry leaves, which keeps one write per cycle.
+  assign queue_pop = queue_valid && (!head_valid_r || pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else if (!head_valid_r || pop) begin
+      head_valid_r <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      head_r <= queue_head;
     end
   end
 
@@ -86,9 +108,9 @@ module bnc_remap_output
 
   // Release and abort are registered before they are tested, so that no output depends on an
   // input. A write or flip therefore sees them as they stood one cycle earlier.
-  assign stream_start = state_r == STATE_IDLE && head_valid;
-  assign stop_cw = stream_start ? head.tag.cw : cw_r;
-  assign stop_job = stream_start ? head.tag.job : job_r;
+  assign stream_start = state_r == STATE_IDLE && head_valid_r;
+  assign stop_cw = stream_start ? head_r.tag.cw : cw_r;
+  assign stop_job = stream_start ? head_r.tag.job : job_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,15 +122,15 @@ module bnc_remap_output
 
   assign stop = dropped_r || stop_seen_r;
 
-  assign o_soft_wr_valid = i_rst_n && state_r == STATE_STREAM && head_valid && !stop;
+  assign o_soft_wr_valid = i_rst_n && state_r == STATE_STREAM && head_valid_r && !stop;
   assign write = o_soft_wr_valid && i_soft_wr_ready;
-  assign pop = state_r == STATE_STREAM && head_valid && (stop || i_soft_wr_ready);
+  assign pop = state_r == STATE_STREAM && head_valid_r && (stop || i_soft_wr_ready);
 
-  assign o_soft_wr_slot = head.tag.slot;
-  assign o_soft_wr_sc = head.tag.sc;
-  assign o_soft_wr_layer = head.tag.layer;
+  assign o_soft_wr_slot = head_r.tag.slot;
+  assign o_soft_wr_sc = head_r.tag.sc;
+  assign o_soft_wr_layer = head_r.tag.layer;
   assign o_soft_wr_version = version_r;
-  assign o_soft_wr_data = head.data;
+  assign o_soft_wr_data = head_r.data;
 
   // the flip comes FLIP_DELAY cycles after the last accepted write
   assign flip = state_r == STATE_FLIP && (stop || !wrote_r || since_write_r == 2'(FLIP_DELAY - 1));
@@ -127,7 +149,7 @@ module bnc_remap_output
       end
       case (state_r)
         STATE_IDLE: begin
-          if (head_valid) begin
+          if (head_valid_r) begin
             state_r   <= STATE_STREAM;
             dropped_r <= 1'b0;
             wrote_r   <= 1'b0;
@@ -140,7 +162,7 @@ module bnc_remap_output
           if (write) begin
             wrote_r <= 1'b1;
           end
-          if (pop && head.tag.last) begin
+          if (pop && head_r.tag.last) begin
             state_r <= STATE_FLIP;
           end
         end
@@ -157,9 +179,9 @@ module bnc_remap_output
   // the unpublished version is taken when the stream's first entry arrives
   always_ff @(posedge i_clk) begin
     if (stream_start) begin
-      cw_r <= head.tag.cw;
-      job_r <= head.tag.job;
-      version_r <= !i_cw_soft[head.tag.cw].version;
+      cw_r <= head_r.tag.cw;
+      job_r <= head_r.tag.job;
+      version_r <= !i_cw_soft[head_r.tag.cw].version;
     end
   end
 
@@ -168,12 +190,16 @@ module bnc_remap_output
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_IDLE && head_valid |-> head.tag.first);
+      state_r == STATE_IDLE && head_valid_r |-> head_r.tag.first);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == STATE_STREAM && head_valid |-> head.tag.cw == cw_r && head.tag.job == job_r);
+      state_r == STATE_STREAM && head_valid_r |->
+      head_r.tag.cw == cw_r && head_r.tag.job == job_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> push_ready);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      head_valid_r && !pop |=> head_valid_r && $stable(head_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> credits_r != '0);
 
@@ -207,7 +233,7 @@ module bnc_remap_output
   always_comb begin
     write_gap_short = 1'b0;
     for (int age = 0; age < WRITE_GAP; age++) begin
-      if (write && flips_now[age].valid && flips_now[age].cw == head.tag.cw &&
+      if (write && flips_now[age].valid && flips_now[age].cw == head_r.tag.cw &&
           flips_now[age].version != version_r) begin
         write_gap_short = 1'b1;
       end
@@ -218,7 +244,7 @@ module bnc_remap_output
   else
     $error(
         "soft-store write to the older version of codeword %0d within %0d cycles of its flip",
-        head.tag.cw,
+        head_r.tag.cw,
         WRITE_GAP
     );
 

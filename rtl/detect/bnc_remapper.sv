@@ -24,6 +24,8 @@ module bnc_remapper
     output publish_t o_publish
 );
 
+  localparam logic FIRST_ENGINE = 1'b1;
+
   logic rst_n;
 
   // reset, registered once for the unit
@@ -47,6 +49,9 @@ module bnc_remapper
   logic intake_ready;
   logic intake_take;
   logic intake_first;
+  logic skid_full_nxt;
+  logic [NUM_ENGINES-1:0] extrinsic_ready_r;
+  logic [NUM_ENGINES-1:0] extrinsic_ready_nxt;
   logic held_valid;
   extrinsic_beat_t held;
   logic in_stream_r;
@@ -101,16 +106,11 @@ module bnc_remapper
       .o_rd_data (start_record)
   );
 
-  // One stream at a time, and the ready goes to one engine only, chosen a cycle ahead so that it
-  // is a register. A stream claims a buffer with its first beat, before the beat reaches it.
+  // One stream at a time, and the ready goes to one engine only. A stream claims a buffer with
+  // its first beat, before the beat reaches it.
   assign intake_valid = intake_open_r && i_extrinsic_valid[engine_r];
   assign intake_take = intake_valid && intake_ready;
   assign intake_first = intake_take && !intake_stream_r;
-
-  always_comb begin
-    o_extrinsic_ready = '0;
-    o_extrinsic_ready[engine_r] = intake_open_r && intake_ready;
-  end
 
   // engines in turn, the other engine first after a stream, and buffer claims
   always_comb begin
@@ -128,7 +128,7 @@ module bnc_remapper
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      engine_r <= 1'b1;
+      engine_r <= FIRST_ENGINE;
       intake_open_r <= 1'b1;
       intake_stream_r <= 1'b0;
       claimed_r <= '0;
@@ -141,6 +141,26 @@ module bnc_remapper
       end
     end
   end
+
+  // The ready is formed a cycle ahead from the next engine, the next intake state and the next
+  // fill of the skid register, which follows the rule of bnc_skid.
+  assign skid_full_nxt = held_valid && !beat_take && (intake_take || !intake_ready);
+
+  always_comb begin
+    extrinsic_ready_nxt = '0;
+    extrinsic_ready_nxt[engine_nxt] = intake_open_nxt && !skid_full_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      extrinsic_ready_r <= '0;
+      extrinsic_ready_r[FIRST_ENGINE] <= 1'b1;
+    end else begin
+      extrinsic_ready_r <= extrinsic_ready_nxt;
+    end
+  end
+
+  assign o_extrinsic_ready = extrinsic_ready_r & {NUM_ENGINES{rst_n}};
 
   bnc_skid #(
       .WIDTH($bits(extrinsic_beat_t))
@@ -296,6 +316,9 @@ module bnc_remapper
       beat_take && !in_stream_r |-> beat.column == '0);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) $onehot0(o_extrinsic_ready));
+
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_extrinsic_ready == (NUM_ENGINES'(intake_open_r && intake_ready) << engine_r));
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       held_valid && !in_stream_r |-> !busy_r[fill_r]);
