@@ -51,6 +51,12 @@ step() {
 if [ -z "${OBJCACHE+set}" ] && command -v ccache > /dev/null; then
   export OBJCACHE=ccache
 fi
+# The shared build is made again when a source is newer than it. Only the build
+# step checks, because the tests that follow share the build.
+if [ "$name" = --build ] && [ -x "$obj/tb_top" ] &&
+    [ -n "$(find rtl dv/tb dv/bfm -name '*.sv*' -newer "$obj/tb_top" -print -quit)" ]; then
+  rm -f "$obj/tb_top"
+fi
 if [ ! -x "$obj/tb_top" ]; then
   mkdir -p "$obj"
   step "top_build $name" flock "$obj.lock" bash -c "[ -x $obj/tb_top ] || verilator --binary --timing --assert -Wno-fatal -Werror-USERERROR -Werror-USERFATAL -Wno-lint -Wno-style \
