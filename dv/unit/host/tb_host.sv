@@ -63,6 +63,8 @@ module tb_host;
 
   logic clk;
   logic rst_n;
+  logic unit_rst_n;
+  logic port_rst_n;
 
   // dut ports
   logic awvalid;
@@ -298,10 +300,19 @@ module tb_host;
     if (rst_n && code_write.valid) forwarded.push_back(code_write);
   end
 
+  // The unit registers its reset, while its AXI4-Lite handshakes and
+  // interrupts also drop with rst_n itself.
+  always @(posedge clk) unit_rst_n <= rst_n;
+
+  assign port_rst_n = rst_n && unit_rst_n;
+
   // nothing is accepted or offered in reset
   always @(posedge clk) begin
-    if (!rst_n && (awready || wready || arready || bvalid || rvalid || job_valid || compl_ready ||
-        irq_completion || irq_error || irq_frame || abort_valid || armed_valid)) begin
+    if (!port_rst_n && (awready || wready || arready || bvalid || rvalid || irq_completion ||
+        irq_error || irq_frame)) begin
+      $fatal(1, "host port active in reset");
+    end
+    if (!unit_rst_n && (job_valid || compl_ready || abort_valid || armed_valid)) begin
       $fatal(1, "host active in reset");
     end
   end
@@ -713,7 +724,7 @@ module tb_host;
   task automatic reset_host(input int cycles);
     reset_epoch++;
     in_reset = 1;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     jobs = '0;
     received.delete();
@@ -929,16 +940,24 @@ module tb_host;
     abort_pulses = 0;
     scheduler_ready_percent = 60;
     compl = '0;
-    u_axil.set_delays(2, 2);
 
-    // an access in the first cycle after reset
+    // An access in the first cycle after reset. The read is offered from the
+    // first cycle with rst_n high, in which the unit is still in reset, and
+    // must be taken in the next one.
     fork
       reset_host(5);
       begin
         @(posedge rst_n);
+        u_axil.set_delays(0, 0);
         expect_read(REG_ID, 32'h424E_4301, '1, "first access after reset");
       end
+      begin
+        @(posedge rst_n);
+        repeat (2) @(posedge clk);
+        if (!(arvalid && arready)) $fatal(1, "read not taken in the first cycle after reset");
+      end
     join
+    u_axil.set_delays(2, 2);
 
     // reset values, access types and holes
     build_register_table();
