@@ -14,9 +14,17 @@ module tb_front_ingress;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic unit_rst_n;
+  logic port_rst_n;
   int   cycle = 0;
 
   always #1 clk = ~clk;
+
+  // Every unit registers its reset, and o_ant_tready also drops with rst_n
+  // itself.
+  always @(posedge clk) unit_rst_n <= rst_n;
+
+  assign port_rst_n = rst_n && unit_rst_n;
 
   // antenna streams
   logic [NUM_ANT-1:0] tvalid;
@@ -514,10 +522,10 @@ module tb_front_ingress;
   logic [NUM_SLOTS-1:0] writing_before;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       mark_number = -1;
       mark_last_slot = -1;
-      // a synchronous reset clears the marks at its first edge
+      // the unit's reset clears the marks at its first edge
       if (slot_marks != '0 && reset_edges > 0) $fatal(1, "slot marks not cleared in reset");
       reset_edges++;
     end else if (store_valid) begin
@@ -534,7 +542,7 @@ module tb_front_ingress;
       slot_number[store_slot] = mark_number;
       mark_writes++;
     end
-    if (rst_n) reset_edges = 0;
+    if (unit_rst_n) reset_edges = 0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) writing_before[slot] = slot_marks[slot].writing;
   end
 
@@ -739,7 +747,7 @@ module tb_front_ingress;
 
   // nothing is accepted in reset
   always @(posedge clk) begin
-    if (!rst_n && tready != '0) $fatal(1, "o_ant_tready high in reset");
+    if (!port_rst_n && tready != '0) $fatal(1, "o_ant_tready high in reset");
   end
 
   // A frame start is a TUSER sample 16 or more cycles after the previous one,
@@ -820,7 +828,7 @@ module tb_front_ingress;
       for (int a = 0; a < NUM_ANT; a++) chan_shadow_count[entry][a] = 0;
     end
 
-    // phase 1: the first sample arrives in the first cycle after reset
+    // phase 1: the first sample arrives in the first cycle after the unit's reset
     load_phase(1);
     data_offset  = 0;
     pilot_offset = pilot_base;
@@ -830,12 +838,13 @@ module tb_front_ingress;
     u_ant1.set_timing(4, 0);
     u_ant2.set_timing(4, 0);
     u_ant3.set_timing(4, 0);
-    @(negedge clk);
-    start_streams(1);
     @(posedge clk);
     rst_n <= 1'b1;
     @(negedge clk);
-    if (!rst_n || !(&(tvalid & tuser)))
+    if (unit_rst_n) $fatal(1, "the unit left reset with rst_n");
+    start_streams(1);
+    @(negedge clk);
+    if (!unit_rst_n || !(&(tvalid & tuser)))
       $fatal(1, "the frame start is not in the first cycle after reset");
     first_after_reset = 1;
     wait (events_out.size() == 0 && events_in.size() == 0 && chan_index == chan_ids.size());

@@ -135,6 +135,7 @@ module tb_scheduler;
 
   logic clk;
   logic rst_n;
+  logic unit_rst_n;
   cycle_t cycle;
   cycle_t watchdog_limit;
   user_cfg_t [NUM_USERS-1:0] users;
@@ -1678,8 +1679,11 @@ module tb_scheduler;
     end
   end
 
+  // the unit registers its reset
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   always @(posedge clk) begin
-    if (!rst_n && (job_ready || decode_valid || compl_valid || result_ready != '0 ||
+    if (!unit_rst_n && (job_ready || decode_valid || compl_valid || result_ready != '0 ||
         weight_release || abort_job_valid)) begin
       $fatal(1, "scheduler active in reset");
     end
@@ -1744,7 +1748,7 @@ module tb_scheduler;
   task automatic reset_all(input int cycles);
     in_reset = 1;
     env_on = 0;
-    rst_n = 1'b0;
+    rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     offer_queue.delete();
     ready_list.delete();
@@ -1950,6 +1954,15 @@ module tb_scheduler;
     job_valid = 1'b1;
     job = job_word(index);
     offer_queue.push_back(index);
+
+    // The offer starts in the last cycle of the unit's reset. It is judged in
+    // the first cycle out of reset, so the ready must follow in the next one.
+    @(posedge clk);
+    if (unit_rst_n) $fatal(1, "late job not offered in reset");
+    @(posedge clk);
+    if (!unit_rst_n || job_ready) $fatal(1, "late job taken before it was judged");
+    @(posedge clk);
+    if (!job_ready) $fatal(1, "late job offered as the scheduler left reset not taken");
     wait_completions(200);
 
     // invalid jobs complete at once with their reason
