@@ -24,7 +24,7 @@ Time buffer and overflow
 
 Each antenna has a circular buffer of 4096 samples, held as 1024 words of four samples in a single-port RAM. The stored samples of consecutive symbols follow each other in the buffer, and the space of an abandoned symbol is reused by the next frame. The FFT frees a word when it reads it.
 
-A stored sample belongs to word w of its antenna. If w is 1024 or more words ahead of the antenna's oldest unread word, the buffer is full and the sample is dropped. The drop is counted for its symbol, and the symbol is still processed, with whatever the dropped positions held. ``o_ant_tready[a]`` is high while the word that antenna a writes next has room, ``i_enable`` was high in the cycle before and ``i_rst_n`` is high, so a stored sample is dropped exactly when it arrives with ``o_ant_tready`` low. Cyclic-prefix samples are never stored and never counted, even when they arrive with ``o_ant_tready`` low.
+A stored sample belongs to word w of its antenna. If w is 1024 or more words ahead of the antenna's oldest unread word, the buffer is full and the sample is dropped. The drop is counted for its symbol, and the symbol is still processed, with whatever the dropped positions held. ``o_ant_tready[a]`` is high while the word that antenna a writes next has room, ``i_enable`` was high in the cycle before, outside reset (see Reset), so a stored sample is dropped exactly when it arrives with ``o_ant_tready`` low. Cyclic-prefix samples are never stored and never counted, even when they arrive with ``o_ant_tready`` low.
 
 The positions of a symbol advance whether its samples are stored or dropped. A stream that stays faster than the FFT therefore keeps the buffer full, and every later stored sample of that frame is dropped and counted.
 
@@ -139,7 +139,7 @@ Error cases
 Reset
 ~~~~~
 
-Reset clears the frame state, the buffer pointers, the symbol queue, the slot counter, the pipeline tags and the pending events, and ``o_ant_tready`` is low during reset. A sample in the first cycle after reset is taken by the normal rules.
+The ingress registers its reset, so it enters and leaves reset one cycle after ``i_rst_n``. Reset clears the frame state, the buffer pointers, the symbol queue, the slot counter, the pipeline tags and the pending events. ``o_ant_tready`` is low from the first cycle in which ``i_rst_n`` is low to the first cycle after reset, in which the registered ``i_enable`` is still low. A sample in the first cycle after reset is taken by the normal rules.
 
 Timing
 ~~~~~~
