@@ -928,7 +928,8 @@ module tb_weights_chain;
     void'(resident.pop_front());
     release_ring();
 
-    // reset in mid-frame, then a frame announced in the first cycle after reset
+    // Reset in mid-frame, then a frame announced in the first cycle after reset.
+    // Every unit registers its reset, so that cycle comes one after rst_n rises.
     fork
       run_frame_set(10, 10);
       begin
@@ -949,6 +950,7 @@ module tb_weights_chain;
     chase_frame = -1;
     rst_n = 1'b1;
     expect_frame(11);
+    @(negedge clk);
     announce(11, 1'b0, 1'b1);
     chase_frames(11, 11, 1'b0);
     if (ring_base[11] != 0) $fatal(1, "first frame after reset starts at entry %0d", ring_base[11]);
