@@ -159,7 +159,7 @@ Gains
 Consistency
    Every G element matches the stored W times H_n, saturated to the G range, within 10^-4 plus 2^-14 times the largest stored W value times the magnitude of the H_n column, on every subcarrier including the singular ones.
 
-The frames of ``weights_chain`` give each subcarrier its own noise variance, constant over runs of 1, 8 or 32 subcarriers and spread over +-12 dB around the frame's value, with neighbours at 0 and 2^32 - 1 in one frame, so sigma^2 differs from the previous subcarrier's on 4767 subcarriers. Measured results (``make unit-weights_chain``):
+The frames of ``weights_chain`` give each subcarrier its own noise variance, constant over runs of 1, 8 or 32 subcarriers and spread over +-12 dB around the frame's value, with neighbours at 0 and 2^32 - 1 in one frame, so sigma^2 differs from the previous subcarrier's on 4768 subcarriers. Measured results (``make unit-weights_chain``):
 
 ================================================================ ===============
 Measure                                                          Result

@@ -910,20 +910,16 @@ module tb_weights_chain;
       release_ring();
     end
 
-    // backpressure on every link
+    // Backpressure on every link. It stops when the frame has been read back,
+    // because a gate pattern left behind could block a link for good.
     fork
-      begin
-        repeat (40000) begin
-          @(negedge clk);
-          allow = 4'($urandom);
-        end
+      while (verified[9] < frame_size[9]) begin
+        @(negedge clk);
+        allow = 4'($urandom);
       end
-      begin
-        run_frame_set(9, 9);
-      end
+      run_frame_set(9, 9);
       chase_frames(9, 9, 1'b0);
-    join_any
-    wait_verified(9);
+    join
     allow = '1;
     void'(resident.pop_front());
     release_ring();
