@@ -15,7 +15,7 @@ owner_cover: depth 12
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions --top bnc_scheduler -G CODEWORDS=4 bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_job_table.sv bnc_job_account.sv bnc_scheduler.sv
+read_slang --ignore-assertions --top bnc_scheduler -G CODEWORDS=4 bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_reset_stage.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_job_table.sv bnc_job_account.sv bnc_scheduler.sv
 hierarchy -top bnc_scheduler
 cutpoint bnc_scheduler/w:u_dispatch.o_* bnc_scheduler/w:u_pass_control.o_* bnc_scheduler/w:u_job_account.o_* bnc_scheduler/w:u_job_table.o_phase
 opt_clean
@@ -71,6 +71,7 @@ setundef -zero -init
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/control/bnc_control_pkg.sv
 rtl/control/bnc_frame_table.sv
 rtl/control/bnc_edf_select.sv

@@ -29,7 +29,7 @@ cover_one: smtbmc yices
 progress: abc bmc3
 
 [script]
-read_slang --ignore-assertions --top bnc_scheduler -G CODEWORDS=4 bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_job_table.sv bnc_job_account.sv bnc_scheduler.sv
+read_slang --ignore-assertions --top bnc_scheduler -G CODEWORDS=4 bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_reset_stage.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_job_table.sv bnc_job_account.sv bnc_scheduler.sv
 bmc: read_slang -Wno-undefined-param-override -D NO_BOUND --top bnc_scheduler_fv bnc_pkg.sv bnc_scheduler_fv.sv
 bmc_one: read_slang -Wno-undefined-param-override -D NO_BOUND -G MAX_JOBS=1 -G LIMIT=1 --top bnc_scheduler_fv bnc_pkg.sv bnc_scheduler_fv.sv
 cover: read_slang -Wno-undefined-param-override -D NO_BOUND -D COVER_PASS --top bnc_scheduler_fv bnc_pkg.sv bnc_scheduler_fv.sv
@@ -47,6 +47,7 @@ setundef -zero -init
 rtl/pkg/bnc_pkg.sv
 rtl/lib/bnc_ram_1r1w.sv
 rtl/lib/bnc_fifo.sv
+rtl/lib/bnc_reset_stage.sv
 rtl/control/bnc_control_pkg.sv
 rtl/control/bnc_frame_table.sv
 rtl/control/bnc_edf_select.sv

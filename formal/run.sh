@@ -123,7 +123,8 @@ fi
 
 # random stimulus within the scheduler wrapper's assumptions, more frames than the proof
 if simulate scheduler_sim "$scheduler_seeds" tb_scheduler_fv \
-    rtl/pkg/bnc_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/lib/bnc_fifo.sv rtl/control/bnc_control_pkg.sv \
+    rtl/pkg/bnc_pkg.sv rtl/lib/bnc_ram_1r1w.sv rtl/lib/bnc_fifo.sv rtl/lib/bnc_reset_stage.sv \
+    rtl/control/bnc_control_pkg.sv \
     rtl/control/bnc_frame_table.sv rtl/control/bnc_edf_select.sv rtl/control/bnc_drr.sv \
     rtl/control/bnc_cw_table.sv rtl/control/bnc_pass_select.sv rtl/control/bnc_pass_control.sv \
     rtl/control/bnc_dispatch.sv rtl/control/bnc_job_table.sv rtl/control/bnc_job_account.sv \
