@@ -39,12 +39,6 @@ module tb_weights_chain;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // The units register their reset once, so they are in reset from the cycle after rst_n falls
-  // to the cycle after it rises.
-  logic unit_rst_n = 1'b0;
-
-  always @(posedge clk) unit_rst_n <= rst_n;
-
   // design under test
   chan_frame_t chan_frame;
   logic chan_rd_valid;
@@ -260,7 +254,7 @@ module tb_weights_chain;
   endfunction
 
   always @(posedge clk) begin
-    if (unit_rst_n && chan_rd_valid) begin
+    if (rst_n && chan_rd_valid) begin
       bit found;
       found = 1'b0;
       foreach (gram_queue[q]) begin
@@ -271,13 +265,14 @@ module tb_weights_chain;
       end
       if (!found) $fatal(1, "gram read entry %0d outside every unreleased frame", chan_rd_entry);
     end
-    if (unit_rst_n && chan_release) begin
+    if (rst_n && chan_release) begin
       if (gram_queue.size() == 0) $fatal(1, "channel release with no frame outstanding");
       void'(gram_queue.pop_front());
     end
   end
 
-  task automatic announce(int j, bit lost);
+  // with now set the caller is at a falling edge and the frame is offered in the next cycle
+  task automatic announce(int j, bit lost, bit now = 1'b0);
     if (!lost) begin
       foreach (gram_queue[q]) begin
         if (overlaps(j, gram_queue[q])) $fatal(1, "testbench announced overlapping frames");
@@ -289,7 +284,7 @@ module tb_weights_chain;
       gram_queue.push_back(j);
       announce_cycle[j] = cycle;
     end
-    @(negedge clk);
+    if (!now) @(negedge clk);
     chan_frame.valid = 1'b1;
     chan_frame.lost = lost;
     chan_frame.cfg.frame_id = frame_id_t'(frame_id[j]);
@@ -342,7 +337,7 @@ module tb_weights_chain;
 
   // gram outputs, bit-exact
   always @(posedge clk) begin
-    if (unit_rst_n && gram_qr_valid && gram_qr_ready) begin
+    if (rst_n && gram_qr_valid && gram_qr_ready) begin
       int g;
       int j;
       if (qr_in_index >= order.size()) $fatal(1, "unexpected qr input");
@@ -390,7 +385,7 @@ module tb_weights_chain;
   end
 
   always @(posedge clk) begin
-    if (unit_rst_n && gram_h_valid && gram_h_ready) begin
+    if (rst_n && gram_h_valid && gram_h_ready) begin
       int g;
       if (h_index >= order.size()) $fatal(1, "unexpected h pass");
       g = global_of(h_index);
@@ -478,7 +473,7 @@ module tb_weights_chain;
   endtask
 
   always @(posedge clk) begin
-    if (unit_rst_n && qr_bs_valid && qr_bs_ready) begin
+    if (rst_n && qr_bs_valid && qr_bs_ready) begin
       int g;
       if (qr_out_index >= order.size()) $fatal(1, "unexpected qr output");
       g = global_of(qr_out_index);
@@ -497,7 +492,7 @@ module tb_weights_chain;
   int progress_frame;
 
   always @(posedge clk) begin
-    if (unit_rst_n && bs_ring_valid && bs_ring_ready) begin
+    if (rst_n && bs_ring_valid && bs_ring_ready) begin
       int g;
       if (write_index >= order.size()) $fatal(1, "unexpected weight write");
       g = global_of(write_index);
@@ -722,7 +717,7 @@ module tb_weights_chain;
 
   always @(negedge clk) begin
     rd_valid <= 1'b0;
-    if (unit_rst_n && progress.valid && chase_frame >= 0 && progress.frame_id == frame_id_t'(frame_id[chase_frame])
+    if (rst_n && progress.valid && chase_frame >= 0 && progress.frame_id == frame_id_t'(frame_id[chase_frame])
         && chase_next < int'(progress.written)) begin
       rd_valid <= 1'b1;
       rd_entry <= ring_addr_t'((int'(progress.base) + chase_next) % RING_ENTRIES);
@@ -730,7 +725,7 @@ module tb_weights_chain;
       read_issue.entry = (int'(progress.base) + chase_next) % RING_ENTRIES;
       ring_base[chase_frame] = int'(progress.base);
       chase_next++;
-    end else if (unit_rst_n && resident.size() > 0 && $urandom_range(99) < random_read_percent) begin
+    end else if (rst_n && resident.size() > 0 && $urandom_range(99) < random_read_percent) begin
       int j;
       int k;
       j = resident[$urandom_range(resident.size()-1)];
@@ -748,13 +743,13 @@ module tb_weights_chain;
   bit read_valid_tb[WEIGHT_RD_LATENCY];
 
   always @(posedge clk) begin
-    read_valid_tb[0] <= rd_valid && unit_rst_n;
+    read_valid_tb[0] <= rd_valid && rst_n;
     read_pipe_tb[0]  <= read_issue;
     for (int stage = 1; stage < WEIGHT_RD_LATENCY; stage++) begin
-      read_valid_tb[stage] <= read_valid_tb[stage-1] && unit_rst_n;
+      read_valid_tb[stage] <= read_valid_tb[stage-1] && rst_n;
       read_pipe_tb[stage]  <= read_pipe_tb[stage-1];
     end
-    if (unit_rst_n && read_valid_tb[WEIGHT_RD_LATENCY-1]) begin
+    if (rst_n && read_valid_tb[WEIGHT_RD_LATENCY-1]) begin
       int g;
       int j;
       g = read_pipe_tb[WEIGHT_RD_LATENCY-1].sc_index;
@@ -775,7 +770,7 @@ module tb_weights_chain;
   weight_progress_t progress_last;
 
   always @(posedge clk) begin
-    if (!unit_rst_n) begin
+    if (!rst_n) begin
       progress_last <= '0;
     end else begin
       if (progress != progress_last) begin
@@ -915,25 +910,22 @@ module tb_weights_chain;
       release_ring();
     end
 
-    // backpressure on every link
+    // Backpressure on every link. It stops when the frame has been read back,
+    // because a gate pattern left behind could block a link for good.
     fork
-      begin
-        repeat (40000) begin
-          @(negedge clk);
-          allow = 4'($urandom);
-        end
+      while (verified[9] < frame_size[9]) begin
+        @(negedge clk);
+        allow = 4'($urandom);
       end
-      begin
-        run_frame_set(9, 9);
-      end
+      run_frame_set(9, 9);
       chase_frames(9, 9, 1'b0);
-    join_any
-    wait_verified(9);
+    join
     allow = '1;
     void'(resident.pop_front());
     release_ring();
 
-    // reset in mid-frame, then a frame announced in the first cycle after reset
+    // Reset in mid-frame, then a frame announced in the first cycle after reset.
+    // Every unit registers its reset, so that cycle comes one after rst_n rises.
     fork
       run_frame_set(10, 10);
       begin
@@ -954,7 +946,8 @@ module tb_weights_chain;
     chase_frame = -1;
     rst_n = 1'b1;
     expect_frame(11);
-    announce(11, 1'b0);
+    @(negedge clk);
+    announce(11, 1'b0, 1'b1);
     chase_frames(11, 11, 1'b0);
     if (ring_base[11] != 0) $fatal(1, "first frame after reset starts at entry %0d", ring_base[11]);
     repeat (800) @(posedge clk);
