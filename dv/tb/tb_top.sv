@@ -445,8 +445,9 @@ module tb_top;
     end
 
     // A read, or with +reset_write a write and then a read of the same register, is offered in
-    // the cycle after i_rst_n rises, while the block is still in reset. It must be refused then
-    // and taken in the next cycle, the first out of reset.
+    // the cycle after i_rst_n rises, while the block is still in reset. It must be refused then.
+    // A read is taken in the next cycle, the first out of reset. A write is taken in the cycle
+    // after that, because the host raises its write ready in the cycle after it sees both valids.
     u_host.set_delays(0, 0);
     rst_n <= 1'b1;
     probe_pending = 1;
@@ -460,11 +461,16 @@ module tb_top;
         if (s_axil_awready || s_axil_wready || s_axil_arready)
           $fatal(1, "probe taken in the cycle after i_rst_n rises, while the block is in reset");
         @(posedge clk);
-        if (reset_write_on && !(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
-          $fatal(1, "probe write not taken in the first cycle after reset");
         if (!reset_write_on && !(s_axil_arvalid && s_axil_arready))
           $fatal(1, "probe read not taken in the first cycle after reset");
-        $display("tb_top: probe refused in the cycle after i_rst_n rises and taken in the next");
+        if (reset_write_on) begin
+          if (s_axil_awready || s_axil_wready)
+            $fatal(1, "probe write taken in the first cycle after reset, before the host saw it");
+          @(posedge clk);
+          if (!(s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready))
+            $fatal(1, "probe write not taken in the second cycle after reset");
+        end
+        $display("tb_top: probe refused in the cycle after i_rst_n rises and taken by the port's rules");
 
         // a probe that sets CTRL.ENABLE opens the antenna inputs within the slack of a clear
         if (reset_write_on && reset_probe == CTRL_ADDRESS && reset_write[0]) begin
