@@ -62,7 +62,9 @@ Input drive                          ``BUFx2_ASAP7_75t_R``
 Output load                          10 fF
 ==================================== ======================= =====================================================
 
-The reset input of a unit goes to its reset stage (``bnc_reset_stage``), whose register drives every other register of the unit, and to the handshakes of the block's ports in the units that hold them. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file, and it holds no timing exception. The reset is timed like any other path, because every register must leave reset in the same cycle. The stage's net reaches every register of the unit, so the timing before placement (``syn/sta_synth.tcl``) reports the netlist as written and then again after ``buffer_ports`` and ``repair_design -pre_placement`` have buffered the ports and the high-fanout nets, as the placement steps of the flow do, and only the second figure is a unit's result. The timing run also counts the paths from an input other than the reset to an output, and ``syn/synth_report.py`` fails a unit that has one.
+The reset input of a unit goes to its reset stage (``bnc_reset_stage``), whose register drives every other register of the unit, and to the handshakes of the block's ports in the units that hold them. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file. Its one exception is ``o_ant_tready``, which must settle within 2,400 ps instead of 400 ps, because the antenna sources ignore it (interface specification, Antenna streams) and the ingress's own drop decision uses the same logic inside the unit. The reset is timed like any other path, because every register must leave reset in the same cycle. The stage's net reaches every register of the unit, so the timing before placement (``syn/sta_synth.tcl``) reports the netlist as written, then after ``buffer_ports`` and ``repair_design -pre_placement`` have buffered the ports and the high-fanout nets, and then after ``repair_timing -setup`` has sized, buffered and cloned cells on the failing paths, as the placement steps of the flow do. The third figure is a unit's result. It has no wires, so it leaves layout only the margin it shows. The timing run also counts the paths from an input other than the reset to an output, and ``syn/synth_report.py`` fails a unit that has one.
+
+Parts of a unit that are synthesized on their own (the estimator's bridge, layer transforms and lane shells, and the scheduler's codeword table) have their ports inside the unit, so they take the boundary budgets of ``syn/asap7_part.sdc`` (100 ps on each side, as if a register sat outside every port), and the black boxes of a shell are modelled with the same budgets. Paths between the parts of a unit therefore stay timed in halves, as before.
 
 The paths that the budgets cover at the block's own ports are those of the units that own the ports: the antenna inputs and ``o_ant_tready`` (ingress), the AXI4-Lite port and the interrupts (host) and the AXI4 master (DMA). The register outside such a port belongs to the system, which must meet the same budgets.
 
@@ -144,51 +146,57 @@ The LDPC rows are per engine. The table lists the instances of the units whose s
 Results
 -------
 
-The table gives the figures of ``make synth`` for 16 of the 17 units (18 instances, the LDPC engine counted twice). The units were run in groups with ``SYNTH_UNITS``, each group from a copy of the repository with the same ``syn/config.mk`` and ``syn/asap7.sdc``, and ``syn/synth_report.py`` read the figures from the groups' run folders. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner, first on the synthesized netlist and then after ``repair_design -pre_placement`` has buffered the high-fanout nets, with no wire parasitics. Hold slack is at the fast corner after buffering, with ideal clocks. Synthesis time is wall-clock time on a machine whose load stood between 5 and 55 on eight cores, so it says little about the unit.
+The tables give the figures of ``make synth`` for every unit of this revision, with the port budgets of Constraints. The units were run in groups with ``SYNTH_UNITS``, each from the commit named in its row, whose sources of the unit are those of this revision (later commits change other units, testbenches, documents, or only the unit's assertions, which synthesis drops). The groups ran side by side on a machine whose load stood between 7 and 22 on eight cores, so synthesis time says little about the unit. Every group was timed again with ``SYNTH_TIMING_ONLY=1`` once the timing script had its third step. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner after buffering and after the setup repair (see Constraints), with no wire parasitics, and the failing endpoints are counted after the repair. Hold slack is at the fast corner after the repair, with ideal clocks and without the hold buffers that layout inserts. Every unit's timing log counts no path from an input other than the reset to an output (``bnc_feedthrough 0``).
 
-The column Sources says ``current`` where the unit's run read its files as they are in this revision, and ``changed`` where they changed after the run. Every other run marked current read the former SDC, whose period the flow did not pass to ABC. The renamed period changes nothing else in the SDC, and the flow's ABC script does not use it (see Delay target), so current here covers the RTL and every setting that reaches the netlist. Register offsets, an ingress event kind and a job field were added to the shared package after some of the runs marked current. Only the host, the ingress and the scheduler read them, and their rows come from runs after the change. The event kind takes a code that the 3-bit event field already had, so the units that only receive events keep their netlists. The SDC's port delays now count from the clock at one of the unit's own flip-flops (see Constraints), which gives the same figures with the ideal clocks of these runs. The scheduler row adds up its two parts, the codeword table and the rest of the scheduler as a shell (see Scheduler), and its synthesis time is the sum of the two runs. The host, ingress and scheduler shell rows come from runs after the refusal of a frame start with every frame record in use was added (``doc/interface.rst``, Frames in flight), on a machine with a load average of about 2 to 10, which is why they took minutes where earlier runs took more than an hour. The back substitution row comes from the run at commit ``258beab``, after its cell sum and noise square were changed and with the present SDC (see Failing paths), and the Gram row from a run after its accumulator was restructured (see Margin). The DMA row comes from a run after the reset mask of its done flag was added (``doc/verification.rst``, Start from X). The rows of the symbol store, the soft store and the weight ring come from one ``make synth`` run of the three after their register stages were added (see Macro placement), with the weight ring's reset masks. The detector's read pipeline was lengthened for them after its run, so its row is marked changed. The ingress row comes from a run at commit ``47e5438``, after the reset of its running frame configuration (``doc/verification.rst``, Start from X). The QR row comes from a run without the former ``i_advance`` exception (see Constraints), with the same figures as the run with it.
+===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
+Unit                  Copies Cells   Area (um^2) Macros Slack, buffered (ps) Slack, repaired (ps) Failing endpoints Hold, BC (ps) Synthesis time Commit
+===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
+``bnc_channel_ring``  1      26,673  63,402      221    +242.2               +242.2               0                 -1.3          4:20           ``23671ac``
+``bnc_symbol_store``  1      13,262  216,651     64     +242.1               +242.1               0                 -1.1          2:00           ``23671ac``
+``bnc_qr``            1      487,362 66,262      24     -269.8               -119.7               61                +5.1          1:17:41        ``23671ac``
+``bnc_detector``      1      200,675 104,178     120    -550.1               -436.6               29                -1.8          41:53          ``23671ac``
+``bnc_soft_store``    1      12,290  337,052     100    +87.8                +87.8                0                 -1.2          2:37           ``6b7c9ba``
+``bnc_backsub``       1      420,667 55,770      28     -69.1                -47.5                919               +5.0          55:15          ``90036e9``
+``bnc_ingress``       1      138,141 52,742      26     +174.5               +174.5               0                 -1.8          14:27          ``d6168f8``
+``bnc_dma``           1      23,436  2,839       0      -161.1               -31.7                7                 -1.8          1:35           ``d6168f8``
+``bnc_weight_ring``   1      55,183  199,726     70     +209.3               +209.3               0                 -1.2          3:30           ``37ba7ae``
+``bnc_gram``          1      117,900 16,116      2      -15.8                +5.6                 0                 -1.8          10:32          ``37ba7ae``
+``bnc_ldpc_engine``   2      246,124 83,552      172    -172.2               -54.2                1                 -1.8          12:23          ``3beaa5a``
+``bnc_demapper``      1      121,410 16,141      0      +113.6               +113.6               0                 -1.2          10:41          ``3beaa5a``
+``bnc_host``          1      75,383  10,277      12     -210.3               -57.7                1                 -1.8          5:46           ``3beaa5a``
+``bnc_remapper``      1      69,935  20,956      8      -82.8                +2.1                 0                 -1.3          3:16           ``74e5076``
+``bnc_rate_recovery`` 1      305,878 151,382     204    -256.1               -125.1               5142              -1.8          32:53          ``90036e9``
+===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
-===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
-Unit                  Copies Cells   Area (um^2) Macros Slack, netlist (ps) Slack, buffered (ps) Failing endpoints Hold, BC (ps) Synthesis time Sources
-===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
-``bnc_ldpc_engine``   2      245,551 83,434      172    +80                 +959                 0                 -30           1:22:05        current
-``bnc_weight_ring``   1      55,102  199,715     70     +1814               +1845                0                 +11           1:25           current
-``bnc_detector``      1      200,590 104,090     120    +119                +427                 0                 -30           2:26:45        changed
-``bnc_ingress``       1      136,984 52,567      26     +764                +515                 0                 +11           28:53          current
-``bnc_demapper``      1      118,482 15,776      0      +817                +492                 0                 +33           43:39          current
-``bnc_scheduler``     1      482,346 55,725      4      +338                +379                 0                 -30           1:04:36        current
-``bnc_host``          1      76,280  10,309      12     +1428               +1325                0                 -30           5:22           current
-``bnc_gram``          1      107,270 14,598      2      +597                +349                 0                 +11           16:48          current
-``bnc_dma``           1      22,710  2,698       0      +1770               +1664                0                 +25           1:56           current
-``bnc_channel_ring``  1      26,673  63,402      221    -103779             +2014                0                 -30           3:28           current
-``bnc_symbol_store``  1      13,261  216,651     64     +2198               +2129                0                 +12           0:37           current
-``bnc_remapper``      1      60,945  19,599      8      +435                +872                 0                 -30           12:13          current
-``bnc_soft_store``    1      11,343  336,872     100    +1865               +1792                0                 +12           0:38           current
-``bnc_rate_recovery`` 1      300,929 150,553     204    -1321               +405                 0                 -30           1:45:36        current
-``bnc_qr``            1      487,384 66,268      24     +678                +430                 0                 +25           3:32:36        current
-``bnc_backsub``       1      412,622 54,563      28     +426                +149                 0                 +12           1:01:36        current
-===================== ====== ======= =========== ====== =================== ==================== ================= ============= ============== =======
+The channel estimator and the scheduler are synthesized in parts, as before (see Channel estimator and Scheduler), and their parts are timed with the part budgets of ``syn/asap7_part.sdc``, except the shells ``bnc_chest.shell`` and ``bnc_scheduler.shell``, whose ports are the units' ports and take the unit budgets. The bridge and the layer transforms are instantiated once in each lane:
 
-The 16 units, with the LDPC engine counted twice, hold 3,004,023 cells and 1,530,254 um^2, of which 1,154,880 um^2 are macros. They use 1,227 macros with 26,764,160 bits:
+========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
+Part                      Copies Cells   Area (um^2) Macros Slack, buffered (ps) Slack, repaired (ps) Failing endpoints Hold, BC (ps) Synthesis time Commit
+========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
+``bnc_chest_lane.shell1`` 1      132,500 20,289      4      +302.0               +302.0               0                 +12.3         24:33          ``23671ac``
+``bnc_chest.shell``       1      69,732  42,443      122    +219.1               +219.1               0                 -30.0         5:48           ``d6168f8``
+``bnc_cw_table``          1      160,870 18,154      0      +1084.3              +1084.3              0                 +51.6         25:32          ``d6168f8``
+``bnc_scheduler.shell``   1      319,597 37,436      4      -315.4               -117.9               230               -27.1         26:19          ``d6168f8``
+``bnc_chest_bridge``      2      137,551 17,491      0      +338.4               +338.4               0                 +24.0         28:12          ``77810a7``
+``bnc_chest_lane.shell0`` 1      134,729 20,584      4      +307.3               +307.3               0                 +11.4         19:00          ``77810a7``
+``bnc_chest_layers``      2      262,048 48,266      28     +263.8               +263.8               0                 +11.1         56:16          ``77810a7``
+========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
-======================== =======
-Macro                    Count
-======================== =======
-``fakeram7_2048x39``     190
-``fakeram7_256x256``     74
-``fakeram7_64x256``      32
-``fakeram_256x128``      16
-``fakeram_256x64``       118
-``fakeram7_128x64``      2
-``fakeregfile_128x64``   263
-``fakeregfile_64x64``    306
-``fakeregfile_32x46``    226
-======================== =======
+The units and parts hold 4,177,069 cells, 1,751,018 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
 
-Rate recovery, the QR, the scheduler's shell and the channel estimator are mapped hierarchically. The LDPC engine needed the most memory of a finished unit, 1.6 GB, and a hierarchical run of the channel estimator about 4 GB.
+Eight units miss the budgets after the repair. Their worst paths are of four kinds:
+
+* outputs gated by the unit's reset stage, whose net reaches every register of the unit, so that the gate sees the end of a buffer tree: the host's ``o_abort_valid`` (-57.7 ps) and several of the DMA's handshakes before the repair (-161.1 ps);
+* outputs formed by logic after registers: the detector's read addresses and valids of the three stores, selected between the sweep and a pass (-436.6 ps), the QR's input ready from its phase counter (-119.7 ps), rate recovery's LLR ready from its abort flags (-125.1 ps), the scheduler's ``o_jobs`` flags (-116.4 ps), the LDPC engine's load ready, which shares its net with the engine's load enable (-54.2 ps), the back substitution's weight-ring write data (-47.5 ps) and the DMA's write-data ready (-31.7 ps);
+* input paths that no longer fit behind an arrival at 800 ps: the scheduler's user table and codeword reports into the quota hold of ``bnc_pass_control`` (-117.9 ps), rate recovery's job table into its record prefetch (-97.2 ps);
+* the soft store's write ready and the demapper's output valid pass but keep only +87.8 and +113.6 ps, through the same reset gating.
+
+Each fix is a register at the named port (formed a cycle ahead where a ready is involved) or at the named input, or a reset copy of its own for the gate, as the weight ring, the demapper's ready and the host's job port already have. None of them has been made, and the detector's would lengthen its read pipelines.
 
 Failing paths
 ~~~~~~~~~~~~~
+
+This subsection and the ones that follow up to Layout give figures of earlier revisions, each with the commit it came from, under the former budgets of 100 ps at every port, and none of them has been measured again with the present budgets.
 
 The scheduler failed setup after buffering in the run of its sources before the round robin's commit input was added, at 548 endpoints, at worst -996 ps and -197 ns in total. Every listed path started at the frame table's ``ring_next_r``, the slot that the next data symbol will take, and ended at the quota holds of ``bnc_pass_control`` (``user_held_r``). In one cycle the table formed each record's slot distance from ``ring_next_r``, the commit step compared the distance of the committing job's record with the pass's bound and catch-up charge, selected the job through a 512-way read of the codeword table, and the result decided whether the grant's pages entered the hold of its user, which adds up to four other changes for each of the 16 users. The RTL now cuts that path in three places (Control units, Passes beyond the first and Release and slot reuse). Each record's distance is a register, loaded from the data symbol's event in the same cycle as ``ring_next_r``. Each job's two slot tests are registered, and the commit step waits four cycles after a data symbol instead of three. The chosen codeword's job and user are registered when it is found, and the grant's pages are added as a select between two sums formed without it. ``make unit-scheduler``, ``make formal-ci`` and the top-level tests ``top_slot_reuse``, ``top_slot_reuse_short``, ``top_quota_admission``, ``top_fair_short``, ``top_release``, ``top_small`` and ``top_abort_publish_m2`` pass with the change. The scheduler's parts from this revision's sources have no failing endpoint, and the worst path after buffering has +379 ps (see Scheduler).
 
@@ -467,6 +475,8 @@ The soft store forms its word address (version x 25,600 + slot x 1600 + k) befor
 
 Layout results
 ~~~~~~~~~~~~~~
+
+``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf`` with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because the reset-gated and logic-formed outputs of Results lie close to their 400 ps budget. No other unit was laid out in this revision. The table below gives the runs of earlier revisions under the former budgets.
 
 The table gives this revision's runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. The third has the register stages of Macro placement. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
