@@ -257,7 +257,7 @@ A run of the whole ``bnc_chest`` has not finished on this machine (see Not finis
 
 A shell is timed with an abstract in place of each black box. The flow cannot time the netlist as Yosys writes it, because OpenSTA's Verilog reader rejects the parameter list on a black-box instance and the flow's database needs a LEF master for every instance. For a variant with ``SYNTH_BLACKBOXES``, ``syn/config.mk`` therefore adds a step between the netlist and the database. ``syn/blackbox_abstract.py`` reads the black-box instances from the flow's coarse netlist (``mem.json``), with their parameters and the direction and width of every port, and gives each module and parameter set a cell of its own (``bnc_chest_lane_abstract0`` and ``bnc_chest_lane_abstract1`` for the two lanes). It renames the instances in ``1_2_yosys.v`` to these cells and drops their parameter lists, which changes no logic, and writes a LEF macro and a Liberty cell for each into the run folder (``objects/asap7/bancroft/<variant>/abstract``). The abstracts are generated at run time and are not part of the repository. ``syn/config.mk`` adds the LEF file to ``ADDITIONAL_LEFS`` and the Liberty files to the libraries of the two corners. Synthesis reads neither, so the synthesized netlist is exactly that of a run without them.
 
-The Liberty cell models a black box as a unit of its own behind the port budget of ``syn/asap7.sdc`` (see Constraints), whose four delays the script reads from that file:
+The Liberty cell models a black box as a unit of its own behind the part budgets of ``syn/asap7_part.sdc`` (see Constraints), whose four delays the script reads from that file:
 
 ==================== =================================================== ============= =============
 Abstract pin         Model                                               WC            BC
