@@ -14,7 +14,14 @@ proc path_start { path_end } {
   if {[string match */i_clk [get_full_name [lindex $pins $index]]] && $index + 1 < [llength $pins]} {
     incr index
   }
-  return [get_full_name [lindex $pins $index]]
+  set name [get_full_name [lindex $pins $index]]
+  if {[regexp {(^|/)_[0-9]+_/CLK$} $name] && $index + 1 < [llength $pins]} {
+    set net [get_nets -quiet -of_objects [lindex $pins [expr {$index + 1}]]]
+    if {[llength $net] == 1} {
+      set name "net:[get_full_name $net]"
+    }
+  }
+  return $name
 }
 
 proc report_paths { stage count } {
@@ -43,6 +50,28 @@ proc report_box_paths { stage count } {
       set end [get_full_name [$path_end pin]]
       puts "bnc_box_path $stage $direction [sta::format_time [$path_end slack] 1] [path_start $path_end] $end"
     }
+  }
+}
+
+# every endpoint below the margin, grouped by its start and end with the bit
+# indices dropped, worst slack and count
+proc report_groups { stage margin } {
+  set paths [find_timing_paths -path_delay max -scenes WC -group_path_count 200000 \
+    -endpoint_path_count 1 -slack_max $margin -sort_by_slack]
+  set keys {}
+  foreach path_end $paths {
+    set start [regsub -all {\[[0-9]+\]} [path_start $path_end] {[*]}]
+    set end [regsub -all {\[[0-9]+\]} [get_full_name [$path_end pin]] {[*]}]
+    set key "$start $end"
+    if {![info exists count($key)]} {
+      set worst($key) [$path_end slack]
+      set count($key) 0
+      lappend keys $key
+    }
+    incr count($key)
+  }
+  foreach key $keys {
+    puts "bnc_group $stage [sta::format_time $worst($key) 1] $count($key) $key"
   }
 }
 
@@ -82,4 +111,5 @@ report_stage buffered
 # the same repair without wires gives the figure that layout starts from.
 repair_timing -setup -skip_pin_swap
 report_stage repaired
+report_groups repaired 200
 report_checks -path_delay max -scenes WC -digits 1 -format full

@@ -27,6 +27,8 @@ MACRO_BITS = {
 }
 MACRO_MIN_BITS = 4096
 ENGINE_COUNT = 2
+# worst setup slack after the repair that leaves layout its wires and skew, in ps
+MARGIN = 200
 
 
 class Missing(Exception):
@@ -87,6 +89,10 @@ def parse_timing(text, unit):
         raise Missing(f"{unit}: no count of paths from inputs to outputs in the timing log")
     count = 0 if through[0] == "part" else int(through[0])
     result["through"] = (count, re.findall(r"^bnc_feedthrough_path (\S+) (\S+)", text, re.M))
+    groups = re.findall(r"^bnc_group repaired (\S+) (\d+) (\S+) (\S+)$", text, re.M)
+    if not groups and result["repaired"][0] < MARGIN:
+        raise Missing(f"{unit}: no endpoint groups below the margin in the timing log")
+    result["groups"] = [(float(slack), int(count), start, end) for slack, count, start, end in groups]
     return result
 
 
@@ -236,13 +242,8 @@ def main():
         totals["macro_area"] += copies * macro_area
         for name, count in macros.items():
             macro_totals[name] = macro_totals.get(name, 0) + copies * count
-        worst_pair = {}
-        for slack, start, end in timing["repaired"][4]:
-            pair = (re.sub(r"\[\d+\]", "[*]", start), re.sub(r"\[\d+\]", "[*]", end))
-            if slack < 0 and (pair not in worst_pair or slack < worst_pair[pair]):
-                worst_pair[pair] = slack
-        for (start, end), slack in worst_pair.items():
-            failing.append((slack, unit, start, end))
+        for slack, count, start, end in timing["groups"]:
+            failing.append((slack, unit, count, start, end))
 
     print()
     print(f"{'Unit':<20} {'Copies':>6} {'Cells':>10} {'Area um^2':>11} {'Macro um^2':>11} "
@@ -272,8 +273,9 @@ def main():
         worst = min(rows, key=lambda row: row[6]["netlist"][0])
         print(f"worst setup slack at WC in the netlist {worst[6]['netlist'][0]:.1f} ps ({worst[0]})")
     print()
-    for slack, unit, start, end in sorted(failing):
-        print(f"failing {slack:9.1f} {unit} {start} -> {end}")
+    for slack, unit, count, start, end in sorted(failing):
+        kind = "failing" if slack < 0 else "margin"
+        print(f"{kind:<8} {slack:9.1f} {unit} {count:6} {start} -> {end}")
 
     for failure in failures:
         print(f"FAIL {failure}")
