@@ -62,7 +62,7 @@ Input drive                          ``BUFx2_ASAP7_75t_R``
 Output load                          10 fF
 ==================================== ======================= =====================================================
 
-The reset input of a unit goes to its reset stage (``bnc_reset_stage``), whose register drives every other register of the unit, and to the handshakes of the block's ports in the units that hold them. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file. Its one exception is ``o_ant_tready``, which must settle within 2,400 ps instead of 400 ps, because the antenna sources ignore it (interface specification, Antenna streams) and the ingress's own drop decision uses the same logic inside the unit. The reset is timed like any other path, because every register must leave reset in the same cycle. The stage's net reaches every register of the unit, so the timing before placement (``syn/sta_synth.tcl``) reports the netlist as written, then after ``buffer_ports`` and ``repair_design -pre_placement`` have buffered the ports and the high-fanout nets, and then after ``repair_timing -setup`` has sized, buffered and cloned cells on the failing paths, as the placement steps of the flow do. The third figure is a unit's result. It has no wires, so it leaves layout only the margin it shows. The timing run also counts the paths from an input other than the reset to an output, and ``syn/synth_report.py`` fails a unit that has one.
+The reset input of a unit goes to its reset stage (``bnc_reset_stage``), whose register drives every other register of the unit, and to the handshakes of the block's ports in the units that hold them. The delays count from the clock at the clock pin of one register of the unit (``-reference_pin``), which is the clock edge itself while the clock is ideal. After clock tree synthesis the outside register is thereby clocked by the unit's own tree (see Layout). Synthesis and layout read the same file. Its one exception is ``o_ant_tready``, which must settle within 2,400 ps instead of 400 ps, because the antenna sources ignore it (interface specification, Antenna streams) and the ingress's own drop decision uses the same logic inside the unit. The reset is timed like any other path, because every register must leave reset in the same cycle. The stage's net reaches every register of the unit, so the timing before placement (``syn/sta_synth.tcl``) reports the netlist as written, then after ``buffer_ports`` and ``repair_design -pre_placement`` have buffered the ports and the high-fanout nets, and then after ``repair_timing -setup`` has sized, buffered and cloned cells on the failing paths, as the placement steps of the flow do. The third figure is a unit's result. It has no wires, so it leaves layout only the margin it shows. The timing run also counts the paths from an input other than the reset to an output, and ``syn/synth_report.py`` fails a unit that has one. It then lists every endpoint below the margin of +200 ps (see Margin) after the repair, grouped by start and end with the bit indices dropped (``bnc_group``), and the report repeats the groups.
 
 Parts of a unit that are synthesized on their own (the estimator's bridge, layer transforms and lane shells, and the scheduler's codeword table) have their ports inside the unit, so they take the boundary budgets of ``syn/asap7_part.sdc`` (100 ps on each side, as if a register sat outside every port), and the black boxes of a shell are modelled with the same budgets. Paths between the parts of a unit therefore stay timed in halves, as before.
 
