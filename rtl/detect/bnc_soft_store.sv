@@ -27,6 +27,16 @@ module bnc_soft_store
       .o_rst_n (rst_n)
   );
 
+  // The write ready is gated by a reset copy of its own, so that it does not wait for the
+  // unit's reset tree.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   // one bank per layer, a word per version, slot and subcarrier
   localparam int VERSION_WORDS = NUM_SLOTS * SC_MAX;
   localparam int BANK_DEPTH = 2 * VERSION_WORDS;
@@ -74,7 +84,7 @@ module bnc_soft_store
   // A write goes to the banks from a two-entry queue, in a cycle without a read, so that the
   // ready is a register and still allows one write per cycle. Reads also look in the queue,
   // because a write held there must already be visible.
-  assign o_wr_ready = rst_n && !queue_valid_r[QUEUE_DEPTH-1];
+  assign o_wr_ready = port_rst_n && !queue_valid_r[QUEUE_DEPTH-1];
   assign accept = i_wr_valid && o_wr_ready;
   assign head = queue_r[0];
   assign write = rst_n && queue_valid_r[0] && !i_rd_valid;
