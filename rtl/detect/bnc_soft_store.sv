@@ -76,6 +76,7 @@ module bnc_soft_store
   write_entry_t [QUEUE_DEPTH-1:0] queue_r;
   logic [QUEUE_DEPTH-1:0] queue_valid_nxt;
   write_entry_t [QUEUE_DEPTH-1:0] queue_nxt;
+  logic wr_ready_r;
   logic accept;
   logic write;
   write_entry_t head;
@@ -84,8 +85,8 @@ module bnc_soft_store
   // A write goes to the banks from a two-entry queue, in a cycle without a read, so that the
   // ready is a register and still allows one write per cycle. Reads also look in the queue,
   // because a write held there must already be visible.
-  assign o_wr_ready = port_rst_n && !queue_valid_r[QUEUE_DEPTH-1];
-  assign accept = i_wr_valid && o_wr_ready;
+  assign o_wr_ready = port_rst_n && wr_ready_r;
+  assign accept = i_wr_valid && rst_n && !queue_valid_r[QUEUE_DEPTH-1];
   assign head = queue_r[0];
   assign write = rst_n && queue_valid_r[0] && !i_rd_valid;
   assign incoming = '{
@@ -114,11 +115,14 @@ module bnc_soft_store
     end
   end
 
+  // the port's ready is a copy of its own, because the queue state also drives the forwarding
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       queue_valid_r <= '0;
+      wr_ready_r <= 1'b1;
     end else begin
       queue_valid_r <= queue_valid_nxt;
+      wr_ready_r <= !queue_valid_nxt[QUEUE_DEPTH-1];
     end
   end
 
@@ -254,6 +258,9 @@ module bnc_soft_store
   assert property (@(posedge i_clk) disable iff (!rst_n) i_rd_valid |-> !write);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) queue_valid_r[1] |-> queue_valid_r[0]);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      wr_ready_r == !queue_valid_r[QUEUE_DEPTH-1]);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       queue_valid_r[1] && !write |-> !o_wr_ready);
