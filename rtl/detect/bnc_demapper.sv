@@ -21,8 +21,8 @@ module bnc_demapper
       .o_rst_n (rst_n)
   );
 
-  // Ready outputs are gated by a reset copy of their own, so that they do not
-  // wait for the unit's reset tree.
+  // The handshake outputs are gated by a reset copy of their own, so that they
+  // do not wait for the unit's reset tree. The output register resets with it.
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
@@ -100,7 +100,7 @@ module bnc_demapper
       .WIDTH($bits(llr_beat_t))
   ) u_out_skid (
       .i_clk  (i_clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(port_rst_n),
       .i_valid(fifo_valid),
       .o_ready(fifo_ready),
       .i_data (fifo_data),
