@@ -5,6 +5,7 @@ module bnc_remap_output
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_port_rst_n,
     input  job_alloc_t  [NUM_JOBS-1:0] i_jobs,
     input  cw_soft_t    [  NUM_CW-1:0] i_cw_soft,
     input  logic                       i_valid,
@@ -38,26 +39,36 @@ module bnc_remap_output
   } state_e;
 
   state_e state_r;
+  state_e state_nxt;
   logic [CREDIT_W-1:0] credits_r;
   logic queue_valid;
   entry_t queue_head;
   logic queue_pop;
   logic head_valid_r;
+  logic head_valid_nxt;
   entry_t head_r;
   logic pop;
   logic write;
   logic stop;
   logic stop_seen_r;
+  logic stop_seen_nxt;
   logic stream_start;
   cw_t stop_cw;
   job_t stop_job;
   logic dropped_r;
+  logic dropped_nxt;
   logic wrote_r;
+  logic wrote_nxt;
   logic version_r;
   cw_t cw_r;
   job_t job_r;
   logic [1:0] since_write_r;
+  logic [1:0] since_write_nxt;
   logic flip;
+  logic flip_nxt;
+  logic soft_wr_valid_r;
+  logic publish_valid_r;
+  logic publish_stop_r;
   logic [$clog2(OUT_DEPTH+1)-1:0] fifo_count;
   logic push_ready;
 
@@ -89,12 +100,13 @@ module bnc_remap_output
   // that the fifo's read select stays off the soft-store write outputs. It
   // refills in the cycle its entry leaves, which keeps one write per cycle.
   assign queue_pop = queue_valid && (!head_valid_r || pop);
+  assign head_valid_nxt = !head_valid_r || pop ? queue_valid : head_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
-    end else if (!head_valid_r || pop) begin
-      head_valid_r <= queue_valid;
+    end else begin
+      head_valid_r <= head_valid_nxt;
     end
   end
 
@@ -112,18 +124,19 @@ module bnc_remap_output
   assign stop_cw = stream_start ? head_r.tag.cw : cw_r;
   assign stop_job = stream_start ? head_r.tag.job : job_r;
 
+  assign stop_seen_nxt = i_jobs[stop_job].release_due || i_cw_soft[stop_cw].state == SOFT_ABORTED;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stop_seen_r <= 1'b0;
     end else begin
-      stop_seen_r <= i_jobs[stop_job].release_due || i_cw_soft[stop_cw].state == SOFT_ABORTED;
+      stop_seen_r <= stop_seen_nxt;
     end
   end
 
   assign stop = dropped_r || stop_seen_r;
 
-  assign o_soft_wr_valid = i_rst_n && state_r == STATE_STREAM && head_valid_r && !stop;
-  assign write = o_soft_wr_valid && i_soft_wr_ready;
+  assign write = state_r == STATE_STREAM && head_valid_r && !stop && i_soft_wr_ready;
   assign pop = state_r == STATE_STREAM && head_valid_r && (stop || i_soft_wr_ready);
 
   assign o_soft_wr_slot = head_r.tag.slot;
@@ -135,6 +148,47 @@ module bnc_remap_output
   // the flip comes FLIP_DELAY cycles after the last accepted write
   assign flip = state_r == STATE_FLIP && (stop || !wrote_r || since_write_r == 2'(FLIP_DELAY - 1));
 
+  always_comb begin
+    state_nxt = state_r;
+    dropped_nxt = dropped_r;
+    wrote_nxt = wrote_r;
+    since_write_nxt = since_write_r;
+    if (write) begin
+      since_write_nxt = '0;
+    end else if (since_write_r != '1) begin
+      since_write_nxt = since_write_r + 1'b1;
+    end
+    case (state_r)
+      STATE_IDLE: begin
+        if (head_valid_r) begin
+          state_nxt   = STATE_STREAM;
+          dropped_nxt = 1'b0;
+          wrote_nxt   = 1'b0;
+        end
+      end
+      STATE_STREAM: begin
+        if (pop && stop) begin
+          dropped_nxt = 1'b1;
+        end
+        if (write) begin
+          wrote_nxt = 1'b1;
+        end
+        if (pop && head_r.tag.last) begin
+          state_nxt = STATE_FLIP;
+        end
+      end
+      STATE_FLIP: begin
+        if (flip) begin
+          state_nxt = STATE_IDLE;
+        end
+      end
+      default: state_nxt = STATE_IDLE;
+    endcase
+  end
+
+  assign flip_nxt = state_nxt == STATE_FLIP &&
+      (dropped_nxt || stop_seen_nxt || !wrote_nxt || since_write_nxt == 2'(FLIP_DELAY - 1));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
@@ -142,39 +196,29 @@ module bnc_remap_output
       wrote_r <= 1'b0;
       since_write_r <= '0;
     end else begin
-      if (write) begin
-        since_write_r <= '0;
-      end else if (since_write_r != '1) begin
-        since_write_r <= since_write_r + 1'b1;
-      end
-      case (state_r)
-        STATE_IDLE: begin
-          if (head_valid_r) begin
-            state_r   <= STATE_STREAM;
-            dropped_r <= 1'b0;
-            wrote_r   <= 1'b0;
-          end
-        end
-        STATE_STREAM: begin
-          if (pop && stop) begin
-            dropped_r <= 1'b1;
-          end
-          if (write) begin
-            wrote_r <= 1'b1;
-          end
-          if (pop && head_r.tag.last) begin
-            state_r <= STATE_FLIP;
-          end
-        end
-        STATE_FLIP: begin
-          if (flip) begin
-            state_r <= STATE_IDLE;
-          end
-        end
-        default: state_r <= STATE_IDLE;
-      endcase
+      state_r <= state_nxt;
+      dropped_r <= dropped_nxt;
+      wrote_r <= wrote_nxt;
+      since_write_r <= since_write_nxt;
     end
   end
+
+  // The port handshakes and the flipped bit are registers of their own, formed a cycle ahead,
+  // because the state registers also drive the queue and the lookups of release and abort.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      soft_wr_valid_r <= 1'b0;
+      publish_valid_r <= 1'b0;
+      publish_stop_r  <= 1'b0;
+    end else begin
+      soft_wr_valid_r <= state_nxt == STATE_STREAM && head_valid_nxt &&
+          !(dropped_nxt || stop_seen_nxt);
+      publish_valid_r <= flip_nxt;
+      publish_stop_r <= dropped_nxt || stop_seen_nxt;
+    end
+  end
+
+  assign o_soft_wr_valid = i_port_rst_n && soft_wr_valid_r;
 
   // the unpublished version is taken when the stream's first entry arrives
   always_ff @(posedge i_clk) begin
@@ -185,10 +229,17 @@ module bnc_remap_output
     end
   end
 
-  assign o_publish_valid = i_rst_n && flip;
-  assign o_publish = '{cw: cw_r, job: job_r, version: version_r, flipped: !stop};
+  assign o_publish_valid = i_port_rst_n && publish_valid_r;
+  assign o_publish = '{cw: cw_r, job: job_r, version: version_r, flipped: !publish_stop_r};
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      soft_wr_valid_r == (state_r == STATE_STREAM && head_valid_r && !stop));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) publish_valid_r == flip);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) publish_stop_r == stop);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r == STATE_IDLE && head_valid_r |-> head_r.tag.first);
 

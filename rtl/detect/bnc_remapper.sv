@@ -35,6 +35,16 @@ module bnc_remapper
       .o_rst_n (rst_n)
   );
 
+  // The handshake outputs are gated by a reset copy of their own, so that they do not wait
+  // for the unit's reset tree.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   remap_code_t [NUM_CODES-1:0] codes;
 
   // intake
@@ -160,7 +170,7 @@ module bnc_remapper
     end
   end
 
-  assign o_extrinsic_ready = extrinsic_ready_r & {NUM_ENGINES{rst_n}};
+  assign o_extrinsic_ready = extrinsic_ready_r & {NUM_ENGINES{port_rst_n}};
 
   bnc_skid #(
       .WIDTH($bits(extrinsic_beat_t))
@@ -293,6 +303,7 @@ module bnc_remapper
   bnc_remap_output u_output (
       .i_clk            (i_clk),
       .i_rst_n          (rst_n),
+      .i_port_rst_n     (port_rst_n),
       .i_jobs           (i_jobs),
       .i_cw_soft        (i_cw_soft),
       .i_valid          (soft_valid),
