@@ -57,6 +57,8 @@ module bnc_ingress_output
   sc_t s2_sc_r;
   iq_t s2_data_r;
   block_tag_t s2_tag_r;
+  slot_t store_slot_r;
+  logic [ANT_W-1:0] store_antenna_r;
 
   logic [11:0] points;
   logic [3:0] log2_points;
@@ -79,6 +81,9 @@ module bnc_ingress_output
   logic [1:0][31:0] bank_rdata;
   logic read_last;
   iq_t pilot_data_r;
+  logic [ANT_W-1:0] pilot_antenna_r;
+  frame_cfg_t pilot_cfg_r;
+  logic pilot_end;
 
   // stage 1, output rounding and the block tag
   assign o_tag_pop = i_fft_valid && i_fft_first;
@@ -140,13 +145,26 @@ module bnc_ingress_output
   always_ff @(posedge i_clk) begin
     s2_sc_r   <= sc;
     s2_data_r <= s1_data_r;
-    s2_tag_r  <= tag_r;
+  end
+
+  // The tag fields at the ports have copies of their own, because the tags also drive the slot
+  // marks, the read-out compare and the event tags. Both copies are kept, or synthesis merges
+  // them into one register again.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    s2_tag_r <= tag_r;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    store_slot_r <= tag_r.slot;
+    store_antenna_r <= tag_r.antenna;
   end
 
   // data symbols go straight to the ring
   assign o_store_valid = s2_store_r;
-  assign o_store_slot = s2_tag_r.slot;
-  assign o_store_antenna = s2_tag_r.antenna;
+  assign o_store_slot = store_slot_r;
+  assign o_store_antenna = store_antenna_r;
   assign o_store_sc = s2_sc_r;
   assign o_store_data = s2_data_r;
 
@@ -175,6 +193,7 @@ module bnc_ingress_output
   end
 
   assign read_last = read_active_r && read_sc_r == read_tag_r.cfg.num_sc - 1'b1;
+  assign pilot_end = s2_end_r && s2_tag_r.symbol == '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -193,7 +212,7 @@ module bnc_ingress_output
           read_active_r <= 1'b0;
         end
       end
-      if (s2_end_r && s2_tag_r.symbol == '0) begin
+      if (pilot_end) begin
         write_bank_r <= !write_bank_r;
         read_bank_r <= write_bank_r;
         read_active_r <= 1'b1;
@@ -202,21 +221,33 @@ module bnc_ingress_output
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    if (s2_end_r && s2_tag_r.symbol == '0) begin
+    if (pilot_end) begin
       read_tag_r <= s2_tag_r;
     end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (pilot_end) begin
+      pilot_antenna_r <= s2_tag_r.antenna;
+      pilot_cfg_r <= s2_tag_r.cfg;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     read_sc_pipe_r <= {read_sc_pipe_r[0], read_sc_r};
     read_bank_pipe_r <= read_bank_r;
     pilot_data_r <= bank_rdata[read_bank_pipe_r];
   end
 
   assign o_pilot_valid = read_valid_r[1];
-  assign o_pilot_antenna = read_tag_r.antenna;
+  assign o_pilot_antenna = pilot_antenna_r;
   assign o_pilot_sc = read_sc_pipe_r[1];
   assign o_pilot_data = pilot_data_r;
   assign o_pilot_last = read_last_r[1];
-  assign o_pilot_cfg = read_tag_r.cfg;
+  assign o_pilot_cfg = pilot_cfg_r;
 
   // events
   assign o_symbol_done = s2_end_r && s2_tag_r.symbol != '0 && s2_tag_r.antenna == ANT_W'(NUM_ANT - 1);
@@ -276,7 +307,13 @@ module bnc_ingress_output
 
   // a new pilot block never ends while the previous one is still read out
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s2_end_r && s2_tag_r.symbol == '0 |-> !read_active_r || read_last);
+      pilot_end |-> !read_active_r || read_last);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_store_valid |-> store_slot_r == s2_tag_r.slot && store_antenna_r == s2_tag_r.antenna);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_pilot_valid |-> pilot_antenna_r == read_tag_r.antenna && pilot_cfg_r == read_tag_r.cfg);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pilot_done && o_symbol_done));
 
