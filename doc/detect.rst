@@ -379,5 +379,5 @@ Testbench            Checks and results
 ``detect_pass``      Four frames (K = 48, 40, 24 and 64, L = 4, 3, 3 and 2) with nine jobs of every modulation, layer masks 0001, 0011, 0100, 0101, 0111 and 1010, codewords across ranges and symbols, across the ring's wrap from slot 15 to 0, and starting in mid-subcarrier. The sweep fills the owner map and the start records, then 24 passes run in six groups, each group back to back with its own table of codeword states (published on either version, SOFT_NONE and SOFT_ABORTED owners, and layers with no owner, all with random soft-store data behind them). Every sweep lane, every pass lane, the subcarrier of every soft-store read and every done report match a NumPy model bit for bit. Every done report comes exactly 6 cycles after its pass's last step, which is checked for every pass, among them three of pass 0 and the rewritten pass of the data-slot guard. The testbench's rings and soft store return data only in the cycle ``SYMBOL_RD_LATENCY``, ``WEIGHT_RD_LATENCY`` and ``SOFT_RD_LATENCY`` after the read and random data in every other cycle. The model lists each codeword's resource elements by the resource mapping, not from start records. Both versions of every soft-store entry hold different random values. In two passes an interferer's entry changes one cycle after a read's state lookup and before its soft-store read (SOFT_NONE to published, and published to the other version), and the read returns the value at the lookup (zero prior, and the older version). These are the detector's side of the read-pipeline counterexamples ``fault_flip_from_first_write`` (a lookup that finds SOFT_NONE as the flip lands returns zero prior) and ``fault_read_unpublished`` (a read of the unpublished version returns data that the model never published). In one pass the job's ``stopped`` and ``release_due`` are set after its second read, and the pass still delivers every lane and its done report. The symbols of a fourth frame are announced in mid-pass while its weights are still being written, one entry every 7 cycles, so the sweep chases them with passes stepping in its waits. No sweep read comes before its weight entry is reported or more than 5 cycles after it. Once 40 of its weight entries are reported, the last group runs a pass of the fourth frame's first codeword, which lies in the first 32 subcarriers of the slot that the sweep is still writing, so its steps meet the sweep's owner-map writes. The third frame has a dead antenna with sigma^2 at 2^-24 of the largest eigenvalue, and its third pass uses priors of variance 0 to 2 LSBs. The effective noise stays positive there, while the difference form g_nn(1 - g_nn) - sum of \|g_nm\|^2 (1 - v_m) of the same values is zero or negative on 24 of its 144 lanes. Weights come from ``numpy.linalg.solve`` on Kronecker channels (receive correlation 0.9, transmit 0.7, condition number of A up to 999 outside the dead-antenna frame) with random published priors. The output error against a double-precision IC computation with the same priors is 79.6 dB below symbol power on the first pass (pass 0), 76.2 dB on the second and 77.2 dB on the third (limit 38 dB), and 79.7 dB for the sweep. A reset lands during the first group with passes in flight and the output under random backpressure, and the next run starts with a SYMBOL_DONE in the first cycle after reset. A sixth group tests the data-slot guard. The testbench numbers the ring's symbols as the ingress does, and once a second pass of codeword 60 (45 steps over slots 15, 0 and 1) has issued its first soft-store read, it marks slot 0 under write with a new number. The pass issues exactly its 15 ring reads of slot 15 and none of slot 0 or 1, its lanes of the first 15 steps match the model bit for bit, the 30 lanes of the later steps carry ``rewritten`` with every other field as the model gives it, and its done report follows. A pass whose start slot's record has been replaced by a newer symbol is not tested.
 ``detect_demap``     6000 beats, all modulations, random and edge values (noise 0, 1 and 2^24 - 1, bias 0 and maximum, samples at full scale, bits not in 2 to 8), bit for bit against a NumPy model of the steps above, random valid and ready, and a reset in mid-traffic with a beat in the first cycle after it.
 ``remap``            57 extrinsic streams on both engines (53 checked, 4 cut by a reset) with a NumPy model of the arithmetic and the walk above, checked write by write and report by report: every modulation, E below, equal to and above Ncb, every redundancy version, seven codes (Z of 7, 16, 30, 64 and 128, k0 not always a multiple of Z), random start records, ranges and layer masks, walks that wrap the 16-slot ring, random detector reads that hold writes back, the flip exactly two cycles after the last accepted write, release and abort in the cycle of a stream's n-th write in mid-stream and at its last write (later writes and the flip dropped, one report with ``flipped`` = 0), a job released before its streams arrive, a reset in mid-stream with a beat in the first cycle after it, and the rate figures above.
-``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and three writes offered in consecutive cycles, with reads in all but one of them. The first two are taken and the third waits two cycles until a queued write has left. Reads return each queued write from the cycle after its handshake and the newer of two writes to one word, and no write is lost. In every cycle ``o_wr_ready`` of the store behind the remapper matches the queue rule above. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (a read fills the store's queue and holds the fourth write back by one cycle, both reads find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).
+``soft_protocol``    A soft store driven by the testbench alone: every layer and both versions at four addresses (the first and last slot and subcarrier), a read in the cycle after a write, per-layer version select, and three writes offered in consecutive cycles, with reads in all but one of them. The first two are taken and the third waits two cycles until a queued write has left. Reads return each queued write from the cycle after its handshake and the newer of two writes to one word, and no write is lost. A reset in mid-run follows. Both stores' write readies and the remapper's extrinsic ready stay high in the cycle in which ``i_rst_n`` falls and are low from the next cycle until ``i_rst_n`` has risen and one more cycle has passed. A write offered in the cycle in which ``i_rst_n`` rises is not taken, and one offered in the next cycle, the first after reset, is taken and read back. The first write after the initial reset also comes in the first cycle after reset. Outside reset, ``o_wr_ready`` of the store behind the remapper matches the queue rule above in every cycle. Then the read-pipeline counterexamples of the protocol models with a testbench reader that follows the read order of the protocol models against the remapper and the soft store: version select (a read that looks up in the flip cycle returns the new pass, one before it the zero prior), flip timed from the last accepted write (a read fills the store's queue and holds the fourth write back by one cycle, both reads find state none, the flip comes two cycles after the fourth write), and the write gap (two passes of one codeword offered back to back, so the third pass writes 4 cycles after the second one's flip; the gap assertion fires once and a read that looked up in the flip cycle still returns the published pass).
 ==================== =======================================================================================================

@@ -59,6 +59,11 @@ module tb_soft_protocol;
       .o_rd_data   (s_rd_data)
   );
 
+  // every unit registers i_rst_n once, so it enters and leaves reset a cycle after it
+  logic unit_rst_n = 1'b0;
+
+  always @(posedge clk) unit_rst_n <= rst_n;
+
   function automatic soft_value_t pattern(int slot, int sc, int layer, int version, int salt);
     return soft_value_t'(22'((slot * 7919 + sc * 131 + layer * 37 + version * 1009 + salt * 4099) & 22'h3FFFFF));
   endfunction
@@ -174,6 +179,48 @@ module tb_soft_protocol;
       $fatal(1, "store: a queued write was lost");
     $display(
         "soft store: every layer and version at four addresses, read after write, queued writes");
+  endtask
+
+  task automatic check_ready(logic want, string when);
+    if (s_wr_ready !== want || wr_ready !== want || ext_ready !== (want ? 2'b10 : 2'b00))
+      $fatal(1, "%s: write ready %b and %b, extrinsic ready %b", when, s_wr_ready, wr_ready,
+             ext_ready);
+  endtask
+
+  // Reset in mid-run. The write offered as i_rst_n rises must not be taken, and the one offered
+  // in the next cycle, the first after the store leaves reset, must be.
+  task automatic reset_checks();
+    soft_value_t [NUM_LAYERS-1:0] data;
+    @(negedge clk);
+    rst_n = 1'b0;
+    #0;
+    check_ready(1'b1, "cycle in which i_rst_n falls");
+    @(negedge clk);
+    check_ready(1'b0, "first cycle of reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    s_wr_valid = 1'b1;
+    s_wr_slot = '0;
+    s_wr_sc = '0;
+    s_wr_layer = 2'd0;
+    s_wr_version = 1'b0;
+    s_wr_data = pattern(0, 0, 0, 0, 21);
+    #0;
+    check_ready(1'b0, "cycle in which i_rst_n rises");
+    @(negedge clk);
+    s_wr_layer = 2'd1;
+    s_wr_data  = pattern(0, 0, 1, 0, 22);
+    #0;
+    check_ready(1'b1, "first cycle after reset");
+    direct_read(0, 0, 4'b0000, data);
+    if (data[0] !== pattern(0, 0, 0, 0, 0))
+      $fatal(1, "store took a write offered before it left reset");
+    if (data[1] !== pattern(0, 0, 1, 0, 22))
+      $fatal(1, "store did not take the write offered in the first cycle after reset");
+    if (data[2] !== pattern(0, 0, 2, 0, 0) || data[3] !== pattern(0, 0, 3, 0, 0))
+      $fatal(1, "store changed a word across reset");
+    $display("reset: ready low from the cycle after i_rst_n falls until the cycle after it rises,",
+             " a write in the first cycle after reset taken");
   endtask
 
   logic [LIFT_MAX*APP_W-1:0] beats[PASSES][NB];
@@ -316,7 +363,7 @@ module tb_soft_protocol;
   int store_waiting = 0;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       store_waiting <= 0;
     end else begin
       store_waiting <= store_waiting + int'(wr_valid && wr_ready) -
@@ -325,7 +372,7 @@ module tb_soft_protocol;
   end
 
   always @(negedge clk) begin
-    if (rst_n && wr_ready != (store_waiting < 2))
+    if (unit_rst_n && wr_ready != (store_waiting < 2))
       $fatal(1, "store write ready %0d with %0d writes waiting", wr_ready, store_waiting);
   end
 
@@ -458,10 +505,15 @@ module tb_soft_protocol;
     start_valid = '0;
     start_wr = '0;
     for (int engine = 0; engine < NUM_ENGINES; engine++) beat_index[engine] = 0;
-    repeat (4) @(posedge clk);
-    if (s_wr_ready) $fatal(1, "store ready in reset");
+    // i_rst_n rises at a falling edge, and direct_checks offers its first write in the first
+    // cycle after reset
+    repeat (4) @(negedge clk);
+    check_ready(1'b0, "reset");
     rst_n = 1'b1;
+    #0;
+    check_ready(1'b0, "cycle in which i_rst_n rises");
     direct_checks();
+    reset_checks();
     setup();
 
     // version select: R reads A's published version in the flip cycle
