@@ -187,33 +187,56 @@ pass number modulo 3 so that a read of the wrong pass is seen.
    * - ``LAYER_COUNT``
      - 4
      - Layers per subcarrier
+   * - ``QUEUE_DEPTH``
+     - 2
+     - Entries of the soft store's write queue
 
 A read addresses the owner map in its first cycle, samples the owner's state
 and version bit in cycle ``OWNER_MAP_LATENCY``, and addresses the soft store
-``STATE_LATENCY`` cycles later. A write accepted in cycle t is in the RAM for a
-read addressed in cycle t + 1. The soft store delays reads and writes alike by
-its request register, so the model takes both at the store's ports. A flip in cycle f updates the register at the end
-of f, so lookups see it from cycle f + 1. The soft store is one-port, and the
-detector's read takes every layer bank in its cycle. The store takes a
-remapper write into a two-entry queue and writes it to the banks in a cycle
-without a read, and a read also returns the queued writes, so the rule above
-holds for a write that waits in the queue. A write is held only while two
-wait. The model keeps one stall, a write offered in a read cycle that waits one
-cycle, and has no queue and no bypass. Longer holds of a write when the queue
-stays full, and the queue's bypass, are left out.
+``STATE_LATENCY`` cycles later. A flip in cycle f updates the register at the
+end of f, so lookups see it from cycle f + 1. The soft store delays reads and
+writes alike by its request register, so the model takes both at the store's
+ports.
+
+The soft store is one-port, and the detector's read takes every layer bank in
+its cycle. The model has the store's two-entry write queue and its bypass as
+the RTL has them. A remapper write is accepted when the queue held fewer than
+two entries at the start of the cycle, because ``o_wr_ready`` comes from the
+queue's registers, so a full queue holds the write even in a cycle in which
+its head leaves. The head goes to its bank in every cycle without a read. A
+read returns, on each layer, the newer queued write to the word it reads, and
+the bank's word when none is queued. A write accepted in cycle t is therefore
+returned by every read addressed in cycle t + 1 or later. The flip is timed
+from the last accepted write, not from its bank write.
 
 The data check is the one of the lifetime model, split into three messages: a
 half-written version, a mix of two passes, and a version other than the one
-published at the lookup. Seven cover properties make the run fail if a
+published at the lookup. Eight cover properties make the run fail if a
 scenario is never reached, among them a read that looked up the old version as
 the flip landed, a next pass writing while a read of the codeword is in
-flight, a write held by a read cycle, a first publish between a lookup and its
-soft-store read, and a third published pass.
+flight, a write taken into the queue in a read cycle, a write held by a full
+queue, a first publish between a lookup and its soft-store read, and a third
+published pass.
+
+At the product's ``FLIP_DELAY`` of 2 cycles no read of a published version
+finds its word in the queue, so the bypass is margin there. Because reads are
+at least two cycles apart, a write accepted in cycle t goes to its bank by
+cycle t + 3, while the first read that can find the flip addresses the soft
+store in cycle t + 4. A copy of the model without the bypass passes. With
+``FLIP_DELAY`` = 0 the bypass is used, the model passes, and the copy without
+the bypass fails (``fault_no_bypass_on_last_write`` below). Two queued writes
+to one word are never reached, because a pass writes each layer of the
+subcarrier once and consecutive passes of a codeword write opposite versions.
+A copy whose bypass returns the older of two entries therefore passes, and
+that choice is covered only by the ``soft_protocol`` unit test.
 
 The model leaves out index reuse and release, which the lifetime model covers,
 the sweep's owner-map writes (the owner map is fixed, since the sweep writes
 another slot), and a second codeword on the same subcarrier. Each owner's
-lookup is independent, so a second codeword only repeats the first.
+lookup is independent, so a second codeword only repeats the first. It also
+leaves out the other subcarriers and slots, whose writes share the queue, and
+reset, which drops the queued writes. Writes to other words would only
+take room in the queue, as the writes of the other layers do here.
 
 
 Results
@@ -222,7 +245,8 @@ Results
 The runs below were made on an 8-core host that other jobs were loading at the
 same time, with rumur's default thread count. Rumur's liveness proof runs after
 the search and took about half of the lifetime time. Compiling each generated
-C file takes 17 s to 22 s, and ``run.sh`` as a whole took 201 s.
+C file takes 17 s to 22 s. ``run.sh`` as a whole took 201 s, and 162 s in the
+latest run, at a load average of 13 to 27.
 
 .. list-table:: Measured runs
    :header-rows: 1
@@ -234,18 +258,18 @@ C file takes 17 s to 22 s, and ``run.sh`` as a whole took 201 s.
    * - ``lifetime.m``
      - 1,423,106
      - 4,927,360
-     - 55 s to 72 s in eight runs, 51 s in one run with two threads
+     - 55 s to 75 s in nine runs, 51 s in one run with two threads
    * - ``read_pipeline.m``
-     - 7,124
-     - 17,060
+     - 8,302
+     - 19,060
      - under 1 s
    * - ``read_pipeline.m`` with ``WRITE_GAP`` = ``STATE_LATENCY``
-     - 6,270
-     - 16,136
+     - 8,162
+     - 19,766
      - under 1 s
    * - ``read_pipeline.m`` with ``FLIP_DELAY`` = 0
-     - 6,326
-     - 14,820
+     - 7,376
+     - 16,616
      - under 1 s
 
 Both models pass. They report no ownership, data or order violation and no
@@ -276,7 +300,8 @@ The models found the following.
   (checked by hand with edited copies). ``make model`` runs the soft-store
   latency of 4 with the same result.
 * A flip on the same clock edge as the last accepted write is already safe,
-  at these depths and at the others tried, so the two-cycle delay is margin. The delay must be counted
+  because the queue's bypass returns a write that has not reached its bank, so
+  the two-cycle delay is margin. The delay must be counted
   from the last accepted write. Counted from the first, a read sees a
   half-written version even with the two-cycle delay.
 * The version bit needs no reset when an index is allocated, because state none
@@ -317,8 +342,9 @@ each of them, except rule 16.
     for an owner in state none or aborted or for no owner. A pass whose
     detection spans an interferer's flip cancels its earlier subcarriers with
     the older pass and later ones with the newer pass.
-12. A detector soft-store read has priority over a remapper write to the same
-    bank. The write waits and is accepted in the cycle it is written.
+12. A detector soft-store read has priority over a queued write to the same
+    bank. The write waits in the store's two-entry queue, and a read returns a
+    queued write to the word it reads.
 13. The flip is timed from the last accepted write of the pass and comes
     ``FLIP_DELAY`` = 2 cycles after it.
 14. The next accepted write to a codeword's older version comes at least
@@ -427,11 +453,13 @@ the cycle in which R is in that stage.
        to 3 and flips at the end of cycle 5. Pass 2 writes version 0 in cycles 5
        to 7. R has its owner map in cycle 8 and its lookup in cycle 9, where it
        finds version 1 (pass 1). At the end of cycle 9 pass 2 flips and pass 3
-       writes layer 0 of version 1. R reads the soft store in cycle 10.
+       writes layer 0 of version 1 into the queue. R reads the soft store in
+       cycle 10.
      - With the next write at least ``STATE_LATENCY`` cycles after the flip, R
        returns pass 1 on every layer. In the RTL the gap assertion must fire
        when a unit testbench forces the write earlier than 5 cycles.
-     - R returns pass 3 on layer 0 and pass 1 on layers 1 and 2.
+     - R returns pass 3 on layer 0, from the queue, and pass 1 on layers 1 and
+       2.
    * - Version select inverted (``fault_read_unpublished``)
      - Three layers owned. Pass 1 writes layers 0 to 2 of version 1 in cycles 1
        to 3 and flips at the end of cycle 5. R has its owner map in cycle 5,
@@ -441,10 +469,33 @@ the cycle in which R is in that stage.
    * - Flip timed from the first write (``fault_flip_from_first_write``)
      - Four layers owned. R1 has its owner map in cycle 2, its lookup in cycle
        3 (state none) and its soft-store read in cycle 4. Pass 1 writes layer 0
-       in cycle 2 and layer 1 in cycle 3. Its layer 2 write waits out R1's read
-       in cycle 4 and is accepted in cycle 5. The flip lands at the end of
-       cycle 4. R2 has its owner map in cycle 4, its lookup in cycle 5 and its
-       soft-store read in cycle 6, which holds back the layer 3 write.
+       in cycle 2, layer 1 in cycle 3 and layer 2 in cycle 4, where R1's read
+       keeps layer 1 in the queue. The full queue holds layer 3 in cycle 5. The
+       flip lands at the end of cycle 4. R2 has its owner map in cycle 4, its
+       lookup in cycle 5 and its soft-store read in cycle 6.
      - The flip comes two cycles after the layer 3 write, so R2 finds state
        none and returns zero prior.
-     - R2 returns pass 1 on layers 0 to 2 and a never-written word on layer 3.
+     - R2 returns pass 1 on layers 0 to 2, layer 2 from the queue, and a
+       never-written word on layer 3.
+   * - Write taken into a full queue (``fault_queue_overrun``)
+     - Four layers owned. R1 reads the soft store in cycle 4 and R2 in cycle 6.
+       Pass 1 writes layer 0 of version 1 in cycle 3 and layer 1 in cycle 4,
+       where R1's read keeps layer 0 in the queue. Layer 0 goes to its bank in
+       cycle 5 and layer 2 is taken. In cycle 6 the queue holds layers 1 and 2
+       and R2 reads. R3 has its owner map in cycle 8, its lookup in cycle 9
+       and its soft-store read in cycle 10.
+     - Layer 3 waits in cycles 6 and 7 and is taken in cycle 8, so the flip
+       lands at the end of cycle 10, after R3's lookup, and R3 returns zero
+       prior. Every write reaches its bank.
+     - Layer 3 is taken in cycle 6 and replaces layer 2 in the queue, and the
+       flip lands at the end of cycle 8. R3 returns pass 1 on layers 0, 1 and
+       3 and a never-written word on layer 2.
+   * - No bypass, with the flip on the last write, ``FLIP_DELAY`` = 0
+       (``fault_no_bypass_on_last_write``)
+     - Four layers owned. Pass 1 writes layers 0 to 3 of version 1 in cycles 1
+       to 4 and flips at the end of cycle 4. R1 reads the soft store in cycle
+       4, which keeps layer 2 in the queue with layer 3 behind it. R2 has its
+       owner map in cycle 4, its lookup in cycle 5 and its soft-store read in
+       cycle 6, while layer 3 is still queued.
+     - R2 returns pass 1 on every layer, layer 3 from the queue.
+     - R2 finds layer 3 of version 1 never written.

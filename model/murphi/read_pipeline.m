@@ -11,6 +11,7 @@ const
   WRITE_GAP: 5;
   LAYER_COUNT: 4;
   TAG_COUNT: 3;
+  QUEUE_DEPTH: 2;
 
   LOOKUP_STAGE: OWNER_MAP_LATENCY;
   SOFT_STAGE: OWNER_MAP_LATENCY + STATE_LATENCY;
@@ -22,6 +23,7 @@ type
   tag_t: 0..TAG_COUNT-1;
   delay_t: 0..FLIP_DELAY;
   gap_t: 0..WRITE_GAP;
+  queue_index_t: 0..QUEUE_DEPTH-1;
   cw_state_t: enum { CW_NONE, CW_PUBLISHED, CW_ABORTED };
 
   -- the subcarrier's layers belong to one codeword or to no one
@@ -43,12 +45,21 @@ type
     tag: tag_t;
   end;
 
+  -- one subcarrier, so a layer and a version name the word
+  queue_entry_t: record
+    valid: boolean;
+    layer: layer_t;
+    version: version_t;
+    tag: tag_t;
+  end;
+
 var
   owner_map: array[layer_t] of owner_t;
   cw_state: cw_state_t;
   cw_version: version_t;
   published_tag: tag_t;
   soft_store: array[layer_t] of array[version_t] of tag_t;
+  queue: array[queue_index_t] of queue_entry_t;
   read: array[stage_t] of read_t;
   writer: writer_t;
   next_version: version_t;
@@ -60,6 +71,12 @@ var
   since_flip: gap_t;
 
 procedure clear_read(var entry: read_t);
+begin
+  undefine entry;
+  entry.valid := false;
+end;
+
+procedure clear_entry(var entry: queue_entry_t);
 begin
   undefine entry;
   entry.valid := false;
@@ -112,6 +129,9 @@ begin
   cw_version := 0;
   undefine published_tag;
   undefine soft_store;
+  for q: queue_index_t do
+    clear_entry(queue[q]);
+  end;
   for s: stage_t do
     clear_read(read[s]);
   end;
@@ -135,9 +155,11 @@ ruleset issue: boolean; start: boolean; abort: boolean do
   ==>
   var
     soft_busy: boolean;
+    drained: boolean;
     accepted: boolean;
     written: boolean;
     blank: boolean;
+    queued: boolean;
     mixed: boolean;
     word: array[layer_t] of tag_t;
     flip_now: boolean;
@@ -163,7 +185,18 @@ ruleset issue: boolean; start: boolean; abort: boolean do
       blank := false;
       for l: layer_t do
         if read[SOFT_STAGE].owner[l] = OWNER_CODEWORD then
-          if isundefined(soft_store[l][read[SOFT_STAGE].version[l]]) then
+          -- a queued write to the word, the newer of two, else the bank
+          queued := false;
+          for q: queue_index_t do
+            if queue[q].valid & queue[q].layer = l &
+               queue[q].version = read[SOFT_STAGE].version[l] then
+              queued := true;
+              word[l] := queue[q].tag;
+            end;
+          end;
+          if queued then
+            written := true;
+          elsif isundefined(soft_store[l][read[SOFT_STAGE].version[l]]) then
             blank := true;
           else
             written := true;
@@ -194,11 +227,35 @@ ruleset issue: boolean; start: boolean; abort: boolean do
       writer.tag := next_tag;
     end;
 
-    -- detector reads own the bank, so a write waits out a read cycle
+    -- The ready is taken from the queue at the start of the cycle, so a full
+    -- queue holds the write even when its head goes to the bank now.
     flip_now := flip_due();
-    accepted := writer.busy & !soft_busy;
+    accepted := writer.busy & !queue[QUEUE_DEPTH - 1].valid;
+
+    -- head to the bank in a cycle without a read
+    drained := queue[0].valid & !soft_busy;
+    if drained then
+      soft_store[queue[0].layer][queue[0].version] := queue[0].tag;
+      for q: queue_index_t do
+        if q < QUEUE_DEPTH - 1 then
+          queue[q] := queue[q + 1];
+        end;
+      end;
+      clear_entry(queue[QUEUE_DEPTH - 1]);
+    end;
+
     if accepted then
-      soft_store[writer.layer][writer.version] := writer.tag;
+      if queue[0].valid then
+        queue[1].valid := true;
+        queue[1].layer := writer.layer;
+        queue[1].version := writer.version;
+        queue[1].tag := writer.tag;
+      else
+        queue[0].valid := true;
+        queue[0].layer := writer.layer;
+        queue[0].version := writer.version;
+        queue[0].tag := writer.tag;
+      end;
 
       -- flip timer
       if writer.layer = last_owned() then
@@ -273,8 +330,11 @@ cover "next pass writes while a read of the codeword is in flight"
     read[s].valid & s >= LOOKUP_STAGE & s <= SOFT_STAGE
   end;
 
-cover "write held by a read cycle"
-  writer.busy & read[SOFT_STAGE].valid;
+cover "write queued in a read cycle"
+  writer.busy & read[SOFT_STAGE].valid & !queue[QUEUE_DEPTH - 1].valid;
+
+cover "write held by a full queue"
+  writer.busy & queue[QUEUE_DEPTH - 1].valid;
 
 cover "first publish between a lookup and its soft-store read"
   read[SOFT_STAGE].valid & read[SOFT_STAGE].state[0] = CW_NONE &

@@ -159,6 +159,19 @@ if derive fault_flip_from_first_write read_pipeline \
     'read saw a half-written version' &
 fi
 
+if derive fault_queue_overrun read_pipeline \
+    -e 's/^    accepted := writer\.busy & !queue\[QUEUE_DEPTH - 1\]\.valid;$/    accepted := writer.busy;/'; then
+  expect_fault fault_queue_overrun "$out/fault_queue_overrun.m" 'read saw a half-written version' &
+fi
+
+# the bypass is needed only when the flip follows the last write closely
+if derive fault_no_bypass_on_last_write read_pipeline \
+    -e 's/^  FLIP_DELAY: .*;/  FLIP_DELAY: 0;/' \
+    -e 's/^            if queue\[q\]\.valid & queue\[q\]\.layer = l &$/            if false \&/'; then
+  expect_fault fault_no_bypass_on_last_write "$out/fault_no_bypass_on_last_write.m" \
+    'read saw a half-written version' &
+fi
+
 wait
 
 failures=0
