@@ -927,7 +927,7 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs (42 rows): one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test (``dv/mutants/run.sh M15 M21`` runs only the rows named). A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic. Rows M35 to M44 were drawn for the remapper, the detector's passes and the scheduler's new modules when their tests first passed. M32 left when the whole-band estimator was replaced and M39 when the pass's step condition changed, because their lines are gone, and M45 and M46 were drawn in their place from control logic of the same units (``KIND=control dv/mutants/draw.sh 1 20261221`` and ``20261222``). M44 left when the quota-room fix changed its line, and M47 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261223``). M26 left when the FFT twiddle tables were cut to the angles each stage resolves, because its line is gone, and M48 was drawn in its place from datapath logic of the FFT (``KIND=datapath dv/mutants/draw.sh 1 20261224``). M48 (the reset value of a stage's block-start flag) is killed by ``front_fft`` through the stage's assertion that a block start rides on a valid sample, which returned when the FFT began to take a start only with a valid sample (design-review case DR-18). M47 left when the commit step of ``bnc_pass_select`` began to select the job's flags by the chosen codeword's registered owner, because its line is gone, and M54 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261228 'rtl/control/bnc_pass_select.sv=scheduler' 'rtl/control/bnc_pass_control.sv=scheduler'``). M54 loosens ``room_check_r``, the room that an assertion recomputes for every commit, so it can only weaken a check. It survives ``dv/mutants/run.sh M54`` and is proved equivalent by eqy (see below). A row whose line moved with its text unchanged is found again by that text.
 
-A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``, with a parameter setting where a row is proved at a smaller size. M54 is proved on ``bnc_pass_control`` with CODEWORDS 8 (252 partitions, 15 minutes at a load average of about 16), because its line does not depend on CODEWORDS and the 512-entry codeword table gives eqy several thousand partitions. It was not proved at 512. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it.
+A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``, with a parameter setting where a row is proved at a smaller size. M54 is proved on ``bnc_pass_control`` with CODEWORDS 8 (252 partitions, 235 s at a load average of about 13), because its line does not depend on CODEWORDS and the 512-entry codeword table gives eqy several thousand partitions. It was not proved at 512. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. The latest ``make mutants-equiv`` proved M18 (130 s), M10 and M54 again in 23 min 19 s of wall time. M18's line lies one below the table's line number and was found by its text. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it.
 
 eqy compares every output from any state, so it cannot prove a mutant that differs from the product only before the first valid output after reset. Such a row names a miter in ``dv/mutants/equiv.tsv`` in place of the module, with the parameter settings to prove at. The script copies the mutated file with its module renamed to ``<module>_mutant``, and SymbiYosys proves the miter from reset by k-induction (smtbmc with yices, depth 72) once per setting. The miter's testbench then runs the same properties as concurrent assertions in Verilator, from random initial state, for 20,000 cycles with random inputs and a one-cycle reset on about one cycle in 2,000, on seeds 1 to 3. A row is proved only when every setting passes both.
 
@@ -953,12 +953,12 @@ Reset is asserted in the first cycle and is a free input afterwards, so a reset 
 ===== ================== =============== ============== ==================================
 WIDTH Instances          Proof           Simulation     Result
 ===== ================== =============== ============== ==================================
-42    lane IFFT (2)      73 s            3 seeds        proved, unbounded
-44    ingress FFT        74 s            3 seeds        proved, unbounded
-192   layer FFT (2)      503 s           3 seeds        proved, unbounded
+42    lane IFFT (2)      53 s            3 seeds        proved, unbounded
+44    ingress FFT        39 s            3 seeds        proved, unbounded
+192   layer FFT (2)      898 s           3 seeds        proved, unbounded
 ===== ================== =============== ============== ==================================
 
-``dv/mutants/equiv.sh M10`` ran the three settings in turn in 12 min 7 s of wall time, at a load average of 14 to 21 on 8 cores. The proof times above come from that run. A copy of the miter that compares ``o_data`` from cycle DEPTH - 1 fails in the base case at step 64 (WIDTH 1), and its simulation fails the same assertion 64 cycles after reset (WIDTH 44), which shows that the unwritten RAM words are free in both. The proof and the simulation read the behavioural RAM model. In the layout build (``BNC_ASAP7_MACROS``) the 32 x 194-bit banks of the layer FFT's line are fakeram tiles, and that configuration was not proved.
+``dv/mutants/equiv.sh M10`` ran the three settings in turn in 17 min 14 s of wall time, at a load average of 12 to 14 on 8 cores. The proof times above come from that run. A copy of the miter that compares ``o_data`` from cycle DEPTH - 1 fails in the base case at step 64 (WIDTH 1), and its simulation fails the same assertion 64 cycles after reset (WIDTH 44), which shows that the unwritten RAM words are free in both. The proof and the simulation read the behavioural RAM model. In the layout build (``BNC_ASAP7_MACROS``) the 32 x 194-bit banks of the layer FFT's line are fakeram tiles, and that configuration was not proved.
 
 The whole table was run on the current RTL with two rows at a time (``JOBS=2 VERILATOR_JOBS=1 make mutants``). Every row built and found its line, 35 of the 40 were killed, and the five survivors ended as follows. The run took 80 min 49 s of wall time and about 2,000 CPU seconds on a host with a load average of 20 to 30.
 
@@ -966,7 +966,7 @@ The whole table was run on the current RTL with two rows at a time (``JOBS=2 VER
 Row   Module                        Result
 ===== ============================= ======================================================================
 M16   ``bnc_ingress``               proved equivalent by eqy on 7 partitions, and since left the table (line gone)
-M18   ``bnc_backsub_post``          proved equivalent by eqy on 129 partitions
+M18   ``bnc_backsub_post``          proved equivalent by eqy on 137 partitions
 M20   ``bnc_backsub_post``          waived: the added iteration reads outside ``w_r``, which Verilator reads as zero, so no Verilator test can see it, and eqy fails on ``magnitude_or`` because the value read is free there
 M46   ``bnc_detect_pass``           waived: the reset value of ``data_valid_r`` differs only in the first cycle after reset, when ``o_prior`` carries soft-store data beside an invalid tag in the detector's datapath, so no qualified output changes (read from the RTL, not proved). eqy compares the register's next state, which differs in reset, so it cannot prove the row
 M10   ``bnc_fft_delay``             proved equivalent from reset by SymbiYosys at WIDTH 42, 44 and 192 (see above): the flop and RAM lines differ in ``o_data`` only while the line fills, when the tag is zero in both
