@@ -5,14 +5,16 @@ owner_cover
 
 [options]
 owner_prove: mode prove
-owner_prove: depth 2
+owner_prove: depth 1
 owner_bmc: mode bmc
 owner_bmc: depth 6
 owner_cover: mode cover
 owner_cover: depth 12
 
 [engines]
-smtbmc yices
+owner_prove: smtbmc bitwuzla
+owner_bmc: smtbmc yices
+owner_cover: smtbmc yices
 
 [script]
 read_slang --ignore-assertions --top bnc_scheduler -G CODEWORDS=4 bnc_pkg.sv bnc_ram_1r1w.sv bnc_fifo.sv bnc_reset_stage.sv bnc_control_pkg.sv bnc_frame_table.sv bnc_edf_select.sv bnc_drr.sv bnc_cw_table.sv bnc_pass_select.sv bnc_pass_control.sv bnc_dispatch.sv bnc_job_table.sv bnc_job_account.sv bnc_scheduler.sv
@@ -38,6 +40,8 @@ select -add bnc_codeword_owner_fv/w:tail %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:count %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:record_valid %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:records %ci1 t:$buf %i
+select -add bnc_codeword_owner_fv/w:given %ci1 t:$buf %i
+select -add bnc_codeword_owner_fv/w:scheduler_rst_n %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:valid %ci1 t:$buf %i
 select -add bnc_codeword_owner_fv/w:job_record %ci1 t:$buf %i
 delete %
@@ -60,6 +64,8 @@ connect -nounset -set tail u_scheduler.u_frame_table.tail_r
 connect -nounset -set count u_scheduler.u_frame_table.count_r
 connect -nounset -set record_valid u_scheduler.u_frame_table.valid_r
 connect -nounset -set records u_scheduler.u_frame_table.records_r
+connect -nounset -set given u_scheduler.u_frame_table.weights_given_r
+connect -nounset -set scheduler_rst_n u_scheduler.rst_n
 connect -nounset -set valid u_scheduler.valid_r
 connect -nounset -set job_record u_scheduler.record_r
 bmuxmap

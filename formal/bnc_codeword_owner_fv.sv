@@ -132,8 +132,10 @@ module bnc_codeword_owner_fv
   logic [COUNT_W-1:0] count;
   logic [RECORDS-1:0] record_valid;
   frame_record_t [RECORDS-1:0] records;
+  logic [RECORDS-1:0] given;
   logic [NUM_JOBS-1:0] valid;
   record_t [NUM_JOBS-1:0] job_record;
+  logic scheduler_rst_n;
 
   // reset in the first cycle only
   logic reset_done_r = 1'b0;
@@ -143,6 +145,19 @@ module bnc_codeword_owner_fv
   end
 
   assign rst_n = reset_done_r;
+
+  // The scheduler registers its reset, so it stays in reset one cycle longer
+  // than the harness. The ghost state is held in reset and the checks are off
+  // for that cycle too, so that an induction step cannot start from a
+  // scheduler in reset beside ghost state that has moved on.
+  logic stage_rst_n_r = 1'b0;
+  logic active;
+
+  always_ff @(posedge i_clk) begin
+    stage_rst_n_r <= rst_n;
+  end
+
+  assign active = rst_n && stage_rst_n_r;
 
   // Ghost ring positions carry one bit above the index, so that a full ring
   // and an empty one differ.
@@ -166,7 +181,7 @@ module bnc_codeword_owner_fv
   endfunction
 
   always_ff @(posedge i_clk) begin
-    if (!rst_n) begin
+    if (!active) begin
       alloc_pos_r <= '0;
       oldest_pos_r <= '0;
       record_base_r <= '0;
@@ -235,14 +250,14 @@ module bnc_codeword_owner_fv
   // The frame table creates no record at a frame start while every record is
   // in use, whatever the events, so no start overwrites the oldest record.
   always_comb begin
-    if (rst_n) begin
+    if (active) begin
       assert (!(start_new && count == COUNT_W'(RECORDS)));
     end
   end
 
   // properties, in the form the proof takes
   always_comb begin
-    if (rst_n) begin
+    if (active) begin
       for (int index = 0; index < CODEWORDS; index++) begin
         // no two valid jobs hold one index
         assert (first_r == second_r || !holds(
@@ -274,7 +289,11 @@ module bnc_codeword_owner_fv
 `ifndef NO_INVARIANTS
   // strengthening invariants
   always_comb begin
-    if (rst_n) begin
+    assert (scheduler_rst_n == stage_rst_n_r);
+  end
+
+  always_comb begin
+    if (active) begin
       // ring counters
       assert (alloc == cw_t'(index_t'(alloc_pos_r)));
       assert (used <= pos_t'(CODEWORDS));
@@ -287,6 +306,11 @@ module bnc_codeword_owner_fv
       for (int record = 0; record < RECORDS; record++) begin
         assert (record_valid[record] == (COUNT_W'(record_t'(record_t'(record) - head)) < count));
         assert (!record_valid[record] || total[record] <= (CW_W + 1)'(CODEWORDS));
+        // Weights are given up only by a started or orphaned record, and a
+        // record can be released only after that, so the newest record cannot
+        // leave while a job still joins it.
+        assert (!record_valid[record] || !given[record] || records[record].started ||
+                records[record].orphan);
         assert (!record_valid[record] || span_t'(pos_t'(record_base_r[record] - oldest_pos_r)) +
                 span_t'(total[record]) <= span_t'(used));
         assert (!record_valid[record] || record_t'(record) != head ||
