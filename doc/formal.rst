@@ -5,7 +5,7 @@ The scheduler (``bnc_scheduler`` with ``bnc_frame_table``, ``bnc_dispatch``, ``b
 
 The RTL is read with ``read_slang --ignore-assertions -G CODEWORDS=4``, because Yosys takes only a clocked assertion of one expression and the units' own assertions use implication. The wrapper is then read on its own, with its assertions, and its instance of the scheduler refers to the module already read. Its CODEWORDS parameter must therefore equal the value in the first read, and the override warning of that second read is switched off. Registers without a reset start at zero in the proofs (``setundef -zero -init``).
 
-Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. Completion uniqueness is proved the same way on the two units that own jobs and completions together (``formal/bnc_completion_fv.sv``), and so is the pass queue of the dispatcher (``formal/bnc_pass_queue_fv.sv``), as described under Completion uniqueness and the pass queue. Exclusive ownership of codeword indices is checked on the scheduler with its dispatcher, pass control and job accounting cut away (``formal/bnc_codeword_owner_fv.sv``). Its k-induction has not finished, so the CI subset runs it bounded to depth 6, as described under Codeword ownership. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
+Progress within a bound is proved on four of the scheduler's units alone, each in its own wrapper (``formal/bnc_drr_fv.sv``, ``formal/bnc_dispatch_fv.sv``, ``formal/bnc_job_table_fv.sv`` and ``formal/bnc_job_account_fv.sv``), by k-induction, so these proofs are unbounded. They are described under Progress bounds below. Completion uniqueness is proved the same way on the two units that own jobs and completions together (``formal/bnc_completion_fv.sv``), and so is the pass queue of the dispatcher (``formal/bnc_pass_queue_fv.sv``), as described under Completion uniqueness and the pass queue. Exclusive ownership of codeword indices is proved by k-induction on the scheduler with its dispatcher, pass control and job accounting cut away (``formal/bnc_codeword_owner_fv.sv``), and the CI subset runs the same properties bounded to depth 6, as described under Codeword ownership. The whole scheduler is too large for induction, and its wrapper's properties are proved to a depth.
 
 Outside the scheduler, SymbiYosys also proves mutant M10 equivalent to the product from reset, by k-induction on a miter of the two FFT delay lines. That proof is run by ``make mutants-equiv``, not by ``make formal``, and is described in ``doc/verification.rst`` under Mutants.
 
@@ -196,13 +196,13 @@ The harness keeps ghost state: for each index, whether it is held and by which s
    * - no use after free
      - every index in a valid job's range is held, with that job as its owner
 
-The invariants written for the induction relate ``alloc_r`` and ``free_cw_r`` to the ghost positions, the frame table's count to its head, tail and valid records, each valid record to a contiguous run of indices that starts where the one before it ends (the oldest at the oldest held index, the newest ending at ``alloc_r``), and the held indices to the allocated part of the ring, each owned by a valid job that has it in its range and lies in that job's record's run. Runs of valid records are also asserted in order, pairwise, so that a freed index cannot lie in a later record's run. Only two tracked slots, free values taken in reset, carry the properties that name a slot (exclusive, no use after free, freed whole), and they stand for every pair because their choice is free. The per-index properties and invariants cover all 32 slots through the owner.
+The scheduler registers its reset, so it leaves reset one cycle after the harness. The ghost state leaves reset with the scheduler, and the properties are checked from that cycle on. The invariants written for the induction tie the scheduler's reset stage to the harness's copy of it, and they relate ``alloc_r`` and ``free_cw_r`` to the ghost positions, the frame table's count to its head, tail and valid records, each valid record to a contiguous run of indices that starts where the one before it ends (the oldest at the oldest held index, the newest ending at ``alloc_r``), and the held indices to the allocated part of the ring, each owned by a valid job that has it in its range and lies in that job's record's run. Runs of valid records are also asserted in order, pairwise, so that a freed index cannot lie in a later record's run. A valid record whose weights were given up (``weights_given_r``) is started or orphaned, because only such a record gives them up, so a record that admissions can still join is never the one released. Only two tracked slots, free values taken in reset, carry the properties that name a slot (exclusive, no use after free, freed whole), and they stand for every pair because their choice is free. The per-index properties and invariants cover all 32 slots through the owner.
 
-``owner_prove`` runs the k-induction at depth 2 with the invariants, and ``owner_bmc`` checks the properties alone from reset to depth 6, which ``formal/run.sh ci`` runs with a limit of 600 seconds (``OWNER_LIMIT``). Within depth 6 the four indices can be allocated, their record started, reported and released, and freed indices allocated again: the cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 4. The induction does not close. On this revision its base case passes and its induction step fails within a minute, with a counterexample to induction on the invariants of lines 286 and 315 of ``formal/bnc_codeword_owner_fv.sv``, which was not analysed, so the invariants as written are not inductive. The frame table's start, orphan and release logic over 16 records stays in the model, and a bounded run from reset slows down sharply after depth 6. ``owner_prove`` is therefore only in ``make formal``, where it fails.
+``owner_prove`` proves the properties and the invariants together by k-induction at depth 1 with bitwuzla, so they hold at any depth. It took 141 s of wall time and 137 s of CPU time on one core (``taskset -c 3``) at a load average of about 13. With yices the same induction step did not finish within 18 minutes. ``owner_bmc`` checks the properties alone from reset to depth 6 with yices, and ``formal/run.sh ci`` runs it with a limit of 600 seconds (``OWNER_LIMIT``). The cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 7.
 
 Decode commands and passes name their codeword on ``o_decode`` and ``o_pass``, which come from the cut units. That they use only held indices of their own job follows from the no-use-after-free property together with the scheduler's own codeword assertion (a decode command's codeword lies in its valid job's range), which the scheduler wrapper proves to its depth and the unit tests simulate. The simulation counterpart below checks the uses directly.
 
-A copy of ``bnc_scheduler`` whose ring advances one index short per admission fails ``owner_bmc`` at step 3 on the exclusive property, when the second job's range overlaps the first's. With an earlier version of the harness, which stated the slot properties for all 32 slots, its invariants failed at step 2 of a bounded run and its induction step failed. The random run below fails on the same copy in seeds 1 to 5, on the allocated-while-free assertion.
+A copy of ``bnc_scheduler`` whose ring advances one index short per admission fails the induction step of ``owner_prove`` within 30 s, on the invariant that ties ``alloc_r`` to the ghost allocation position. It passes ``owner_bmc`` to depth 6, and a bounded run to depth 10 finds it at step 6 (no use after free), while the product passes that run in 35 s. The random run below fails on the same copy in seeds 1 to 5, on the allocated-while-free assertion. A copy of the harness without the weights-given invariant fails the induction step of ``owner_prove`` within 30 s as well.
 
 Results
 -------
@@ -255,17 +255,17 @@ Results
      - exclusive, allocated while free, freed once by the owner, freed whole, no use after free
      - scheduler with CODEWORDS 4, 32 slots, 16 records, two tracked slots, free inputs, phases and unit outputs
      - smtbmc yices
-     - passed, bounded to depth 6 (32 s in the six-core CI run of this revision)
+     - passed, bounded to depth 6 (36 s on this revision)
    * - ``owner_prove``
      - as ``owner_bmc``, with the invariants
      - as ``owner_bmc``
-     - smtbmc yices, k-induction, depth 2
-     - base case passed, induction step failed in 16 s (not proved)
+     - smtbmc bitwuzla, k-induction, depth 1
+     - proved, unbounded (141 s on one core, 137 s of CPU)
    * - ``owner_cover``
      - a release and an admission in one cycle, both with indices
      - as ``owner_bmc``
      - smtbmc yices
-     - reached at step 4
+     - reached at step 7
    * - ``unique_cover``, ``queue_cover``
      - a tracked slot admitted again after its completion was taken, and the tracked entry taken with five entries held
      - as the proofs
@@ -363,6 +363,6 @@ The proofs and the random run do not cover the following.
 * The watchdog limit is fixed.
 * A proof bounded to depth N says nothing about traces longer than N cycles. The scheduler-wide tasks and ``owner_bmc`` are bounded, and the other tasks of ``formal/run.sh ci`` are unbounded.
 * The uniqueness proof reduces the counters that decide when a job finishes or drains to one free bit per slot, and the pass-queue proof takes the dispatcher with its first-pass candidates free. Neither covers a second tracked slot or entry at the same time, which the single tracked one stands for because its choice is free.
-* Exclusive ownership of codeword indices is checked with four indices and to depth 6, and its induction has not finished. It needs no assumption on frame starts, but a bounded run of depth 6 from reset cannot fill the 16 records, so the full table itself is reached only in simulation (``scheduler``, section ``full``). That decode commands and passes use only their own held indices is proved only together with the wrapper's bounded own-codeword property, and is otherwise simulated.
+* Exclusive ownership of codeword indices is proved with four indices, unbounded, and needs no assumption on frame starts. It is checked from the cycle in which the scheduler leaves its own reset. That decode commands and passes use only their own held indices is proved only together with the wrapper's bounded own-codeword property, and is otherwise simulated.
 * The progress proofs take one unit each, with its neighbours replaced by free inputs and the rules stated above. The bounds that join them (DRAIN to DONE, the wait behind lower DONE slots, frame record release) are argued, not proved, and no bound in cycles is proved for an extra pass or for a whole job.
 * The dispatch proof keeps deadlines within 8 cycles of one another and cuts the parameter RAM's read data and the two offset multipliers into free values, because they only form the command's addresses.
