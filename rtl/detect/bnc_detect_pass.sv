@@ -17,6 +17,7 @@ module bnc_detect_pass
     input  ring_addr_t                         i_frame_base,
     input  logic         [ NUM_SLOTS-1:0][2:0] i_slot_layers,
     input  slot_mark_t   [ NUM_SLOTS-1:0]      i_slot_marks,
+    input  slot_mark_t   [ NUM_SLOTS-1:0]      i_next_slot_marks,
     input  slot_record_t [ NUM_SLOTS-1:0]      i_slot_records,
     input  logic                               i_sweep_busy,
     input  logic                               i_room,
@@ -34,10 +35,11 @@ module bnc_detect_pass
     output logic         [NUM_LAYERS-1:0]      o_soft_rd_version,
     input  soft_value_t  [NUM_LAYERS-1:0]      i_soft_rd_data,
     output soft_value_t  [NUM_LAYERS-1:0]      o_prior,
-    output logic                               o_ring_rd_valid,
-    output slot_t                              o_ring_rd_slot,
-    output sc_t                                o_ring_rd_sc,
-    output ring_addr_t                         o_ring_rd_entry,
+    output logic                               o_ring_rd_claim_next,
+    output logic                               o_ring_rd_valid_next,
+    output slot_t                              o_ring_rd_slot_next,
+    output sc_t                                o_ring_rd_sc_next,
+    output ring_addr_t                         o_ring_rd_entry_next,
     output logic                               o_half_valid,
     output logic                               o_half,
     output logic         [           2:0]      o_half_layers,
@@ -94,12 +96,15 @@ module bnc_detect_pass
   slot_record_t start_record;
   logic step_stale;
   logic read_stale;
+  logic read_holds;
+  logic read_holds_r;
 
   logic accept;
   logic step;
+  logic ready_r;
 
-  assign o_pass_ready = state_r == STATE_IDLE;
-  assign accept = i_pass_valid && o_pass_ready;
+  assign o_pass_ready = ready_r;
+  assign accept = i_pass_valid && ready_r;
 
   // start record read, one cycle
   assign o_start_rd_valid = accept;
@@ -184,12 +189,15 @@ module bnc_detect_pass
   assign step = state_r == STATE_WALK && !i_sweep_busy && i_room && !step_r && !owner_write_hit;
   assign o_step = step;
 
+  // ready is formed a cycle ahead from the next state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
+      ready_r <= 1'b1;
       step_r  <= 1'b0;
     end else begin
-      step_r <= step;
+      step_r  <= step;
+      ready_r <= (state_r == STATE_IDLE && !accept) || (state_r == STATE_WALK && step && final_step);
       case (state_r)
         STATE_IDLE: begin
           if (accept) begin
@@ -301,13 +309,19 @@ module bnc_detect_pass
     use_wait_r <= {use_wait_r[SOFT_RD_LATENCY-2:0], use_r};
   end
 
-  // Data-slot guard. A step is checked as it is taken and again in the cycle of its ring read,
-  // and a pass that has failed once reads the ring no more.
+  // Data-slot guard. A step is checked as it is taken and again for its ring read, and a pass
+  // that has failed once reads the ring no more. The read's check is made a cycle early on the
+  // marks that the registered copy takes next, so the read leaves a register and sees exactly the
+  // marks of its own cycle. rewritten_r cannot change in between, because steps are two cycles apart.
   assign start_record = i_slot_records[i_start_rd_data.slot];
   assign step_stale = rewritten_r || !mark_holds(i_slot_marks[slot_r], sequence_r);
-  assign read_stale = stage_r[2].rewritten || rewritten_r || !mark_holds(
-      i_slot_marks[stage_r[2].slot], stage_r[2].number
-  );
+  assign read_holds = !stage_r[1].rewritten && !rewritten_r &&
+      mark_holds(i_next_slot_marks[stage_r[1].slot], stage_r[1].number);
+  assign read_stale = !read_holds_r;
+
+  always_ff @(posedge i_clk) begin
+    read_holds_r <= read_holds;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,10 +340,12 @@ module bnc_detect_pass
   assign o_soft_rd_sc = stage_r[2].sc;
   assign o_soft_rd_version = version_r & use_r;
 
-  assign o_ring_rd_valid = stage_valid_r[2] && !read_stale;
-  assign o_ring_rd_slot = stage_r[2].slot;
-  assign o_ring_rd_sc = stage_r[2].sc;
-  assign o_ring_rd_entry = stage_r[2].entry;
+  // ring read of the next cycle, registered by the detector
+  assign o_ring_rd_claim_next = stage_valid_r[1];
+  assign o_ring_rd_valid_next = stage_valid_r[1] && read_holds;
+  assign o_ring_rd_slot_next = stage_r[1].slot;
+  assign o_ring_rd_sc_next = stage_r[1].sc;
+  assign o_ring_rd_entry_next = stage_r[1].entry;
 
   // layers 0 and 1 with the reads, layers 2 and 3 in the next cycle
   assign o_half_valid = stage_valid_r[2] || stage_valid_r[3];
@@ -407,10 +423,16 @@ module bnc_detect_pass
       i_pass
   ));
 
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r == (state_r == STATE_IDLE));
+
   // data-slot guard: no ring read of a slot under write or rewritten, none after a failure
+  logic ring_read;
+
+  assign ring_read = stage_valid_r[2] && !read_stale;
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ring_rd_valid |-> !i_slot_marks[o_ring_rd_slot].writing &&
-      i_slot_marks[o_ring_rd_slot].number == stage_r[2].number);
+      ring_read |-> !i_slot_marks[stage_r[2].slot].writing &&
+      i_slot_marks[stage_r[2].slot].number == stage_r[2].number);
 
 `ifndef SYNTHESIS
   // once a read has been held back, the pass reads the ring no more before its done report
@@ -421,12 +443,12 @@ module bnc_detect_pass
       held_back_r <= 1'b0;
     end else if (o_pass_done_valid) begin
       held_back_r <= 1'b0;
-    end else if (stage_valid_r[2] && !o_ring_rd_valid) begin
+    end else if (stage_valid_r[2] && !ring_read) begin
       held_back_r <= 1'b1;
     end
   end
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_back_r |-> !o_ring_rd_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_back_r |-> !ring_read);
 `endif
 
   // every layer of the pass must be owned by its codeword in the sweep's owner map

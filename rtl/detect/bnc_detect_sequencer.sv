@@ -17,16 +17,16 @@ module bnc_detect_sequencer
     input  ring_addr_t                   i_weight_base,
     input  sc_t                          i_weight_written,
     input  slot_mark_t   [NUM_SLOTS-1:0] i_slot_marks,
+    input  slot_mark_t   [NUM_SLOTS-1:0] i_next_slot_marks,
     input  slot_record_t [NUM_SLOTS-1:0] i_slot_records,
     input  logic                         i_room,
     input  logic                         i_hold,
     output logic                         o_busy,
     output logic                         o_issue,
-    output logic                         o_sym_rd_valid,
-    output slot_t                        o_sym_rd_slot,
-    output sc_t                          o_sym_rd_sc,
-    output logic                         o_weight_rd_valid,
-    output ring_addr_t                   o_weight_rd_entry,
+    output logic                         o_rd_valid_next,
+    output slot_t                        o_rd_slot_next,
+    output sc_t                          o_rd_sc_next,
+    output ring_addr_t                   o_rd_entry_next,
     output logic                         o_half_valid,
     output logic                         o_half,
     output logic         [          2:0] o_half_layers,
@@ -38,6 +38,8 @@ module bnc_detect_sequencer
     output logic         [LLR_LANES-1:0] o_start_wr_valid,
     output cw_t          [LLR_LANES-1:0] o_start_wr_cw,
     output cw_start_t    [LLR_LANES-1:0] o_start_wr_data,
+    output logic         [LLR_LANES-1:0] o_cw_start_valid,
+    output cw_start_wr_t [LLR_LANES-1:0] o_cw_start,
     output logic                         o_sweep_done_valid,
     output sweep_done_t                  o_sweep_done
 );
@@ -60,6 +62,13 @@ module bnc_detect_sequencer
 
   typedef logic [COLUMN_W-1:0] column_t;
   typedef logic [COUNT_W-1:0] count_t;
+
+  typedef struct packed {
+    cw_t                     cw_base;
+    logic [NUM_CW_JOB_W-1:0] num_cw;
+    modulation_e             modulation;
+    column_t                 columns;
+  } job_route_t;
 
   state_e state_r;
   sc_t sc_r;
@@ -97,6 +106,21 @@ module bnc_detect_sequencer
         active_r[job] <= i_head_valid && i_jobs[job].valid && !i_jobs[job].stopped &&
             i_jobs[job].frame_id == i_head_frame;
       end
+    end
+  end
+
+  // The routing fields of the jobs are taken from a registered copy, to keep the job table off
+  // the path into the position counters. A job's fields hold while it takes part in a sweep.
+  job_route_t [NUM_JOBS-1:0] job_route_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      job_route_r[job] <= '{
+          cw_base: i_jobs[job].cw_base,
+          num_cw: i_jobs[job].num_cw,
+          modulation: i_jobs[job].modulation,
+          columns: i_jobs[job].columns
+      };
     end
   end
 
@@ -179,10 +203,10 @@ module bnc_detect_sequencer
     column_t columns;
     logic wrap;
 
-    assign cw_base = i_jobs[lane_owner[lane].job].cw_base;
-    assign num_cw = i_jobs[lane_owner[lane].job].num_cw;
-    assign modulation = i_jobs[lane_owner[lane].job].modulation;
-    assign columns = i_jobs[lane_owner[lane].job].columns;
+    assign cw_base = job_route_r[lane_owner[lane].job].cw_base;
+    assign num_cw = job_route_r[lane_owner[lane].job].num_cw;
+    assign modulation = job_route_r[lane_owner[lane].job].modulation;
+    assign columns = job_route_r[lane_owner[lane].job].columns;
 
     // a second element of the same job continues from the first
     if (lane == 0) begin : g_first
@@ -269,11 +293,17 @@ module bnc_detect_sequencer
     end
   end
 
-  // Ring reads. The guard is checked in the read's own cycle, so a mark that appears between
-  // the issue decision and the read still stops it.
+  // Ring reads leave in the cycle after the issue. The guard is checked at the issue on the
+  // marks that the registered copy takes next, which are the marks of the read's own cycle.
   logic read_r;
   logic stale;
+  logic stale_next;
   logic stale_r;
+  slot_t read_slot_r;
+
+  assign stale_next = !mark_holds(
+      i_next_slot_marks[i_head_slot], i_slot_records[i_head_slot].number
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -285,17 +315,17 @@ module bnc_detect_sequencer
     end
   end
 
-  assign stale = !mark_holds(i_slot_marks[o_sym_rd_slot], i_slot_records[o_sym_rd_slot].number);
-  assign o_sym_rd_valid = read_r && !stale;
-  assign o_weight_rd_valid = read_r && !stale;
-
   always_ff @(posedge i_clk) begin
+    stale <= stale_next;
     if (o_issue) begin
-      o_sym_rd_slot <= i_head_slot;
-      o_sym_rd_sc <= sc_r;
-      o_weight_rd_entry <= entry;
+      read_slot_r <= i_head_slot;
     end
   end
+
+  assign o_rd_valid_next = o_issue && !stale_next;
+  assign o_rd_slot_next = i_head_slot;
+  assign o_rd_sc_next = sc_r;
+  assign o_rd_entry_next = entry;
 
   // route stream to the datapath, both halves of a stale subcarrier marked rewritten
   det_route_t [LLR_LANES-1:0] half_routes_r;
@@ -345,25 +375,51 @@ module bnc_detect_sequencer
   end
 
   // codeword start positions
+  logic [LLR_LANES-1:0] start_valid;
+  cw_start_t [LLR_LANES-1:0] start_data;
+
+  always_comb begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      start_valid[lane] = route_step && routes[lane].valid && routes[lane].column == '0;
+      start_data[lane] = '{
+          slot: i_head_slot,
+          symbol: i_head_symbol,
+          sc: (state_r == STATE_SECOND) ? sc_r - 1'b1 : sc_r,
+          layer: (state_r == STATE_SECOND) ? LAYER_W'(LLR_LANES + lane) : LAYER_W'(lane)
+      };
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_start_wr_valid <= '0;
     end else begin
-      for (int lane = 0; lane < LLR_LANES; lane++) begin
-        o_start_wr_valid[lane] <= route_step && routes[lane].valid && routes[lane].column == '0;
-      end
+      o_start_wr_valid <= start_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       o_start_wr_cw[lane] <= routes[lane].cw;
-      o_start_wr_data[lane] <= '{
-          slot: i_head_slot,
-          symbol: i_head_symbol,
-          sc: (state_r == STATE_SECOND) ? sc_r - 1'b1 : sc_r,
-          layer: (state_r == STATE_SECOND) ? LAYER_W'(LLR_LANES + lane) : LAYER_W'(lane)
-      };
+      o_start_wr_data[lane] <= start_data[lane];
+    end
+  end
+
+  // The remapper's copy of the start records has registers of its own. They are kept, because
+  // synthesis would otherwise merge them with the RAM-side and route registers of the same value.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cw_start_valid <= '0;
+    end else begin
+      o_cw_start_valid <= start_valid;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    for (int lane = 0; lane < LLR_LANES; lane++) begin
+      o_cw_start[lane] <= '{cw: routes[lane].cw, start: start_data[lane]};
     end
   end
 
@@ -408,8 +464,8 @@ module bnc_detect_sequencer
 
   // no read of a slot under write or holding another symbol than the one swept
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_sym_rd_valid |-> !i_slot_marks[o_sym_rd_slot].writing &&
-      i_slot_marks[o_sym_rd_slot].number == i_slot_records[o_sym_rd_slot].number);
+      read_r && !stale |-> !i_slot_marks[read_slot_r].writing &&
+      i_slot_marks[read_slot_r].number == i_slot_records[read_slot_r].number);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_half_valid && !o_half |-> read_r);
 

@@ -44,6 +44,16 @@ module bnc_detector
       .o_rst_n (rst_n)
   );
 
+  // Handshake and request outputs are gated by a reset copy of their own, so that they do not
+  // wait for the unit's reset tree.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   localparam int OUT_DEPTH = 32;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int BEATS_PER_SC = 2;
@@ -99,11 +109,10 @@ module bnc_detector
   );
 
   // sweep
-  logic sym_rd_valid;
-  slot_t sym_rd_slot;
-  sc_t sym_rd_sc;
-  ring_addr_t weight_rd_entry;
-  logic weight_rd_valid;
+  logic sweep_rd_valid;
+  slot_t sweep_rd_slot;
+  sc_t sweep_rd_sc;
+  ring_addr_t sweep_rd_entry;
   logic sweep_busy;
   logic pass_hold;
   logic sweep_done_valid;
@@ -137,16 +146,16 @@ module bnc_detector
       .i_weight_base     (weight_base),
       .i_weight_written  (weight_written),
       .i_slot_marks      (slot_marks_r),
+      .i_next_slot_marks (i_slot_marks),
       .i_slot_records    (slot_records),
       .i_room            (room),
       .i_hold            (pass_hold),
       .o_busy            (sweep_busy),
       .o_issue           (issue),
-      .o_sym_rd_valid    (sym_rd_valid),
-      .o_sym_rd_slot     (sym_rd_slot),
-      .o_sym_rd_sc       (sym_rd_sc),
-      .o_weight_rd_valid (weight_rd_valid),
-      .o_weight_rd_entry (weight_rd_entry),
+      .o_rd_valid_next   (sweep_rd_valid),
+      .o_rd_slot_next    (sweep_rd_slot),
+      .o_rd_sc_next      (sweep_rd_sc),
+      .o_rd_entry_next   (sweep_rd_entry),
       .o_half_valid      (sweep_half_valid),
       .o_half            (sweep_half),
       .o_half_layers     (sweep_half_layers),
@@ -158,6 +167,8 @@ module bnc_detector
       .o_start_wr_valid  (start_wr_valid),
       .o_start_wr_cw     (start_wr_cw),
       .o_start_wr_data   (start_wr_data),
+      .o_cw_start_valid  (o_cw_start_valid),
+      .o_cw_start        (o_cw_start),
       .o_sweep_done_valid(sweep_done_valid),
       .o_sweep_done      (o_sweep_done)
   );
@@ -173,6 +184,7 @@ module bnc_detector
   owner_word_t owner_rd_data;
   logic soft_rd_valid;
   soft_value_t [NUM_LAYERS-1:0] prior;
+  logic pass_rd_claim;
   logic pass_rd_valid;
   slot_t pass_rd_slot;
   sc_t pass_rd_sc;
@@ -200,6 +212,7 @@ module bnc_detector
       .i_frame_base     (pass_frame_base),
       .i_slot_layers    (slot_layers),
       .i_slot_marks     (slot_marks_r),
+      .i_next_slot_marks(i_slot_marks),
       .i_slot_records   (slot_records),
       .i_sweep_busy     (sweep_busy),
       .i_room           (room),
@@ -217,10 +230,11 @@ module bnc_detector
       .o_soft_rd_version(o_soft_rd_version),
       .i_soft_rd_data   (i_soft_rd_data),
       .o_prior          (prior),
-      .o_ring_rd_valid  (pass_rd_valid),
-      .o_ring_rd_slot   (pass_rd_slot),
-      .o_ring_rd_sc     (pass_rd_sc),
-      .o_ring_rd_entry  (pass_rd_entry),
+      .o_ring_rd_claim_next(pass_rd_claim),
+      .o_ring_rd_valid_next(pass_rd_valid),
+      .o_ring_rd_slot_next (pass_rd_slot),
+      .o_ring_rd_sc_next   (pass_rd_sc),
+      .o_ring_rd_entry_next(pass_rd_entry),
       .o_half_valid     (pass_half_valid),
       .o_half           (pass_half),
       .o_half_layers    (pass_half_layers),
@@ -229,27 +243,52 @@ module bnc_detector
       .o_pass_done      (o_pass_done)
   );
 
-  // ring reads and the datapath are shared, and at most one side uses them in a cycle
+  // Ring reads and the datapath are shared, and at most one side uses them in a cycle. Both
+  // sides present their read a cycle ahead, so the read leaves a register.
   logic half_valid;
   logic half;
   logic [2:0] half_layers;
   det_route_t [LLR_LANES-1:0] half_routes;
+  logic ring_rd_valid_r;
+  slot_t ring_rd_slot_r;
+  sc_t ring_rd_sc_r;
+  ring_addr_t ring_rd_entry_r;
 
-  assign o_sym_rd_slot = pass_rd_valid ? pass_rd_slot : sym_rd_slot;
-  assign o_sym_rd_sc = pass_rd_valid ? pass_rd_sc : sym_rd_sc;
-  assign o_weight_rd_entry = pass_rd_valid ? pass_rd_entry : weight_rd_entry;
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      ring_rd_valid_r <= 1'b0;
+    end else begin
+      ring_rd_valid_r <= sweep_rd_valid || pass_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pass_rd_claim) begin
+      ring_rd_slot_r  <= pass_rd_slot;
+      ring_rd_sc_r    <= pass_rd_sc;
+      ring_rd_entry_r <= pass_rd_entry;
+    end else if (issue) begin
+      ring_rd_slot_r  <= sweep_rd_slot;
+      ring_rd_sc_r    <= sweep_rd_sc;
+      ring_rd_entry_r <= sweep_rd_entry;
+    end
+  end
+
+  assign o_sym_rd_slot = ring_rd_slot_r;
+  assign o_sym_rd_sc = ring_rd_sc_r;
+  assign o_weight_rd_entry = ring_rd_entry_r;
   assign half_valid = sweep_half_valid || pass_half_valid;
   assign half = pass_half_valid ? pass_half : sweep_half;
   assign half_layers = pass_half_valid ? pass_half_layers : sweep_half_layers;
   assign half_routes = pass_half_valid ? pass_half_routes : sweep_half_routes;
 
   // requests are held low while reset is asserted
-  assign o_sym_rd_valid = (sym_rd_valid || pass_rd_valid) && rst_n;
-  assign o_weight_rd_valid = (weight_rd_valid || pass_rd_valid) && rst_n;
-  assign o_sweep_done_valid = sweep_done_valid & rst_n;
-  assign o_pass_ready = pass_ready & rst_n;
-  assign o_soft_rd_valid = soft_rd_valid & rst_n;
-  assign o_pass_done_valid = pass_done_valid & rst_n;
+  assign o_sym_rd_valid = ring_rd_valid_r && port_rst_n;
+  assign o_weight_rd_valid = ring_rd_valid_r && port_rst_n;
+  assign o_sweep_done_valid = sweep_done_valid & port_rst_n;
+  assign o_pass_ready = pass_ready & port_rst_n;
+  assign o_soft_rd_valid = soft_rd_valid & port_rst_n;
+  assign o_pass_done_valid = pass_done_valid & port_rst_n;
 
   bnc_owner_map u_owner_map (
       .i_clk     (i_clk),
@@ -264,12 +303,7 @@ module bnc_detector
       .o_rd_data (owner_rd_data)
   );
 
-  // start records for the remapper
-  assign o_cw_start_valid = start_wr_valid;
-  for (genvar lane = 0; lane < LLR_LANES; lane++) begin : g_start_out
-    assign o_cw_start[lane] = '{cw: start_wr_cw[lane], start: start_wr_data[lane]};
-  end
-
+  // start records
   bnc_cw_start u_cw_start (
       .i_clk     (i_clk),
       .i_rst_n   (rst_n),
@@ -289,7 +323,7 @@ module bnc_detector
   bnc_detect_datapath u_datapath (
       .i_clk        (i_clk),
       .i_rst_n      (rst_n),
-      .i_read_valid (o_sym_rd_valid),
+      .i_read_valid (ring_rd_valid_r),
       .i_sym_data   (i_sym_rd_data),
       .i_weight_data(i_weight_rd_data),
       .i_prior      (prior),
@@ -315,6 +349,14 @@ module bnc_detector
   logic push_ready;
   det_beat_t push_beat;
   logic [OUT_COUNT_W-1:0] out_count;
+  logic [OUT_COUNT_W-1:0] queue_count;
+  logic queue_push;
+  logic queue_valid;
+  logic queue_pop;
+  det_beat_t queue_beat;
+  logic det_valid_r;
+  det_beat_t det_data_r;
+  logic det_load;
 
   always_ff @(posedge i_clk) begin
     if (lanes_valid && !lanes_half) begin
@@ -353,6 +395,14 @@ module bnc_detector
   assign push_valid = (subcarrier_end && packed_count != '0) || second_valid_r;
   assign push_beat  = second_valid_r ? second_beat_r : packed_lanes[LLR_LANES-1:0];
 
+  // The output beat is a register of its own in front of the FIFO. A beat goes straight to it
+  // when it is free and the FIFO is empty, so the FIFO and the register together act as the one
+  // FIFO of OUT_DEPTH beats that the reservations count.
+  assign det_load = !det_valid_r || i_det_ready;
+  assign queue_pop = det_load && queue_valid;
+  assign queue_push = push_valid && !(det_load && queue_count == '0);
+  assign out_count = queue_count + OUT_COUNT_W'(det_valid_r);
+
   bnc_fifo #(
       .WIDTH  ($bits(det_beat_t)),
       .DEPTH  (OUT_DEPTH),
@@ -360,14 +410,31 @@ module bnc_detector
   ) u_out_fifo (
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
-      .i_push_valid(push_valid),
+      .i_push_valid(queue_push),
       .o_push_ready(push_ready),
       .i_push_data (push_beat),
-      .o_pop_valid (o_det_valid),
-      .i_pop_ready (i_det_ready),
-      .o_pop_data  (o_det_data),
-      .o_count     (out_count)
+      .o_pop_valid (queue_valid),
+      .i_pop_ready (queue_pop),
+      .o_pop_data  (queue_beat),
+      .o_count     (queue_count)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      det_valid_r <= 1'b0;
+    end else if (det_load) begin
+      det_valid_r <= queue_valid || (push_valid && queue_count == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (det_load) begin
+      det_data_r <= queue_valid ? queue_beat : push_beat;
+    end
+  end
+
+  assign o_det_valid = det_valid_r && port_rst_n;
+  assign o_det_data  = det_data_r;
 
   // two beats are reserved for every issued subcarrier until it has been packed
   logic [RESERVE_W-1:0] reserved_r;
@@ -385,9 +452,10 @@ module bnc_detector
       RESERVE_W'(OUT_DEPTH);
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!rst_n) push_valid |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) queue_push |-> push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) out_count <= OUT_COUNT_W'(OUT_DEPTH));
   assert property (@(posedge i_clk) disable iff (!rst_n) !(issue && pass_step));
-  assert property (@(posedge i_clk) disable iff (!rst_n) !(sym_rd_valid && pass_rd_valid));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(issue && pass_rd_claim));
   assert property (@(posedge i_clk) disable iff (!rst_n) !(sweep_half_valid && pass_half_valid));
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !(subcarrier_end && packed_count != '0 && second_valid_r));
