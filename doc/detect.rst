@@ -15,7 +15,7 @@ The detector follows three inputs:
 
 * ``i_event``. Every EVENT_SYMBOL_DONE queues its data symbol (slot, symbol index j, and the frame's ``frame_id``, ``num_sc`` K and ``num_layers`` L from the event's ``cfg``). Symbols are swept in the order of their events. The queue holds 16 symbols, one per ring slot, and an assertion fails if a seventeenth arrives. The event also records L for its ring slot, which passes use. EVENT_FRAME_START forgets any weight record of the same ``frame_id``, so that an identifier can be reused. Other events are ignored.
 * ``i_weight_progress``. The detector registers the progress report and keeps a record (``frame_id``, ``base``, ``complete``) for each of the last 16 frames whose first weight entry it has seen. A new frame is recognised when ``valid`` rises, when ``frame_id`` or ``base`` changes, or when ``written`` becomes 1.
-* ``i_jobs``. A job takes part in the sweep of subcarrier k of a data symbol of frame F when ``valid`` is set, its ``frame_id`` is F and ``stopped`` is clear. These conditions, and the ranges and layer masks, are sampled once per subcarrier, at most three cycles before its reads are issued, so a job that stops drops out within a subcarrier.
+* ``i_jobs``. A job takes part in the sweep of subcarrier k of a data symbol of frame F when ``valid`` is set, its ``frame_id`` is F and ``stopped`` is clear. These conditions, and the ranges and layer masks, are sampled once per subcarrier, at most three cycles before its reads are issued, so a job that stops drops out within a subcarrier. The fields that route a resource element (``cw_base``, ``num_cw``, ``modulation`` and ``columns``) are taken from a copy registered one cycle before the routing, and they must not change while the job takes part in a sweep.
 
 Frame identifiers must be distinct among the frames that have symbols, weights or passes in flight.
 
@@ -90,12 +90,12 @@ The detector does not look at ``stopped`` or ``release_due`` during a pass. An a
 Data-slot guard
 ~~~~~~~~~~~~~~~
 
-The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot) with the 16-bit sequence number of the data symbol that it holds and a ``writing`` bit, which is set at least two cycles before the symbol's first write and cleared after its last (see the ingress in the front-end document). The detector registers the marks, so it acts on them one cycle late, and the margin of two cycles covers that. The guard is checked where a read is presented to the rings. A read that passes it is therefore presented before the slot's first write and, because the ring delays reads and writes alike, reaches the RAMs before it, so it returns the old symbol although the write may land while its data is still on the way. Every EVENT_SYMBOL_DONE also records, for its slot, the frame identifier, the symbol index j and the sequence number of the slot's registered mark.
+The ingress marks each ring slot (``i_slot_marks``, one ``slot_mark_t`` per slot) with the 16-bit sequence number of the data symbol that it holds and a ``writing`` bit, which is set at least two cycles before the symbol's first write and cleared after its last (see the ingress in the front-end document). The detector registers the marks, so it acts on them one cycle late, and the margin of two cycles covers that. Every ring read leaves the detector from a register, so its guard is decided in the cycle before, on the marks at ``i_slot_marks``. These are exactly the marks that the registered copy holds in the read's cycle, so the guard applies to the read as issued, as if it were checked there. A read that passes it is therefore presented before the slot's first write and, because the ring delays reads and writes alike, reaches the RAMs before it, so it returns the old symbol although the write may land while its data is still on the way. Every EVENT_SYMBOL_DONE also records, for its slot, the frame identifier, the symbol index j and the sequence number of the slot's registered mark.
 
 A read of slot s that expects sequence number q is issued only when the registered mark of s shows ``writing`` clear and sequence number q. Otherwise no symbol-ring or weight-ring read is issued for that subcarrier or step, and its lanes leave with ``rewritten`` set. The datapath still produces them, from whatever its input registers hold.
 
-* The sweep expects the sequence number recorded for the head symbol's slot. The check is made in the cycle of the read, one cycle after the issue decision, and the second half of a subcarrier repeats the first half's ``rewritten``. Every later subcarrier of the symbol is checked again, so the rest of a rewritten symbol is swept without reads.
-* A pass expects, in the slot of its start record, the sequence number recorded for that slot, provided the slot's record still shows the job's frame and the start record's symbol index. Otherwise the pass is rewritten from its first step. The expected number advances by one each time the walk moves to the next slot. Each step is checked at its step cycle and again in the cycle of its ring read (c + 2), and the read is issued only when both pass. Once a step fails, the pass is rewritten, and it issues no further ring reads and marks every later lane. It still walks to its end and reports done in the usual way, so the scheduler's accounting of detection does not change. Its owner-map and soft-store reads go ahead, and the owner check on them is not made for a rewritten step, because the new symbol's sweep can have rewritten the owner map.
+* The sweep expects the sequence number recorded for the head symbol's slot. The check is made with the issue decision and applies to the read in the next cycle. The slot's record cannot change in between, because another EVENT_SYMBOL_DONE for that slot would be a seventeenth symbol in the queue. The second half of a subcarrier repeats the first half's ``rewritten``. Every later subcarrier of the symbol is checked again, so the rest of a rewritten symbol is swept without reads.
+* A pass expects, in the slot of its start record, the sequence number recorded for that slot, provided the slot's record still shows the job's frame and the start record's symbol index. Otherwise the pass is rewritten from its first step. The expected number advances by one each time the walk moves to the next slot. Each step is checked at its step cycle and again for its ring read in c + 2, and the read is issued only when both pass. The second check is made in c + 1 together with the pass's failure flag, which cannot change in between because steps are at least two cycles apart. Once a step fails, the pass is rewritten, and it issues no further ring reads and marks every later lane. It still walks to its end and reports done in the usual way, so the scheduler's accounting of detection does not change. Its owner-map and soft-store reads go ahead, and the owner check on them is not made for a rewritten step, because the new symbol's sweep can have rewritten the owner map.
 
 What rate recovery and the scheduler do with ``rewritten`` lanes is given in the rate-recovery document and in the interface specification (Data-slot guard). Assertions check that no symbol-ring read is issued to a slot whose registered mark shows ``writing``, that every read matches the expected sequence number, and that a rewritten pass issues no further ring read.
 
@@ -142,14 +142,14 @@ Field         Width  Meaning
 ``noise``     24     v, unsigned, 24 fraction bits
 ============= ====== ==============================================================
 
-Backpressure on ``i_det_ready`` fills a 32-beat output FIFO. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low in reset.
+Backpressure on ``i_det_ready`` fills the output buffer of 32 beats, which is a register for the beat on ``o_det_data`` and a FIFO behind it. A beat goes straight to the register when the register is free and the FIFO is empty. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low in reset. Every output of the detector comes from a register, and these valid and ready outputs are gated by a second copy of the reset register that drives nothing else, so they do not wait for the unit's reset tree. Both copies register ``i_rst_n`` in the same cycle.
 
 ``o_sweep_done_valid`` is asserted for one cycle, with the symbol's ``frame_id``, symbol index and slot, once every read of the symbol has been issued and its data has returned. Sweep-done reports follow the symbol order, and a symbol with nothing owned still gets one after its walk.
 
 Reset
 ~~~~~
 
-Reset empties the symbol queue, the weight records, the layer counts and symbol records of the slots, the job position counters, the pass in progress, the datapath pipeline and the output FIFO. The registered copy of the slot marks follows ``i_slot_marks`` in reset as well. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset, the second cycle after ``i_rst_n`` rises, is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
+Reset empties the symbol queue, the weight records, the layer counts and symbol records of the slots, the job position counters, the pass in progress, the datapath pipeline and the output buffer. The registered copy of the slot marks follows ``i_slot_marks`` in reset as well. A symbol queued before reset is not swept, and a pass accepted before reset gets no done report. An event in the first cycle after reset, the second cycle after ``i_rst_n`` rises, is taken normally. A pass must not be offered for a frame whose weights and symbols the detector has not seen since reset. The owner map and the start records are not cleared.
 
 Demapper
 --------
