@@ -7,7 +7,7 @@ module bnc_detect_pass
     input  job_alloc_t   [  NUM_JOBS-1:0]      i_jobs,
     input  cw_soft_t     [    NUM_CW-1:0]      i_cw_soft,
     input  logic                               i_pass_valid,
-    output logic                               o_pass_ready,
+    output logic                               o_pass_ready_next,
     input  pass_cmd_t                          i_pass,
     output logic                               o_start_rd_valid,
     output cw_t                                o_start_rd_cw,
@@ -29,7 +29,7 @@ module bnc_detect_pass
     output slot_t                              o_owner_rd_slot,
     output sc_t                                o_owner_rd_sc,
     input  owner_word_t                        i_owner_rd_data,
-    output logic                               o_soft_rd_valid,
+    output logic                               o_soft_rd_valid_next,
     output slot_t                              o_soft_rd_slot,
     output sc_t                                o_soft_rd_sc,
     output logic         [NUM_LAYERS-1:0]      o_soft_rd_version,
@@ -44,7 +44,7 @@ module bnc_detect_pass
     output logic                               o_half,
     output logic         [           2:0]      o_half_layers,
     output det_route_t   [ LLR_LANES-1:0]      o_half_routes,
-    output logic                               o_pass_done_valid,
+    output logic                               o_pass_done_valid_next,
     output pass_cmd_t                          o_pass_done
 );
 
@@ -101,9 +101,9 @@ module bnc_detect_pass
 
   logic accept;
   logic step;
+  logic ready_next;
   logic ready_r;
 
-  assign o_pass_ready = ready_r;
   assign accept = i_pass_valid && ready_r;
 
   // start record read, one cycle
@@ -189,15 +189,26 @@ module bnc_detect_pass
   assign step = state_r == STATE_WALK && !i_sweep_busy && i_room && !step_r && !owner_write_hit;
   assign o_step = step;
 
-  // ready is formed a cycle ahead from the next state
+  // The ready is formed a cycle ahead from the next state, and the detector registers its own
+  // copy for the port.
+  assign ready_next = (state_r == STATE_IDLE && !accept) ||
+      (state_r == STATE_WALK && step && final_step);
+  assign o_pass_ready_next = ready_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r <= 1'b1;
+    end else begin
+      ready_r <= ready_next;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= STATE_IDLE;
-      ready_r <= 1'b1;
       step_r  <= 1'b0;
     end else begin
-      step_r  <= step;
-      ready_r <= (state_r == STATE_IDLE && !accept) || (state_r == STATE_WALK && step && final_step);
+      step_r <= step;
       case (state_r)
         STATE_IDLE: begin
           if (accept) begin
@@ -335,7 +346,7 @@ module bnc_detect_pass
   end
 
   // soft-store and ring reads in the same cycle, so that their data arrive together
-  assign o_soft_rd_valid = stage_valid_r[2] && stage_r[2].priors;
+  assign o_soft_rd_valid_next = stage_valid_r[1] && stage_r[1].priors;
   assign o_soft_rd_slot = stage_r[2].slot;
   assign o_soft_rd_sc = stage_r[2].sc;
   assign o_soft_rd_version = version_r & use_r;
@@ -408,7 +419,7 @@ module bnc_detect_pass
   end
 
   assign o_hold = stage_valid_r[1] || stage_valid_r[2];
-  assign o_pass_done_valid = done_valid_r;
+  assign o_pass_done_valid_next = done_wait_r[SOFT_RD_LATENCY-2];
   assign o_pass_done = done_report_r;
 
   // assertions
@@ -419,7 +430,7 @@ module bnc_detect_pass
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step |-> take != '0);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) step |=> !step);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pass_valid && !o_pass_ready |=> i_pass_valid && $stable(
+      i_pass_valid && !ready_r |=> i_pass_valid && $stable(
       i_pass
   ));
 
@@ -441,7 +452,7 @@ module bnc_detect_pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       held_back_r <= 1'b0;
-    end else if (o_pass_done_valid) begin
+    end else if (done_valid_r) begin
       held_back_r <= 1'b0;
     end else if (stage_valid_r[2] && !ring_read) begin
       held_back_r <= 1'b1;

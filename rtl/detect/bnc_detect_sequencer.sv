@@ -40,7 +40,7 @@ module bnc_detect_sequencer
     output cw_start_t    [LLR_LANES-1:0] o_start_wr_data,
     output logic         [LLR_LANES-1:0] o_cw_start_valid,
     output cw_start_wr_t [LLR_LANES-1:0] o_cw_start,
-    output logic                         o_sweep_done_valid,
+    output logic                         o_sweep_done_valid_next,
     output sweep_done_t                  o_sweep_done
 );
 
@@ -341,6 +341,10 @@ module bnc_detect_sequencer
   always_ff @(posedge i_clk) begin
     o_half <= state_r == STATE_SECOND;
     o_half_layers <= i_head_layers;
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
     half_routes_r <= routes;
   end
 
@@ -390,6 +394,10 @@ module bnc_detect_sequencer
     end
   end
 
+  // The remapper's copy of the start records has registers of its own. These, the RAM-side
+  // registers and the route registers hold the same values, and each is kept, because synthesis
+  // merges equal registers and would hand the RAM's load back to the port.
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_start_wr_valid <= '0;
@@ -398,6 +406,7 @@ module bnc_detect_sequencer
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LLR_LANES; lane++) begin
       o_start_wr_cw[lane] <= routes[lane].cw;
@@ -405,8 +414,6 @@ module bnc_detect_sequencer
     end
   end
 
-  // The remapper's copy of the start records has registers of its own. They are kept, because
-  // synthesis would otherwise merge them with the RAM-side and route registers of the same value.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -424,14 +431,14 @@ module bnc_detect_sequencer
   end
 
   // sweep done once the last read has returned
-  logic [DONE_DELAY-1:0] done_valid_r;
+  logic [DONE_DELAY-2:0] done_valid_r;
   sweep_done_t [DONE_DELAY-1:0] done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_valid_r <= '0;
     end else begin
-      done_valid_r <= {done_valid_r[DONE_DELAY-2:0], symbol_end};
+      done_valid_r <= {done_valid_r[DONE_DELAY-3:0], symbol_end};
     end
   end
 
@@ -442,7 +449,8 @@ module bnc_detect_sequencer
     end
   end
 
-  assign o_sweep_done_valid = done_valid_r[DONE_DELAY-1];
+  // the report's valid is registered by the detector
+  assign o_sweep_done_valid_next = done_valid_r[DONE_DELAY-2];
   assign o_sweep_done = done_r[DONE_DELAY-1];
 
   // assertions

@@ -44,15 +44,6 @@ module bnc_detector
       .o_rst_n (rst_n)
   );
 
-  // Handshake and request outputs are gated by a reset copy of their own, so that they do not
-  // wait for the unit's reset tree.
-  logic port_rst_n;
-
-  bnc_reset_stage u_port_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (port_rst_n)
-  );
 
   localparam int OUT_DEPTH = 32;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
@@ -169,7 +160,7 @@ module bnc_detector
       .o_start_wr_data   (start_wr_data),
       .o_cw_start_valid  (o_cw_start_valid),
       .o_cw_start        (o_cw_start),
-      .o_sweep_done_valid(sweep_done_valid),
+      .o_sweep_done_valid_next(sweep_done_valid),
       .o_sweep_done      (o_sweep_done)
   );
 
@@ -202,7 +193,7 @@ module bnc_detector
       .i_jobs           (i_jobs),
       .i_cw_soft        (i_cw_soft),
       .i_pass_valid     (i_pass_valid),
-      .o_pass_ready     (pass_ready),
+      .o_pass_ready_next(pass_ready),
       .i_pass           (i_pass),
       .o_start_rd_valid (start_rd_valid),
       .o_start_rd_cw    (start_rd_cw),
@@ -224,7 +215,7 @@ module bnc_detector
       .o_owner_rd_slot  (owner_rd_slot),
       .o_owner_rd_sc    (owner_rd_sc),
       .i_owner_rd_data  (owner_rd_data),
-      .o_soft_rd_valid  (soft_rd_valid),
+      .o_soft_rd_valid_next(soft_rd_valid),
       .o_soft_rd_slot   (o_soft_rd_slot),
       .o_soft_rd_sc     (o_soft_rd_sc),
       .o_soft_rd_version(o_soft_rd_version),
@@ -239,7 +230,7 @@ module bnc_detector
       .o_half           (pass_half),
       .o_half_layers    (pass_half_layers),
       .o_half_routes    (pass_half_routes),
-      .o_pass_done_valid(pass_done_valid),
+      .o_pass_done_valid_next(pass_done_valid),
       .o_pass_done      (o_pass_done)
   );
 
@@ -282,13 +273,41 @@ module bnc_detector
   assign half_layers = pass_half_valid ? pass_half_layers : sweep_half_layers;
   assign half_routes = pass_half_valid ? pass_half_routes : sweep_half_routes;
 
-  // requests are held low while reset is asserted
-  assign o_sym_rd_valid = ring_rd_valid_r && port_rst_n;
-  assign o_weight_rd_valid = ring_rd_valid_r && port_rst_n;
-  assign o_sweep_done_valid = sweep_done_valid & port_rst_n;
-  assign o_pass_ready = pass_ready & port_rst_n;
-  assign o_soft_rd_valid = soft_rd_valid & port_rst_n;
-  assign o_pass_done_valid = pass_done_valid & port_rst_n;
+  // Handshake and request outputs are registers of their own that take i_rst_n in as well. They
+  // are low from the cycle in which the unit enters reset, as a gate by a registered copy of
+  // i_rst_n would make them, without a gate after the register.
+  logic sym_rd_valid_r;
+  logic weight_rd_valid_r;
+  logic sweep_done_valid_r;
+  logic pass_ready_r;
+  logic soft_rd_valid_r;
+  logic pass_done_valid_r;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      sym_rd_valid_r <= 1'b0;
+      weight_rd_valid_r <= 1'b0;
+      sweep_done_valid_r <= 1'b0;
+      pass_ready_r <= i_rst_n;
+      soft_rd_valid_r <= 1'b0;
+      pass_done_valid_r <= 1'b0;
+    end else begin
+      sym_rd_valid_r <= i_rst_n && (sweep_rd_valid || pass_rd_valid);
+      weight_rd_valid_r <= i_rst_n && (sweep_rd_valid || pass_rd_valid);
+      sweep_done_valid_r <= i_rst_n && sweep_done_valid;
+      pass_ready_r <= i_rst_n && pass_ready;
+      soft_rd_valid_r <= i_rst_n && soft_rd_valid;
+      pass_done_valid_r <= i_rst_n && pass_done_valid;
+    end
+  end
+
+  assign o_sym_rd_valid = sym_rd_valid_r;
+  assign o_weight_rd_valid = weight_rd_valid_r;
+  assign o_sweep_done_valid = sweep_done_valid_r;
+  assign o_pass_ready = pass_ready_r;
+  assign o_soft_rd_valid = soft_rd_valid_r;
+  assign o_pass_done_valid = pass_done_valid_r;
 
   bnc_owner_map u_owner_map (
       .i_clk     (i_clk),
@@ -355,6 +374,8 @@ module bnc_detector
   logic queue_pop;
   det_beat_t queue_beat;
   logic det_valid_r;
+  logic det_valid_next;
+  logic port_valid_r;
   det_beat_t det_data_r;
   logic det_load;
 
@@ -419,11 +440,16 @@ module bnc_detector
       .o_count     (queue_count)
   );
 
+  // the port has its own copy of the valid, apart from the one that loads the beat
+  assign det_valid_next = det_load ? queue_valid || (push_valid && queue_count == '0) : det_valid_r;
+
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      det_valid_r <= 1'b0;
-    end else if (det_load) begin
-      det_valid_r <= queue_valid || (push_valid && queue_count == '0);
+      det_valid_r  <= 1'b0;
+      port_valid_r <= 1'b0;
+    end else begin
+      det_valid_r  <= det_valid_next;
+      port_valid_r <= i_rst_n && det_valid_next;
     end
   end
 
@@ -433,7 +459,7 @@ module bnc_detector
     end
   end
 
-  assign o_det_valid = det_valid_r && port_rst_n;
+  assign o_det_valid = port_valid_r;
   assign o_det_data  = det_data_r;
 
   // two beats are reserved for every issued subcarrier until it has been packed
@@ -454,6 +480,8 @@ module bnc_detector
   // assertions
   assert property (@(posedge i_clk) disable iff (!rst_n) queue_push |-> push_ready);
   assert property (@(posedge i_clk) disable iff (!rst_n) out_count <= OUT_COUNT_W'(OUT_DEPTH));
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_valid_r == det_valid_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) sym_rd_valid_r == ring_rd_valid_r);
   assert property (@(posedge i_clk) disable iff (!rst_n) !(issue && pass_step));
   assert property (@(posedge i_clk) disable iff (!rst_n) !(issue && pass_rd_claim));
   assert property (@(posedge i_clk) disable iff (!rst_n) !(sweep_half_valid && pass_half_valid));
