@@ -142,7 +142,7 @@ Field         Width  Meaning
 ``noise``     24     v, unsigned, 24 fraction bits
 ============= ====== ==============================================================
 
-Backpressure on ``i_det_ready`` fills the output buffer of 32 beats, which is a register for the beat on ``o_det_data`` and a FIFO behind it. A beat goes straight to the register when the register is free and the FIFO is empty. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low in reset. Every output of the detector comes from a register, and these valid and ready outputs are gated by a second copy of the reset register that drives nothing else, so they do not wait for the unit's reset tree. Both copies register ``i_rst_n`` in the same cycle.
+Backpressure on ``i_det_ready`` fills the output buffer of 32 beats, which is a register for the beat on ``o_det_data`` and a FIFO behind it. A beat goes straight to the register when the register is free and the FIFO is empty. Every issued subcarrier and every pass step reserves two beats until it has been packed, and neither is issued unless the FIFO occupancy and the reservations leave room for two more beats. Both therefore stall and never drop. ``o_det_valid``, ``o_sym_rd_valid``, ``o_weight_rd_valid``, ``o_sweep_done_valid``, ``o_pass_ready``, ``o_soft_rd_valid`` and ``o_pass_done_valid`` are low in reset. Every output of the detector leaves a register, except ``o_soft_rd_version``, which is the AND of two. Each of these valid and ready outputs has a register of its own that also takes ``i_rst_n`` in, so it is low from the cycle in which the unit enters reset without a gate after the register.
 
 ``o_sweep_done_valid`` is asserted for one cycle, with the symbol's ``frame_id``, symbol index and slot, once every read of the symbol has been issued and its data has returned. Sweep-done reports follow the symbol order, and a symbol with nothing owned still gets one after its walk.
 
