@@ -118,12 +118,14 @@ def main():
     expressions = []
     typed = set()
     for check in checks:
+        early = check.startswith("port:")
+        check = check.removeprefix("port:")
         match = re.match(r"^([A-Za-z_][A-Za-z0-9_]*)(.*)$", check)
         port, select = match.group(1), match.group(2)
         if port not in outputs:
             sys.exit(f"{args.table}: {args.unit} has no output {port}")
         if not select:
-            expressions.append((check, [port]))
+            expressions.append((check, early, port))
             continue
         if port not in types:
             sys.exit(f"{args.rtl}: no RTL type of {port}")
@@ -132,15 +134,22 @@ def main():
             lines.append(f"  assign typed_{port} = {port};")
             typed.add(port)
         if select.startswith("[*]"):
-            expressions.append((check, [f"typed_{port}[index]{select[3:]}"]))
+            expressions.append((check, early, f"typed_{port}[index]{select[3:]}"))
         else:
-            expressions.append((check, [f"typed_{port}{select}"]))
+            expressions.append((check, early, f"typed_{port}{select}"))
     lines.append("")
 
     lines.append("  always #1.302 i_clk = ~i_clk;")
     lines.append("")
+    # Every unit registers i_rst_n once, so its registers take reset one edge
+    # after the first edge with i_rst_n low. A block port (port: in the table)
+    # must already be known after that first edge.
     lines.append("  task automatic check_outputs();")
-    for check, (expression,) in expressions:
+    lines.append("    bit reset_taken;")
+    lines.append("    reset_taken = cycle > 1 - reset_cycles;")
+    for check, early, expression in expressions:
+        if not early:
+            lines.append("    if (reset_taken) begin")
         if "[index]" in expression:
             port = check.split("[")[0]
             lines.append(f"    for (int index = 0; index < $size(typed_{port}); index++) begin")
@@ -155,6 +164,8 @@ def main():
             lines.append(f"    if ($isunknown({expression})) begin")
             lines.append("      unknown_count++;")
             lines.append(f'      $display("X cycle %0d {check} value %b", cycle, {expression});')
+            lines.append("    end")
+        if not early:
             lines.append("    end")
     lines.append("  endtask")
     lines.append("")
