@@ -320,7 +320,7 @@ Flip-flop models
 
 The PDK models every flip-flop with a sequential UDP table. Verilator 5.052 turns each edge row of such a table into a clocked block of its own that writes the output with a blocking assignment, and nothing makes a block that reads a flip-flop's output run before the block that writes it. Where the D pin of a flip-flop is the Q pin of another with no gate between them, the flip-flop takes the other's new value whenever the writer runs first, so one edge moves the data through two stages. Pipelines made of delay registers give many such pairs.
 
-``dv/netlist/asap7_flops.v`` holds the plain flip-flops of the library (DFFHQNx1 to DFFHQNx3, DFFHQx4, DFFLQNx1 to DFFLQNx3 and DFFLQx4) with the PDK's names, ports and functions, and their outputs change through nonblocking assignments. ``cell_models verilator`` in ``dv/netlist/netlists.sh`` gives this file in place of the PDK's sequential cells, and ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_random.sh`` use it. A netlist with any other sequential cell (a flip-flop with set or reset, a latch, a clock gate or a scan flip-flop) does not build in Verilator, so its run fails. The seven netlists of the demapper's synthesis run (the second run under Netlists) use DFFHQx4 only. ``dv/netlist/reset_x.sh`` keeps the PDK's flip-flops, because the start from X depends on the X rows of their tables, and Icarus ran the demapper's netlist with them without this race (see below).
+``dv/netlist/asap7_flops.v`` holds the plain flip-flops of the library (DFFHQNx1 to DFFHQNx3, DFFHQx4, DFFLQNx1 to DFFLQNx3 and DFFLQx4) with the PDK's names, ports and functions, and their outputs change through nonblocking assignments. ``cell_models verilator`` in ``dv/netlist/netlists.sh`` gives this file in place of the PDK's sequential cells, and ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_random.sh`` use it. A netlist with any other sequential cell (a flip-flop with set or reset, a latch, a clock gate or a scan flip-flop) does not build in Verilator, so its run fails. Every netlist of this revision (see Netlists) and the seven of the earlier run that held the demapper use DFFHQx4 only. ``dv/netlist/reset_x.sh`` keeps the PDK's flip-flops, because the start from X depends on the X rows of their tables, and Icarus ran the demapper's netlist with them without this race (see below).
 
 The demapper's netlist failed ``top_small`` through this race, and its RTL was not changed. In the C++ that Verilator generated for the netlist with the PDK's flip-flops, 296 flip-flops read a flip-flop that had already been written at the same edge. Among them are the codeword fields of each lane from stage 0 to stage 1 and from stage 9 to stage 10 (``meta_r``), the LLR signs (``llr_negative_r``, from ``difference_r`` and ``negative_r``) and the delay line of the reciprocal's mantissa (``mantissa_r``), so the fields and the LLRs of a beat left the lane early and out of step. The probes below, made outside the repository, ran the testbench of ``make unit-detect_demap`` on its generated inputs with the demapper's RTL replaced as listed. The front end is ``1_1_yosys_canonicalize.rtlil`` of the synthesis run, written out as Verilog, and the generic synthesis is Yosys' ``synth`` without ABC from that front end.
 
@@ -344,7 +344,7 @@ Flip-flops fed straight from another flip-flop were counted in the same seven ne
 Start from X
 ~~~~~~~~~~~~
 
-``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the PDK's cell models, its flip-flops included, and the same macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, or at the idle value that ``dv/netlist/idle_inputs.txt`` names for the unit. The ingress idles with ``i_enable`` and ``i_start_room`` high, which is its state between frames, and zero is idle for every other unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). From the reset edge on, the control outputs are checked at every falling edge for 257 cycles, and a bit that is X or Z fails the unit.
+``dv/netlist/reset_x.sh`` runs each unit's netlist alone in Icarus Verilog 13 with the PDK's cell models, its flip-flops included, and the same macro models. ``dv/netlist/reset_x_tb.py`` writes its testbench from the netlist's ports and the struct types of the unit's RTL ports. Nothing is initialized, so every flip-flop and macro output starts at X. Every input but the clock and reset is held at zero, or at the idle value that ``dv/netlist/idle_inputs.txt`` names for the unit. The ingress idles with ``i_enable`` and ``i_start_room`` high, which is its state between frames, and zero is idle for every other unit. The interface specification samples ``i_rst_n`` on a rising edge and sets no minimum length, so reset is held for one cycle (``+reset_cycles=N`` holds it longer). Every unit registers ``i_rst_n`` once, so its registers take reset at the edge after the first edge with ``i_rst_n`` low (the unit's reset edge), and an output driven from a register is X in the cycle between. The control outputs are therefore checked at every falling edge after the unit's reset edge, up to 256 cycles after reset, and a bit that is X or Z fails the unit. An output marked ``port:`` in the table is a block port that the interface specification holds low from the first cycle of ``i_rst_n`` low, and it is checked from the first edge on.
 
 The control outputs of each unit are listed in ``dv/netlist/control_outputs.txt``. They are the valid, ready and request outputs, the interrupts, the valid bits inside struct outputs, and the outputs that hold reset state: the slot marks, the job and codeword tables, and the host's registers. Data outputs are not checked. The symbol store and the channel ring have data outputs only, so they have nothing to check. The second netlist of the LDPC engine (``bnc_ldpc_engine.engine1``) is checked as ``bnc_ldpc_engine`` with the same outputs, and ``make netlist`` starts it from X after the units.
 
@@ -368,19 +368,69 @@ bnc_weight_ring    ``o_wr_ready``     bit 6 of ``used_r``, X after a one-cycle r
 
 In both units the register's own output, and the other operands of the logic that the reset must override, are now read only through an AND with ``i_rst_n``. In ``bnc_dma_read`` the hold term, the arbiter request (``o_done_valid``) and the read-data gate take ``done_pending``, which is ``done_valid_r`` masked by the reset. In ``bnc_weight_ring`` the adders of ``used_r`` and ``release_owed_r`` take their own values and the frame pop masked by the reset. Under reset every such input is then 0, so no X of these registers reaches their next state. Out of reset the logic is unchanged, and no reset length was added. ``make unit-dma``, ``make unit-weights_chain``, ``make unit-weights_backsub`` and the top-level tests ``top_small``, ``top_multi``, ``top_harq_retx``, ``top_harq_read_error``, ``top_ic`` and ``top_abort_publish_0`` pass on the changed RTL. The synthesized structure is not fixed by this, so every new netlist of a unit must pass the start from X again.
 
-The ingress failed for another reason. In its netlist of commit 04a2dc4, started with ``i_enable`` high, bit 2 of ``o_ant_tready`` was X in every cycle after reset. An antenna's ready compares its next write word with the reader's word, and the write word depends on the cyclic-prefix length of the running frame configuration (``cfg_r`` of ``bnc_ingress_frame``). That register was loaded only at a frame start and had no reset, so it held X until the first frame, and the gates of antenna 2 did not mask it. The antennas also read it in the cycle that opens the first frame after reset. ``cfg_r`` is now reset to zero, which changes nothing out of reset. ``make unit-front_ingress`` and ``top_small`` pass before and after the change, and the completion record, pass log and write log of ``top_small`` are identical. The ingress synthesized again from commit 47e5438, which has the change, passes the start from X with ``i_enable`` high after one and after 16 cycles of reset. ``netlist_front`` has not been run with that netlist.
+The ingress failed for another reason. In its netlist of commit 04a2dc4, started with ``i_enable`` high, bit 2 of ``o_ant_tready`` was X in every cycle after reset. An antenna's ready compares its next write word with the reader's word, and the write word depends on the cyclic-prefix length of the running frame configuration (``cfg_r`` of ``bnc_ingress_frame``). That register was loaded only at a frame start and had no reset, so it held X until the first frame, and the gates of antenna 2 did not mask it. The antennas also read it in the cycle that opens the first frame after reset. ``cfg_r`` is now reset to zero, which changes nothing out of reset. ``make unit-front_ingress`` and ``top_small`` pass before and after the change, and the completion record, pass log and write log of ``top_small`` are identical. The ingress synthesized again from commit 47e5438, which has the change, passed the start from X with ``i_enable`` high after one and after 16 cycles of reset.
 
 Netlists
 ~~~~~~~~
 
-Every netlist of this revision was made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8: ``bnc_dma`` and ``bnc_weight_ring`` in one run, and ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The netlists of ``bnc_symbol_store``, ``bnc_soft_store`` and ``bnc_weight_ring`` were made again by ``make synth`` with ``SYNTH_UNITS`` set to the three, after their register stages were added (``doc/synthesis.rst``, Macro placement). The start from X below ran on these, and ``netlist_small`` has not been run with them. Its row comes from the netlists of 5d117d8, with the stores' former latency of 2 cycles. The estimator's bridge was made by ``make synth`` with ``SYNTH_UNITS`` set to this unit from commit 2f9ec48, after its set was registered. The detector's and the LDPC engine's sources have not changed since 5d117d8, except ``bnc_pkg``, which gained an event kind and a field of the host's job record that neither unit reads. The LDPC engine's second netlist (``bnc_ldpc_engine.engine1``) was made by ``make synth`` with ``SYNTH_UNITS=bnc_ldpc_engine.engine1`` from commit e5ecb5d, and the back substitution's by ``make synth`` with ``SYNTH_UNITS`` set to it and to rate recovery from commit 89f11bb. The second LDPC netlist has the same 245,551 cells and worst setup slack (+80 ps in the netlist at the slow corner) as the first, and its engine bit is tied high. Both commits hold the ``rtl/`` of this revision.
+The netlists of this revision's demapper, remapper, ingress and soft store were made by ``make synth`` with ``SYNTH_UNITS`` set to the four, one unit at a time, from commit 2d33d5e, whose ``rtl/`` and ``syn/`` are those of this revision (e48eb7c). The symbol store's and the channel ring's come from one earlier run of ``make synth`` and the weight ring's from another. The files that these three units read are those of this revision, except the assertions of ``bnc_reset_stage``, which do not reach a netlist. The seven netlists use DFFHQx4 as their only flip-flop.
 
-The control units were synthesized later. The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) come from one run of ``make synth`` from commit 04a2dc4, whose sources of both units are those of this revision except the reset of the ingress's ``cfg_r`` (see Start from X). The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da. Its own file is that of this revision, and the shared package has changed since only in names that the table does not read. Rate recovery comes from a run of commit 89f11bb, whose sources of this unit are those of this revision. The ingress was synthesized again from commit 47e5438, after the reset of ``cfg_r``, by ``make synth`` with ``SYNTH_UNITS`` set to it, and gave 136,984 cells and a worst setup slack at the slow corner of +515 ps after buffering.
+================== ======= ====== ===================================
+Unit               Cells   Macros Worst setup slack, slow corner
+================== ======= ====== ===================================
+``bnc_demapper``   120,462 0      +216 ps after buffering
+``bnc_remapper``   70,342  8      +213 ps after buffering
+``bnc_ingress``    137,798 26     +221 ps after buffering
+``bnc_soft_store`` 12,365  100    +218 ps after buffering
+================== ======= ====== ===================================
+
+The netlists of the other units are of earlier revisions, from before every unit gained its reset stage. ``bnc_dma`` and ``bnc_weight_ring`` were made by ``make synth`` with ``SYNTH_UNITS`` set, one unit at a time (``SYNTH_PARALLEL=1``), from the ``rtl/`` and ``syn/`` of commit 5d117d8 in one run, ``bnc_symbol_store``, ``bnc_soft_store``, ``bnc_channel_ring``, ``bnc_remapper``, ``bnc_gram``, ``bnc_host`` and ``bnc_demapper`` in a second, ``bnc_ldpc_engine`` (with ``ENGINE`` 0) in a third and ``bnc_detector`` in a fourth. The rows of earlier revisions under Results ran on these, with the stores' former read latency of 2 cycles. The estimator's bridge was made from commit 2f9ec48, after its set was registered. The LDPC engine's second netlist (``bnc_ldpc_engine.engine1``) was made by ``make synth`` with ``SYNTH_UNITS=bnc_ldpc_engine.engine1`` from commit e5ecb5d, and the back substitution's with rate recovery from commit 89f11bb. The second LDPC netlist has the same 245,551 cells and worst setup slack (+80 ps in the netlist at the slow corner) as the first, and its engine bit is tied high.
+
+The ingress and the scheduler's shell (``bnc_scheduler.shell``, every module kept and ``bnc_cw_table`` a black box) of earlier revisions come from one run of ``make synth`` from commit 04a2dc4, and the ingress was synthesized again from commit 47e5438, after the reset of its ``cfg_r``. The codeword table ``bnc_cw_table`` was synthesized alone from commit 43033da, and rate recovery comes from the run of commit 89f11bb.
 
 Results
 ~~~~~~~
 
-The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds (load 13 to 22 on eight cores). The top-level builds used C++ at ``-O0`` (``TOP_CXX_OPT``) and one compile job each, except ``netlist_front``, ``netlist_scheduler``, ``netlist_rate``, ``netlist_demap``, ``netlist_remap``, ``netlist_detector`` and ``netlist_ldpc``, which used two (``JOBS=2``). Times are wall-clock.
+The figures below come from ``dv/netlist/run_top.sh`` and ``dv/netlist/reset_x.sh``, the two steps of ``make netlist``, run line by line and unit by unit on a machine shared with synthesis, layout and other builds. Times are wall-clock, and Peak is the largest resident memory of the run, which is that of its build.
+
+This revision
+^^^^^^^^^^^^^
+
+The top-level runs used the ``rtl/`` and ``dv/`` of commit e48eb7c with the netlists of this revision (see Netlists), the flip-flops of ``dv/netlist/asap7_flops.v``, C++ at ``-O0`` (``TOP_CXX_OPT``) and two compile jobs (``JOBS=2``), at a load of 9 to 12 on eight cores.
+
+================== ========= ====================================== ====== ======= ======= =======
+Run                Test      Units as netlists                      Result Build   Run     Peak
+================== ========= ====================================== ====== ======= ======= =======
+netlist_demap      top_small bnc_demapper                           PASS   416 s   30 s    2.6 GB
+netlist_remap      top_small bnc_remapper                           PASS   282 s   33 s    1.6 GB
+netlist_front      top_small bnc_ingress, bnc_channel_ring          PASS   570 s   39 s    3.5 GB
+netlist_ring       top_small bnc_weight_ring                        PASS   205 s   28 s    1.4 GB
+(stores)           top_small bnc_symbol_store, bnc_soft_store,      PASS   164 s   31 s    1.4 GB
+                             bnc_channel_ring
+================== ========= ====================================== ====== ======= ======= =======
+
+Every run passed every check of ``top_small``, which are the completion record, the register reads (``NOISE_VAR`` among them), the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors, and the job completed at cycle 13,079 in each. In ``netlist_remap`` the soft checker read the codeword of the remapper's output stage through the wrapper. The stores' row is ``netlist_stores`` without ``bnc_dma``, run as ``dv/netlist/run_top.sh netlist_stores3 top_small bnc_symbol_store bnc_soft_store bnc_channel_ring``, because the DMA's netlist that was synthesized beside this revision's comes from RTL that differs from that of commit e48eb7c.
+
+The ingress's netlist reads the model's ``NOISE_VAR``. Its netlist of commit 47e5438 read it 0.015 % low, because Yosys with ``read_slang`` extends a one-bit select of a signed function argument inside a cast as signed, so the scaled FFT stages (``finish()`` of ``bnc_fft_stage``) subtracted their rounding bit where the RTL adds it. The RTL writes that increment as ``sum_t'({1'b0, value[1]})``, which both read alike. A scan of every function in ``rtl/`` for a cast of, or arithmetic on, a select of one of its arguments found no other such use, and casts of selects outside functions were not examined.
+
+======================== ================ ======== ====================================
+Unit                     Control outputs  Result   Time (Icarus build and 257 cycles)
+======================== ================ ======== ====================================
+bnc_symbol_store         none             none
+bnc_soft_store           1                PASS     2 s
+bnc_weight_ring          2                PASS     11 s
+bnc_channel_ring         none             none
+bnc_remapper             3                PASS     12 s
+bnc_demapper             2                PASS     21 s
+bnc_ingress              6                PASS     30 s
+======================== ================ ======== ====================================
+
+These five units leave reset with every listed output known after one cycle of reset, and the ingress and the weight ring also after 16 cycles. The first start from X checked every output from the first edge with ``i_rst_n`` low, as the testbench did before the reset was registered in each unit. The soft store, the demapper and the remapper passed it, because their handshake outputs are gated by a reset copy of their own. The ingress (``o_event.valid``, ``o_pilot_valid``, ``o_store_valid`` and ``o_slot_marks``) and the weight ring (``o_progress.valid``) failed it, with X in the cycle before the unit's reset edge only, because the RTL drives these outputs from registers that the registered reset clears one edge later. The testbench now waits for the unit's reset edge except at block ports (see Start from X). The same testbench with ``i_rst_n`` never asserted fails the weight ring with 256 X values on each of its two outputs.
+
+Earlier revisions
+^^^^^^^^^^^^^^^^^
+
+The rows below ran on the netlists of earlier revisions (see Netlists), with the stores' former read latency of 2 cycles. The builds used C++ at ``-O0`` and one compile job each, except ``netlist_scheduler``, ``netlist_rate``, ``netlist_detector`` and ``netlist_ldpc``, which used two, at a load of 13 to 22 on eight cores.
 
 ================== ========= ====================================== ====== ======= ======= =======
 Run                Test      Units as netlists                      Result Build   Run     Peak
@@ -390,26 +440,12 @@ netlist_small      top_small bnc_dma, bnc_symbol_store,             PASS   2418 
                              bnc_remapper, bnc_channel_ring
 netlist_gram       top_small bnc_gram                               PASS   1307 s  301 s   2.7 GB
 netlist_host       top_small bnc_host                               PASS   662 s   162 s   1.9 GB
-netlist_demap      top_small bnc_demapper                           PASS   674 s   61 s    2.6 GB
-netlist_remap      top_small bnc_remapper                           PASS   287 s   61 s    1.5 GB
-netlist_front      top_small bnc_ingress (04a2dc4),                 FAIL   3335 s  247 s   4.2 GB
-                             bnc_channel_ring
-netlist_front      top_small bnc_ingress (47e5438),                 FAIL   1225 s  63 s
-                             bnc_channel_ring
 netlist_detector   top_small bnc_detector                           FAIL   2569 s  1810 s  4.8 GB
 netlist_detector   top_small bnc_detector (new flip-flops)          PASS   1921 s  31 s
 netlist_ldpc       top_small bnc_ldpc_engine (engine 0)             FAIL   4775 s  739 s   6.2 GB
 ================== ========= ====================================== ====== ======= ======= =======
 
-Every run but ``netlist_front``, ``netlist_ldpc`` and the first ``netlist_detector`` passed every check of ``top_small``, which are the completion record, the decoded data in memory against the model, the interrupts, the lost-sample counts and the monitors. In ``netlist_small`` the soft checker read the codeword of the remapper's output stage through the wrapper. Peak is the largest resident memory of the run, which is that of its build. In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises.
-
-``netlist_demap`` and ``netlist_remap`` ran with the flip-flops of ``dv/netlist/asap7_flops.v``. The other rows were run with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). With the PDK's flip-flops, ``netlist_demap`` had failed about 11,700 cycles into ``top_small``, on the first lane check of rate recovery's gather stage (``bnc_rr_gather``, ``g_lane_check``), because a beat from the demapper carried a column that was not the next one of its codeword. The remapper's netlist, which has 1,031 flip-flops fed straight from another, passed in ``netlist_small`` with the PDK's flip-flops and passes alone in ``netlist_remap`` with the new ones, whose Q pins its wrapper reads. ``netlist_host`` was started again with the new flip-flops and did not build, because the host's RTL has gained a port (``i_start_room``) since the host's netlist of 5d117d8 was made. ``netlist_small`` and ``netlist_gram`` were not run again.
-
-``netlist_front`` fails at the first pilot spectrum. About 4,800 cycles after the frame start, the assertion of ``bnc_chest_input`` that an antenna's pilot arrives on consecutive subcarriers fires, so the ingress netlist's pilot output left a gap or skipped a subcarrier. The channel ring's netlist passed in ``netlist_small``, so the ingress netlist is the one that differs. Started from X in Icarus beside its RTL in Verilator, with the same frame (512 points, one pilot and two data symbols on every antenna) in a probe outside the repository, the netlist's control outputs became X after the frame start: ``o_event`` five cycles after it, and ``o_slot_marks``, ``o_store_valid`` and ``o_pilot_valid`` about 2,100 cycles after it, long before the RTL's first pilot output. Up to 3,760 cycles after the frame start, where the run was stopped, every known value matched the RTL, so the three-valued run cannot tell where the two-valued run departs. A Verilator build of the netlist for the same comparison was stopped for lack of memory. The cause has not been found. This run used the PDK's flip-flops, whose Verilator models let a flip-flop fed straight from another take the new value at the same edge (see Flip-flop models), which was the demapper's fault. The ingress netlist's flip-flops of that kind were not counted, so whether the same cause explains this run is not known. The run is listed in ``dv/known_failures.txt``. Run again with the ingress netlist of 47e5438 (the reset of ``cfg_r``) and the flip-flops of ``dv/netlist/asap7_flops.v``, the test ran to its end: the job completed at cycle 12,965 with the completion record of the RTL run, but the pooled noise variance of the frame (NOISE_VAR) read 0x02c7e603 against 0x02c80110 (46,661,904) from the RTL and the model, 0.015 % low. The pilot gap of the first run was therefore the flip-flop models' artefact, and the ingress netlist still differs from its RTL in value. Its peak memory was not recorded.
-
-With the flip-flops of ``dv/netlist/asap7_flops.v`` and the ingress netlist of commit 47e5438, ``netlist_front`` runs to the end of ``top_small`` (build 1,225 s, run 63 s). The job completes at cycle 12,965 with the model's completion record, but ``NOISE_VAR`` reads 0x02c7e603 where the model gives 0x02c80110 (46,661,904), 0.015 % lower. The gap in the pilot subcarriers was therefore the flip-flop artefact. The remaining difference is in the FFT's rounding. In the unit testbench of the ingress with the netlist in place of ``bnc_ingress.sv`` (the file substitution of ``dv/netlist/run_top.sh`` with ``syn/models.f`` and ``cell_models verilator``), the first pilot of frame 11 (1,024 points, 896 subcarriers) matches the model up to subcarrier 6 of antenna 0. Subcarrier 7 is (-1939, -1614) where the model and the RTL give (-1939, -1613), and 1,025 of the 3,584 pilot values and 1,009 values of the first data symbol differ, all but ten of them by one LSB and those ten by two. The FFT stages of the netlist were then compared beat by beat with an RTL instance driven beside it, and the first difference is the butterfly output of stage 6 at cycle 6,576. There the operands are 34,600 and 9,570, and the RTL gives 22,085 where the netlist gives 22,084. Stages 4 and 8 add differences of their own. In all 158 differing butterfly outputs of stages 4 and 6 whose operands still matched the RTL, the RTL gives (v + v[1]) >>> 1 for the butterfly sum v and the netlist gives (v - v[1]) >>> 1, so the netlist is one LSB low when bit 1 of the sum is set. The scaled stages round with ``finish()`` of ``bnc_fft_stage``, which adds ``sum_t'(value[1])`` before the shift. Yosys with ``read_slang``, given that function alone in a small module, returns 22,084 for 44,170 and 2 for 6, where Verilator returns 22,085 and 3, so the synthesis front end extends the one-bit select as signed and subtracts it. In a smaller case, ``sum_t'(v[1])`` of a signed argument ``v`` gives -1 for ``v`` = 2 inside a function and 1 outside it. Written as ``sum_t'({1'b0, value[1]})``, or as a choice between ``sum_t'(1)`` and ``sum_t'(0)``, the increment gives the RTL's result in the synthesized function too, while ``sum_t'(int'(value[1]))`` does not. The RTL now writes the increment as ``sum_t'({1'b0, value[1]})``, which simulates exactly as before, and the ingress has not been synthesized again, so ``netlist_front`` still fails on the netlist of 47e5438. A scan of every function in ``rtl/`` for a cast of, or arithmetic on, a select of one of its arguments found no other such use (``count_ones`` in ``bnc_front_pkg`` casts bits of an unsigned argument). Casts of selects outside functions were not examined, because the small case gave the right result there.
-
-Other causes were ruled out as follows. The RTL's outputs do not depend on its initial state in these runs, because ``make unit-front_ingress`` passes with ``+verilator+rand+reset+2`` at seeds 1 and 3 and ``top_small`` passes, with the model's ``NOISE_VAR``, at seeds 5 and 6. The RTL built with ``BNC_ASAP7_MACROS``, ``syn/macros.f`` and ``syn/models.f`` passes the unit testbench from zero and from a random state (seed 2), so the macro tiling and models are not the cause. ``bnc_sincos_table`` synthesized alone for 4 to 12 angle bits holds the values of its table. Every combinational cell type of the ingress netlist (51 types) matches its Liberty function for every input in Verilator, and the netlist's only flip-flop is ``DFFHQx4``, which has no set or reset. Only the rounding of the scaled stages was traced, and the twiddle's and the output stage's rounding were not compared.
+``netlist_small``, ``netlist_gram`` and ``netlist_host`` passed every check of ``top_small`` with the PDK's flip-flops, before ``dv/netlist/asap7_flops.v`` replaced them (see Flip-flop models). In an earlier run from the netlists of b773b29, a copy of the symbol store's netlist in which the flip-flop of bit 15 of ``o_rd_data`` (the sign of antenna 0's I value) took the next value of bit 47 (antenna 1's) made ``top_small`` fail at the job's completion record, which differed from the model's, so the netlist is what the test exercises. ``netlist_host`` was started again with the new flip-flops and did not build, because the host's RTL has gained a port (``i_start_room``) since the host's netlist of 5d117d8 was made. ``netlist_small`` and ``netlist_gram`` were not run again.
 
 ``netlist_scheduler`` did not finish. Its build read the shell and the codeword table's netlist, 482,346 cells in all, and after 75 minutes in Verilator's front end at 4.8 GB it was stopped by the machine's out-of-memory handler while a layout run took 7 GB. It had passed elaboration and width checking with no width or pin warning at ``bnc_top``, the shell or the codeword table's adapter, and the Icarus build of the start from X gave no port width warning either. There is no test result for the scheduler as a netlist.
 
@@ -417,43 +453,36 @@ Other causes were ruled out as follows. The RTL's outputs do not depend on its i
 
 ``netlist_detector`` failed with the PDK's flip-flops: the detector's netlist finished no sweep, so the job never completed. In the RTL run the sweep of the first data symbol ends at cycle 11,337 and the completion is written at 12,902, and the netlist run had the same frame events up to the frame end at 11,658 but no sweep done by cycle 53,248, where it was stopped after 1,810 s. The testbench's watchdog then counted the host's register reads as progress, so only the 3,000 s limit of ``dv/run_top.sh`` would have ended it (it no longer counts them, see the start of this document). Run again with the flip-flops of ``dv/netlist/asap7_flops.v``, the same netlist passed ``top_small`` (build 1921 s, run 31 s), on the RTL of commit 990fe3a, whose stores still had the read latency of 2 cycles for which the detector's netlist was made. The failure was therefore the flip-flop models' artefact. The netlist predates the detector's longer read pipeline, so the detector has no netlist of this revision.
 
-``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known, and its macros are those whose RTL build passed above. So three netlists (demapper, detector and LDPC engine) now differ from their RTL in function, while eight units ran as netlists and passed. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
+``netlist_ldpc`` fails. Engine 0's netlist returns no result for the job's one codeword. The scheduler events up to the decode command to engine 0 at cycle 12,080 are those of the RTL run, in which the result follows at cycle 12,454, and the netlist run had none by cycle 28,672, where it was stopped after 739 s. Engine 1 stayed RTL and idle. The netlist leaves reset with its control outputs known. The run used the PDK's flip-flops, whose race made the demapper's and the detector's netlists fail, and it was not repeated with those of ``dv/netlist/asap7_flops.v``. The cause has not been found. The run is listed in ``dv/known_failures.txt``.
 
 ============================ ================ ======== ==========================================
 Unit                         Control outputs  Result   Time (Icarus build and 257 cycles)
 ============================ ================ ======== ==========================================
 bnc_dma                      10               PASS     8 s
-bnc_symbol_store             none             none
-bnc_soft_store               1                PASS     4 s
-bnc_weight_ring              2                PASS     16 s
-bnc_channel_ring             none             none
-bnc_remapper                 3                PASS     25 s
 bnc_gram                     4                PASS     41 s
 bnc_host                     21               PASS     31 s
-bnc_demapper                 2                PASS     45 s
 bnc_ldpc_engine              7                PASS     87 s
 bnc_ldpc_engine.engine1      7                PASS     121 s
 bnc_detector                 8                PASS     46 s
 bnc_backsub                  3                PASS     298 s (4.4 GB)
 bnc_chest_bridge             3                PASS     50 s, netlist of 2f9ec48
-bnc_ingress                  6                FAIL     150 s, netlist of 04a2dc4
-bnc_ingress                  6                PASS     43 s, netlist of 47e5438
 bnc_scheduler                13               PASS     295 s (4.8 GB), shell of 04a2dc4, table of 43033da
 bnc_rate_recovery            9                PASS     298 s (3.1 GB), netlist of 89f11bb
 ============================ ================ ======== ==========================================
 
-Every unit of this revision's netlists that has a control output leaves reset with every listed output known after one cycle of reset, except the ingress of 04a2dc4 (above). The same netlist passed with every input at zero, with one and with 16 cycles of reset, because ``o_ant_tready`` is low while ``i_enable`` is. The DMA also passes with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring (four seeds give the same control outputs in every cycle from the reset edge on). Those two runs used the PDK's flip-flops and were not repeated with those of ``dv/netlist/asap7_flops.v``. With those flip-flops, ``dv/netlist/reset_random.sh`` passed for the demapper (seeds 1 to 4, 244 s build, 2.3 GB peak).
+These netlists of earlier revisions left reset with every listed output known after one cycle of reset. They predate the registered reset of each unit, so the check then started at the first edge with ``i_rst_n`` low, which was their reset edge. The DMA also passed with 16 cycles of reset, and ``dv/netlist/reset_random.sh`` passed for the DMA and the weight ring of 5d117d8 (four seeds give the same control outputs in every cycle from the reset edge on). Those two runs used the PDK's flip-flops and were not repeated with those of ``dv/netlist/asap7_flops.v``. With those flip-flops, ``dv/netlist/reset_random.sh`` passed for the demapper's earlier netlist (seeds 1 to 4, 244 s build, 2.3 GB peak).
 
 Not run
 ~~~~~~~
 
 ``make netlist`` has not been run as a whole, and these parts of it have not been run on this revision:
 
-* ``netlist_stores`` and ``netlist_ring``, whose units all ran together in ``netlist_small``, and ``netlist_small`` itself with the stores' netlists after their register stages.
-* ``netlist_qr`` and ``netlist_chest``, and the start from X of the QR and of the estimator and its parts, because neither unit has a netlist of this revision's sources. The QR's synthesis takes about three and a half hours and the estimator's four parts about three hours together.
-* ``netlist_backsub``, because the back substitution's netlist came too late in this revision for a top-level build. It is 51 MB, and the detector's netlist of 30 MB took 2,569 s to build.
-* ``netlist_ldpc_pair``, the only run with the second LDPC netlist in a top-level test, because that netlist also came too late. Engine 1 has run as a netlist only in the start from X.
-* ``netlist_scheduler`` and ``netlist_rate``, whose builds did not finish (see Results).
+* ``netlist_stores`` as listed and ``netlist_small``, because both hold ``bnc_dma``. The netlists of ``bnc_dma``, ``bnc_host`` and ``bnc_ldpc_engine`` that were synthesized beside this revision's come from RTL that differs from that of commit e48eb7c, so they were not used.
+* ``netlist_gram``, ``netlist_host``, ``netlist_detector``, ``netlist_ldpc``, ``netlist_rate`` and ``netlist_scheduler``, and the start from X of these units, the DMA, the back substitution and the estimator's bridge, because none of them has a netlist of this revision's sources here. Their rows above are of earlier revisions, on which the builds of ``netlist_rate`` and ``netlist_scheduler`` did not finish.
+* ``dv/netlist/reset_random.sh`` on any netlist of this revision.
+* ``netlist_qr`` and ``netlist_chest``, and the start from X of the QR and of the estimator and its parts, because no netlist of either unit has been run. The QR's synthesis takes about three and a half hours and the estimator's four parts about three hours together.
+* ``netlist_backsub``, whose netlist of an earlier revision came too late for a top-level build. It is 51 MB, and the detector's netlist of 30 MB took 2,569 s to build.
+* ``netlist_ldpc_pair``, the only run with the second LDPC netlist in a top-level test. Engine 1 has run as a netlist only in the start from X, on an earlier revision.
 
 Requirements not yet covered
 ----------------------------
