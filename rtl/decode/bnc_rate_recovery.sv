@@ -49,6 +49,16 @@ module bnc_rate_recovery
       .o_rst_n (rst_n)
   );
 
+  // Handshake outputs are gated by a reset copy of their own, so that they do not
+  // wait for the unit's reset tree.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(port_rst_n)
+  );
+
   localparam int RECORD_DEPTH = 8;
   localparam int STAGE_COUNT_W = $clog2(ROWS_MAX + 1);
 
@@ -60,6 +70,7 @@ module bnc_rate_recovery
   logic record_push_ready;
   logic record_valid;
   logic record_pop;
+  logic record_taken;
   beat_record_t record_head;
   logic [$clog2(RECORD_DEPTH+1)-1:0] record_count;
   logic [NUM_JOBS-1:0] dead;
@@ -142,6 +153,7 @@ module bnc_rate_recovery
   ) u_gather (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
       .i_users       (i_users),
       .i_jobs        (i_jobs),
       .i_llr_valid   (i_llr_valid),
@@ -157,8 +169,11 @@ module bnc_rate_recovery
       .o_record_valid(record_push),
       .o_record      (record_in),
       .i_record_count(record_count),
+      .i_record_pop  (record_taken),
       .o_dead        (dead)
   );
+
+  assign record_taken = record_valid && record_pop;
 
   bnc_fifo #(
       .WIDTH  ($bits(beat_record_t)),

@@ -6,6 +6,7 @@ module bnc_rr_gather
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst_n,
     input user_cfg_t [NUM_USERS-1:0] i_users,
     input job_alloc_t [NUM_JOBS-1:0] i_jobs,
     input logic i_llr_valid,
@@ -21,6 +22,7 @@ module bnc_rr_gather
     output logic o_record_valid,
     output beat_record_t o_record,
     input logic [$clog2(RECORD_DEPTH+1)-1:0] i_record_count,
+    input logic i_record_pop,
     output logic [NUM_JOBS-1:0] o_dead
 );
 
@@ -81,6 +83,12 @@ module bnc_rr_gather
   beat_record_t beat_record;
   logic beat_push;
 
+  logic llr_ready_r;
+  logic llr_ready_port_r;
+  logic llr_ready_nxt;
+  logic [NUM_JOBS-1:0] abort_pending_nxt;
+  logic [COUNT_W-1:0] record_count_nxt;
+
   logic abort_push;
   job_t abort_pick;
   logic abort_extra;
@@ -91,11 +99,31 @@ module bnc_rr_gather
   logic room;
 
   // input stage
-  // Room counts a record for every beat in the stage, pushed or not, so that the ready
-  // never waits on the job and quota lookups of that beat.
-  assign room = COUNT_W'(i_record_count) + COUNT_W'(beat_valid_r) < COUNT_W'(RECORD_DEPTH);
-  assign o_llr_ready = i_rst_n && abort_pending_r == '0 && room;
-  assign accept = i_llr_valid && o_llr_ready;
+  // Room counts a record for every beat in the stage, pushed or not. The ready is
+  // registered from the next record count and abort state, and the port reads a copy
+  // of its own because the internal one loads every input register.
+  assign record_count_nxt = COUNT_W'(i_record_count) + COUNT_W'(push) - COUNT_W'(i_record_pop);
+  assign room = record_count_nxt + COUNT_W'(accept) < COUNT_W'(RECORD_DEPTH);
+  assign llr_ready_nxt = abort_pending_nxt == '0 && room;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      llr_ready_r <= 1'b1;
+    end else begin
+      llr_ready_r <= llr_ready_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      llr_ready_port_r <= 1'b1;
+    end else begin
+      llr_ready_port_r <= llr_ready_nxt;
+    end
+  end
+
+  assign o_llr_ready = i_port_rst_n && llr_ready_port_r;
+  assign accept = i_llr_valid && i_rst_n && llr_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -139,15 +167,13 @@ module bnc_rr_gather
   } lane_head_t;
 
   function automatic lane_step_t lane_step(
-      lane_head_t lane, logic present, open_t state, logic live, user_t user,
-      logic [QUOTA_W-1:0] quota, logic [PAGE_TOTAL_W:0] user_need, logic [PAGE_TOTAL_W:0] pool_left,
+      lane_head_t lane, logic present, open_t state, logic live, user_t user, logic fits,
       logic [WORDS_W-1:0] words, logic [PAGE_COUNT_W-1:0] pages);
     lane_step_t step;
     step.take = present && lane.valid && live;
     step.opening = step.take && !state.open;
     // a codeword opened by a rewritten lane is dropped at once and takes no page
-    step.accepted = !step.opening ? !state.dropped : !lane.rewritten &&
-        user_need <= (PAGE_TOTAL_W + 1)'(quota) && (PAGE_TOTAL_W + 1)'(pages) <= pool_left;
+    step.accepted = !step.opening ? !state.dropped : !lane.rewritten && fits;
     step.state = state;
     if (step.opening) begin
       step.state.open = 1'b1;
@@ -204,9 +230,14 @@ module bnc_rr_gather
   user_t user1;
   logic same_context;
   open_t state1;
-  logic [PAGE_TOTAL_W:0] need0;
-  logic [PAGE_TOTAL_W:0] need1;
-  logic [PAGE_TOTAL_W:0] pool1;
+  logic [NUM_USERS-1:0] quota_fit0;
+  logic [NUM_USERS-1:0] quota_fit1;
+  logic [NUM_USERS-1:0] quota_fit_both;
+  logic pool_fit0;
+  logic pool_fit1;
+  logic pool_fit_both;
+  logic fits0;
+  logic fits1;
 
   assign job0 = beat_r[0].job;
   assign job1 = beat_r[1].job;
@@ -216,17 +247,35 @@ module bnc_rr_gather
   assign user0 = i_jobs[job0].user;
   assign user1 = i_jobs[job1].user;
 
+  // Quota checks for every user, with and without lane 0's pages counted against lane 1.
+  // The job table only selects among them, so its user field does not reach the adders.
+  always_comb begin
+    for (int user = 0; user < NUM_USERS; user++) begin
+      logic [PAGE_TOTAL_W:0] held;
+      logic [PAGE_TOTAL_W:0] quota;
+      held = (PAGE_TOTAL_W + 1)'(i_user_pages[user]);
+      quota = (PAGE_TOTAL_W + 1)'(i_users[user].quota);
+      quota_fit0[user] = held + (PAGE_TOTAL_W + 1)'(pages_r[0]) <= quota;
+      quota_fit1[user] = held + (PAGE_TOTAL_W + 1)'(pages_r[1]) <= quota;
+      quota_fit_both[user] = held + (PAGE_TOTAL_W + 1)'(pages_r[1]) +
+          (PAGE_TOTAL_W + 1)'(pages_r[0]) <= quota;
+    end
+  end
+
+  assign pool_fit0 = (PAGE_TOTAL_W + 1)'(pages_r[0]) <= (PAGE_TOTAL_W + 1)'(i_pool_free);
+  assign pool_fit1 = (PAGE_TOTAL_W + 1)'(pages_r[1]) <= (PAGE_TOTAL_W + 1)'(i_pool_free);
+  assign pool_fit_both = (PAGE_TOTAL_W + 1)'(pages_r[1]) <=
+      (PAGE_TOTAL_W + 1)'(i_pool_free) - (PAGE_TOTAL_W + 1)'(pages_r[0]);
+
   // lane 0
-  assign need0 = (PAGE_TOTAL_W + 1)'(i_user_pages[user0]) + (PAGE_TOTAL_W + 1)'(pages_r[0]);
+  assign fits0 = quota_fit0[user0] && pool_fit0;
   assign step0 = lane_step(
       heads[0],
       beat_valid_r,
       open_r[context0],
       i_jobs[job0].valid && !i_jobs[job0].stopped && !dead_r[job0],
       user0,
-      i_users[user0].quota,
-      need0,
-      (PAGE_TOTAL_W + 1)'(i_pool_free),
+      fits0,
       words_r[0],
       pages_r[0]
   );
@@ -234,19 +283,15 @@ module bnc_rr_gather
   // lane 1, after lane 0
   assign same_context = step0.take && context0 == context1;
   assign state1 = same_context ? step0.state : open_r[context1];
-  assign need1 = (PAGE_TOTAL_W + 1)'(i_user_pages[user1]) + (PAGE_TOTAL_W + 1)'(pages_r[1]) +
-      ((o_charge_valid[0] && user0 == user1) ? (PAGE_TOTAL_W + 1)'(pages_r[0]) : '0);
-  assign pool1 = (PAGE_TOTAL_W + 1)'(i_pool_free) -
-      (o_charge_valid[0] ? (PAGE_TOTAL_W + 1)'(pages_r[0]) : '0);
+  assign fits1 = (o_charge_valid[0] && user0 == user1 ? quota_fit_both[user1] : quota_fit1[user1]) &&
+      (o_charge_valid[0] ? pool_fit_both : pool_fit1);
   assign step1 = lane_step(
       heads[1],
       beat_valid_r,
       state1,
       i_jobs[job1].valid && !i_jobs[job1].stopped && !dead_r[job1],
       user1,
-      i_users[user1].quota,
-      need1,
-      pool1,
+      fits1,
       words_r[1],
       pages_r[1]
   );
@@ -428,6 +473,16 @@ module bnc_rr_gather
   end
 
   // state registers
+  always_comb begin
+    abort_pending_nxt = abort_pending_r;
+    if (abort_push) begin
+      abort_pending_nxt[abort_pick] = 1'b0;
+    end
+    if (i_abort_valid) begin
+      abort_pending_nxt[i_abort_job] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= '0;
@@ -440,8 +495,7 @@ module bnc_rr_gather
         end
       end
       if (abort_push) begin
-        open_r[abort_context].open  <= 1'b0;
-        abort_pending_r[abort_pick] <= 1'b0;
+        open_r[abort_context].open <= 1'b0;
         if (abort_extra) begin
           open_r[EXTRA_CONTEXT].open <= 1'b0;
         end
@@ -453,8 +507,8 @@ module bnc_rr_gather
       end
       if (i_abort_valid) begin
         dead_r[i_abort_job] <= 1'b1;
-        abort_pending_r[i_abort_job] <= 1'b1;
       end
+      abort_pending_r <= abort_pending_nxt;
     end
   end
 
@@ -462,6 +516,11 @@ module bnc_rr_gather
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(beat_push && abort_push));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      llr_ready_r == (abort_pending_r == '0 &&
+      COUNT_W'(i_record_count) + COUNT_W'(beat_valid_r) < COUNT_W'(RECORD_DEPTH)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+      llr_ready_port_r == llr_ready_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !push || COUNT_W'(i_record_count) < COUNT_W'(RECORD_DEPTH));
 
