@@ -269,6 +269,7 @@ module bnc_rate_recovery
   bnc_rr_loader u_loader (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
+      .i_port_rst_n        (port_rst_n),
       .i_headers           (headers),
       .i_dead              (dead),
       .i_decode_valid      (i_decode_valid),
@@ -325,6 +326,7 @@ module bnc_rate_recovery
   bnc_rr_combine u_combine (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
+      .i_port_rst_n    (port_rst_n),
       .i_clear         (clear),
       .i_prior_valid   (prior_valid),
       .i_prior_index   (prior_index),
@@ -351,6 +353,7 @@ module bnc_rate_recovery
   bnc_rr_writeback u_writeback (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
+      .i_port_rst_n        (port_rst_n),
       .i_headers           (headers),
       .i_writeback_valid   (i_writeback_valid),
       .o_writeback_ready   (o_writeback_ready),

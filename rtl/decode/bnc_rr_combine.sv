@@ -7,6 +7,7 @@ module bnc_rr_combine
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst_n,
     input logic i_clear,
     input logic i_prior_valid,
     input logic [COMBINE_WORD_W-1:0] i_prior_index,
@@ -130,6 +131,9 @@ module bnc_rr_combine
   logic load_valid_r;
   load_beat_t load_r;
   logic load_take;
+  logic load_valid_nxt;
+  logic load_engine_nxt;
+  logic [NUM_ENGINES-1:0] load_valid_port_r;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   function automatic acc_t saturate_add(acc_t value, logic [LLR_W-1:0] llr);
@@ -481,15 +485,33 @@ module bnc_rr_combine
     end
   end
 
+  // per-engine valids for the ports, registered from the next output register state
+  assign load_valid_nxt  = out_pop || (load_valid_r && !load_take);
+  assign load_engine_nxt = out_pop ? out_head.cmd.engine : load_r.cmd.engine;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      load_valid_port_r <= '0;
+    end else begin
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        load_valid_port_r[engine] <= load_valid_nxt && load_engine_nxt == 1'(engine);
+      end
+    end
+  end
+
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      o_load_valid[engine] = i_rst_n && load_valid_r && load_r.cmd.engine == 1'(engine);
+      o_load_valid[engine] = i_port_rst_n && load_valid_port_r[engine];
       o_load[engine] = load_r;
     end
   end
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
+  for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_valid_check
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+        o_load_valid[engine] == (load_valid_r && load_r.cmd.engine == 1'(engine)));
+  end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_pop && out_head.drop |-> head_drop);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

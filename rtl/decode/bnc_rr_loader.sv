@@ -8,6 +8,7 @@ module bnc_rr_loader
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst_n,
     input code_header_t [NUM_CODES-1:0] i_headers,
     input logic [NUM_JOBS-1:0] i_dead,
     input logic i_decode_valid,
@@ -142,6 +143,8 @@ module bnc_rr_loader
 
   // prior
   logic harq_req_valid_r;
+  logic harq_data_ready_r;
+  logic harq_data_ready_nxt;
   logic [BEATS_W-1:0] prior_beat_r;
   logic prior_error_r;
   logic prior_take;
@@ -155,7 +158,7 @@ module bnc_rr_loader
       .DEPTH(COMMAND_DEPTH)
   ) u_command (
       .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
+      .i_rst_n     (i_port_rst_n),
       .i_push_valid(i_decode_valid),
       .o_push_ready(o_decode_ready),
       .i_push_data (i_decode),
@@ -354,8 +357,21 @@ module bnc_rr_loader
   assign o_harq_rd_req.user = cmd_r.user;
   assign o_harq_rd_req.job = cmd_r.job;
 
-  assign o_harq_rd_data_ready = i_rst_n && state_r == LOAD_PRIOR_DATA;
-  assign prior_take = i_harq_rd_data_valid && o_harq_rd_data_ready;
+  // the data ready is registered from the next state for the port
+  assign prior_take = i_harq_rd_data_valid && i_rst_n && state_r == LOAD_PRIOR_DATA;
+  assign harq_data_ready_nxt =
+      (state_r == LOAD_PRIOR_REQUEST && harq_req_valid_r && i_harq_rd_req_ready) ||
+      (state_r == LOAD_PRIOR_DATA && !(prior_take && prior_last));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      harq_data_ready_r <= 1'b0;
+    end else begin
+      harq_data_ready_r <= harq_data_ready_nxt;
+    end
+  end
+
+  assign o_harq_rd_data_ready = i_port_rst_n && harq_data_ready_r;
   assign prior_last = prior_beat_r == o_harq_rd_req.beats - 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -488,6 +504,8 @@ module bnc_rr_loader
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_read_data_valid || chunk_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+      o_harq_rd_data_ready == (state_r == LOAD_PRIOR_DATA));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read_data_valid == inflight_r[READ_LATENCY-1]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

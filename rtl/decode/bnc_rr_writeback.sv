@@ -5,6 +5,7 @@ module bnc_rr_writeback
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_port_rst_n,
     input code_header_t [NUM_CODES-1:0] i_headers,
     input logic [NUM_ENGINES-1:0] i_writeback_valid,
     output logic [NUM_ENGINES-1:0] o_writeback_ready,
@@ -41,6 +42,12 @@ module bnc_rr_writeback
   logic beat_valid;
   dma_wdata_t beat;
   logic beat_ready;
+  logic [NUM_ENGINES-1:0] offer_nxt;
+  logic stream_nxt;
+  logic engine_nxt;
+  logic beat_ready_nxt;
+  logic [NUM_ENGINES-1:0] writeback_ready_nxt;
+  logic [NUM_ENGINES-1:0] writeback_ready_r;
 
   // Engine 0 goes first unless it was served last. The ready is a register, so the
   // choice is offered in the next cycle and a stream withdrawn meanwhile is passed over.
@@ -113,10 +120,35 @@ module bnc_rr_writeback
     end
   end
 
-  assign o_writeback_ready = (offer_r | ({NUM_ENGINES{state_r == WRITE_STREAM && beat_ready}} &
-      (NUM_ENGINES'(1) << engine_r))) & {NUM_ENGINES{i_rst_n}};
+  // The engine readies are registered from the next state, with the skid register's
+  // ready taken one cycle ahead from its own handshakes.
+  always_comb begin
+    offer_nxt = offer_r;
+    if (pick) begin
+      offer_nxt[pick_engine] = 1'b1;
+    end else if (state_r == WRITE_OFFER) begin
+      offer_nxt = '0;
+    end
+    stream_nxt = (state_r == WRITE_FIRST && beat_ready && !held_r.last) ||
+        (state_r == WRITE_STREAM && !(stream_take && i_writeback[engine_r].last));
+    engine_nxt = pick ? pick_engine : engine_r;
+    beat_ready_nxt = !(o_harq_wr_data_valid && !i_harq_wr_data_ready &&
+        (!beat_ready || beat_valid));
+    writeback_ready_nxt = offer_nxt |
+        ({NUM_ENGINES{stream_nxt && beat_ready_nxt}} & (NUM_ENGINES'(1) << engine_nxt));
+  end
 
-  assign o_harq_wr_req_valid = i_rst_n && request_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      writeback_ready_r <= '0;
+    end else begin
+      writeback_ready_r <= writeback_ready_nxt;
+    end
+  end
+
+  assign o_writeback_ready = writeback_ready_r & {NUM_ENGINES{i_port_rst_n}};
+
+  assign o_harq_wr_req_valid = i_port_rst_n && request_valid_r;
   assign o_harq_wr_req = request_r;
 
   // data beats, held first beat then the stream, through a skid register
@@ -137,7 +169,7 @@ module bnc_rr_writeback
       .WIDTH($bits(dma_wdata_t))
   ) u_data (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_port_rst_n),
       .i_valid(beat_valid),
       .o_ready(beat_ready),
       .i_data (beat),
@@ -160,6 +192,9 @@ module bnc_rr_writeback
   end
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+      o_writeback_ready == (offer_r | ({NUM_ENGINES{state_r == WRITE_STREAM && beat_ready}} &
+      (NUM_ENGINES'(1) << engine_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_harq_wr_req_valid && !i_harq_wr_req_ready |=> o_harq_wr_req_valid &&
       $stable(
