@@ -134,6 +134,17 @@ module bnc_rr_combine
   logic load_valid_nxt;
   logic load_engine_nxt;
   logic [NUM_ENGINES-1:0] load_valid_port_r;
+  logic load_drop_nxt;
+
+  typedef struct packed {
+    job_t job;
+    logic engine;
+    logic drop;
+    logic first;
+  } load_fields_t;
+
+  load_fields_t load_fields_port_r;
+  load_beat_t load_port;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
 
   function automatic acc_t saturate_add(acc_t value, logic [LLR_W-1:0] llr);
@@ -476,13 +487,40 @@ module bnc_rr_combine
   end
 
   // output register
+  assign load_drop_nxt = out_pop ? head_drop : load_r.drop || i_dead[load_r.cmd.job];
+
   always_ff @(posedge i_clk) begin
     if (out_pop) begin
       load_r <= out_head;
-      load_r.drop <= head_drop;
-    end else if (load_valid_r && load_r.first) begin
-      load_r.drop <= load_r.drop || i_dead[load_r.cmd.job];
     end
+    if (out_pop || (load_valid_r && load_r.first)) begin
+      load_r.drop <= load_drop_nxt;
+    end
+  end
+
+  // The fields that also steer the output register reach the ports through a copy. The
+  // reset only keeps the copy apart from the output register.
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      load_fields_port_r <= '0;
+    end else begin
+      if (out_pop) begin
+        load_fields_port_r.job <= out_head.cmd.job;
+        load_fields_port_r.engine <= out_head.cmd.engine;
+        load_fields_port_r.first <= out_head.first;
+      end
+      if (out_pop || (load_valid_r && load_r.first)) begin
+        load_fields_port_r.drop <= load_drop_nxt;
+      end
+    end
+  end
+
+  always_comb begin
+    load_port = load_r;
+    load_port.cmd.job = load_fields_port_r.job;
+    load_port.cmd.engine = load_fields_port_r.engine;
+    load_port.drop = load_fields_port_r.drop;
+    load_port.first = load_fields_port_r.first;
   end
 
   // per-engine valids for the ports, registered from the next output register state
@@ -502,7 +540,7 @@ module bnc_rr_combine
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
       o_load_valid[engine] = i_port_rst_n && load_valid_port_r[engine];
-      o_load[engine] = load_r;
+      o_load[engine] = load_port;
     end
   end
 
@@ -511,6 +549,8 @@ module bnc_rr_combine
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_valid_check
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
         o_load_valid[engine] == (load_valid_r && load_r.cmd.engine == 1'(engine)));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+        o_load_valid[engine] |-> o_load[engine] == load_r);
   end
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_pop && out_head.drop |-> head_drop);

@@ -145,6 +145,7 @@ module bnc_rr_loader
   logic harq_req_valid_r;
   logic harq_data_ready_r;
   logic harq_data_ready_nxt;
+  dma_req_t harq_req_port_r;
   logic [BEATS_W-1:0] prior_beat_r;
   logic prior_error_r;
   logic prior_take;
@@ -351,11 +352,25 @@ module bnc_rr_loader
     end
   end
 
+  // The port reads its own copy of the command fields, which also feed the overlap checks
+  // and the page release. The reset only keeps the copy apart from the command register.
+  always_ff @(posedge i_clk) begin
+    if (!i_port_rst_n) begin
+      harq_req_port_r <= '0;
+    end else begin
+      if (take) begin
+        harq_req_port_r.addr <= take_cmd.harq_in_addr;
+        harq_req_port_r.user <= take_cmd.user;
+        harq_req_port_r.job  <= take_cmd.job;
+      end
+      if (state_r == LOAD_LOOKUP) begin
+        harq_req_port_r.beats <= harq_beats(header_r.ncb);
+      end
+    end
+  end
+
   assign o_harq_rd_req_valid = harq_req_valid_r;
-  assign o_harq_rd_req.addr = cmd_r.harq_in_addr;
-  assign o_harq_rd_req.beats = prior_beats_r;
-  assign o_harq_rd_req.user = cmd_r.user;
-  assign o_harq_rd_req.job = cmd_r.job;
+  assign o_harq_rd_req = harq_req_port_r;
 
   // the data ready is registered from the next state for the port
   assign prior_take = i_harq_rd_data_valid && i_rst_n && state_r == LOAD_PRIOR_DATA;
@@ -372,7 +387,7 @@ module bnc_rr_loader
   end
 
   assign o_harq_rd_data_ready = i_port_rst_n && harq_data_ready_r;
-  assign prior_last = prior_beat_r == o_harq_rd_req.beats - 1'b1;
+  assign prior_last = prior_beat_r == prior_beats_r - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (state_r == LOAD_PRIOR_REQUEST) begin
@@ -503,9 +518,21 @@ module bnc_rr_loader
   assign o_chunk_position = chunk_head.meta.position;
 
   // assertions
+  dma_req_t harq_req_check;
+
+  assign harq_req_check = '{
+          addr: cmd_r.harq_in_addr,
+          beats: prior_beats_r,
+          user: cmd_r.user,
+          job: cmd_r.job
+      };
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_read_data_valid || chunk_push_ready);
   assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
       o_harq_rd_data_ready == (state_r == LOAD_PRIOR_DATA));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+      o_harq_rd_req_valid |-> o_harq_rd_req == harq_req_check);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read_data_valid == inflight_r[READ_LATENCY-1]);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
