@@ -925,7 +925,7 @@ The unchanged tree passes ``top_abort_publish_p2``. The checker as it was before
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists deliberate test bugs (42 rows): one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test (``dv/mutants/run.sh M15 M21`` runs only the rows named). A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic. Rows M35 to M44 were drawn for the remapper, the detector's passes and the scheduler's new modules when their tests first passed. M32 left when the whole-band estimator was replaced and M39 when the pass's step condition changed, because their lines are gone, and M45 and M46 were drawn in their place from control logic of the same units (``KIND=control dv/mutants/draw.sh 1 20261221`` and ``20261222``). M44 left when the quota-room fix changed its line, and M47 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261223``). M26 left when the FFT twiddle tables were cut to the angles each stage resolves, because its line is gone, and M48 was drawn in its place from datapath logic of the FFT (``KIND=datapath dv/mutants/draw.sh 1 20261224``). M48 (the reset value of a stage's block-start flag) is killed by ``front_fft`` through the stage's assertion that a block start rides on a valid sample, which returned when the FFT began to take a start only with a valid sample (design-review case DR-18). M47 left when the commit step of ``bnc_pass_select`` began to select the job's flags by the chosen codeword's registered owner, because its line is gone, and M54 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261228 'rtl/control/bnc_pass_select.sv=scheduler' 'rtl/control/bnc_pass_control.sv=scheduler'``). M54 loosens ``room_check_r``, the room that an assertion recomputes for every commit, so it can only weaken a check. It survives ``dv/mutants/run.sh M54`` and is proved equivalent by eqy (see below). A row whose line moved with its text unchanged is found again by that text.
+``dv/mutants/mutants.tsv`` lists deliberate test bugs (42 rows): one-line faults on RTL lines drawn once with shuf across the units (``dv/mutants/draw.sh 30 20261220`` with the file groups of each unit), half in control logic, each with its old text, new text and the unit test expected to catch it. ``make mutants`` applies each to a copy of the tree, never to the product, and runs that test (``dv/mutants/run.sh M15 M21`` runs only the rows named). A test failure or the testbench's cycle watchdog counts as a kill, and a build error does not. ``dv/mutants/enabled.txt`` names the unit tests that pass on the product, and only their mutants run. Later draws only add rows, and a row leaves the table only if it does not build or its line is gone. Rows M01, M09 and M11 left the table because their faults switch on an elaboration-time check that stops the build, and M31 to M33 were drawn in their place from control logic with a new seed. M28 left because its width change does not build, and M34 was drawn in its place from datapath logic. Rows M35 to M44 were drawn for the remapper, the detector's passes and the scheduler's new modules when their tests first passed. M32 left when the whole-band estimator was replaced and M39 when the pass's step condition changed, because their lines are gone, and M45 and M46 were drawn in their place from control logic of the same units (``KIND=control dv/mutants/draw.sh 1 20261221`` and ``20261222``). M44 left when the quota-room fix changed its line, and M47 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261223``). M26 left when the FFT twiddle tables were cut to the angles each stage resolves, because its line is gone, and M48 was drawn in its place from datapath logic of the FFT (``KIND=datapath dv/mutants/draw.sh 1 20261224``). M48 (the reset value of a stage's block-start flag) is killed by ``front_fft`` through the stage's assertion that a block start rides on a valid sample, which returned when the FFT began to take a start only with a valid sample (design-review case DR-18). M47 left when the commit step of ``bnc_pass_select`` began to select the job's flags by the chosen codeword's registered owner, because its line is gone, and M54 was drawn in its place from datapath logic of the pass scheduler (``KIND=datapath dv/mutants/draw.sh 1 20261228 'rtl/control/bnc_pass_select.sv=scheduler' 'rtl/control/bnc_pass_control.sv=scheduler'``). M54 loosens ``room_check_r``, the room that an assertion recomputes for every commit, so it can only weaken a check. It survives ``dv/mutants/run.sh M54`` and is proved equivalent by eqy (see below). M34 left when the intake began to check the quota of every user before the job table's user selects among the results, because its line is gone, and M55 was drawn in its place from datapath logic of rate recovery (``KIND=datapath dv/mutants/draw.sh 1 20261229 'rtl/decode/bnc_rr_*.sv=rate_recovery' 'rtl/decode/bnc_rate_recovery.sv=rate_recovery'``). ``dv/mutants/run.sh M24 M55`` kills both. A row whose line moved with its text unchanged is found again by that text.
 
 A survivor needs a new test or an equivalence proof, and at most two may be waived in ``dv/mutants/waivers.txt`` with a reason. A proof is not a waiver. ``make mutants-equiv`` runs ``dv/mutants/equiv.sh``, which applies a row to a copy and has eqy compare the mutated module with the product's at the parameters the design uses. The module and any unchanged submodules to be read as black boxes are given in ``dv/mutants/equiv.tsv``, with a parameter setting where a row is proved at a smaller size. M54 is proved on ``bnc_pass_control`` with CODEWORDS 8 (252 partitions, 15 minutes at a load average of about 16), because its line does not depend on CODEWORDS and the 512-entry codeword table gives eqy several thousand partitions. It was not proved at 512. A row is proved only when eqy passes every partition. Proved rows are listed in ``dv/mutants/equivalent.txt`` and reported by every run beside the waivers. Survivors still waiting for a test or a proof are listed in ``dv/mutants/known_survivors.txt``, reported by every run, and do not fail it.
 
@@ -976,4 +976,4 @@ M48 was killed in this run, and its kill was also checked on its own copy, where
 
 The table was run again by ``.ci/run`` on the revision that added the per-interval noise variance, the data-slot guard and the admission rules. M16 (``bnc_ingress``) and M40 (``bnc_detect_pass``) found their text gone and left the table, and M19 (``bnc_ingress_frame``) survived. M19 widens a generate loop to an antenna that does not exist. Its earlier kills came from the plain Verilator build's out-of-range write, which the coverage-instrumented build no longer shows, and slang, the lint and synthesis front end, refuses the out-of-range index as an error, so the row does not build and left the table. M49 (ingress, datapath, ``KIND=datapath dv/mutants/draw.sh 1 20261225``) and M50 (detector pass, control, ``KIND=control dv/mutants/draw.sh 1 20261226``) were drawn in place of M16 and M40. In place of M19, one datapath line of the ingress was drawn (``KIND=datapath dv/mutants/draw.sh 2 20261227``, whose first line was M49's) as M51, an out-of-range generate index that slang also refuses, so it left before any run, and ``KIND=datapath dv/mutants/draw.sh 3 20261227`` then added the present M51 to M53. M49 to M53 are killed by their tests (``dv/mutants/run.sh M49 M50 M51 M52 M53``). The numbers M16, M19 and M40 are not used again, and M51 was used once for the row that left before any run.
 
-Rows M02, M06, M08, M14, M17 and M49 to M53 (``bnc_ingress*``), M45 (``bnc_chest_taps``), M03, M04, M07, M12, M15, M31, M35 to M38, M41, M42, M46 and M50 (``rtl/detect``), M24 and M34 (``bnc_rr_gather``) and M13, M22, M33, M43 and M54 (``rtl/control``) lie in files that change often. Each is found again by its text when its line moves, and it leaves the table only when its text is gone from the file.
+Rows M02, M06, M08, M14, M17 and M49 to M53 (``bnc_ingress*``), M45 (``bnc_chest_taps``), M03, M04, M07, M12, M15, M31, M35 to M38, M41, M42, M46 and M50 (``rtl/detect``), M24 and M55 (``bnc_rr_gather``) and M13, M22, M33, M43 and M54 (``rtl/control``) lie in files that change often. Each is found again by its text when its line moves, and it leaves the table only when its text is gone from the file.
