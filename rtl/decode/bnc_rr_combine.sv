@@ -501,7 +501,7 @@ module bnc_rr_combine
   // The fields that also steer the output register reach the ports through a copy. The
   // reset only keeps the copy apart from the output register.
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
+    if (!i_rst_n) begin
       load_fields_port_r <= '0;
     end else begin
       if (out_pop) begin

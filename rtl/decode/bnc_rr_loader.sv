@@ -355,7 +355,7 @@ module bnc_rr_loader
   // The port reads its own copy of the command fields, which also feed the overlap checks
   // and the page release. The reset only keeps the copy apart from the command register.
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
+    if (!i_rst_n) begin
       harq_req_port_r <= '0;
     end else begin
       if (take) begin
