@@ -25,6 +25,16 @@ module bnc_backsub
       .o_rst_n (rst_n)
   );
 
+  // The handshake outputs are gated by a reset copy of their own, because rst_n
+  // reaches every register of the unit through a buffer tree too slow for the port.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   localparam int POST_START = 28;
   localparam int OUT_DEPTH = 8;
   localparam int OUT_W = $bits(weight_tag_t) + $bits(weight_entry_t);
@@ -64,6 +74,10 @@ module bnc_backsub
   logic h_held_r;
   qr_out_t qr_hold_r;
   h_pass_t h_hold_r;
+  logic qr_take;
+  logic h_take;
+  logic qr_ready_r;
+  logic h_ready_r;
   logic accept;
   logic credit;
   logic [COUNT_W-1:0] in_flight_r;
@@ -74,10 +88,24 @@ module bnc_backsub
 
   // The two inputs are taken into holding registers one at a time, so that neither
   // ready waits on the other valid. The array takes both together at phase 0.
+  // Each ready leaves from a copy of its own, so that the port does not carry the
+  // hold enables.
   assign credit = 32'(in_flight_r) + 32'(out_count) < OUT_DEPTH;
   assign accept = phase_r == '0 && qr_held_r && h_held_r && credit;
-  assign o_qr_ready = rst_n && !qr_held_r;
-  assign o_h_ready = rst_n && !h_held_r;
+  assign qr_take = i_qr_valid && rst_n && !qr_held_r;
+  assign h_take = i_h_valid && rst_n && !h_held_r;
+  assign o_qr_ready = port_rst_n && qr_ready_r;
+  assign o_h_ready = port_rst_n && h_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!port_rst_n) begin
+      qr_ready_r <= 1'b1;
+      h_ready_r  <= 1'b1;
+    end else begin
+      qr_ready_r <= !(qr_take || (qr_held_r && !accept));
+      h_ready_r  <= !(h_take || (h_held_r && !accept));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -87,12 +115,12 @@ module bnc_backsub
       in_flight_r <= '0;
       pipe_r <= '0;
     end else begin
-      if (i_qr_valid && o_qr_ready) begin
+      if (qr_take) begin
         qr_held_r <= 1'b1;
       end else if (accept) begin
         qr_held_r <= 1'b0;
       end
-      if (i_h_valid && o_h_ready) begin
+      if (h_take) begin
         h_held_r <= 1'b1;
       end else if (accept) begin
         h_held_r <= 1'b0;
@@ -117,10 +145,10 @@ module bnc_backsub
   cplx_t r12_stage_r;
 
   always_ff @(posedge i_clk) begin
-    if (i_qr_valid && o_qr_ready) begin
+    if (qr_take) begin
       qr_hold_r <= i_qr_data;
     end
-    if (i_h_valid && o_h_ready) begin
+    if (h_take) begin
       h_hold_r <= i_h_data;
     end
     if (accept) begin
@@ -379,21 +407,138 @@ module bnc_backsub
 
   assign out_push = post_valid;
 
-  bnc_fifo #(
-      .WIDTH  (OUT_W),
+  // Output queue. It keeps the eight-entry RAM and three prefetch slots of
+  // bnc_fifo with the same handshake timing, but the slots shift toward slot 0
+  // on every pop, so o_wr_data leaves a register with no read selection after it.
+  localparam int QUEUE_PTR_W = $clog2(OUT_DEPTH);
+  localparam int PREFETCH_DEPTH = 3;
+  localparam int PREFETCH_W = 2;
+  localparam logic [COUNT_W-1:0] OUT_FULL = COUNT_W'(OUT_DEPTH);
+
+  logic push;
+  logic pop;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+  logic push_ready_r;
+  logic pop_valid_r;
+  logic wr_valid_r;
+  logic [QUEUE_PTR_W-1:0] ram_write_ptr_r;
+  logic [QUEUE_PTR_W-1:0] ram_read_ptr_r;
+  logic [COUNT_W-1:0] ram_count_r;
+  logic read_pending_r;
+  logic [OUT_W-1:0] ram_rdata;
+  logic bypass;
+  logic ram_write;
+  logic ram_read;
+  logic [PREFETCH_W-1:0] prefetch_count_r;
+  logic [PREFETCH_W-1:0] prefetch_count_nxt;
+  logic [PREFETCH_W-1:0] prefetch_slot;
+  logic prefetch_write;
+  logic prefetch_full;
+  logic [OUT_W-1:0] push_data;
+  logic [OUT_W-1:0] prefetch_wdata;
+  logic [OUT_W-1:0] prefetch_r[PREFETCH_DEPTH];
+
+  assign push_data = {post_tag, post_entry};
+  assign out_push_ready = push_ready_r && rst_n;
+  assign push = out_push && out_push_ready;
+  assign pop = pop_valid_r && rst_n && i_wr_ready;
+  assign out_count = count_r;
+  assign o_wr_valid = wr_valid_r && port_rst_n;
+  assign {o_wr_tag, o_wr_data} = prefetch_r[0];
+
+  // occupancy
+  always_comb begin
+    count_nxt = count_r;
+    if (push && !pop) begin
+      count_nxt = count_r + 1'b1;
+    end else if (pop && !push) begin
+      count_nxt = count_r - 1'b1;
+    end
+  end
+
+  // A push skips the RAM while nothing older is stored or in flight there. One
+  // read stays in flight while the consumer pops every cycle, so i_wr_ready
+  // never reaches the RAM read enable.
+  assign prefetch_full = prefetch_count_r == PREFETCH_W'(PREFETCH_DEPTH);
+  assign bypass = push && ram_count_r == '0 && !read_pending_r && !prefetch_full;
+  assign ram_write = push && !bypass;
+  assign ram_read = ram_count_r != '0 &&
+      32'(prefetch_count_r) + 32'(read_pending_r) < PREFETCH_DEPTH;
+  assign prefetch_write = bypass || read_pending_r;
+  assign prefetch_wdata = read_pending_r ? ram_rdata : push_data;
+  assign prefetch_slot = prefetch_count_r - PREFETCH_W'(pop);
+
+  always_comb begin
+    prefetch_count_nxt = prefetch_count_r;
+    if (prefetch_write && !pop) begin
+      prefetch_count_nxt = prefetch_count_r + 1'b1;
+    end else if (pop && !prefetch_write) begin
+      prefetch_count_nxt = prefetch_count_r - 1'b1;
+    end
+  end
+
+  bnc_ram_1r1w #(
       .DEPTH  (OUT_DEPTH),
-      .USE_RAM(1'b1)
-  ) u_out_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_push_valid(out_push),
-      .o_push_ready(out_push_ready),
-      .i_push_data ({post_tag, post_entry}),
-      .o_pop_valid (o_wr_valid),
-      .i_pop_ready (i_wr_ready),
-      .o_pop_data  ({o_wr_tag, o_wr_data}),
-      .o_count     (out_count)
+      .WIDTH  (OUT_W),
+      .OUT_REG(1'b0)
+  ) u_out_ram (
+      .i_clk  (i_clk),
+      .i_we   (ram_write),
+      .i_waddr(ram_write_ptr_r),
+      .i_wdata(push_data),
+      .i_re   (ram_read),
+      .i_raddr(ram_read_ptr_r),
+      .o_rdata(ram_rdata)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!port_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= prefetch_count_nxt != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      count_r <= '0;
+      push_ready_r <= 1'b1;
+      pop_valid_r <= 1'b0;
+      ram_write_ptr_r <= '0;
+      ram_read_ptr_r <= '0;
+      ram_count_r <= '0;
+      read_pending_r <= 1'b0;
+      prefetch_count_r <= '0;
+    end else begin
+      count_r <= count_nxt;
+      push_ready_r <= count_nxt != OUT_FULL;
+      pop_valid_r <= prefetch_count_nxt != '0;
+      if (ram_write) begin
+        ram_write_ptr_r <= ram_write_ptr_r + 1'b1;
+      end
+      if (ram_read) begin
+        ram_read_ptr_r <= ram_read_ptr_r + 1'b1;
+      end
+      if (ram_write && !ram_read) begin
+        ram_count_r <= ram_count_r + 1'b1;
+      end else if (ram_read && !ram_write) begin
+        ram_count_r <= ram_count_r - 1'b1;
+      end
+      read_pending_r <= ram_read;
+      prefetch_count_r <= prefetch_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int slot = 0; slot < PREFETCH_DEPTH; slot++) begin
+      if (prefetch_write && prefetch_slot == PREFETCH_W'(slot)) begin
+        prefetch_r[slot] <= prefetch_wdata;
+      end else if (pop && slot < PREFETCH_DEPTH - 1) begin
+        prefetch_r[slot] <= prefetch_r[slot+1];
+      end
+    end
+  end
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!rst_n) !out_push || out_push_ready);
@@ -406,5 +551,16 @@ module bnc_backsub
   assert property (@(posedge i_clk) disable iff (!rst_n) !pipe_r[5] || recip_out_valid);
   assert property (@(posedge i_clk) disable iff (!rst_n)
       32'(in_flight_r) + 32'(out_count) <= OUT_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!rst_n) qr_ready_r == !qr_held_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) h_ready_r == !h_held_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) count_r <= OUT_FULL);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !pop || count_r != '0);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      count_r == ram_count_r + COUNT_W'(read_pending_r) + COUNT_W'(prefetch_count_r));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !(prefetch_write && !pop && prefetch_full));
+  assert property (@(posedge i_clk) disable iff (!rst_n) pop_valid_r == (prefetch_count_r != '0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) wr_valid_r == pop_valid_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_wr_valid && !i_wr_ready |=> o_wr_valid && $stable({o_wr_tag, o_wr_data}));
 
 endmodule
