@@ -13,6 +13,7 @@ module tb_weights_backsub;
   // Rounding Z half up from 21 to 18 fraction bits on entry leaves a mean error of about +0.1 LSB.
   // Truncation in the internal cells would add half an LSB per cell, about -0.75 LSB over the rows.
   localparam real BIAS_BOUND_LSB = 0.2;
+  localparam int RESET_AFTER = 40;
   localparam int KIND_RANDOM = 0;
   localparam int KIND_ZERO = 1;
   localparam int KIND_LARGE = 2;
@@ -198,6 +199,7 @@ module tb_weights_backsub;
 
 
   int  checked;
+  int  total_checked;
   real bias_sum;
   int  bias_count;
   int  saturated_ngain;
@@ -285,7 +287,37 @@ module tb_weights_backsub;
       end
     end
     checked++;
+    total_checked++;
   endtask
+
+  // The unit registers i_rst_n, so it enters and leaves reset one cycle after
+  // rst_n falls and rises. unit_rst_n follows the unit's own reset.
+  logic unit_rst_n;
+  logic unit_rst_n_last;
+  logic first_out;
+  int   first_taken;
+
+  always @(posedge clk) begin
+    unit_rst_n <= rst_n;
+    unit_rst_n_last <= unit_rst_n;
+  end
+
+  assign first_out = unit_rst_n === 1'b1 && unit_rst_n_last === 1'b0;
+
+  always @(posedge clk) begin
+    if (unit_rst_n === 1'b0 && (qr_ready !== 1'b0 || h_ready !== 1'b0 || wr_valid !== 1'b0)) begin
+      $fatal(1, "handshake not low in reset: qr_ready %b h_ready %b wr_valid %b", qr_ready,
+             h_ready, wr_valid);
+    end
+    if (first_out) begin
+      if (!(qr_valid && h_valid)) $fatal(1, "no transfer offered after reset");
+      if (qr_ready !== 1'b1 || h_ready !== 1'b1) begin
+        $fatal(1, "transfer in the first cycle after reset not taken: qr_ready %b h_ready %b",
+               qr_ready, h_ready);
+      end
+      first_taken++;
+    end
+  end
 
   // driver with gaps, ring link with random stalls
   int send_qr;
@@ -293,13 +325,28 @@ module tb_weights_backsub;
   longint cycle;
   int gap_percent;
   int stall_percent;
+  bit hold_ring;
+  bit pause_reads;
+  int reset_wait;
+  enum {
+    RESET_IDLE,
+    RESET_DRAIN,
+    RESET_HOLD,
+    RESET_LOW,
+    RESET_DONE
+  } reset_state;
 
   always @(posedge clk) cycle <= cycle + 1;
 
   always @(posedge clk) begin
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: cycle limit");
-    if (rst_n && qr_valid && qr_ready) send_qr <= send_qr + 1;
-    if (rst_n && h_valid && h_ready) send_h <= send_h + 1;
+    if (unit_rst_n !== 1'b1) begin
+      send_qr <= 0;
+      send_h  <= 0;
+    end else begin
+      if (qr_valid && qr_ready) send_qr <= send_qr + 1;
+      if (h_valid && h_ready) send_h <= send_h + 1;
+    end
     // each input has one holding register, and the array takes the two together
     if (send_qr > send_h + 1 || send_h > send_qr + 1) begin
       $fatal(1, "one input ran %0d subcarriers ahead of the other", send_qr > send_h ?
@@ -307,12 +354,64 @@ module tb_weights_backsub;
     end
   end
 
+  // Reset in mid-traffic, with an entry waiting at the ring. Reads stop first
+  // and drain, because the ring drops a read issued just before its reset.
+  // Every case is sent again after the reset.
+  initial begin
+    reset_state = RESET_IDLE;
+    hold_ring = 1'b0;
+    pause_reads = 1'b0;
+  end
+
   always @(negedge clk) begin
-    qr_valid <= send_qr < CASES && $urandom_range(99) >= gap_percent;
-    h_valid <= send_h < CASES && $urandom_range(99) >= gap_percent;
+    case (reset_state)
+      RESET_IDLE:
+      if (rst_n && checked >= RESET_AFTER) begin
+        pause_reads = 1'b1;
+        reset_wait = 2 * WEIGHT_RD_LATENCY;
+        reset_state = RESET_DRAIN;
+      end
+      RESET_DRAIN:
+      if (reset_wait > 0) begin
+        reset_wait--;
+      end else if (wr_valid === 1'b1) begin
+        hold_ring   = 1'b1;
+        reset_state = RESET_HOLD;
+      end
+      RESET_HOLD: begin
+        if (wr_valid !== 1'b1) $fatal(1, "wr_valid dropped under backpressure");
+        if (checked >= CASES) $fatal(1, "reset came after the last case");
+        rst_n = 1'b0;
+        reset_wait = 3;
+        reset_state = RESET_LOW;
+      end
+      RESET_LOW:
+      if (reset_wait > 0) begin
+        reset_wait--;
+      end else begin
+        checked = 0;
+        rst_n = 1'b1;
+        hold_ring = 1'b0;
+        pause_reads = 1'b0;
+        reset_state = RESET_DONE;
+      end
+      default: ;
+    endcase
+    allow <= !hold_ring && $urandom_range(99) >= stall_percent;
+  end
+
+  // the held entry is still offered in the cycle in which rst_n falls
+  always @(posedge clk) begin
+    if (reset_state == RESET_LOW && rst_n === 1'b0 && unit_rst_n === 1'b1 && wr_valid !== 1'b1) begin
+      $fatal(1, "unit left the transfer before its reset");
+    end
+  end
+
+  always @(negedge clk) begin
+    qr_valid <= send_qr < CASES && (first_out || $urandom_range(99) >= gap_percent);
+    h_valid <= send_h < CASES && (first_out || $urandom_range(99) >= gap_percent);
     qr_data <= case_qr[send_qr<CASES?send_qr : 0];
     h_data <= case_h[send_h<CASES?send_h : 0];
-    allow <= $urandom_range(99) >= stall_percent;
   end
 
   // reader chasing the progress report
@@ -322,7 +421,9 @@ module tb_weights_backsub;
 
   always @(negedge clk) begin
     rd_valid <= 1'b0;
-    if (rst_n && progress.valid && read_next < int'(progress.written)) begin
+    if (!rst_n) begin
+      read_next <= 0;
+    end else if (!pause_reads && progress.valid && read_next < int'(progress.written)) begin
       rd_valid  <= 1'b1;
       rd_entry  <= ring_addr_t'(int'(progress.base) + read_next);
       read_next <= read_next + 1;
@@ -354,14 +455,16 @@ module tb_weights_backsub;
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    while (checked < CASES) @(posedge clk);
+
+    while (reset_state != RESET_DONE || checked < CASES) @(posedge clk);
+    if (first_taken != 2) $fatal(1, "%0d first-cycle transfers after reset, expected 2", first_taken);
     if (saturated_ngain == 0 || saturated_gain == 0) $fatal(1, "saturation was not reached");
     $display("mean signed W error %0.3f LSB of the solution over %0d values",
              bias_sum / bias_count, bias_count);
     if (bias_sum / bias_count > BIAS_BOUND_LSB || bias_sum / bias_count < -BIAS_BOUND_LSB) begin
       $fatal(1, "W is biased by %0.3f LSB", bias_sum / bias_count);
     end
-    $display("%0d cases checked, %0d noise gains and %0d gains saturated", checked,
+    $display("%0d cases checked, %0d noise gains and %0d gains saturated", total_checked,
              saturated_ngain, saturated_gain);
     $display("TEST PASSED");
     $finish;
