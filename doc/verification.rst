@@ -33,7 +33,8 @@ front_chest_spread     two paths at the table's supported spread in 68 intervals
                        (a known failure in 3 intervals at N = 1024)
 front_chest_spread_n64 the same intervals with two paths N/64 apart, every layer at -40 dB
 weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate
-weights_backsub        back substitution against the model
+weights_backsub        back substitution against the model, every handshake low in reset, a reset in mid-traffic with an
+                       entry held at the ring, a transfer of each input in the first cycle after reset
 weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor,
                        sigma^2 that changes between neighbouring subcarriers (runs of 1, 8 and 32, zero and 2^32 - 1)
 detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep,
