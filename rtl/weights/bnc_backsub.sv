@@ -27,6 +27,7 @@ module bnc_backsub
 
   // The handshake outputs are gated by a reset copy of their own, because rst_n
   // reaches every register of the unit through a buffer tree too slow for the port.
+  // The copy drives only the three gates.
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
@@ -98,7 +99,7 @@ module bnc_backsub
   assign o_h_ready = port_rst_n && h_ready_r;
 
   always_ff @(posedge i_clk) begin
-    if (!port_rst_n) begin
+    if (!rst_n) begin
       qr_ready_r <= 1'b1;
       h_ready_r  <= 1'b1;
     end else begin
@@ -220,14 +221,23 @@ module bnc_backsub
 
   // columns of z, one per tick
   cplx_t [NUM_LAYERS-1:0][NUM_ANT-1:0] column_hold_r;
-  logic [1:0] column_b3;
+  logic [1:0] column_b3_r;
   logic [1:0] column_c3;
   cplx_t r_col3_r[3];
   cplx_t r_col2_r[2];
   cplx_t r_col1_r;
 
-  assign column_b3 = 2'(phase_r + 3'd1);
   assign column_c3 = 2'(phase_r - 3'd1);
+
+  // The column of b3 is phase_r + 1, kept in a register of its own so that the
+  // select of the boundary cell's input does not wait on the phase counter's fanout.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      column_b3_r <= 2'd1;
+    end else begin
+      column_b3_r <= 2'(phase_r + 3'd2);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (phase_r == PHASE_COLUMNS) begin
@@ -264,7 +274,7 @@ module bnc_backsub
 
   bnc_backsub_boundary u_b3 (
       .i_clk     (i_clk),
-      .i_p       (to_partial(column_hold_r[3][column_b3])),
+      .i_p       (to_partial(column_hold_r[3][column_b3_r])),
       .i_mantissa(rinv_r[3].mantissa),
       .i_shift   (rinv_r[3].shift),
       .i_zero    (rinv_r[3].zero),
@@ -493,7 +503,7 @@ module bnc_backsub
   );
 
   always_ff @(posedge i_clk) begin
-    if (!port_rst_n) begin
+    if (!rst_n) begin
       wr_valid_r <= 1'b0;
     end else begin
       wr_valid_r <= prefetch_count_nxt != '0;
@@ -551,6 +561,7 @@ module bnc_backsub
   assert property (@(posedge i_clk) disable iff (!rst_n) !pipe_r[5] || recip_out_valid);
   assert property (@(posedge i_clk) disable iff (!rst_n)
       32'(in_flight_r) + 32'(out_count) <= OUT_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!rst_n) column_b3_r == 2'(phase_r + 3'd1));
   assert property (@(posedge i_clk) disable iff (!rst_n) qr_ready_r == !qr_held_r);
   assert property (@(posedge i_clk) disable iff (!rst_n) h_ready_r == !h_held_r);
   assert property (@(posedge i_clk) disable iff (!rst_n) count_r <= OUT_FULL);
