@@ -502,11 +502,16 @@ module bnc_backsub
       .o_rdata(ram_rdata)
   );
 
+  // wr_valid_r is the port copy of pop_valid_r. Both are kept, or synthesis
+  // merges them and hangs the pop logic on the port.
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      wr_valid_r <= 1'b0;
+      pop_valid_r <= 1'b0;
+      wr_valid_r  <= 1'b0;
     end else begin
-      wr_valid_r <= prefetch_count_nxt != '0;
+      pop_valid_r <= prefetch_count_nxt != '0;
+      wr_valid_r  <= prefetch_count_nxt != '0;
     end
   end
 
@@ -514,7 +519,6 @@ module bnc_backsub
     if (!rst_n) begin
       count_r <= '0;
       push_ready_r <= 1'b1;
-      pop_valid_r <= 1'b0;
       ram_write_ptr_r <= '0;
       ram_read_ptr_r <= '0;
       ram_count_r <= '0;
@@ -523,7 +527,6 @@ module bnc_backsub
     end else begin
       count_r <= count_nxt;
       push_ready_r <= count_nxt != OUT_FULL;
-      pop_valid_r <= prefetch_count_nxt != '0;
       if (ram_write) begin
         ram_write_ptr_r <= ram_write_ptr_r + 1'b1;
       end

@@ -111,7 +111,7 @@ module bnc_backsub_post
   logic [2:0] g_step;
   logic [2:0] g_step_r[3];
   x_t g_w_r[2][NUM_ANT];
-  cplx_t g_h_r[2][NUM_ANT];
+  cplx_t g_h_r[2][2][NUM_ANT];
   g_product_t g_product_re_r[2][NUM_ANT][2][2];
   g_product_t g_product_im_r[2][NUM_ANT][2][2];
   g_sum_t g_sum_re_r[2];
@@ -130,30 +130,27 @@ module bnc_backsub_post
   always_ff @(posedge i_clk) begin
     for (int j = 0; j < 2; j++) begin
       int layer;
-      int column;
-      layer  = int'(g_step) / 2;
-      column = 2 * (int'(g_step) % 2) + j;
+      layer = int'(g_step) / 2;
       for (int ant = 0; ant < NUM_ANT; ant++) begin
         logic signed [X_W-X_LOW_W-1:0] w_high_re;
         logic signed [X_W-X_LOW_W-1:0] w_high_im;
         logic signed [X_LOW_W:0] w_low_re;
         logic signed [X_LOW_W:0] w_low_im;
         g_w_r[j][ant] <= w_r[layer][ant];
-        g_h_r[j][ant] <= h_r[ant][column];
 
         // upper and lower halves of w, added in the sum
         w_high_re = g_w_r[j][ant].re[X_W-1:X_LOW_W];
         w_high_im = g_w_r[j][ant].im[X_W-1:X_LOW_W];
         w_low_re  = {1'b0, g_w_r[j][ant].re[X_LOW_W-1:0]};
         w_low_im  = {1'b0, g_w_r[j][ant].im[X_LOW_W-1:0]};
-        g_product_re_r[j][ant][0][1] <= w_high_re * g_h_r[j][ant].re;
-        g_product_re_r[j][ant][0][0] <= w_low_re * g_h_r[j][ant].re;
-        g_product_re_r[j][ant][1][1] <= w_high_im * g_h_r[j][ant].im;
-        g_product_re_r[j][ant][1][0] <= w_low_im * g_h_r[j][ant].im;
-        g_product_im_r[j][ant][0][1] <= w_high_re * g_h_r[j][ant].im;
-        g_product_im_r[j][ant][0][0] <= w_low_re * g_h_r[j][ant].im;
-        g_product_im_r[j][ant][1][1] <= w_high_im * g_h_r[j][ant].re;
-        g_product_im_r[j][ant][1][0] <= w_low_im * g_h_r[j][ant].re;
+        g_product_re_r[j][ant][0][1] <= w_high_re * g_h_r[0][j][ant].re;
+        g_product_re_r[j][ant][0][0] <= w_low_re * g_h_r[1][j][ant].re;
+        g_product_re_r[j][ant][1][1] <= w_high_im * g_h_r[0][j][ant].im;
+        g_product_re_r[j][ant][1][0] <= w_low_im * g_h_r[1][j][ant].im;
+        g_product_im_r[j][ant][0][1] <= w_high_re * g_h_r[0][j][ant].im;
+        g_product_im_r[j][ant][0][0] <= w_low_re * g_h_r[1][j][ant].im;
+        g_product_im_r[j][ant][1][1] <= w_high_im * g_h_r[0][j][ant].re;
+        g_product_im_r[j][ant][1][0] <= w_low_im * g_h_r[1][j][ant].re;
       end
     end
     g_step_r[0] <= g_step;
@@ -311,6 +308,18 @@ module bnc_backsub_post
   assign o_entry.noise_gain = ngain_r;
   assign o_entry.g = g_r;
   assign o_entry.w = w_out_r;
+
+  // Two copies of h, one for the products of each half of w, so that each operand
+  // register drives half the multipliers. Both are kept, or synthesis merges them.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < 2; j++) begin
+      for (int antenna = 0; antenna < NUM_ANT; antenna++) begin
+        g_h_r[0][j][antenna] <= h_r[antenna][2 * (int'(g_step) % 2) + j];
+        g_h_r[1][j][antenna] <= h_r[antenna][2 * (int'(g_step) % 2) + j];
+      end
+    end
+  end
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_start || (pipe_r[6:0] == '0));
