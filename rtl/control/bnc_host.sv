@@ -55,24 +55,20 @@ module bnc_host
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
   );
 
-  // The port's handshakes and interrupts follow the reset input at once, as
-  // AXI4 asks, and otherwise a reset copy of their own, so that they do not
-  // wait for the unit's reset tree.
-  logic port_stage_rst_n;
+  // Handshake outputs are gated by a reset copy of their own, so that they do
+  // not wait for the unit's reset tree.
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (port_stage_rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(port_rst_n)
   );
-
-  assign port_rst_n = port_stage_rst_n && i_rst_n;
 
   import bnc_control_pkg::*;
 
@@ -160,6 +156,7 @@ module bnc_host
 
   // bus state
   logic write_ready_r;
+  logic write_ready_nxt;
   logic write_accept;
   logic write_r;
   word_t write_word_r;
@@ -174,6 +171,14 @@ module bnc_host
   logic [31:0] rdata_r;
   logic [1:0] rresp_r;
   logic [31:0] read_data;
+  logic rvalid_nxt;
+  logic arready_nxt;
+
+  // bus port copies
+  logic write_ready_port_r;
+  logic bvalid_port_r;
+  logic arready_port_r;
+  logic rvalid_port_r;
 
   // write strobes
   logic write_reg;
@@ -230,6 +235,8 @@ module bnc_host
 
   // jobs
   logic job_valid;
+  frame_id_t job_frame_id;
+  logic [CODE_W-1:0] job_code;
   logic job_overflow;
   logic [4:0] job_level;
   logic job_busy;
@@ -263,9 +270,10 @@ module bnc_host
   // both are seen valid, so that awready and wready come from a register. The
   // ready can rise as the previous response is taken, which keeps one write
   // every three cycles.
-  assign o_s_axil_awready = write_ready_r && port_rst_n;
-  assign o_s_axil_wready = write_ready_r && port_rst_n;
-  assign write_accept = o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid;
+  assign write_ready_nxt = i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
+      (!bvalid_r || i_s_axil_bready);
+  assign write_accept = write_ready_r && port_rst_n && i_rst_n && i_s_axil_awvalid &&
+      i_s_axil_wvalid;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -274,8 +282,7 @@ module bnc_host
       bvalid_r      <= 1'b0;
       bresp_r       <= RESP_OKAY;
     end else begin
-      write_ready_r <= i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
-          (!bvalid_r || i_s_axil_bready);
+      write_ready_r <= write_ready_nxt;
       write_r <= write_accept;
       if (write_r) begin
         bvalid_r <= 1'b1;
@@ -294,12 +301,12 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_bvalid = bvalid_r && port_rst_n;
   assign o_s_axil_bresp = bresp_r;
 
   // read channel
   assign read_accept = i_s_axil_arvalid && !read_pending_r && !rvalid_r && rst_n;
-  assign o_s_axil_arready = !read_pending_r && !rvalid_r && port_rst_n;
+  assign rvalid_nxt = read_pending_r || (rvalid_r && !i_s_axil_rready);
+  assign arready_nxt = !read_accept && !rvalid_nxt;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -325,7 +332,6 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_rvalid = rvalid_r && port_rst_n;
   assign o_s_axil_rdata = rdata_r;
   assign o_s_axil_rresp = rresp_r;
 
@@ -402,7 +408,7 @@ module bnc_host
 
   // frame configuration
   always_comb begin
-    frame_busy = admit_pending && o_job.desc.frame_id == pending_id;
+    frame_busy = admit_pending && job_frame_id == pending_id;
     for (int job = 0; job < NUM_JOBS; job++) begin
       if (i_jobs[job].valid && i_jobs[job].frame_id == pending_id) begin
         frame_busy = 1'b1;
@@ -443,7 +449,7 @@ module bnc_host
   // job queue and validation
   always_comb begin
     for (int code = 0; code < NUM_CODES; code++) begin
-      code_in_use[code] = code_hold && code_valid[code] && o_job.desc.code == CODE_W'(code);
+      code_in_use[code] = code_hold && code_valid[code] && job_code == CODE_W'(code);
       for (int job = 0; job < NUM_JOBS; job++) begin
         if (i_jobs[job].valid && !i_jobs[job].stopped && i_jobs[job].code == CODE_W'(code)) begin
           code_in_use[code] = 1'b1;
@@ -471,6 +477,8 @@ module bnc_host
       .o_job_valid    (job_valid),
       .i_job_ready    (i_job_ready),
       .o_job          (o_job),
+      .o_frame_id     (job_frame_id),
+      .o_code         (job_code),
       .o_busy         (job_busy),
       .o_wait         (job_wait),
       .o_code_hold    (code_hold),
@@ -514,7 +522,8 @@ module bnc_host
       .o_users             (o_users)
   );
 
-  // completion ring
+  // Completion ring. It is reset by the port copy, because its push ready is
+  // the unit's output.
   assign compl_push = i_compl_valid && o_compl_ready;
   assign compl_pop  = pop_write && compl_head_valid;
 
@@ -524,7 +533,7 @@ module bnc_host
       .USE_RAM(1'b1)
   ) u_compl_ring (
       .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
+      .i_rst_n     (port_rst_n),
       .i_push_valid(i_compl_valid),
       .o_push_ready(o_compl_ready),
       .i_push_data (i_compl),
@@ -552,9 +561,6 @@ module bnc_host
     if (!rst_n) begin
       err_status_r <= '0;
       irq_status_r <= '0;
-      irq_completion_r <= 1'b0;
-      irq_error_r <= 1'b0;
-      irq_frame_r <= 1'b0;
     end else begin
       if (write_reg && write_word_r == WORD_ERR_STATUS) begin
         err_status_r <= (err_status_r & ~write_data_r[ERR_BITS-1:0]) | err_set;
@@ -576,12 +582,48 @@ module bnc_host
       if (frame_end) begin
         irq_status_r[IRQ_FRAME_END] <= 1'b1;
       end
+    end
+  end
+
+  // The bus handshakes and interrupts are registers of their own that also
+  // clear while i_rst_n is low. They then hold what the unit's registers gated
+  // by the port reset stage would show, and each output is a single gate of
+  // its register and i_rst_n, because AXI4 wants them low from the first cycle
+  // of a reset.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_ready_port_r <= 1'b0;
+      bvalid_port_r <= 1'b0;
+      arready_port_r <= 1'b0;
+      rvalid_port_r <= 1'b0;
+      irq_completion_r <= 1'b0;
+      irq_error_r <= 1'b0;
+      irq_frame_r <= 1'b0;
+    end else if (!rst_n) begin
+      write_ready_port_r <= 1'b0;
+      bvalid_port_r <= 1'b0;
+      arready_port_r <= 1'b1;
+      rvalid_port_r <= 1'b0;
+      irq_completion_r <= 1'b0;
+      irq_error_r <= 1'b0;
+      irq_frame_r <= 1'b0;
+    end else begin
+      write_ready_port_r <= write_ready_nxt;
+      bvalid_port_r <= write_r || (bvalid_r && !i_s_axil_bready);
+      arready_port_r <= arready_nxt;
+      rvalid_port_r <= rvalid_nxt;
       irq_completion_r <= irq_status_r[IRQ_COMPLETION] && irq_enable_r[IRQ_COMPLETION];
       irq_error_r <= irq_status_r[IRQ_ERROR] && irq_enable_r[IRQ_ERROR];
       irq_frame_r <= (irq_status_r[IRQ_FRAME_START] && irq_enable_r[IRQ_FRAME_START]) ||
           (irq_status_r[IRQ_FRAME_END] && irq_enable_r[IRQ_FRAME_END]);
     end
   end
+
+  assign o_s_axil_awready = write_ready_port_r && i_rst_n;
+  assign o_s_axil_wready  = write_ready_port_r && i_rst_n;
+  assign o_s_axil_bvalid  = bvalid_port_r && i_rst_n;
+  assign o_s_axil_arready = arready_port_r && i_rst_n;
+  assign o_s_axil_rvalid  = rvalid_port_r && i_rst_n;
 
   // read multiplexer
   always_comb begin
@@ -649,19 +691,19 @@ module bnc_host
                         i_s_axil_araddr[1:0]};
 
   // outputs, held low while rst_n is low
-  assign o_irq_completion = irq_completion_r && port_rst_n;
-  assign o_irq_error = irq_error_r && port_rst_n;
-  assign o_irq_frame = irq_frame_r && port_rst_n;
+  assign o_irq_completion = irq_completion_r && i_rst_n;
+  assign o_irq_error = irq_error_r && i_rst_n;
+  assign o_irq_frame = irq_frame_r && i_rst_n;
   assign o_enable = enable_r;
-  assign o_armed_valid = armed_valid && rst_n;
+  assign o_armed_valid = armed_valid && port_rst_n;
   assign o_armed_cfg = armed_cfg;
   assign o_crc_poly = crc_poly_r;
   assign o_noise_floor = noise_floor_r;
   assign o_watchdog_limit = watchdog_r;
   assign o_latency_budget = latency_r;
   assign o_cycle = cycle_r;
-  assign o_abort_valid = abort_valid_r && rst_n;
-  assign o_job_valid = job_valid && port_stage_rst_n;
+  assign o_abort_valid = abort_valid_r && port_rst_n;
+  assign o_job_valid = job_valid && port_rst_n;
   assign o_abort_tag = abort_tag_r;
 
   // assertions
@@ -677,8 +719,9 @@ module bnc_host
 
   assert property (@(posedge i_clk) disable iff (!rst_n) write_accept |-> !write_r && !bvalid_r);
 
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      o_s_axil_wready |-> $past(i_s_axil_awvalid && i_s_axil_wvalid));
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_s_axil_wready |-> $past(
+      i_s_axil_awvalid && i_s_axil_wvalid
+  ));
 
   assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
 

@@ -20,6 +20,8 @@ module bnc_job_check
     output logic                       o_job_valid,
     input  logic                       i_job_ready,
     output host_job_t                  o_job,
+    output frame_id_t                  o_frame_id,
+    output logic       [   CODE_W-1:0] o_code,
     output logic                       o_busy,
     output logic                       o_wait,
     output logic                       o_code_hold,
@@ -57,6 +59,8 @@ module bnc_job_check
   check_state_e state_r;
   check_state_e state_nxt;
   job_desc_t desc_r;
+  job_desc_t desc_port_r;
+  logic offer_r;
   logic late_r;
   logic late_nxt;
   logic [5:0] out_beats_r;
@@ -248,6 +252,17 @@ module bnc_job_check
     end
   end
 
+  // The offer is a register of its own for the port, kept apart from the
+  // state bits that a state recoding would give the same input.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= 1'b0;
+    end else begin
+      offer_r <= state_nxt == CHECK_OFFER;
+    end
+  end
+
   // beat counts of an admissible offer, registered for the scheduler
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -270,6 +285,15 @@ module bnc_job_check
       symbols_r <= i_armed_cfg.num_symbols;
       num_sc_r <= i_armed_cfg.num_sc;
       num_layers_r <= i_armed_cfg.num_layers;
+    end
+  end
+
+  // The port takes a copy of the descriptor, because desc_r fans out to every
+  // check. It is kept so that synthesis does not merge it back into desc_r.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      desc_port_r <= queue_desc;
     end
   end
 
@@ -460,14 +484,17 @@ module bnc_job_check
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{scan_entry_r.rv, scan_entry_r.release_due, user_cfg.quota, i_armed_cfg.fft_size, i_armed_cfg.cp_len, i_armed_cfg.zc_length,
+  assign unused_inputs = ^{desc_r.tag, desc_r.rv, desc_r.pass_weight,
+                           scan_entry_r.rv, scan_entry_r.release_due, user_cfg.quota, i_armed_cfg.fft_size, i_armed_cfg.cp_len, i_armed_cfg.zc_length,
                            i_armed_cfg.zc_root, i_armed_cfg.tap_window, scan_entry_r.modulation,
                            scan_entry_r.cw_base, scan_entry_r.num_cw, scan_entry_r.columns,
                            scan_entry_r.code, scan_entry_r.stopped};
   assign o_overflow = i_push && !push;
   assign o_level = level;
-  assign o_job_valid = state_r == CHECK_OFFER;
-  assign o_job.desc = desc_r;
+  assign o_job_valid = offer_r;
+  assign o_job.desc = desc_port_r;
+  assign o_frame_id = desc_r.frame_id;
+  assign o_code = desc_r.code;
   assign o_job.out_beats = out_beats_r;
   assign o_job.harq_beats = harq_beats_r;
   assign o_job.late = late_r;
