@@ -254,7 +254,7 @@ DMA
    * - ``bnc_dma_read``
      - the read stream, window check, hazard wait, burst split, error beats for refused requests
 
-Each write stream has a front end that takes one request, forms its end address, checks it against the user's window in the next cycle and then either issues bursts or discards the request's data beats. A stream's data arrives in request order, so a refused request drains its beats only after the stream's earlier bursts have taken theirs. Bursts of the three streams are granted round robin into one AW register. Each grant reserves a place in a four-entry W order queue and records the burst in the stream's own eight-entry record queue, and the stream and length enter the W order queue when the AW transfer takes place, so no W beat is offered before its address has been accepted. W beats leave through a skid buffer, and B responses arrive through another, so no AXI ready depends on an AXI valid. A response pops the head record of the stream its ID names, and the last burst of a request reports on ``o_done``. A refused request leaves a record that reports without a response, in its place in the stream's order.
+Each write stream has a front end that takes one request, forms its end address, checks it against the user's window in the next cycle and then either issues bursts or discards the request's data beats. A stream's data arrives in request order, so a refused request drains its beats only after the stream's earlier bursts have taken theirs. Bursts of the three streams are granted round robin into one AW register. Each grant reserves a place in a four-entry W order queue and records the burst in the stream's own eight-entry record queue, and the stream and length enter the W order queue when the AW transfer takes place, so no W beat is offered before its address has been accepted. W beats leave through a skid buffer, and B responses arrive through another, so no AXI ready depends on an AXI valid. The W order queue keeps its head in registers. ``o_wr_req_ready`` and ``o_wr_data_ready`` are registers, formed a cycle ahead from the next state of the stream, of its record queue, of the order queue's head and of the W skid buffer, and ``o_rd_req_ready`` likewise from the next state of the read stream. A response pops the head record of the stream its ID names, and the last burst of a request reports on ``o_done``. A refused request leaves a record that reports without a response, in its place in the stream's order.
 
 The read stream works the same way, and its beats leave for rate recovery through a skid buffer. A refused read, or one whose bursts return errors, still delivers its full number of beats to rate recovery, with ``error`` set on each affected beat and data zero for a refused one. Rate recovery must consume them.
 

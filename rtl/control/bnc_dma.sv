@@ -54,6 +54,7 @@ module bnc_dma
 );
 
   logic rst_n;
+  logic port_rst_n;
   logic awvalid;
   logic wvalid;
   logic bready;
@@ -62,9 +63,17 @@ module bnc_dma
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  // Client handshakes are gated by a reset copy of their own, so that they do
+  // not wait for the unit's reset tree.
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(port_rst_n)
   );
 
   localparam int HAZARD_DEPTH = 4;
@@ -93,6 +102,8 @@ module bnc_dma
   ) u_write (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
+      .i_bus_rst_n   (i_rst_n),
       .i_users       (i_users),
       .i_req_valid   (i_wr_req_valid),
       .o_req_ready   (o_wr_req_ready),
@@ -127,6 +138,8 @@ module bnc_dma
   ) u_read (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
+      .i_port_rst_n  (port_rst_n),
+      .i_bus_rst_n   (i_rst_n),
       .i_users       (i_users),
       .i_req_valid   (i_rd_req_valid),
       .o_req_ready   (o_rd_req_ready),
@@ -182,6 +195,7 @@ module bnc_dma
 
   // The memory side's handshakes also follow the block's reset input directly,
   // so that they are low from the first cycle of a reset, as AXI4 requires.
+  // Each is one gate of a register and i_rst_n.
   assign o_m_axi_awvalid = awvalid && i_rst_n;
   assign o_m_axi_wvalid = wvalid && i_rst_n;
   assign o_m_axi_bready = bready && i_rst_n;

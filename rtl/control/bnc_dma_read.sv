@@ -6,6 +6,8 @@ module bnc_dma_read
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
+    input  logic                                    i_port_rst_n,
+    input  logic                                    i_bus_rst_n,
     input  user_cfg_t  [   NUM_USERS-1:0]           i_users,
     input  logic                                    i_req_valid,
     output logic                                    o_req_ready,
@@ -75,6 +77,7 @@ module bnc_dma_read
   endfunction
 
   read_state_e state_r;
+  read_state_e state_nxt;
   addr_t addr_r;
   logic [END_W-1:0] end_r;
   logic [BEATS_W-1:0] remaining_r;
@@ -112,57 +115,77 @@ module bnc_dma_read
   dma_rdata_t beat;
   logic error_r;
   logic done_valid_r;
+  logic req_ready_r;
+  logic arvalid_port_r;
+  logic rready_port_r;
+  logic r_skid_ready;
   logic done_valid_nxt;
   logic done_pending;
   dma_done_t done_r;
 
   // front end
-  assign length = burst_length(addr_r[11:4], remaining_r);
+  assign length  = burst_length(addr_r[11:4], remaining_r);
   assign aw_free = !arvalid_r || i_arready;
-  assign issue = state_r == READ_ISSUE && aw_free && record_ready;
-  assign o_req_ready = i_rst_n && state_r == READ_IDLE;
+  assign issue   = state_r == READ_ISSUE && aw_free && record_ready;
+
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      READ_IDLE: begin
+        if (i_req_valid) begin
+          state_nxt = READ_END;
+        end
+      end
+      READ_END: state_nxt = READ_CHECK;
+      READ_CHECK: begin
+        if (addr_r >= base_r && end_r <= limit_r) begin
+          state_nxt = READ_HAZARD;
+        end else begin
+          state_nxt = READ_REFUSE;
+        end
+      end
+      READ_HAZARD: begin
+        if (!overlap_r) begin
+          state_nxt = READ_ISSUE;
+        end
+      end
+      READ_ISSUE: begin
+        if (issue && remaining_r == BEATS_W'(length)) begin
+          state_nxt = READ_IDLE;
+        end
+      end
+      default: begin
+        if (record_ready) begin
+          state_nxt = READ_IDLE;
+        end
+      end
+    endcase
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= READ_IDLE;
       remaining_r <= '0;
     end else begin
-      case (state_r)
-        READ_IDLE: begin
-          if (i_req_valid) begin
-            state_r <= READ_END;
-            remaining_r <= i_req.beats;
-          end
-        end
-        READ_END: state_r <= READ_CHECK;
-        READ_CHECK: begin
-          if (addr_r >= base_r && end_r <= limit_r) begin
-            state_r <= READ_HAZARD;
-          end else begin
-            state_r <= READ_REFUSE;
-          end
-        end
-        READ_HAZARD: begin
-          if (!overlap_r) begin
-            state_r <= READ_ISSUE;
-          end
-        end
-        READ_ISSUE: begin
-          if (issue) begin
-            remaining_r <= remaining_r - BEATS_W'(length);
-            if (remaining_r == BEATS_W'(length)) begin
-              state_r <= READ_IDLE;
-            end
-          end
-        end
-        default: begin
-          if (record_ready) begin
-            state_r <= READ_IDLE;
-          end
-        end
-      endcase
+      state_r <= state_nxt;
+      if (state_r == READ_IDLE && i_req_valid) begin
+        remaining_r <= i_req.beats;
+      end else if (issue) begin
+        remaining_r <= remaining_r - BEATS_W'(length);
+      end
     end
   end
+
+  // request ready, formed from the next state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_ready_r <= 1'b1;
+    end else begin
+      req_ready_r <= state_nxt == READ_IDLE;
+    end
+  end
+
+  assign o_req_ready = req_ready_r && i_port_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (state_r == READ_IDLE && i_req_valid) begin
@@ -225,11 +248,25 @@ module bnc_dma_read
   always_ff @(posedge i_clk) begin
     if (issue) begin
       araddr_r <= addr_r;
-      arlen_r  <= 8'(length - 1'b1);
+      arlen_r  <= 8'(LEN_W'(length - 1'b1));
     end
   end
 
-  assign o_arvalid = arvalid_r && i_rst_n;
+  // The AXI4 handshakes are registers that also clear while i_bus_rst_n is
+  // low, so that the parent gates each with i_bus_rst_n alone. The ready
+  // follows the next state of the data skid.
+  always_ff @(posedge i_clk) begin
+    if (!i_bus_rst_n || !i_rst_n) begin
+      arvalid_port_r <= 1'b0;
+      rready_port_r  <= i_bus_rst_n;
+    end else begin
+      arvalid_port_r <= aw_free ? issue : arvalid_r;
+      rready_port_r  <= !(r_valid && !r_ready && (!r_skid_ready || i_rvalid));
+    end
+  end
+
+  assign o_arvalid = arvalid_port_r;
+  assign o_rready = rready_port_r;
   assign o_arid = READ_ID;
   assign o_araddr = araddr_r;
   assign o_arlen = arlen_r;
@@ -246,7 +283,7 @@ module bnc_dma_read
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_rvalid),
-      .o_ready(o_rready),
+      .o_ready(r_skid_ready),
       .i_data (r_in),
       .o_valid(r_valid),
       .i_ready(r_ready),
@@ -274,12 +311,13 @@ module bnc_dma_read
 
   assign take = beat_valid && beat_ready;
 
-  // output register, so that the beat's select does not reach rate recovery
+  // Output register, so that the beat's select does not reach rate recovery.
+  // It is reset by the port copy, because its valid is the unit's output.
   bnc_skid #(
       .WIDTH($bits(dma_rdata_t))
   ) u_out_skid (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(i_port_rst_n),
       .i_valid(beat_valid),
       .o_ready(beat_ready),
       .i_data (beat),
@@ -330,6 +368,12 @@ module bnc_dma_read
   assign o_done = done_r;
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready == (state_r == READ_IDLE));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid == arvalid_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rready == r_skid_ready);
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && o_req_ready |-> i_req.beats != '0);
 

@@ -8,6 +8,8 @@ module bnc_dma_write
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
+    input  logic                                    i_port_rst_n,
+    input  logic                                    i_bus_rst_n,
     input  user_cfg_t  [   NUM_USERS-1:0]           i_users,
     input  logic       [     CLIENTS-1:0]           i_req_valid,
     output logic       [     CLIENTS-1:0]           o_req_ready,
@@ -42,6 +44,7 @@ module bnc_dma_write
   localparam int END_W = ADDR_W + 1;
   localparam int ORDER_DEPTH = 4;
   localparam int PENDING_W = $clog2(ORDER_DEPTH + 1);
+  localparam int ORDER_INDEX_W = $clog2(ORDER_DEPTH);
   localparam int HAZARD_INDEX_W = $clog2(HAZARD_DEPTH);
   localparam int HAZARD_COUNT_W = $clog2(HAZARD_DEPTH + 1);
   localparam int RECORD_COUNT_W = $clog2(OUTSTANDING + 1);
@@ -91,6 +94,7 @@ module bnc_dma_write
   endfunction
 
   client_state_e [CLIENTS-1:0] state_r;
+  client_state_e [CLIENTS-1:0] state_nxt;
   addr_t [CLIENTS-1:0] addr_r;
   logic [CLIENTS-1:0][END_W-1:0] end_r;
   logic [CLIENTS-1:0][BEATS_W-1:0] remaining_r;
@@ -99,9 +103,12 @@ module bnc_dma_write
   addr_t [CLIENTS-1:0] base_r;
   logic [CLIENTS-1:0][END_W-1:0] limit_r;
   logic [CLIENTS-1:0][PENDING_W-1:0] pending_r;
+  logic [CLIENTS-1:0][PENDING_W-1:0] pending_nxt;
   logic [CLIENTS-1:0] error_r;
   logic [CLIENTS-1:0][LEN_W-1:0] length;
   logic [CLIENTS-1:0] request;
+  logic [CLIENTS-1:0] req_open;
+  logic [CLIENTS-1:0] req_take;
   logic [CLIENTS-1:0] discard_take;
   logic [CLIENTS-1:0] grant;
   logic [CLIENT_W-1:0] grant_index;
@@ -114,7 +121,8 @@ module bnc_dma_write
   logic [CLIENTS-1:0] record_valid;
   logic [CLIENTS-1:0] record_pop;
   record_t [CLIENTS-1:0] record_head;
-  logic [CLIENTS-1:0][RECORD_COUNT_W-1:0] unused_record_count;
+  logic [CLIENTS-1:0][RECORD_COUNT_W-1:0] record_count;
+  logic [CLIENTS-1:0][RECORD_COUNT_W-1:0] record_count_nxt;
 
   // aw register
   logic awvalid_r;
@@ -133,7 +141,15 @@ module bnc_dma_write
   logic order_valid;
   logic order_pop;
   order_t order_head;
-  logic [PENDING_W-1:0] unused_order_count;
+  order_t [ORDER_DEPTH-1:0] order_store_r;
+  logic [ORDER_INDEX_W-1:0] order_read_r;
+  logic [ORDER_INDEX_W-1:0] order_read_nxt;
+  logic [ORDER_INDEX_W-1:0] order_write_r;
+  logic [PENDING_W-1:0] order_count_r;
+  logic [PENDING_W-1:0] order_count_nxt;
+  order_t order_head_r;
+  order_t order_head_nxt;
+  logic order_valid_r;
   logic [LEN_W-1:0] beat_r;
   logic w_in_valid;
   logic w_in_ready;
@@ -155,22 +171,34 @@ module bnc_dma_write
   logic [HAZARD_INDEX_W-1:0] hazard_head_r;
   logic [HAZARD_INDEX_W-1:0] hazard_tail_r;
   logic [HAZARD_COUNT_W-1:0] hazard_count_r;
+  logic [HAZARD_COUNT_W-1:0] hazard_count_nxt;
   logic hazard_push;
   logic hazard_pop;
+
+  // port copies
+  logic [CLIENTS-1:0] req_ready_r;
+  logic [CLIENTS-1:0] data_ready_r;
+  logic awvalid_port_r;
+  logic wvalid_port_r;
+  logic bready_port_r;
+  logic w_valid;
+  logic w_ready_nxt;
+  logic b_skid_ready;
 
   // client front ends
   always_comb begin
     for (int client = 0; client < CLIENTS; client++) begin
       length[client] = burst_length(addr_r[client][11:4], remaining_r[client]);
       request[client] = state_r[client] == CLIENT_ISSUE && record_ready[client];
-      o_req_ready[client] = i_rst_n && state_r[client] == CLIENT_IDLE &&
+      req_open[client] = state_r[client] == CLIENT_IDLE &&
           (client != HAZARD_CLIENT || hazard_count_r != HAZARD_COUNT_W'(HAZARD_DEPTH));
+      req_take[client] = i_req_valid[client] && req_open[client];
     end
   end
 
   assign aw_free = !awvalid_r || i_awready;
   assign issue   = aw_free && order_slots_r != PENDING_W'(ORDER_DEPTH) && request != '0;
-  assign aw_take = o_awvalid && i_awready;
+  assign aw_take = awvalid_r && i_rst_n && i_awready;
 
   bnc_rr_arbiter #(
       .N(CLIENTS)
@@ -183,6 +211,37 @@ module bnc_dma_write
       .o_grant_index(grant_index)
   );
 
+  always_comb begin
+    for (int client = 0; client < CLIENTS; client++) begin
+      state_nxt[client] = state_r[client];
+      case (state_r[client])
+        CLIENT_IDLE: begin
+          if (req_take[client]) begin
+            state_nxt[client] = CLIENT_END;
+          end
+        end
+        CLIENT_END: state_nxt[client] = CLIENT_CHECK;
+        CLIENT_CHECK: begin
+          if (addr_r[client] >= base_r[client] && end_r[client] <= limit_r[client]) begin
+            state_nxt[client] = CLIENT_ISSUE;
+          end else begin
+            state_nxt[client] = CLIENT_DISCARD;
+          end
+        end
+        CLIENT_ISSUE: begin
+          if (issue && grant[client] && remaining_r[client] == BEATS_W'(length[client])) begin
+            state_nxt[client] = CLIENT_IDLE;
+          end
+        end
+        default: begin
+          if (discard_take[client] && remaining_r[client] == BEATS_W'(1)) begin
+            state_nxt[client] = CLIENT_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int client = 0; client < CLIENTS; client++) begin
@@ -190,46 +249,22 @@ module bnc_dma_write
       end
       remaining_r <= '0;
     end else begin
+      state_r <= state_nxt;
       for (int client = 0; client < CLIENTS; client++) begin
-        case (state_r[client])
-          CLIENT_IDLE: begin
-            if (i_req_valid[client] && o_req_ready[client]) begin
-              state_r[client] <= CLIENT_END;
-              remaining_r[client] <= i_req[client].beats;
-            end
-          end
-          CLIENT_END: state_r[client] <= CLIENT_CHECK;
-          CLIENT_CHECK: begin
-            if (addr_r[client] >= base_r[client] && end_r[client] <= limit_r[client]) begin
-              state_r[client] <= CLIENT_ISSUE;
-            end else begin
-              state_r[client] <= CLIENT_DISCARD;
-            end
-          end
-          CLIENT_ISSUE: begin
-            if (issue && grant[client]) begin
-              remaining_r[client] <= remaining_r[client] - BEATS_W'(length[client]);
-              if (remaining_r[client] == BEATS_W'(length[client])) begin
-                state_r[client] <= CLIENT_IDLE;
-              end
-            end
-          end
-          default: begin
-            if (discard_take[client]) begin
-              remaining_r[client] <= remaining_r[client] - 1'b1;
-              if (remaining_r[client] == BEATS_W'(1)) begin
-                state_r[client] <= CLIENT_IDLE;
-              end
-            end
-          end
-        endcase
+        if (state_r[client] == CLIENT_IDLE && req_take[client]) begin
+          remaining_r[client] <= i_req[client].beats;
+        end else if (state_r[client] == CLIENT_ISSUE && issue && grant[client]) begin
+          remaining_r[client] <= remaining_r[client] - BEATS_W'(length[client]);
+        end else if (state_r[client] == CLIENT_DISCARD && discard_take[client]) begin
+          remaining_r[client] <= remaining_r[client] - 1'b1;
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int client = 0; client < CLIENTS; client++) begin
-      if (state_r[client] == CLIENT_IDLE && i_req_valid[client] && o_req_ready[client]) begin
+      if (state_r[client] == CLIENT_IDLE && req_take[client]) begin
         addr_r[client] <= {i_req[client].addr[ADDR_W-1:4], 4'b0};
         user_r[client] <= i_req[client].user;
         job_r[client]  <= i_req[client].job;
@@ -274,7 +309,7 @@ module bnc_dma_write
         .o_pop_valid (record_valid[client]),
         .i_pop_ready (record_pop[client]),
         .o_pop_data  (record_head[client]),
-        .o_count     (unused_record_count[client])
+        .o_count     (record_count[client])
     );
   end
 
@@ -290,13 +325,20 @@ module bnc_dma_write
   always_ff @(posedge i_clk) begin
     if (issue) begin
       order_held_r <= order_in;
-      awid_r <= AXI_ID_W'(grant_index);
-      awaddr_r <= addr_r[grant_index];
-      awlen_r <= 8'(length[grant_index] - 1'b1);
     end
   end
 
-  assign o_awvalid = awvalid_r && i_rst_n;
+  // kept apart from order_held_r, which takes the same client number
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      awid_r   <= AXI_ID_W'(grant_index);
+      awaddr_r <= addr_r[grant_index];
+      awlen_r  <= 8'(LEN_W'(length[grant_index] - 1'b1));
+    end
+  end
+
+  assign o_awvalid = awvalid_port_r;
   assign o_awid = awid_r;
   assign o_awaddr = awaddr_r;
   assign o_awlen = awlen_r;
@@ -323,20 +365,36 @@ module bnc_dma_write
   assign order_in.len = length[grant_index];
   assign order_in.last = remaining_r[grant_index] == BEATS_W'(length[grant_index]);
 
-  bnc_fifo #(
-      .WIDTH($bits(order_t)),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(aw_take),
-      .o_push_ready(order_ready),
-      .i_push_data (order_held_r),
-      .o_pop_valid (order_valid),
-      .i_pop_ready (order_pop),
-      .o_pop_data  (order_head),
-      .o_count     (unused_order_count)
-  );
+  // The order queue keeps its head in registers, because the head's client
+  // selects the data-ready output a cycle ahead.
+  assign order_count_nxt = order_count_r + PENDING_W'(aw_take) - PENDING_W'(order_pop);
+  assign order_read_nxt = order_read_r + ORDER_INDEX_W'(order_pop);
+  assign order_head_nxt = (aw_take && order_write_r == order_read_nxt) ? order_held_r :
+      order_store_r[order_read_nxt];
+  assign order_valid = order_valid_r;
+  assign order_head = order_head_r;
+  assign order_ready = order_count_r != PENDING_W'(ORDER_DEPTH);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      order_read_r  <= '0;
+      order_write_r <= '0;
+      order_count_r <= '0;
+      order_valid_r <= 1'b0;
+    end else begin
+      order_read_r  <= order_read_nxt;
+      order_write_r <= order_write_r + ORDER_INDEX_W'(aw_take);
+      order_count_r <= order_count_nxt;
+      order_valid_r <= order_count_nxt != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      order_store_r[order_write_r] <= order_held_r;
+    end
+    order_head_r <= order_head_nxt;
+  end
 
   assign w_in_valid = order_valid && i_data_valid[order_head.client];
   assign w_in.data = i_data[order_head.client].data;
@@ -350,9 +408,18 @@ module bnc_dma_write
     for (int client = 0; client < CLIENTS; client++) begin
       discard_take[client] = i_rst_n && state_r[client] == CLIENT_DISCARD &&
           pending_r[client] == '0 && record_ready[client] && i_data_valid[client];
-      o_data_ready[client] = i_rst_n && ((order_valid && w_in_ready &&
-          order_head.client == CLIENT_W'(client)) || (state_r[client] == CLIENT_DISCARD &&
-          pending_r[client] == '0 && record_ready[client]));
+      pending_nxt[client] = pending_r[client];
+      case ({
+        order_push && grant_index == CLIENT_W'(client),
+        order_pop && order_head.client == CLIENT_W'(client)
+      })
+        2'b10:   pending_nxt[client] = pending_r[client] + 1'b1;
+        2'b01:   pending_nxt[client] = pending_r[client] - 1'b1;
+        default: ;
+      endcase
+      record_count_nxt[client] = record_count[client] +
+          RECORD_COUNT_W'(record_push[client] && record_ready[client]) -
+          RECORD_COUNT_W'(record_valid[client] && record_pop[client]);
     end
   end
 
@@ -364,16 +431,7 @@ module bnc_dma_write
       if (w_take) begin
         beat_r <= w_in.last ? '0 : beat_r + 1'b1;
       end
-      for (int client = 0; client < CLIENTS; client++) begin
-        case ({
-          order_push && grant_index == CLIENT_W'(client),
-          order_pop && order_head.client == CLIENT_W'(client)
-        })
-          2'b10:   pending_r[client] <= pending_r[client] + 1'b1;
-          2'b01:   pending_r[client] <= pending_r[client] - 1'b1;
-          default: ;
-        endcase
-      end
+      pending_r <= pending_nxt;
     end
   end
 
@@ -385,7 +443,7 @@ module bnc_dma_write
       .i_valid(w_in_valid),
       .o_ready(w_in_ready),
       .i_data (w_in),
-      .o_valid(o_wvalid),
+      .o_valid(w_valid),
       .i_ready(i_wready),
       .o_data (w_out)
   );
@@ -400,7 +458,7 @@ module bnc_dma_write
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_bvalid),
-      .o_ready(o_bready),
+      .o_ready(b_skid_ready),
       .i_data (b_in),
       .o_valid(b_valid),
       .i_ready(b_ready),
@@ -451,7 +509,7 @@ module bnc_dma_write
   end
 
   // outstanding ranges of the hazard client
-  assign hazard_push = i_req_valid[HAZARD_CLIENT] && o_req_ready[HAZARD_CLIENT];
+  assign hazard_push = req_take[HAZARD_CLIENT];
   assign hazard_pop  = record_pop[HAZARD_CLIENT] && record_head[HAZARD_CLIENT].last;
 
   always_ff @(posedge i_clk) begin
@@ -469,14 +527,19 @@ module bnc_dma_write
         hazard_valid_r[hazard_head_r] <= 1'b0;
         hazard_head_r <= hazard_head_r + 1'b1;
       end
-      case ({
-        hazard_push, hazard_pop
-      })
-        2'b10:   hazard_count_r <= hazard_count_r + 1'b1;
-        2'b01:   hazard_count_r <= hazard_count_r - 1'b1;
-        default: ;
-      endcase
+      hazard_count_r <= hazard_count_nxt;
     end
+  end
+
+  always_comb begin
+    hazard_count_nxt = hazard_count_r;
+    case ({
+      hazard_push, hazard_pop
+    })
+      2'b10:   hazard_count_nxt = hazard_count_r + 1'b1;
+      2'b01:   hazard_count_nxt = hazard_count_r - 1'b1;
+      default: ;
+    endcase
   end
 
   always_ff @(posedge i_clk) begin
@@ -489,9 +552,69 @@ module bnc_dma_write
 
   assign o_hazard_valid = hazard_valid_r;
   assign o_hazard_start = hazard_start_r;
-  assign o_hazard_end   = hazard_end_r;
+  assign o_hazard_end = hazard_end_r;
+
+  // Client handshakes are registers formed from the next state, gated by the
+  // port reset stage. The data ready follows the order head and the skid
+  // ready of the next cycle, and a refused request's room.
+  assign w_ready_nxt = !(w_valid && !i_wready && (!w_in_ready || w_in_valid));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_ready_r  <= '1;
+      data_ready_r <= '0;
+    end else begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        req_ready_r[client] <= state_nxt[client] == CLIENT_IDLE && (client != HAZARD_CLIENT ||
+            hazard_count_nxt != HAZARD_COUNT_W'(HAZARD_DEPTH));
+        data_ready_r[client] <= (order_count_nxt != '0 && w_ready_nxt &&
+            order_head_nxt.client == CLIENT_W'(client)) || (state_nxt[client] == CLIENT_DISCARD &&
+            pending_nxt[client] == '0 && record_count_nxt[client] != RECORD_COUNT_W'(OUTSTANDING));
+      end
+    end
+  end
+
+  assign o_req_ready  = req_ready_r & {CLIENTS{i_port_rst_n}};
+  assign o_data_ready = data_ready_r & {CLIENTS{i_port_rst_n}};
+
+  // The AXI4 handshakes are registers that also clear while i_bus_rst_n is
+  // low, so that the parent gates each with i_bus_rst_n alone and they are
+  // low from the first cycle of a reset. The valid and ready of the two skids
+  // follow their next state.
+  always_ff @(posedge i_clk) begin
+    if (!i_bus_rst_n || !i_rst_n) begin
+      awvalid_port_r <= 1'b0;
+      wvalid_port_r  <= 1'b0;
+      bready_port_r  <= i_bus_rst_n;
+    end else begin
+      awvalid_port_r <= aw_free ? issue : awvalid_r;
+      wvalid_port_r  <= (w_valid && !i_wready) || !w_in_ready || (w_in_valid && w_in_ready);
+      bready_port_r  <= !(b_valid && !b_ready && (!b_skid_ready || i_bvalid));
+    end
+  end
+
+  assign o_wvalid = wvalid_port_r;
+  assign o_bready = bready_port_r;
 
   // assertions
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_awvalid == awvalid_r);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wvalid == w_valid);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bready == b_skid_ready);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_valid_r |-> order_head_r == order_store_r[order_read_r]);
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_ready_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_req_ready[client] == req_open[client]);
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_data_ready[client] == ((order_valid && w_in_ready && order_head.client == CLIENT_W'(client)) ||
+        (state_r[client] == CLIENT_DISCARD && pending_r[client] == '0 && record_ready[client])));
+  end
+
   if (HAZARD_DEPTH != 2 ** HAZARD_INDEX_W) begin : g_hazard_check
     $error("bnc_dma_write needs a power-of-two HAZARD_DEPTH");
   end
