@@ -259,6 +259,8 @@ module bnc_host
 
   // completions
   logic compl_push;
+  logic compl_ring_ready;
+  logic compl_ready_r;
   logic compl_head_valid;
   completion_t compl_head;
   logic [5:0] compl_count;
@@ -272,8 +274,10 @@ module bnc_host
   // every three cycles.
   assign write_ready_nxt = i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
       (!bvalid_r || i_s_axil_bready);
-  assign write_accept = write_ready_r && port_rst_n && i_rst_n && i_s_axil_awvalid &&
-      i_s_axil_wvalid;
+  // A write taken in the first cycle of a reset, while the port already shows
+  // wready low, is dropped by the reset term of write_reg. This keeps i_rst_n
+  // off the enables of the write registers.
+  assign write_accept = write_ready_r && rst_n && i_s_axil_awvalid && i_s_axil_wvalid;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -336,7 +340,7 @@ module bnc_host
   assign o_s_axil_rresp = rresp_r;
 
   // write decode, applied the cycle after the handshake
-  assign write_reg = write_r && write_mapped_r;
+  assign write_reg = write_r && write_mapped_r && rst_n;
   assign commit_write = write_reg && write_word_r == WORD_FRAME_COMMIT;
   assign push_write = write_reg && write_word_r == WORD_JOB_PUSH;
   assign pop_write = write_reg && write_word_r == WORD_COMPL_POP;
@@ -522,9 +526,9 @@ module bnc_host
       .o_users             (o_users)
   );
 
-  // Completion ring. It is reset by the port copy, because its push ready is
-  // the unit's output.
-  assign compl_push = i_compl_valid && o_compl_ready;
+  // Completion ring. The push ready at the port is a register of its own,
+  // formed from the ring's next count.
+  assign compl_push = i_compl_valid && compl_ring_ready;
   assign compl_pop  = pop_write && compl_head_valid;
 
   bnc_fifo #(
@@ -533,9 +537,9 @@ module bnc_host
       .USE_RAM(1'b1)
   ) u_compl_ring (
       .i_clk       (i_clk),
-      .i_rst_n     (port_rst_n),
+      .i_rst_n     (rst_n),
       .i_push_valid(i_compl_valid),
-      .o_push_ready(o_compl_ready),
+      .o_push_ready(compl_ring_ready),
       .i_push_data (i_compl),
       .o_pop_valid (compl_head_valid),
       .i_pop_ready (compl_pop),
@@ -543,6 +547,15 @@ module bnc_host
       .o_count     (compl_count)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      compl_ready_r <= 1'b1;
+    end else begin
+      compl_ready_r <= compl_count + 6'(compl_push) - 6'(compl_pop) != 6'(COMPL_RING_DEPTH);
+    end
+  end
+
+  assign o_compl_ready = compl_ready_r && port_rst_n;
   assign compl_words = compl_head_valid ? compl_to_words(compl_head) : '0;
   assign compl_level_hit = compl_count != '0 &&
       compl_count >= ((compl_thresh_r == '0) ? 6'd1 : compl_thresh_r);
@@ -637,7 +650,7 @@ module bnc_host
         read_data[2] = job_level == 5'(JOB_QUEUE_DEPTH);
         read_data[3] = job_busy;
         read_data[4] = job_wait;
-        read_data[5] = !o_compl_ready;
+        read_data[5] = !compl_ring_ready;
         read_data[6] = !i_start_room;
       end
       WORD_IRQ_STATUS: read_data[IRQ_BITS-1:0] = irq_status_r;
@@ -724,6 +737,8 @@ module bnc_host
   ));
 
   assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_compl_ready == compl_ring_ready);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       i_compl_valid && !o_compl_ready |=> i_compl_valid && $stable(

@@ -62,6 +62,7 @@ module bnc_job_check
   job_desc_t desc_port_r;
   logic offer_r;
   logic late_r;
+  logic late_port_r;
   logic late_nxt;
   logic [5:0] out_beats_r;
   logic [8:0] harq_beats_r;
@@ -236,6 +237,7 @@ module bnc_job_check
     endcase
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= CHECK_IDLE;
@@ -252,14 +254,17 @@ module bnc_job_check
     end
   end
 
-  // The offer is a register of its own for the port, kept apart from the
-  // state bits that a state recoding would give the same input.
+  // The offer and the late flag are registers of their own for the port.
+  // Synthesis merges registers with the same input unless both are kept, so
+  // both sides carry keep.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_r <= 1'b0;
+      late_port_r <= 1'b0;
     end else begin
       offer_r <= state_nxt == CHECK_OFFER;
+      late_port_r <= late_nxt;
     end
   end
 
@@ -277,10 +282,14 @@ module bnc_job_check
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
       desc_r <= queue_desc;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (state_r == CHECK_BIND) begin
       symbols_r <= i_armed_cfg.num_symbols;
       num_sc_r <= i_armed_cfg.num_sc;
@@ -289,7 +298,7 @@ module bnc_job_check
   end
 
   // The port takes a copy of the descriptor, because desc_r fans out to every
-  // check. It is kept so that synthesis does not merge it back into desc_r.
+  // check.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
@@ -497,7 +506,7 @@ module bnc_job_check
   assign o_code = desc_r.code;
   assign o_job.out_beats = out_beats_r;
   assign o_job.harq_beats = harq_beats_r;
-  assign o_job.late = late_r;
+  assign o_job.late = late_port_r;
   assign o_job.refused = refused_r;
   assign o_job.reason = reason_r;
   assign o_busy = state_r != CHECK_IDLE;
