@@ -322,13 +322,16 @@ module bnc_dma_write
     end
   end
 
+  // The AW registers and order_held_r both take the client number, and both
+  // are kept, so that synthesis does not merge them into one register that
+  // drives the port and the order queue.
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (issue) begin
       order_held_r <= order_in;
     end
   end
 
-  // kept apart from order_held_r, which takes the same client number
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (issue) begin
