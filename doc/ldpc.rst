@@ -78,7 +78,7 @@ A pass that has finished decoding joins the drain queue. The drain handles one p
 5. The result on ``o_result``: ``cw``, ``job``, ``engine`` = ``ENGINE``, ``crc_ok``, ``iterations``, ``dropped`` = 0, ``data_written`` set when the decoded-data write request was taken, ``harq_written`` set when the write-back stream was sent and ``extrinsic_sent`` set when the last extrinsic beat was taken. The remapper's publish report for the pass follows the result or comes before it.
 6. The pulse on ``o_done`` with ``cw``, ``job`` and ``engine``, in the cycle after the result is accepted. The bank is free for a new load from the next cycle.
 
-The CRC register starts at all ones in every pass and runs over the K_info hard decisions as the data beats are formed, with the polynomial on ``i_crc_poly``. ``crc_ok`` is set when the register is zero after the last bit. The polynomial must be stable while a pass drains, which in practice means it is changed only while both engines are idle.
+The CRC register starts at all ones in every pass and runs over the K_info hard decisions as the data beats are formed, with the polynomial on ``i_crc_poly``. ``crc_ok`` is set when the register is zero after the last bit. The engine registers ``i_crc_poly`` before the CRC, so a change takes effect one cycle later. The polynomial must be stable while a pass drains, which in practice means it is changed only while both engines are idle.
 
 Abort
 -----

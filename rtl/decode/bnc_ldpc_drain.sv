@@ -66,10 +66,21 @@ module bnc_ldpc_drain
     STATE_DONE      = 3'd7
   } state_e;
 
+  typedef struct packed {
+    cw_t  cw;
+    job_t job;
+  } pass_tag_t;
+
   state_e state_r;
   state_e state_nxt;
   logic [BANK_W-1:0] bank_r;
   decode_cmd_t cmd_r;
+  pass_tag_t done_tag_r;
+  pass_tag_t result_tag_r;
+  pass_tag_t extrinsic_tag_r;
+  pass_tag_t writeback_tag_r;
+  job_t request_job_r;
+  logic [BEATS_W-1:0] request_beats_r;
   logic [ROWS_W-1:0] rows_r;
   logic [COLUMN_ID_W-1:0] columns_r;
   logic [LIFT_W-1:0] lift_r;
@@ -200,7 +211,7 @@ module bnc_ldpc_drain
   end
 
   assign o_start_ready = i_rst_n && state_r == STATE_IDLE;
-  assign phase_clear   = state_r != state_nxt;
+  assign phase_clear = state_r != state_nxt;
   assign writeback_take = o_writeback_valid && i_writeback_ready;
   assign extrinsic_take = o_extrinsic_valid && i_extrinsic_ready;
 
@@ -255,10 +266,54 @@ module bnc_ldpc_drain
   end
 
   // pass parameters
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      cmd_r <= i_start_cmd;
+    end
+  end
+
+  // Each output port that carries the pass's codeword and job takes a copy of
+  // its own, because one register would drive five ports. Synthesis merges
+  // registers with the same input unless all are kept.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      done_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      result_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      extrinsic_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      writeback_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      request_job_r <= i_start_cmd.job;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start_valid) begin
       bank_r <= i_start_bank;
-      cmd_r <= i_start_cmd;
       rows_r <= i_start_rows;
       columns_r <= i_start_columns;
       lift_r <= i_start_lift;
@@ -278,12 +333,26 @@ module bnc_ldpc_drain
   assign info_bits = BITS_W'(columns_r - COLUMN_ID_W'(rows_r)) * BITS_W'(lift_r);
 
   // beat counts, ceil(K_info / 128) for data and ceil(Ncb / 16) for write-back
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_SIZE) begin
       beats_r <= BEATS_W'((info_bits + BITS_W'(BEAT_BITS - 1)) >> BEAT_BITS_LOG2);
     end else if (state_r == STATE_DATA && state_nxt == STATE_WRITEBACK) begin
       beats_r <= BEATS_W'((buffer_bits_r + BITS_W'(BEAT_BYTES - 1)) >> BEAT_BYTES_LOG2);
     end
+  end
+
+  // the request's own copy of the beat count
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SIZE) begin
+      request_beats_r <= BEATS_W'((info_bits + BITS_W'(BEAT_BITS - 1)) >> BEAT_BITS_LOG2);
+    end else if (state_r == STATE_DATA && state_nxt == STATE_WRITEBACK) begin
+      request_beats_r <= BEATS_W'((buffer_bits_r + BITS_W'(BEAT_BYTES - 1)) >> BEAT_BYTES_LOG2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (phase_clear) begin
       beat_r <= '0;
     end else if ((o_wr_data_valid && i_wr_data_ready) || byte_beat_take) begin
@@ -300,7 +369,12 @@ module bnc_ldpc_drain
     end
   end
 
-  assign o_wr_req = '{addr: cmd_r.out_addr, beats: beats_r, user: cmd_r.user, job: cmd_r.job};
+  assign o_wr_req = '{
+          addr: cmd_r.out_addr,
+          beats: request_beats_r,
+          user: cmd_r.user,
+          job: request_job_r
+      };
 
   // column reader, one column in flight
   assign reading = state_r == STATE_DATA || state_r == STATE_WRITEBACK ||
@@ -465,7 +539,13 @@ module bnc_ldpc_drain
   end
 
   assign o_writeback_valid = writeback_valid_r;
-  assign o_writeback = '{cmd: cmd_r, last: writeback_last_r, data: writeback_data_r};
+  always_comb begin
+    o_writeback.cmd = cmd_r;
+    o_writeback.cmd.cw = writeback_tag_r.cw;
+    o_writeback.cmd.job = writeback_tag_r.job;
+    o_writeback.last = writeback_last_r;
+    o_writeback.data = writeback_data_r;
+  end
 
   // extrinsic values
   always_ff @(posedge i_clk) begin
@@ -509,8 +589,8 @@ module bnc_ldpc_drain
   end
 
   assign o_extrinsic = '{
-          cw: cmd_r.cw,
-          job: cmd_r.job,
+          cw: extrinsic_tag_r.cw,
+          job: extrinsic_tag_r.job,
           column: extrinsic_column_r,
           last: extrinsic_last_r,
           extrinsic: extrinsic_r
@@ -519,8 +599,8 @@ module bnc_ldpc_drain
 
   // result and done
   assign o_result = '{
-          cw: cmd_r.cw,
-          job: cmd_r.job,
+          cw: result_tag_r.cw,
+          job: result_tag_r.job,
           engine: 1'(ENGINE),
           crc_ok: crc_ok_r,
           dropped: dropped_r,
@@ -530,7 +610,7 @@ module bnc_ldpc_drain
           extrinsic_sent: extrinsic_sent_r
       };
 
-  assign o_done = '{cw: cmd_r.cw, job: cmd_r.job, engine: 1'(ENGINE)};
+  assign o_done = '{cw: done_tag_r.cw, job: done_tag_r.job, engine: 1'(ENGINE)};
   assign o_free_valid = state_r == STATE_DONE;
   assign o_free_bank = bank_r;
 

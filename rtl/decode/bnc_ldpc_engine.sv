@@ -37,9 +37,9 @@ module bnc_ldpc_engine
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
   );
 
   // Ready outputs are gated by a reset copy of their own, so that they do not
@@ -47,9 +47,9 @@ module bnc_ldpc_engine
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (port_rst_n)
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(port_rst_n)
   );
 
   typedef struct packed {
@@ -60,6 +60,7 @@ module bnc_ldpc_engine
 
   // banks
   logic [BANKS-1:0] busy_r;
+  logic [BANKS-1:0] busy_nxt;
   logic [BANKS-1:0] aborted_r;
   logic [BANKS-1:0] aborted;
   logic abort_valid_r;
@@ -74,6 +75,9 @@ module bnc_ldpc_engine
   logic load;
   logic load_first;
   logic load_open_r;
+  logic load_open_nxt;
+  logic load_ready_r;
+  logic [CRC_W-1:0] crc_poly_r;
   logic [BANK_W-1:0] load_bank_r;
   logic [BANK_W-1:0] load_bank;
   logic load_we_r;
@@ -140,8 +144,9 @@ module bnc_ldpc_engine
     end
   end
 
-  assign o_load_ready = port_rst_n && (load_open_r || any_free);
-  assign load = i_load_valid && o_load_ready;
+  // The load ready at the port is a register formed from the next bank
+  // state, because busy_r also drives the load enables.
+  assign load = i_load_valid && port_rst_n && (load_open_r || any_free);
   assign load_first = load && !load_open_r;
   assign load_bank = load_open_r ? load_bank_r : free_bank;
 
@@ -173,21 +178,40 @@ module bnc_ldpc_engine
       load_open_r <= 1'b0;
       load_we_r <= 1'b0;
     end else begin
+      busy_r <= busy_nxt;
       aborted_r <= aborted;
       if (free_valid) begin
-        busy_r[free_bank_done] <= 1'b0;
         aborted_r[free_bank_done] <= 1'b0;
       end
       if (load_first) begin
-        busy_r[free_bank] <= 1'b1;
         aborted_r[free_bank] <= i_load.drop || (abort_valid_r && i_load.cmd.job == abort_job_r);
       end
-      if (load) begin
-        load_open_r <= !i_load.last;
-      end
-      load_we_r <= load;
+      load_open_r <= load_open_nxt;
+      load_we_r   <= load;
     end
   end
+
+  always_comb begin
+    busy_nxt = busy_r;
+    if (free_valid) begin
+      busy_nxt[free_bank_done] = 1'b0;
+    end
+    if (load_first) begin
+      busy_nxt[free_bank] = 1'b1;
+    end
+  end
+
+  assign load_open_nxt = load ? !i_load.last : load_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      load_ready_r <= 1'b1;
+    end else begin
+      load_ready_r <= load_open_nxt || !(&busy_nxt);
+    end
+  end
+
+  assign o_load_ready = port_rst_n && load_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (load_first) begin
@@ -291,13 +315,19 @@ module bnc_ldpc_engine
       .o_count     (finished_count)
   );
 
+  // The polynomial is registered, so that the CRC step sees no input path. It
+  // changes only while both engines are idle.
+  always_ff @(posedge i_clk) begin
+    crc_poly_r <= i_crc_poly;
+  end
+
   // outputs
   bnc_ldpc_drain #(
       .ENGINE(ENGINE)
   ) u_drain (
       .i_clk             (i_clk),
       .i_rst_n           (rst_n),
-      .i_crc_poly        (i_crc_poly),
+      .i_crc_poly        (crc_poly_r),
       .i_start_valid     (finished_valid),
       .o_start_ready     (drain_ready),
       .i_start_bank      (finished.bank),
@@ -337,8 +367,9 @@ module bnc_ldpc_engine
   );
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!rst_n)
-      i_load_valid && !o_load_ready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_load_ready == (load_open_r || any_free));
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) i_load_valid && !o_load_ready |=> $stable(
       i_load_valid
   ));
 
