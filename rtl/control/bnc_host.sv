@@ -216,6 +216,7 @@ module bnc_host
   logic [3:0][31:0] cfg_words;
   frame_id_t pending_id;
   logic armed_valid;
+  logic armed_port;
   frame_cfg_t armed_cfg;
   logic armed_change;
   logic started;
@@ -279,6 +280,7 @@ module bnc_host
   // off the enables of the write registers.
   assign write_accept = write_ready_r && rst_n && i_s_axil_awvalid && i_s_axil_wvalid;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       write_ready_r <= 1'b0;
@@ -312,6 +314,7 @@ module bnc_host
   assign rvalid_nxt = read_pending_r || (rvalid_r && !i_s_axil_rready);
   assign arready_nxt = !read_accept && !rvalid_nxt;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       read_pending_r <= 1'b0;
@@ -433,6 +436,7 @@ module bnc_host
       .o_cfg_words     (cfg_words),
       .o_pending_id    (pending_id),
       .o_armed_valid   (armed_valid),
+      .o_armed_port    (armed_port),
       .o_armed_cfg     (armed_cfg),
       .o_armed_change  (armed_change),
       .o_started       (started),
@@ -598,21 +602,13 @@ module bnc_host
     end
   end
 
-  // The bus handshakes and interrupts are registers of their own that also
-  // clear while i_rst_n is low. They then hold what the unit's registers gated
-  // by the port reset stage would show, and each output is a single gate of
-  // its register and i_rst_n, because AXI4 wants them low from the first cycle
-  // of a reset.
+  // The bus handshakes and interrupts are registers of their own, gated by
+  // the port reset stage and by i_rst_n, because AXI4 wants them low from the
+  // first cycle of a reset. The bus registers that they copy are kept as well,
+  // because synthesis merges registers with the same input unless both are.
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      write_ready_port_r <= 1'b0;
-      bvalid_port_r <= 1'b0;
-      arready_port_r <= 1'b0;
-      rvalid_port_r <= 1'b0;
-      irq_completion_r <= 1'b0;
-      irq_error_r <= 1'b0;
-      irq_frame_r <= 1'b0;
-    end else if (!rst_n) begin
+    if (!rst_n) begin
       write_ready_port_r <= 1'b0;
       bvalid_port_r <= 1'b0;
       arready_port_r <= 1'b1;
@@ -632,11 +628,11 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_awready = write_ready_port_r && i_rst_n;
-  assign o_s_axil_wready  = write_ready_port_r && i_rst_n;
-  assign o_s_axil_bvalid  = bvalid_port_r && i_rst_n;
-  assign o_s_axil_arready = arready_port_r && i_rst_n;
-  assign o_s_axil_rvalid  = rvalid_port_r && i_rst_n;
+  assign o_s_axil_awready = write_ready_port_r && port_rst_n && i_rst_n;
+  assign o_s_axil_wready  = write_ready_port_r && port_rst_n && i_rst_n;
+  assign o_s_axil_bvalid  = bvalid_port_r && port_rst_n && i_rst_n;
+  assign o_s_axil_arready = arready_port_r && port_rst_n && i_rst_n;
+  assign o_s_axil_rvalid  = rvalid_port_r && port_rst_n && i_rst_n;
 
   // read multiplexer
   always_comb begin
@@ -704,11 +700,11 @@ module bnc_host
                         i_s_axil_araddr[1:0]};
 
   // outputs, held low while rst_n is low
-  assign o_irq_completion = irq_completion_r && i_rst_n;
-  assign o_irq_error = irq_error_r && i_rst_n;
-  assign o_irq_frame = irq_frame_r && i_rst_n;
+  assign o_irq_completion = irq_completion_r && port_rst_n && i_rst_n;
+  assign o_irq_error = irq_error_r && port_rst_n && i_rst_n;
+  assign o_irq_frame = irq_frame_r && port_rst_n && i_rst_n;
   assign o_enable = enable_r;
-  assign o_armed_valid = armed_valid && port_rst_n;
+  assign o_armed_valid = armed_port && port_rst_n;
   assign o_armed_cfg = armed_cfg;
   assign o_crc_poly = crc_poly_r;
   assign o_noise_floor = noise_floor_r;
@@ -739,6 +735,8 @@ module bnc_host
   assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) o_compl_ready == compl_ring_ready);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) armed_port == armed_valid);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       i_compl_valid && !o_compl_ready |=> i_compl_valid && $stable(

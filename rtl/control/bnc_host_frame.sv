@@ -14,6 +14,7 @@ module bnc_host_frame
     output logic         [              3:0][31:0] o_cfg_words,
     output frame_id_t                              o_pending_id,
     output logic                                   o_armed_valid,
+    output logic                                   o_armed_port,
     output frame_cfg_t                             o_armed_cfg,
     output logic                                   o_armed_change,
     output logic                                   o_started,
@@ -46,6 +47,7 @@ module bnc_host_frame
   logic commit_last_r;
   logic take;
   logic armed_valid_r;
+  logic armed_port_r;
   frame_cfg_t armed_cfg_r;
   logic started_r;
   frame_id_t current_r;
@@ -144,6 +146,7 @@ module bnc_host_frame
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       armed_valid_r <= 1'b0;
@@ -153,6 +156,19 @@ module bnc_host_frame
       armed_cfg_r   <= pending;
     end else if (take) begin
       armed_valid_r <= 1'b0;
+    end
+  end
+
+  // the armed flag's copy for the unit's output, kept apart from the one that
+  // the job checks and the registers read
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      armed_port_r <= 1'b0;
+    end else if (commit_accept) begin
+      armed_port_r <= 1'b1;
+    end else if (take) begin
+      armed_port_r <= 1'b0;
     end
   end
 
@@ -244,6 +260,7 @@ module bnc_host_frame
   assign o_cfg_words = cfg_words_r;
   assign o_pending_id = pending.frame_id;
   assign o_armed_valid = armed_valid_r;
+  assign o_armed_port = armed_port_r;
   assign o_armed_cfg = armed_cfg_r;
   assign o_armed_change = commit_accept || (take && armed_valid_r);
   assign o_started = started_r;
