@@ -119,6 +119,8 @@ module bnc_dma_read
   logic arvalid_port_r;
   logic rready_port_r;
   logic r_skid_ready;
+  logic data_valid_r;
+  logic out_valid;
   logic done_valid_nxt;
   logic done_pending;
   dma_done_t done_r;
@@ -311,21 +313,30 @@ module bnc_dma_read
 
   assign take = beat_valid && beat_ready;
 
-  // Output register, so that the beat's select does not reach rate recovery.
-  // It is reset by the port copy, because its valid is the unit's output.
+  // output register, so that the beat's select does not reach rate recovery
   bnc_skid #(
       .WIDTH($bits(dma_rdata_t))
   ) u_out_skid (
       .i_clk  (i_clk),
-      .i_rst_n(i_port_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(beat_valid),
       .o_ready(beat_ready),
       .i_data (beat),
-      .o_valid(o_data_valid),
+      .o_valid(out_valid),
       .i_ready(i_data_ready),
       .o_data (o_data)
   );
 
+  // the output valid's own register, formed from the skid's next state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_valid_r <= 1'b0;
+    end else begin
+      data_valid_r <= (out_valid && !i_data_ready) || !beat_ready || take;
+    end
+  end
+
+  assign o_data_valid = data_valid_r && i_port_rst_n;
   assign r_ready = take && !record_head.window;
   assign record_pop = take && beat_last;
 
@@ -373,6 +384,8 @@ module bnc_dma_read
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid == arvalid_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rready == r_skid_ready);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_data_valid == out_valid);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && o_req_ready |-> i_req.beats != '0);
