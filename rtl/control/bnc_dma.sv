@@ -63,17 +63,17 @@ module bnc_dma
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(rst_n)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
   );
 
   // Client handshakes are gated by a reset copy of their own, so that they do
   // not wait for the unit's reset tree.
   bnc_reset_stage u_port_reset_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(port_rst_n)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
   );
 
   localparam int HAZARD_DEPTH = 4;

@@ -55,9 +55,9 @@ module bnc_host
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(rst_n)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
   );
 
   // Handshake outputs are gated by a reset copy of their own, so that they do
@@ -65,9 +65,9 @@ module bnc_host
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(port_rst_n)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
   );
 
   import bnc_control_pkg::*;
@@ -728,9 +728,8 @@ module bnc_host
 
   assert property (@(posedge i_clk) disable iff (!rst_n) write_accept |-> !write_r && !bvalid_r);
 
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_s_axil_wready |-> $past(
-      i_s_axil_awvalid && i_s_axil_wvalid
-  ));
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      o_s_axil_wready |-> $past(i_s_axil_awvalid && i_s_axil_wvalid));
 
   assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
 

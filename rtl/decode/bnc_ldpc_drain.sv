@@ -211,7 +211,7 @@ module bnc_ldpc_drain
   end
 
   assign o_start_ready = i_rst_n && state_r == STATE_IDLE;
-  assign phase_clear = state_r != state_nxt;
+  assign phase_clear   = state_r != state_nxt;
   assign writeback_take = o_writeback_valid && i_writeback_ready;
   assign extrinsic_take = o_extrinsic_valid && i_extrinsic_ready;
 

@@ -37,9 +37,9 @@ module bnc_ldpc_engine
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(rst_n)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (rst_n)
   );
 
   // Ready outputs are gated by a reset copy of their own, so that they do not
@@ -47,9 +47,9 @@ module bnc_ldpc_engine
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .o_rst_n(port_rst_n)
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
   );
 
   typedef struct packed {
@@ -369,7 +369,8 @@ module bnc_ldpc_engine
   // assertions
   assert property (@(posedge i_clk) disable iff (!rst_n) o_load_ready == (load_open_r || any_free));
 
-  assert property (@(posedge i_clk) disable iff (!rst_n) i_load_valid && !o_load_ready |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      i_load_valid && !o_load_ready |=> $stable(
       i_load_valid
   ));
 
