@@ -74,12 +74,15 @@ module bnc_ldpc_drain
   state_e state_r;
   state_e state_nxt;
   logic [BANK_W-1:0] bank_r;
-  decode_cmd_t cmd_r;
+  job_t job_r;
+  logic publish_r;
   pass_tag_t done_tag_r;
   pass_tag_t result_tag_r;
   pass_tag_t extrinsic_tag_r;
-  pass_tag_t writeback_tag_r;
+  decode_cmd_t writeback_cmd_r;
   job_t request_job_r;
+  addr_t request_addr_r;
+  user_t request_user_r;
   logic [BEATS_W-1:0] request_beats_r;
   logic [ROWS_W-1:0] rows_r;
   logic [COLUMN_ID_W-1:0] columns_r;
@@ -148,7 +151,7 @@ module bnc_ldpc_drain
 
   // The stream and request valids are registers, so the abort that the engine sees in its
   // abort cycle is formed here one cycle early from the abort input and the pass's job.
-  assign aborted_nxt = aborted || (i_abort_valid && i_abort_job == cmd_r.job);
+  assign aborted_nxt = aborted || (i_abort_valid && i_abort_job == job_r);
   assign withdraw_nxt = aborted_nxt && !started_nxt;
 
   assign mask = lane_mask(lift_r);
@@ -178,7 +181,7 @@ module bnc_ldpc_drain
             state_nxt = STATE_RESULT;
           end else if (crc_remainder != '0) begin
             state_nxt = STATE_WRITEBACK;
-          end else if (cmd_r.publish) begin
+          end else if (publish_r) begin
             state_nxt = STATE_EXTRINSIC;
           end else begin
             state_nxt = STATE_RESULT;
@@ -189,7 +192,7 @@ module bnc_ldpc_drain
         if (aborted && !started_r) begin
           state_nxt = STATE_RESULT;
         end else if (writeback_take && writeback_last_r) begin
-          state_nxt = cmd_r.publish ? STATE_EXTRINSIC : STATE_RESULT;
+          state_nxt = publish_r ? STATE_EXTRINSIC : STATE_RESULT;
         end
       end
       STATE_EXTRINSIC: begin
@@ -269,13 +272,15 @@ module bnc_ldpc_drain
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start_valid) begin
-      cmd_r <= i_start_cmd;
+      job_r     <= i_start_cmd.job;
+      publish_r <= i_start_cmd.publish;
     end
   end
 
   // Each output port that carries the pass's codeword and job takes a copy of
-  // its own, because one register would drive five ports. Synthesis merges
-  // registers with the same input unless all are kept.
+  // its own, because one register would drive five ports, and the write-back
+  // port takes the whole command. Synthesis merges registers with the same
+  // input unless all are kept.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start_valid) begin
@@ -300,14 +305,16 @@ module bnc_ldpc_drain
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start_valid) begin
-      writeback_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+      writeback_cmd_r <= i_start_cmd;
     end
   end
 
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start_valid) begin
-      request_job_r <= i_start_cmd.job;
+      request_job_r  <= i_start_cmd.job;
+      request_addr_r <= i_start_cmd.out_addr;
+      request_user_r <= i_start_cmd.user;
     end
   end
 
@@ -370,9 +377,9 @@ module bnc_ldpc_drain
   end
 
   assign o_wr_req = '{
-          addr: cmd_r.out_addr,
+          addr: request_addr_r,
           beats: request_beats_r,
-          user: cmd_r.user,
+          user: request_user_r,
           job: request_job_r
       };
 
@@ -539,13 +546,7 @@ module bnc_ldpc_drain
   end
 
   assign o_writeback_valid = writeback_valid_r;
-  always_comb begin
-    o_writeback.cmd = cmd_r;
-    o_writeback.cmd.cw = writeback_tag_r.cw;
-    o_writeback.cmd.job = writeback_tag_r.job;
-    o_writeback.last = writeback_last_r;
-    o_writeback.data = writeback_data_r;
-  end
+  assign o_writeback = '{cmd: writeback_cmd_r, last: writeback_last_r, data: writeback_data_r};
 
   // extrinsic values
   always_ff @(posedge i_clk) begin

@@ -146,7 +146,7 @@ module bnc_ldpc_engine
 
   // The load ready at the port is a register formed from the next bank
   // state, because busy_r also drives the load enables.
-  assign load = i_load_valid && port_rst_n && (load_open_r || any_free);
+  assign load = i_load_valid && rst_n && (load_open_r || any_free);
   assign load_first = load && !load_open_r;
   assign load_bank = load_open_r ? load_bank_r : free_bank;
 
