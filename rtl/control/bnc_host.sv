@@ -175,6 +175,7 @@ module bnc_host
   logic arready_nxt;
 
   // bus port copies
+  logic awready_port_r;
   logic write_ready_port_r;
   logic bvalid_port_r;
   logic arready_port_r;
@@ -606,9 +607,17 @@ module bnc_host
   // the port reset stage and by i_rst_n, because AXI4 wants them low from the
   // first cycle of a reset. The bus registers that they copy are kept as well,
   // because synthesis merges registers with the same input unless both are.
+  // The two reset terms meet in one kept gate, so that each drives a single
+  // load for these outputs.
+  (* keep *)
+  logic bus_rst_n;
+
+  assign bus_rst_n = port_rst_n && i_rst_n;
+
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
+      awready_port_r <= 1'b0;
       write_ready_port_r <= 1'b0;
       bvalid_port_r <= 1'b0;
       arready_port_r <= 1'b1;
@@ -617,6 +626,7 @@ module bnc_host
       irq_error_r <= 1'b0;
       irq_frame_r <= 1'b0;
     end else begin
+      awready_port_r <= write_ready_nxt;
       write_ready_port_r <= write_ready_nxt;
       bvalid_port_r <= write_r || (bvalid_r && !i_s_axil_bready);
       arready_port_r <= arready_nxt;
@@ -628,11 +638,11 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_awready = write_ready_port_r && port_rst_n && i_rst_n;
-  assign o_s_axil_wready  = write_ready_port_r && port_rst_n && i_rst_n;
-  assign o_s_axil_bvalid  = bvalid_port_r && port_rst_n && i_rst_n;
-  assign o_s_axil_arready = arready_port_r && port_rst_n && i_rst_n;
-  assign o_s_axil_rvalid  = rvalid_port_r && port_rst_n && i_rst_n;
+  assign o_s_axil_awready = awready_port_r && bus_rst_n;
+  assign o_s_axil_wready  = write_ready_port_r && bus_rst_n;
+  assign o_s_axil_bvalid  = bvalid_port_r && bus_rst_n;
+  assign o_s_axil_arready = arready_port_r && bus_rst_n;
+  assign o_s_axil_rvalid  = rvalid_port_r && bus_rst_n;
 
   // read multiplexer
   always_comb begin
@@ -700,9 +710,9 @@ module bnc_host
                         i_s_axil_araddr[1:0]};
 
   // outputs, held low while rst_n is low
-  assign o_irq_completion = irq_completion_r && port_rst_n && i_rst_n;
-  assign o_irq_error = irq_error_r && port_rst_n && i_rst_n;
-  assign o_irq_frame = irq_frame_r && port_rst_n && i_rst_n;
+  assign o_irq_completion = irq_completion_r && bus_rst_n;
+  assign o_irq_error = irq_error_r && bus_rst_n;
+  assign o_irq_frame = irq_frame_r && bus_rst_n;
   assign o_enable = enable_r;
   assign o_armed_valid = armed_port && port_rst_n;
   assign o_armed_cfg = armed_cfg;
