@@ -137,6 +137,7 @@ module bnc_ldpc_drain
   logic writeback_valid_r;
   logic [BEAT_BYTES-1:0][APP_W-1:0] writeback_data_r;
   logic writeback_last_r;
+  logic writeback_last_port_r;
   logic writeback_take;
   logic extrinsic_take;
   logic extrinsic_valid_r;
@@ -541,12 +542,30 @@ module bnc_ldpc_drain
   always_ff @(posedge i_clk) begin
     if (byte_beat_take) begin
       writeback_data_r <= byte_beat;
+    end
+  end
+
+  // the last flag drives the sequencing as well, so the port has a kept copy
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (byte_beat_take) begin
       writeback_last_r <= beat_r == beats_r - 1'b1;
     end
   end
 
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (byte_beat_take) begin
+      writeback_last_port_r <= beat_r == beats_r - 1'b1;
+    end
+  end
+
   assign o_writeback_valid = writeback_valid_r;
-  assign o_writeback = '{cmd: writeback_cmd_r, last: writeback_last_r, data: writeback_data_r};
+  assign o_writeback = '{
+          cmd: writeback_cmd_r,
+          last: writeback_last_port_r,
+          data: writeback_data_r
+      };
 
   // extrinsic values
   always_ff @(posedge i_clk) begin
