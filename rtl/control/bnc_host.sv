@@ -607,8 +607,9 @@ module bnc_host
   // the port reset stage and by i_rst_n, because AXI4 wants them low from the
   // first cycle of a reset. The bus registers that they copy are kept as well,
   // because synthesis merges registers with the same input unless both are.
-  // The two reset terms meet in one kept gate, so that each drives a single
-  // load for these outputs.
+  // The two reset terms are joined in one kept net for them. The mapper can
+  // still take both terms into each output gate, which then loads the port
+  // reset stage with every bus output.
   (* keep *)
   logic bus_rst_n;
 
