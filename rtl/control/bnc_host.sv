@@ -60,19 +60,15 @@ module bnc_host
       .o_rst_n (rst_n)
   );
 
-  // The port's handshakes and interrupts follow the reset input at once, as
-  // AXI4 asks, and otherwise a reset copy of their own, so that they do not
-  // wait for the unit's reset tree.
-  logic port_stage_rst_n;
+  // Handshake outputs are gated by a reset copy of their own, so that they do
+  // not wait for the unit's reset tree.
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .o_rst_n (port_stage_rst_n)
+      .o_rst_n (port_rst_n)
   );
-
-  assign port_rst_n = port_stage_rst_n && i_rst_n;
 
   import bnc_control_pkg::*;
 
@@ -160,6 +156,7 @@ module bnc_host
 
   // bus state
   logic write_ready_r;
+  logic write_ready_nxt;
   logic write_accept;
   logic write_r;
   word_t write_word_r;
@@ -174,6 +171,15 @@ module bnc_host
   logic [31:0] rdata_r;
   logic [1:0] rresp_r;
   logic [31:0] read_data;
+  logic rvalid_nxt;
+  logic arready_nxt;
+
+  // bus port copies
+  logic awready_port_r;
+  logic write_ready_port_r;
+  logic bvalid_port_r;
+  logic arready_port_r;
+  logic rvalid_port_r;
 
   // write strobes
   logic write_reg;
@@ -211,6 +217,7 @@ module bnc_host
   logic [3:0][31:0] cfg_words;
   frame_id_t pending_id;
   logic armed_valid;
+  logic armed_port;
   frame_cfg_t armed_cfg;
   logic armed_change;
   logic started;
@@ -230,6 +237,8 @@ module bnc_host
 
   // jobs
   logic job_valid;
+  frame_id_t job_frame_id;
+  logic [CODE_W-1:0] job_code;
   logic job_overflow;
   logic [4:0] job_level;
   logic job_busy;
@@ -252,6 +261,8 @@ module bnc_host
 
   // completions
   logic compl_push;
+  logic compl_ring_ready;
+  logic compl_ready_r;
   logic compl_head_valid;
   completion_t compl_head;
   logic [5:0] compl_count;
@@ -263,10 +274,14 @@ module bnc_host
   // both are seen valid, so that awready and wready come from a register. The
   // ready can rise as the previous response is taken, which keeps one write
   // every three cycles.
-  assign o_s_axil_awready = write_ready_r && port_rst_n;
-  assign o_s_axil_wready = write_ready_r && port_rst_n;
-  assign write_accept = o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid;
+  assign write_ready_nxt = i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
+      (!bvalid_r || i_s_axil_bready);
+  // A write taken in the first cycle of a reset, while the port already shows
+  // wready low, is dropped by the reset term of write_reg. This keeps i_rst_n
+  // off the enables of the write registers.
+  assign write_accept = write_ready_r && rst_n && i_s_axil_awvalid && i_s_axil_wvalid;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       write_ready_r <= 1'b0;
@@ -274,8 +289,7 @@ module bnc_host
       bvalid_r      <= 1'b0;
       bresp_r       <= RESP_OKAY;
     end else begin
-      write_ready_r <= i_s_axil_awvalid && i_s_axil_wvalid && !write_ready_r && !write_r &&
-          (!bvalid_r || i_s_axil_bready);
+      write_ready_r <= write_ready_nxt;
       write_r <= write_accept;
       if (write_r) begin
         bvalid_r <= 1'b1;
@@ -294,13 +308,14 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_bvalid = bvalid_r && port_rst_n;
   assign o_s_axil_bresp = bresp_r;
 
   // read channel
   assign read_accept = i_s_axil_arvalid && !read_pending_r && !rvalid_r && rst_n;
-  assign o_s_axil_arready = !read_pending_r && !rvalid_r && port_rst_n;
+  assign rvalid_nxt = read_pending_r || (rvalid_r && !i_s_axil_rready);
+  assign arready_nxt = !read_accept && !rvalid_nxt;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       read_pending_r <= 1'b0;
@@ -325,12 +340,11 @@ module bnc_host
     end
   end
 
-  assign o_s_axil_rvalid = rvalid_r && port_rst_n;
   assign o_s_axil_rdata = rdata_r;
   assign o_s_axil_rresp = rresp_r;
 
   // write decode, applied the cycle after the handshake
-  assign write_reg = write_r && write_mapped_r;
+  assign write_reg = write_r && write_mapped_r && rst_n;
   assign commit_write = write_reg && write_word_r == WORD_FRAME_COMMIT;
   assign push_write = write_reg && write_word_r == WORD_JOB_PUSH;
   assign pop_write = write_reg && write_word_r == WORD_COMPL_POP;
@@ -402,7 +416,7 @@ module bnc_host
 
   // frame configuration
   always_comb begin
-    frame_busy = admit_pending && o_job.desc.frame_id == pending_id;
+    frame_busy = admit_pending && job_frame_id == pending_id;
     for (int job = 0; job < NUM_JOBS; job++) begin
       if (i_jobs[job].valid && i_jobs[job].frame_id == pending_id) begin
         frame_busy = 1'b1;
@@ -423,6 +437,7 @@ module bnc_host
       .o_cfg_words     (cfg_words),
       .o_pending_id    (pending_id),
       .o_armed_valid   (armed_valid),
+      .o_armed_port    (armed_port),
       .o_armed_cfg     (armed_cfg),
       .o_armed_change  (armed_change),
       .o_started       (started),
@@ -443,7 +458,7 @@ module bnc_host
   // job queue and validation
   always_comb begin
     for (int code = 0; code < NUM_CODES; code++) begin
-      code_in_use[code] = code_hold && code_valid[code] && o_job.desc.code == CODE_W'(code);
+      code_in_use[code] = code_hold && code_valid[code] && job_code == CODE_W'(code);
       for (int job = 0; job < NUM_JOBS; job++) begin
         if (i_jobs[job].valid && !i_jobs[job].stopped && i_jobs[job].code == CODE_W'(code)) begin
           code_in_use[code] = 1'b1;
@@ -471,6 +486,8 @@ module bnc_host
       .o_job_valid    (job_valid),
       .i_job_ready    (i_job_ready),
       .o_job          (o_job),
+      .o_frame_id     (job_frame_id),
+      .o_code         (job_code),
       .o_busy         (job_busy),
       .o_wait         (job_wait),
       .o_code_hold    (code_hold),
@@ -514,8 +531,9 @@ module bnc_host
       .o_users             (o_users)
   );
 
-  // completion ring
-  assign compl_push = i_compl_valid && o_compl_ready;
+  // Completion ring. The push ready at the port is a register of its own,
+  // formed from the ring's next count.
+  assign compl_push = i_compl_valid && compl_ring_ready;
   assign compl_pop  = pop_write && compl_head_valid;
 
   bnc_fifo #(
@@ -526,7 +544,7 @@ module bnc_host
       .i_clk       (i_clk),
       .i_rst_n     (rst_n),
       .i_push_valid(i_compl_valid),
-      .o_push_ready(o_compl_ready),
+      .o_push_ready(compl_ring_ready),
       .i_push_data (i_compl),
       .o_pop_valid (compl_head_valid),
       .i_pop_ready (compl_pop),
@@ -534,6 +552,15 @@ module bnc_host
       .o_count     (compl_count)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      compl_ready_r <= 1'b1;
+    end else begin
+      compl_ready_r <= compl_count + 6'(compl_push) - 6'(compl_pop) != 6'(COMPL_RING_DEPTH);
+    end
+  end
+
+  assign o_compl_ready = compl_ready_r && port_rst_n;
   assign compl_words = compl_head_valid ? compl_to_words(compl_head) : '0;
   assign compl_level_hit = compl_count != '0 &&
       compl_count >= ((compl_thresh_r == '0) ? 6'd1 : compl_thresh_r);
@@ -552,9 +579,6 @@ module bnc_host
     if (!rst_n) begin
       err_status_r <= '0;
       irq_status_r <= '0;
-      irq_completion_r <= 1'b0;
-      irq_error_r <= 1'b0;
-      irq_frame_r <= 1'b0;
     end else begin
       if (write_reg && write_word_r == WORD_ERR_STATUS) begin
         err_status_r <= (err_status_r & ~write_data_r[ERR_BITS-1:0]) | err_set;
@@ -576,12 +600,50 @@ module bnc_host
       if (frame_end) begin
         irq_status_r[IRQ_FRAME_END] <= 1'b1;
       end
+    end
+  end
+
+  // The bus handshakes and interrupts are registers of their own, gated by
+  // the port reset stage and by i_rst_n, because AXI4 wants them low from the
+  // first cycle of a reset. The bus registers that they copy are kept as well,
+  // because synthesis merges registers with the same input unless both are.
+  // The two reset terms are joined in one kept net for them. The mapper can
+  // still take both terms into each output gate, which then loads the port
+  // reset stage with every bus output.
+  (* keep *)
+  logic bus_rst_n;
+
+  assign bus_rst_n = port_rst_n && i_rst_n;
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      awready_port_r <= 1'b0;
+      write_ready_port_r <= 1'b0;
+      bvalid_port_r <= 1'b0;
+      arready_port_r <= 1'b1;
+      rvalid_port_r <= 1'b0;
+      irq_completion_r <= 1'b0;
+      irq_error_r <= 1'b0;
+      irq_frame_r <= 1'b0;
+    end else begin
+      awready_port_r <= write_ready_nxt;
+      write_ready_port_r <= write_ready_nxt;
+      bvalid_port_r <= write_r || (bvalid_r && !i_s_axil_bready);
+      arready_port_r <= arready_nxt;
+      rvalid_port_r <= rvalid_nxt;
       irq_completion_r <= irq_status_r[IRQ_COMPLETION] && irq_enable_r[IRQ_COMPLETION];
       irq_error_r <= irq_status_r[IRQ_ERROR] && irq_enable_r[IRQ_ERROR];
       irq_frame_r <= (irq_status_r[IRQ_FRAME_START] && irq_enable_r[IRQ_FRAME_START]) ||
           (irq_status_r[IRQ_FRAME_END] && irq_enable_r[IRQ_FRAME_END]);
     end
   end
+
+  assign o_s_axil_awready = awready_port_r && bus_rst_n;
+  assign o_s_axil_wready  = write_ready_port_r && bus_rst_n;
+  assign o_s_axil_bvalid  = bvalid_port_r && bus_rst_n;
+  assign o_s_axil_arready = arready_port_r && bus_rst_n;
+  assign o_s_axil_rvalid  = rvalid_port_r && bus_rst_n;
 
   // read multiplexer
   always_comb begin
@@ -595,7 +657,7 @@ module bnc_host
         read_data[2] = job_level == 5'(JOB_QUEUE_DEPTH);
         read_data[3] = job_busy;
         read_data[4] = job_wait;
-        read_data[5] = !o_compl_ready;
+        read_data[5] = !compl_ring_ready;
         read_data[6] = !i_start_room;
       end
       WORD_IRQ_STATUS: read_data[IRQ_BITS-1:0] = irq_status_r;
@@ -649,19 +711,19 @@ module bnc_host
                         i_s_axil_araddr[1:0]};
 
   // outputs, held low while rst_n is low
-  assign o_irq_completion = irq_completion_r && port_rst_n;
-  assign o_irq_error = irq_error_r && port_rst_n;
-  assign o_irq_frame = irq_frame_r && port_rst_n;
+  assign o_irq_completion = irq_completion_r && bus_rst_n;
+  assign o_irq_error = irq_error_r && bus_rst_n;
+  assign o_irq_frame = irq_frame_r && bus_rst_n;
   assign o_enable = enable_r;
-  assign o_armed_valid = armed_valid && rst_n;
+  assign o_armed_valid = armed_port && port_rst_n;
   assign o_armed_cfg = armed_cfg;
   assign o_crc_poly = crc_poly_r;
   assign o_noise_floor = noise_floor_r;
   assign o_watchdog_limit = watchdog_r;
   assign o_latency_budget = latency_r;
   assign o_cycle = cycle_r;
-  assign o_abort_valid = abort_valid_r && rst_n;
-  assign o_job_valid = job_valid && port_stage_rst_n;
+  assign o_abort_valid = abort_valid_r && port_rst_n;
+  assign o_job_valid = job_valid && port_rst_n;
   assign o_abort_tag = abort_tag_r;
 
   // assertions
@@ -681,6 +743,10 @@ module bnc_host
       o_s_axil_wready |-> $past(i_s_axil_awvalid && i_s_axil_wvalid));
 
   assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_compl_ready == compl_ring_ready);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) armed_port == armed_valid);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       i_compl_valid && !o_compl_ready |=> i_compl_valid && $stable(

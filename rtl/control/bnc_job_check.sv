@@ -20,6 +20,8 @@ module bnc_job_check
     output logic                       o_job_valid,
     input  logic                       i_job_ready,
     output host_job_t                  o_job,
+    output frame_id_t                  o_frame_id,
+    output logic       [   CODE_W-1:0] o_code,
     output logic                       o_busy,
     output logic                       o_wait,
     output logic                       o_code_hold,
@@ -57,7 +59,10 @@ module bnc_job_check
   check_state_e state_r;
   check_state_e state_nxt;
   job_desc_t desc_r;
+  job_desc_t desc_port_r;
+  logic offer_r;
   logic late_r;
+  logic late_port_r;
   logic late_nxt;
   logic [5:0] out_beats_r;
   logic [8:0] harq_beats_r;
@@ -232,6 +237,7 @@ module bnc_job_check
     endcase
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= CHECK_IDLE;
@@ -245,6 +251,20 @@ module bnc_job_check
       refused_r <= refused_nxt;
       reason_r <= reason_nxt;
       step_r <= (state_r == CHECK_RUN) ? step_r + 1'b1 : '0;
+    end
+  end
+
+  // The offer and the late flag are registers of their own for the port.
+  // Synthesis merges registers with the same input unless both are kept, so
+  // both sides carry keep.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= 1'b0;
+      late_port_r <= 1'b0;
+    end else begin
+      offer_r <= state_nxt == CHECK_OFFER;
+      late_port_r <= late_nxt;
     end
   end
 
@@ -262,14 +282,27 @@ module bnc_job_check
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (queue_pop) begin
       desc_r <= queue_desc;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (state_r == CHECK_BIND) begin
       symbols_r <= i_armed_cfg.num_symbols;
       num_sc_r <= i_armed_cfg.num_sc;
       num_layers_r <= i_armed_cfg.num_layers;
+    end
+  end
+
+  // The port takes a copy of the descriptor, because desc_r fans out to every
+  // check.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      desc_port_r <= queue_desc;
     end
   end
 
@@ -460,17 +493,20 @@ module bnc_job_check
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{scan_entry_r.rv, scan_entry_r.release_due, user_cfg.quota, i_armed_cfg.fft_size, i_armed_cfg.cp_len, i_armed_cfg.zc_length,
+  assign unused_inputs = ^{desc_r.tag, desc_r.rv, desc_r.pass_weight,
+                           scan_entry_r.rv, scan_entry_r.release_due, user_cfg.quota, i_armed_cfg.fft_size, i_armed_cfg.cp_len, i_armed_cfg.zc_length,
                            i_armed_cfg.zc_root, i_armed_cfg.tap_window, scan_entry_r.modulation,
                            scan_entry_r.cw_base, scan_entry_r.num_cw, scan_entry_r.columns,
                            scan_entry_r.code, scan_entry_r.stopped};
   assign o_overflow = i_push && !push;
   assign o_level = level;
-  assign o_job_valid = state_r == CHECK_OFFER;
-  assign o_job.desc = desc_r;
+  assign o_job_valid = offer_r;
+  assign o_job.desc = desc_port_r;
+  assign o_frame_id = desc_r.frame_id;
+  assign o_code = desc_r.code;
   assign o_job.out_beats = out_beats_r;
   assign o_job.harq_beats = harq_beats_r;
-  assign o_job.late = late_r;
+  assign o_job.late = late_port_r;
   assign o_job.refused = refused_r;
   assign o_job.reason = reason_r;
   assign o_busy = state_r != CHECK_IDLE;

@@ -66,10 +66,24 @@ module bnc_ldpc_drain
     STATE_DONE      = 3'd7
   } state_e;
 
+  typedef struct packed {
+    cw_t  cw;
+    job_t job;
+  } pass_tag_t;
+
   state_e state_r;
   state_e state_nxt;
   logic [BANK_W-1:0] bank_r;
-  decode_cmd_t cmd_r;
+  job_t job_r;
+  logic publish_r;
+  pass_tag_t done_tag_r;
+  pass_tag_t result_tag_r;
+  pass_tag_t extrinsic_tag_r;
+  decode_cmd_t writeback_cmd_r;
+  job_t request_job_r;
+  addr_t request_addr_r;
+  user_t request_user_r;
+  logic [BEATS_W-1:0] request_beats_r;
   logic [ROWS_W-1:0] rows_r;
   logic [COLUMN_ID_W-1:0] columns_r;
   logic [LIFT_W-1:0] lift_r;
@@ -123,6 +137,7 @@ module bnc_ldpc_drain
   logic writeback_valid_r;
   logic [BEAT_BYTES-1:0][APP_W-1:0] writeback_data_r;
   logic writeback_last_r;
+  logic writeback_last_port_r;
   logic writeback_take;
   logic extrinsic_take;
   logic extrinsic_valid_r;
@@ -137,7 +152,7 @@ module bnc_ldpc_drain
 
   // The stream and request valids are registers, so the abort that the engine sees in its
   // abort cycle is formed here one cycle early from the abort input and the pass's job.
-  assign aborted_nxt = aborted || (i_abort_valid && i_abort_job == cmd_r.job);
+  assign aborted_nxt = aborted || (i_abort_valid && i_abort_job == job_r);
   assign withdraw_nxt = aborted_nxt && !started_nxt;
 
   assign mask = lane_mask(lift_r);
@@ -167,7 +182,7 @@ module bnc_ldpc_drain
             state_nxt = STATE_RESULT;
           end else if (crc_remainder != '0) begin
             state_nxt = STATE_WRITEBACK;
-          end else if (cmd_r.publish) begin
+          end else if (publish_r) begin
             state_nxt = STATE_EXTRINSIC;
           end else begin
             state_nxt = STATE_RESULT;
@@ -178,7 +193,7 @@ module bnc_ldpc_drain
         if (aborted && !started_r) begin
           state_nxt = STATE_RESULT;
         end else if (writeback_take && writeback_last_r) begin
-          state_nxt = cmd_r.publish ? STATE_EXTRINSIC : STATE_RESULT;
+          state_nxt = publish_r ? STATE_EXTRINSIC : STATE_RESULT;
         end
       end
       STATE_EXTRINSIC: begin
@@ -255,10 +270,58 @@ module bnc_ldpc_drain
   end
 
   // pass parameters
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      job_r     <= i_start_cmd.job;
+      publish_r <= i_start_cmd.publish;
+    end
+  end
+
+  // Each output port that carries the pass's codeword and job takes a copy of
+  // its own, because one register would drive five ports, and the write-back
+  // port takes the whole command. Synthesis merges registers with the same
+  // input unless all are kept.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      done_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      result_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      extrinsic_tag_r <= '{cw: i_start_cmd.cw, job: i_start_cmd.job};
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      writeback_cmd_r <= i_start_cmd;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_IDLE && i_start_valid) begin
+      request_job_r  <= i_start_cmd.job;
+      request_addr_r <= i_start_cmd.out_addr;
+      request_user_r <= i_start_cmd.user;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_IDLE && i_start_valid) begin
       bank_r <= i_start_bank;
-      cmd_r <= i_start_cmd;
       rows_r <= i_start_rows;
       columns_r <= i_start_columns;
       lift_r <= i_start_lift;
@@ -278,12 +341,26 @@ module bnc_ldpc_drain
   assign info_bits = BITS_W'(columns_r - COLUMN_ID_W'(rows_r)) * BITS_W'(lift_r);
 
   // beat counts, ceil(K_info / 128) for data and ceil(Ncb / 16) for write-back
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (state_r == STATE_SIZE) begin
       beats_r <= BEATS_W'((info_bits + BITS_W'(BEAT_BITS - 1)) >> BEAT_BITS_LOG2);
     end else if (state_r == STATE_DATA && state_nxt == STATE_WRITEBACK) begin
       beats_r <= BEATS_W'((buffer_bits_r + BITS_W'(BEAT_BYTES - 1)) >> BEAT_BYTES_LOG2);
     end
+  end
+
+  // the request's own copy of the beat count
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (state_r == STATE_SIZE) begin
+      request_beats_r <= BEATS_W'((info_bits + BITS_W'(BEAT_BITS - 1)) >> BEAT_BITS_LOG2);
+    end else if (state_r == STATE_DATA && state_nxt == STATE_WRITEBACK) begin
+      request_beats_r <= BEATS_W'((buffer_bits_r + BITS_W'(BEAT_BYTES - 1)) >> BEAT_BYTES_LOG2);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (phase_clear) begin
       beat_r <= '0;
     end else if ((o_wr_data_valid && i_wr_data_ready) || byte_beat_take) begin
@@ -300,7 +377,12 @@ module bnc_ldpc_drain
     end
   end
 
-  assign o_wr_req = '{addr: cmd_r.out_addr, beats: beats_r, user: cmd_r.user, job: cmd_r.job};
+  assign o_wr_req = '{
+          addr: request_addr_r,
+          beats: request_beats_r,
+          user: request_user_r,
+          job: request_job_r
+      };
 
   // column reader, one column in flight
   assign reading = state_r == STATE_DATA || state_r == STATE_WRITEBACK ||
@@ -460,12 +542,30 @@ module bnc_ldpc_drain
   always_ff @(posedge i_clk) begin
     if (byte_beat_take) begin
       writeback_data_r <= byte_beat;
+    end
+  end
+
+  // the last flag drives the sequencing as well, so the port has a kept copy
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (byte_beat_take) begin
       writeback_last_r <= beat_r == beats_r - 1'b1;
     end
   end
 
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (byte_beat_take) begin
+      writeback_last_port_r <= beat_r == beats_r - 1'b1;
+    end
+  end
+
   assign o_writeback_valid = writeback_valid_r;
-  assign o_writeback = '{cmd: cmd_r, last: writeback_last_r, data: writeback_data_r};
+  assign o_writeback = '{
+          cmd: writeback_cmd_r,
+          last: writeback_last_port_r,
+          data: writeback_data_r
+      };
 
   // extrinsic values
   always_ff @(posedge i_clk) begin
@@ -509,8 +609,8 @@ module bnc_ldpc_drain
   end
 
   assign o_extrinsic = '{
-          cw: cmd_r.cw,
-          job: cmd_r.job,
+          cw: extrinsic_tag_r.cw,
+          job: extrinsic_tag_r.job,
           column: extrinsic_column_r,
           last: extrinsic_last_r,
           extrinsic: extrinsic_r
@@ -519,8 +619,8 @@ module bnc_ldpc_drain
 
   // result and done
   assign o_result = '{
-          cw: cmd_r.cw,
-          job: cmd_r.job,
+          cw: result_tag_r.cw,
+          job: result_tag_r.job,
           engine: 1'(ENGINE),
           crc_ok: crc_ok_r,
           dropped: dropped_r,
@@ -530,7 +630,7 @@ module bnc_ldpc_drain
           extrinsic_sent: extrinsic_sent_r
       };
 
-  assign o_done = '{cw: cmd_r.cw, job: cmd_r.job, engine: 1'(ENGINE)};
+  assign o_done = '{cw: done_tag_r.cw, job: done_tag_r.job, engine: 1'(ENGINE)};
   assign o_free_valid = state_r == STATE_DONE;
   assign o_free_bank = bank_r;
 
