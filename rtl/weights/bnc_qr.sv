@@ -21,6 +21,16 @@ module bnc_qr
       .o_rst_n (rst_n)
   );
 
+  // The port handshakes are gated by a copy of the reset stage that drives
+  // nothing else, because the rst_n tree is too slow for the output budget.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   typedef logic [QR_SLOT_W-1:0] qr_slot_t;
   typedef logic [$clog2(QR_PERIOD)-1:0] phase_t;
   typedef logic signed [MANT_W-1:0] mant_t;
@@ -28,7 +38,6 @@ module bnc_qr
 
   localparam int ROWS = NUM_LAYERS;
   localparam int ROW_W = $bits(qr_row_t);
-  localparam int OUT_W = $bits(qr_out_t);
   localparam int OUT_DEPTH = 2;
   localparam int SUB_TAG_W = 5;
   localparam int UNITS_A = NUM_LAYERS - 1;
@@ -138,10 +147,15 @@ module bnc_qr
   logic advance_r;
   logic advance_nxt;
   phase_t phase_r;
+  phase_t phase_nxt;
   qr_slot_t slot_r;
+  logic ready_r;
   logic accept;
 
-  assign o_ready = rst_n & advance_r & (phase_r == '0);
+  assign phase_nxt = advance_r ? phase_r + 1'b1 : phase_r;
+
+  // o_ready is registered from the next phase and advance
+  assign o_ready = port_rst_n & ready_r;
   assign accept  = i_valid & o_ready;
 
   always_ff @(posedge i_clk) begin
@@ -149,13 +163,13 @@ module bnc_qr
       advance_r <= 1'b0;
       phase_r <= '0;
       slot_r <= '0;
+      ready_r <= 1'b0;
     end else begin
       advance_r <= advance_nxt;
-      if (advance_r) begin
-        phase_r <= phase_r + 1'b1;
-        if (phase_r == phase_t'(QR_PERIOD - 1)) begin
-          slot_r <= slot_r + 1'b1;
-        end
+      phase_r <= phase_nxt;
+      ready_r <= advance_nxt && phase_nxt == '0;
+      if (advance_r && phase_r == phase_t'(QR_PERIOD - 1)) begin
+        slot_r <= slot_r + 1'b1;
       end
     end
   end
@@ -585,12 +599,21 @@ module bnc_qr
     end
   end
 
-  // output buffer, the pipeline holds when a result could not be taken
+  // Output buffer of two entries that shift toward the head, so o_data comes
+  // straight from a register. The pipeline holds when a result could not be
+  // taken.
+  localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
+  localparam logic [COUNT_W-1:0] OUT_FULL = COUNT_W'(OUT_DEPTH);
+
   logic out_push;
   logic out_pop;
-  logic out_push_ready;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_count_nxt;
+  logic [COUNT_W-1:0] out_count;
+  logic [COUNT_W-1:0] out_count_nxt;
+  logic out_head_valid_r;
+  qr_out_t out_head_r;
+  qr_out_t out_tail_r;
+  logic out_head_load;
+  logic out_tail_load;
 
   assign out_push = out_valid_r & advance_r;
   assign out_pop  = o_valid & i_ready;
@@ -604,23 +627,32 @@ module bnc_qr
     end
   end
 
-  assign advance_nxt = !(out_valid_nxt && out_count_nxt == ($clog2(OUT_DEPTH + 1))'(OUT_DEPTH));
+  assign advance_nxt = !(out_valid_nxt && out_count_nxt == OUT_FULL);
 
-  bnc_fifo #(
-      .WIDTH  (OUT_W),
-      .DEPTH  (OUT_DEPTH),
-      .USE_RAM(1'b0)
-  ) u_out_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_push_valid(out_push),
-      .o_push_ready(out_push_ready),
-      .i_push_data (out_r),
-      .o_pop_valid (o_valid),
-      .i_pop_ready (i_ready),
-      .o_pop_data  (o_data),
-      .o_count     (out_count)
-  );
+  assign out_head_load = out_count == OUT_FULL ? out_pop : out_push && (out_count == '0 || out_pop);
+  assign out_tail_load = out_push && out_count_nxt == OUT_FULL;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      out_count <= '0;
+      out_head_valid_r <= 1'b0;
+    end else begin
+      out_count <= out_count_nxt;
+      out_head_valid_r <= out_count_nxt != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (out_head_load) begin
+      out_head_r <= out_count == OUT_FULL ? out_tail_r : out_r;
+    end
+    if (out_tail_load) begin
+      out_tail_r <= out_r;
+    end
+  end
+
+  assign o_valid = port_rst_n & out_head_valid_r;
+  assign o_data  = out_head_r;
 
   assign unused_in_tag = ^{in_r.tag, in_r.exponent, magnitude_tag[4]};
 
@@ -629,7 +661,21 @@ module bnc_qr
     $error("bnc_qr schedule has a port conflict or exceeds the slot count");
   end
 
-  assert property (@(posedge i_clk) disable iff (!rst_n) !out_push || out_push_ready);
+  logic out_stalled_r;
+  qr_out_t out_data_last_r;
+
+  always_ff @(posedge i_clk) begin
+    out_stalled_r <= o_valid & ~i_ready;
+    out_data_last_r <= o_data;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) !out_push || out_count != OUT_FULL);
+  assert property (@(posedge i_clk) disable iff (!rst_n) out_count <= OUT_FULL);
+  assert property (@(posedge i_clk) disable iff (!rst_n) out_head_valid_r == (out_count != '0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) !out_stalled_r || o_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      !out_stalled_r || o_data == out_data_last_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) o_ready == (advance_r && phase_r == '0));
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !(advance_r && pivot_check_en && slot_valid_r[pivot_slot]) || (!imag_out_of_bound(
