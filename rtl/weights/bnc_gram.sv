@@ -28,6 +28,16 @@ module bnc_gram
       .o_rst_n (rst_n)
   );
 
+  // The port handshakes are gated by a copy of the reset stage that drives
+  // nothing else, because the rst_n tree is too slow for the output budget.
+  logic port_rst_n;
+
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
+  );
+
   localparam int FRAME_DEPTH = 8;
   localparam int QR_DEPTH = 3;
   localparam int H_DEPTH = 2;
@@ -529,7 +539,7 @@ module bnc_gram
       .WIDTH($bits(qr_in_t))
   ) u_qr_skid (
       .i_clk  (i_clk),
-      .i_rst_n(rst_n),
+      .i_rst_n(port_rst_n),
       .i_valid(qr_fifo_valid),
       .o_ready(qr_fifo_ready),
       .i_data (qr_fifo_data),
@@ -604,30 +614,75 @@ module bnc_gram
 
   assign o_chan_release = release_r;
 
-  logic h_push_ready;
+  // Output buffer of two entries that shift toward the head, so o_h_data
+  // comes straight from a register.
+  localparam logic [$clog2(H_DEPTH+1)-1:0] H_FULL = ($clog2(H_DEPTH + 1))'(H_DEPTH);
 
-  bnc_fifo #(
-      .WIDTH  ($bits(h_pass_t)),
-      .DEPTH  (H_DEPTH),
-      .USE_RAM(1'b0)
-  ) u_h_fifo (
-      .i_clk       (i_clk),
-      .i_rst_n     (rst_n),
-      .i_push_valid(h_pipe_r[3]),
-      .o_push_ready(h_push_ready),
-      .i_push_data (h_out_r),
-      .o_pop_valid (o_h_valid),
-      .i_pop_ready (i_h_ready),
-      .o_pop_data  (o_h_data),
-      .o_count     (h_count)
-  );
+  logic h_push;
+  logic h_pop;
+  logic [$clog2(H_DEPTH+1)-1:0] h_count_nxt;
+  logic h_head_valid_r;
+  h_pass_t h_head_r;
+  h_pass_t h_tail_r;
+  logic h_head_load;
+  logic h_tail_load;
+
+  assign h_push = h_pipe_r[3] && h_count != H_FULL;
+  assign h_pop  = o_h_valid & i_h_ready;
+
+  always_comb begin
+    h_count_nxt = h_count;
+    if (h_push && !h_pop) begin
+      h_count_nxt = h_count + 1'b1;
+    end else if (h_pop && !h_push) begin
+      h_count_nxt = h_count - 1'b1;
+    end
+  end
+
+  assign h_head_load = h_count == H_FULL ? h_pop : h_push && (h_count == '0 || h_pop);
+  assign h_tail_load = h_push && h_count_nxt == H_FULL;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      h_count <= '0;
+      h_head_valid_r <= 1'b0;
+    end else begin
+      h_count <= h_count_nxt;
+      h_head_valid_r <= h_count_nxt != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (h_head_load) begin
+      h_head_r <= h_count == H_FULL ? h_tail_r : h_out_r;
+    end
+    if (h_tail_load) begin
+      h_tail_r <= h_out_r;
+    end
+  end
+
+  assign o_h_valid = port_rst_n & h_head_valid_r;
+  assign o_h_data  = h_head_r;
 
   // assertions
   assert property (@(posedge i_clk) disable iff (!rst_n) !frame_push || frame_push_ready);
   assert property (@(posedge i_clk) disable iff (!rst_n) 32'(frame_count) <= FRAME_DEPTH);
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !a_push || (qr_push_ready && pending_push_ready));
-  assert property (@(posedge i_clk) disable iff (!rst_n) !h_pipe_r[3] || h_push_ready);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !h_pipe_r[3] || h_count != H_FULL);
+  assert property (@(posedge i_clk) disable iff (!rst_n) h_count <= H_FULL);
+  assert property (@(posedge i_clk) disable iff (!rst_n) h_head_valid_r == (h_count != '0));
+
+  logic h_stalled_r;
+  h_pass_t h_data_last_r;
+
+  always_ff @(posedge i_clk) begin
+    h_stalled_r <= o_h_valid & ~i_h_ready;
+    h_data_last_r <= o_h_data;
+  end
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) !h_stalled_r || o_h_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n) !h_stalled_r || o_h_data == h_data_last_r);
   assert property (@(posedge i_clk) disable iff (!rst_n) !(a_read_r && h_read_r));
   assert property (@(posedge i_clk) disable iff (!rst_n) !a_read_r || (phase_r == 3'd0));
   assert property (@(posedge i_clk) disable iff (!rst_n) !h_read_r || (phase_r == 3'd4));
