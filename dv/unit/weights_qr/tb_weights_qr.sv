@@ -404,9 +404,43 @@ module tb_weights_qr;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no progress after %0d cycles", cycle);
   end
 
+  // The unit registers i_rst_n, so it is in reset from the cycle after
+  // rst_n falls to the cycle after rst_n rises.
+  logic unit_rst_n;
+  logic unit_rst_n_last;
+  longint reset_end_cycle;
+  longint first_offer_cycle;
+  longint first_take_cycle;
+  int first_take_index;
+
+  always @(posedge clk) begin
+    unit_rst_n <= rst_n;
+    unit_rst_n_last <= unit_rst_n;
+  end
+
+  always @(posedge clk) begin
+    if (unit_rst_n === 1'b0 && (in_ready !== 1'b0 || out_valid !== 1'b0)) begin
+      $fatal(1, "handshake not low in reset: o_ready %b, o_valid %b", in_ready, out_valid);
+    end
+  end
+
+  // first input offered and taken after each reset
+  always @(posedge clk) begin
+    if (unit_rst_n && !unit_rst_n_last) begin
+      reset_end_cycle = cycle;
+      first_offer_cycle = -1;
+      first_take_cycle = -1;
+    end
+    if (unit_rst_n && in_valid && first_offer_cycle < 0) first_offer_cycle = cycle;
+    if (unit_rst_n && in_valid && in_ready && first_take_cycle < 0) begin
+      first_take_cycle = cycle;
+      first_take_index = send_index;
+    end
+  end
+
   // driver
   always @(posedge clk) begin
-    if (rst_n && in_valid && in_ready) begin
+    if (unit_rst_n && in_valid && in_ready) begin
       expect_queue.push_back(send_index);
       accept_cycle[send_index] = cycle;
       send_index <= send_index + 1;
@@ -421,7 +455,7 @@ module tb_weights_qr;
 
   // monitor
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!unit_rst_n) begin
       expect_queue.delete();
     end else if (out_valid && out_ready) begin
       int n;
@@ -485,19 +519,38 @@ module tb_weights_qr;
     run_all(30, 60);
     $display("backpressure pass: %0d matrices checked", out_count);
 
-    // reset in mid-traffic, then an input in the first cycle after reset
+    // Reset in mid-traffic with inputs offered throughout and the output
+    // buffer full, then none in the last reset cycle and a new input from
+    // the first cycle after reset. The output buffer is empty after reset,
+    // so the pipeline runs and the input must be taken at the start of the
+    // first period.
     valid_gap_percent = 0;
     ready_low_percent = 20;
     send_index = 0;
     sending = 1'b1;
-    repeat (300) @(posedge clk);
+    repeat (500) @(posedge clk);
+    ready_low_percent = 100;
+    repeat (30) @(posedge clk);
+    if (!out_valid) $fatal(1, "output buffer empty before the reset");
     rst_n <= 1'b0;
-    sending = 1'b0;
     repeat (3) @(posedge clk);
+    ready_low_percent = 20;
+    rst_n <= 1'b1;
+    sending = 1'b0;
+    @(posedge clk);
     send_index = 0;
     sending = 1'b1;
-    rst_n <= 1'b1;
     wait (send_index == 40);
+    if (first_offer_cycle != reset_end_cycle) begin
+      $fatal(1, "first input offered in cycle %0d, reset ended in cycle %0d", first_offer_cycle,
+             reset_end_cycle);
+    end
+    if (first_take_index != 0 || first_take_cycle - reset_end_cycle >= QR_PERIOD) begin
+      $fatal(1, "input %0d offered in cycle %0d taken in cycle %0d", first_take_index,
+             first_offer_cycle, first_take_cycle);
+    end
+    $display("reset: input offered in the first cycle after reset taken %0d cycles later",
+             first_take_cycle - first_offer_cycle);
     sending = 1'b0;
     wait (expect_queue.size() == 0);
     repeat (600) @(posedge clk);
