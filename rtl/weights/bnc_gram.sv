@@ -622,13 +622,14 @@ module bnc_gram
   logic h_pop;
   logic [$clog2(H_DEPTH+1)-1:0] h_count_nxt;
   logic h_head_valid_r;
+  logic port_h_valid_r;
   h_pass_t h_head_r;
   h_pass_t h_tail_r;
   logic h_head_load;
   logic h_tail_load;
 
   assign h_push = h_pipe_r[3] && h_count != H_FULL;
-  assign h_pop  = o_h_valid & i_h_ready;
+  assign h_pop  = h_head_valid_r & i_h_ready & rst_n;
 
   always_comb begin
     h_count_nxt = h_count;
@@ -661,7 +662,17 @@ module bnc_gram
     end
   end
 
-  assign o_h_valid = port_rst_n & h_head_valid_r;
+  // The port takes a copy of the valid reset by port_rst_n, which keeps the
+  // copy from being merged and leaves the port net without internal loads.
+  always_ff @(posedge i_clk) begin
+    if (!port_rst_n) begin
+      port_h_valid_r <= 1'b0;
+    end else begin
+      port_h_valid_r <= h_count_nxt != '0;
+    end
+  end
+
+  assign o_h_valid = port_rst_n & port_h_valid_r;
   assign o_h_data  = h_head_r;
 
   // assertions
@@ -672,6 +683,7 @@ module bnc_gram
   assert property (@(posedge i_clk) disable iff (!rst_n) !h_pipe_r[3] || h_count != H_FULL);
   assert property (@(posedge i_clk) disable iff (!rst_n) h_count <= H_FULL);
   assert property (@(posedge i_clk) disable iff (!rst_n) h_head_valid_r == (h_count != '0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_h_valid_r == h_head_valid_r);
 
   logic h_stalled_r;
   h_pass_t h_data_last_r;

@@ -150,13 +150,24 @@ module bnc_qr
   phase_t phase_nxt;
   qr_slot_t slot_r;
   logic ready_r;
+  logic port_ready_r;
   logic accept;
 
   assign phase_nxt = advance_r ? phase_r + 1'b1 : phase_r;
 
-  // o_ready is registered from the next phase and advance
-  assign o_ready = port_rst_n & ready_r;
-  assign accept  = i_valid & o_ready;
+  // The ready is registered from the next phase and advance. The port takes
+  // a copy reset by port_rst_n, which keeps the copy from being merged with
+  // ready_r and leaves the port net without internal loads.
+  assign o_ready = port_rst_n & port_ready_r;
+  assign accept  = i_valid & ready_r & rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!port_rst_n) begin
+      port_ready_r <= 1'b0;
+    end else begin
+      port_ready_r <= advance_nxt && phase_nxt == '0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -610,13 +621,14 @@ module bnc_qr
   logic [COUNT_W-1:0] out_count;
   logic [COUNT_W-1:0] out_count_nxt;
   logic out_head_valid_r;
+  logic port_valid_r;
   qr_out_t out_head_r;
   qr_out_t out_tail_r;
   logic out_head_load;
   logic out_tail_load;
 
   assign out_push = out_valid_r & advance_r;
-  assign out_pop  = o_valid & i_ready;
+  assign out_pop  = out_head_valid_r & i_ready & rst_n;
 
   always_comb begin
     out_count_nxt = out_count;
@@ -651,7 +663,15 @@ module bnc_qr
     end
   end
 
-  assign o_valid = port_rst_n & out_head_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (!port_rst_n) begin
+      port_valid_r <= 1'b0;
+    end else begin
+      port_valid_r <= out_count_nxt != '0;
+    end
+  end
+
+  assign o_valid = port_rst_n & port_valid_r;
   assign o_data  = out_head_r;
 
   assign unused_in_tag = ^{in_r.tag, in_r.exponent, magnitude_tag[4]};
@@ -676,6 +696,8 @@ module bnc_qr
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !out_stalled_r || o_data == out_data_last_r);
   assert property (@(posedge i_clk) disable iff (!rst_n) o_ready == (advance_r && phase_r == '0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_ready_r == ready_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_valid_r == out_head_valid_r);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !(advance_r && pivot_check_en && slot_valid_r[pivot_slot]) || (!imag_out_of_bound(
