@@ -535,18 +535,34 @@ module bnc_gram
   );
 
   // output register, so that the FIFO's read select stays inside the unit
+  logic qr_skid_valid;
+  logic port_qr_valid_r;
+
   bnc_skid #(
       .WIDTH($bits(qr_in_t))
   ) u_qr_skid (
       .i_clk  (i_clk),
-      .i_rst_n(port_rst_n),
+      .i_rst_n(rst_n),
       .i_valid(qr_fifo_valid),
       .o_ready(qr_fifo_ready),
       .i_data (qr_fifo_data),
-      .o_valid(o_qr_valid),
+      .o_valid(qr_skid_valid),
       .i_ready(i_qr_ready),
       .o_data (o_qr_data)
   );
+
+  // The port valid is a copy of the skid's output valid, formed from its
+  // handshakes, so that port_rst_n gates only the ports. The skid's own gate
+  // would load port_rst_n with its ready and reset logic.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      port_qr_valid_r <= 1'b0;
+    end else begin
+      port_qr_valid_r <= (qr_skid_valid && !i_qr_ready) || !qr_fifo_ready || qr_fifo_valid;
+    end
+  end
+
+  assign o_qr_valid = port_rst_n & port_qr_valid_r;
 
   bnc_fifo #(
       .WIDTH  ($bits(pending_t)),
@@ -615,13 +631,12 @@ module bnc_gram
   assign o_chan_release = release_r;
 
   // Output buffer of two entries that shift toward the head, so o_h_data
-  // comes straight from a register.
+  // comes straight from a register. port_h_valid_r drives only the port gate.
   localparam logic [$clog2(H_DEPTH+1)-1:0] H_FULL = ($clog2(H_DEPTH + 1))'(H_DEPTH);
 
   logic h_push;
   logic h_pop;
   logic [$clog2(H_DEPTH+1)-1:0] h_count_nxt;
-  logic h_head_valid_r;
   logic port_h_valid_r;
   h_pass_t h_head_r;
   h_pass_t h_tail_r;
@@ -629,7 +644,7 @@ module bnc_gram
   logic h_tail_load;
 
   assign h_push = h_pipe_r[3] && h_count != H_FULL;
-  assign h_pop  = h_head_valid_r & i_h_ready & rst_n;
+  assign h_pop  = (h_count != '0) & i_h_ready & rst_n;
 
   always_comb begin
     h_count_nxt = h_count;
@@ -646,10 +661,10 @@ module bnc_gram
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       h_count <= '0;
-      h_head_valid_r <= 1'b0;
+      port_h_valid_r <= 1'b0;
     end else begin
       h_count <= h_count_nxt;
-      h_head_valid_r <= h_count_nxt != '0;
+      port_h_valid_r <= h_count_nxt != '0;
     end
   end
 
@@ -659,16 +674,6 @@ module bnc_gram
     end
     if (h_tail_load) begin
       h_tail_r <= h_out_r;
-    end
-  end
-
-  // The port takes a copy of the valid reset by port_rst_n, which keeps the
-  // copy from being merged and leaves the port net without internal loads.
-  always_ff @(posedge i_clk) begin
-    if (!port_rst_n) begin
-      port_h_valid_r <= 1'b0;
-    end else begin
-      port_h_valid_r <= h_count_nxt != '0;
     end
   end
 
@@ -682,8 +687,8 @@ module bnc_gram
       !a_push || (qr_push_ready && pending_push_ready));
   assert property (@(posedge i_clk) disable iff (!rst_n) !h_pipe_r[3] || h_count != H_FULL);
   assert property (@(posedge i_clk) disable iff (!rst_n) h_count <= H_FULL);
-  assert property (@(posedge i_clk) disable iff (!rst_n) h_head_valid_r == (h_count != '0));
-  assert property (@(posedge i_clk) disable iff (!rst_n) port_h_valid_r == h_head_valid_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_h_valid_r == (h_count != '0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_qr_valid_r == qr_skid_valid);
 
   logic h_stalled_r;
   h_pass_t h_data_last_r;

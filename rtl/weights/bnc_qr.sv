@@ -149,36 +149,26 @@ module bnc_qr
   phase_t phase_r;
   phase_t phase_nxt;
   qr_slot_t slot_r;
-  logic ready_r;
   logic port_ready_r;
   logic accept;
 
   assign phase_nxt = advance_r ? phase_r + 1'b1 : phase_r;
 
-  // The ready is registered from the next phase and advance. The port takes
-  // a copy reset by port_rst_n, which keeps the copy from being merged with
-  // ready_r and leaves the port net without internal loads.
+  // The port ready is registered from the next phase and advance, and drives
+  // nothing inside, so that port_rst_n has only the port gates as loads.
   assign o_ready = port_rst_n & port_ready_r;
-  assign accept  = i_valid & ready_r & rst_n;
-
-  always_ff @(posedge i_clk) begin
-    if (!port_rst_n) begin
-      port_ready_r <= 1'b0;
-    end else begin
-      port_ready_r <= advance_nxt && phase_nxt == '0;
-    end
-  end
+  assign accept  = i_valid & advance_r & (phase_r == '0) & rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       advance_r <= 1'b0;
       phase_r <= '0;
       slot_r <= '0;
-      ready_r <= 1'b0;
+      port_ready_r <= 1'b0;
     end else begin
       advance_r <= advance_nxt;
       phase_r <= phase_nxt;
-      ready_r <= advance_nxt && phase_nxt == '0;
+      port_ready_r <= advance_nxt && phase_nxt == '0;
       if (advance_r && phase_r == phase_t'(QR_PERIOD - 1)) begin
         slot_r <= slot_r + 1'b1;
       end
@@ -612,7 +602,7 @@ module bnc_qr
 
   // Output buffer of two entries that shift toward the head, so o_data comes
   // straight from a register. The pipeline holds when a result could not be
-  // taken.
+  // taken. port_valid_r drives only the port gate.
   localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam logic [COUNT_W-1:0] OUT_FULL = COUNT_W'(OUT_DEPTH);
 
@@ -620,7 +610,6 @@ module bnc_qr
   logic out_pop;
   logic [COUNT_W-1:0] out_count;
   logic [COUNT_W-1:0] out_count_nxt;
-  logic out_head_valid_r;
   logic port_valid_r;
   qr_out_t out_head_r;
   qr_out_t out_tail_r;
@@ -628,7 +617,7 @@ module bnc_qr
   logic out_tail_load;
 
   assign out_push = out_valid_r & advance_r;
-  assign out_pop  = out_head_valid_r & i_ready & rst_n;
+  assign out_pop  = (out_count != '0) & i_ready & rst_n;
 
   always_comb begin
     out_count_nxt = out_count;
@@ -647,10 +636,10 @@ module bnc_qr
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       out_count <= '0;
-      out_head_valid_r <= 1'b0;
+      port_valid_r <= 1'b0;
     end else begin
       out_count <= out_count_nxt;
-      out_head_valid_r <= out_count_nxt != '0;
+      port_valid_r <= out_count_nxt != '0;
     end
   end
 
@@ -660,14 +649,6 @@ module bnc_qr
     end
     if (out_tail_load) begin
       out_tail_r <= out_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!port_rst_n) begin
-      port_valid_r <= 1'b0;
-    end else begin
-      port_valid_r <= out_count_nxt != '0;
     end
   end
 
@@ -691,13 +672,11 @@ module bnc_qr
 
   assert property (@(posedge i_clk) disable iff (!rst_n) !out_push || out_count != OUT_FULL);
   assert property (@(posedge i_clk) disable iff (!rst_n) out_count <= OUT_FULL);
-  assert property (@(posedge i_clk) disable iff (!rst_n) out_head_valid_r == (out_count != '0));
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_valid_r == (out_count != '0));
   assert property (@(posedge i_clk) disable iff (!rst_n) !out_stalled_r || o_valid);
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !out_stalled_r || o_data == out_data_last_r);
   assert property (@(posedge i_clk) disable iff (!rst_n) o_ready == (advance_r && phase_r == '0));
-  assert property (@(posedge i_clk) disable iff (!rst_n) port_ready_r == ready_r);
-  assert property (@(posedge i_clk) disable iff (!rst_n) port_valid_r == out_head_valid_r);
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       !(advance_r && pivot_check_en && slot_valid_r[pivot_slot]) || (!imag_out_of_bound(
