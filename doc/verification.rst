@@ -33,7 +33,8 @@ front_chest_spread     two paths at the table's supported spread in 68 intervals
                        (a known failure in 3 intervals at N = 1024)
 front_chest_spread_n64 the same intervals with two paths N/64 apart, every layer at -40 dB
 weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegative, a zero element, rate,
-                       reset in mid-traffic with a full output buffer and an input offered in the first cycle after reset
+                       reset in mid-traffic with a full output buffer and in the first cycle of a period, and an input
+                       offered in the first cycle after reset
 weights_backsub        back substitution against the model
 weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor,
                        sigma^2 that changes between neighbouring subcarriers (runs of 1, 8 and 32, zero and 2^32 - 1)

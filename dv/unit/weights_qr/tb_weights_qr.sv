@@ -556,6 +556,20 @@ module tb_weights_qr;
     repeat (600) @(posedge clk);
     if (out_valid) $fatal(1, "output after the last expected result");
 
+    // reset entered in the first cycle of a period, with the pipeline running
+    ready_low_percent = 0;
+    send_index = 0;
+    sending = 1'b1;
+    repeat (40) @(posedge clk);
+    do @(negedge clk); while (!in_ready);
+    repeat (QR_PERIOD - 1) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    sending = 1'b0;
+    repeat (600) @(posedge clk);
+    if (expect_queue.size() != 0 || out_valid) $fatal(1, "output after a reset with no input");
+
     // cordic cores alone, outputs to both saturation limits
     run_cordic();
 
