@@ -37,7 +37,8 @@ weights_qr             the four-CORDIC QR: R against A, pivots real and nonnegat
                        offered in the first cycle after reset
 weights_backsub        back substitution against the model
 weights_chain          Gram to weight ring: W and G against numpy.linalg.solve, detector output error, dead antenna, floor,
-                       sigma^2 that changes between neighbouring subcarriers (runs of 1, 8 and 32, zero and 2^32 - 1)
+                       sigma^2 that changes between neighbouring subcarriers (runs of 1, 8 and 32, zero and 2^32 - 1),
+                       reset in mid-frame with the Gram and QR handshakes low in reset
 detect_sweep           routing, owner map, codeword starts, accuracy, the sweep chasing slow weights, reset mid-sweep,
                        a slot rewritten in mid-symbol (data-slot guard)
 detect_pass            per-codeword passes: walk, read order and versions, priors, accuracy on the first and third pass,

@@ -144,6 +144,18 @@ module tb_weights_chain;
       .i_release (release_pulse)
   );
 
+  // Gram and QR handshakes are low in every cycle of the units' reset, which
+  // follows rst_n by one cycle
+  logic unit_rst_n;
+
+  always @(posedge clk) begin
+    unit_rst_n <= rst_n;
+    if (unit_rst_n === 1'b0 && {qr_in_valid, h_valid, gram_qr_ready, qr_out_valid} !== '0) begin
+      $fatal(1, "handshake not low in reset: Gram %b %b, QR %b %b", qr_in_valid, h_valid,
+             gram_qr_ready, qr_out_valid);
+    end
+  end
+
   // frames and expectations
   int num_frames;
   int frame_id[MAX_FRAMES];
