@@ -131,7 +131,7 @@ class Module:
         return width
 
     def reset_of(self, target):
-        blocks = "".join(re.findall(r"if \(!i_rst_n\) begin(.*?)end else", self.text, re.S))
+        blocks = "".join(re.findall(r"if \(!(?:i_)?rst_n\) begin(.*?)end else", self.text, re.S))
         base = re.match(r"\w+", target)[0]
         member = re.search(r"\.(\w+)$", target)
         if member:
