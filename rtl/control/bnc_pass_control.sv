@@ -31,8 +31,8 @@ module bnc_pass_control
     input  user_cfg_t      [   NUM_USERS-1:0]                   i_users,
     input  logic                                                i_notice_valid,
     input  job_t                                                i_notice_job,
-    input  logic                                                i_first_ready,
-    input  logic                                                i_extra_ready,
+    input  logic           [    NUM_JOBS-1:0]                   i_first_ready,
+    input  logic           [    NUM_JOBS-1:0]                   i_extra_ready,
     input  cw_ready_t                                           i_cw_ready,
     input  logic                                                i_result_take,
     input  decode_result_t                                      i_result,
@@ -157,16 +157,35 @@ module bnc_pass_control
   logic close_extra;
   logic close_retry;
 
-  // report kinds
-  logic first_dropped;
-  logic retry_dropped;
-  logic extra_dropped;
+  // user limits
+  logic [NUM_USERS-1:0] enable_r;
+  logic [NUM_USERS-1:0][QUOTA_W-1:0] quota_r;
+
+  // report kinds, per job and in all
+  logic first_ready;
+  logic extra_ready;
+  logic [NUM_JOBS-1:0] first_dropped;
+  logic [NUM_JOBS-1:0] retry_dropped;
+  logic [NUM_JOBS-1:0] extra_dropped;
   logic pass_reported;
 
-  assign first_dropped = i_first_ready && i_cw_ready.dropped;
-  assign retry_dropped = i_extra_ready && i_cw_ready.dropped && ready_pass == '0;
-  assign extra_dropped = i_extra_ready && i_cw_ready.dropped && ready_pass != '0;
-  assign pass_reported = i_extra_ready && !i_cw_ready.dropped;
+  assign first_ready = i_first_ready != '0;
+  assign extra_ready = i_extra_ready != '0;
+  assign first_dropped = i_cw_ready.dropped ? i_first_ready : '0;
+  assign retry_dropped = (i_cw_ready.dropped && ready_pass == '0) ? i_extra_ready : '0;
+  assign extra_dropped = (i_cw_ready.dropped && ready_pass != '0) ? i_extra_ready : '0;
+  assign pass_reported = extra_ready && !i_cw_ready.dropped;
+
+  // The user limits are registered, because the quota and enable tests lead
+  // into the grant and the page counts, too long a path behind an input. A
+  // change of USER_CTRL therefore reaches the closing and room tests one
+  // cycle later than rate recovery.
+  always_ff @(posedge i_clk) begin
+    for (int user = 0; user < NUM_USERS; user++) begin
+      enable_r[user] <= i_users[user].enable;
+      quota_r[user]  <= i_users[user].quota;
+    end
+  end
 
   // Closing a job for further passes is sticky and uses the fixed bound alone.
   // The catch-up charge only holds grants back while the sweep is behind.
@@ -196,8 +215,8 @@ module bnc_pass_control
       logic started;
       logic quota_short;
       started = i_valid[job] && !i_wait[job];
-      quota_short = !i_users[i_user[job]].enable ||
-          held_t'(pages_r[job]) > held_t'(i_users[i_user[job]].quota);
+      quota_short = !enable_r[i_user[job]] ||
+          held_t'(pages_r[job]) > held_t'(quota_r[i_user[job]]);
       retry_close[job] = started &&
           (!i_run[job] || i_release_due[job] || slot_short_r[job] || quota_short);
       extra_close[job] = retry_close[job] ||
@@ -240,18 +259,16 @@ module bnc_pass_control
       // every quota drop of a first pass or an extra pass counts, also when a retry decodes
       // the codeword later, so that no quota violation goes unreported
       // a codeword that met the data-slot guard is final and counted apart from quota drops
-      if (i_cw_ready.job == job_t'(job)) begin
-        if ((extra_dropped || first_dropped) && !i_cw_ready.rewritten) begin
-          o_drop_add[job] = 1'b1;
-        end
-        if ((extra_dropped || first_dropped || retry_dropped) && i_cw_ready.rewritten) begin
-          o_slot_drop_add[job] = 1'b1;
-        end
-        if (extra_dropped || ((first_dropped || retry_dropped) &&
-                              (retry_close[job] || retry_closed_r[job] || i_cw_ready.rewritten))) begin
-          o_final_add[job] = o_final_add[job] + 1'b1;
-          o_drop_undecoded[job] = !extra_dropped;
-        end
+      if ((extra_dropped[job] || first_dropped[job]) && !i_cw_ready.rewritten) begin
+        o_drop_add[job] = 1'b1;
+      end
+      if ((extra_dropped[job] || first_dropped[job] || retry_dropped[job]) && i_cw_ready.rewritten) begin
+        o_slot_drop_add[job] = 1'b1;
+      end
+      if (extra_dropped[job] || ((first_dropped[job] || retry_dropped[job]) &&
+                                 (retry_close[job] || retry_closed_r[job] || i_cw_ready.rewritten))) begin
+        o_final_add[job] = o_final_add[job] + 1'b1;
+        o_drop_undecoded[job] = !extra_dropped[job];
       end
       if (close_valid && close_job == job_t'(job)) begin
         o_closed_final[job] = (close_extra ? parked_r[job] : '0) +
@@ -320,15 +337,22 @@ module bnc_pass_control
           end else begin
             // the grant comes last, as a select between two sums
             count_t parked_rest;
-            count_t retry_rest;
+            logic retry_up;
+            logic retry_down;
             parked_rest = parked_r[job] +
                 count_t'(end_valid[0] && !end_final[0] && end_job[0] == job_t'(job)) +
                 count_t'(end_valid[1] && !end_final[1] && end_job[1] == job_t'(job));
-            retry_rest = retry_r[job] +
-                count_t'((first_dropped || retry_dropped) && i_cw_ready.job == job_t'(job) &&
-                !retry_close[job] && !retry_closed_r[job] && !i_cw_ready.rewritten);
             parked_r[job] <= (commit_here && !commit_retry) ? parked_rest - 1'b1 : parked_rest;
-            retry_r[job]  <= (commit_here && commit_retry) ? retry_rest - 1'b1 : retry_rest;
+
+            // the report and the grant only select among sums formed from registers
+            retry_up = (first_dropped[job] || retry_dropped[job]) && !retry_close[job] &&
+                !retry_closed_r[job] && !i_cw_ready.rewritten;
+            retry_down = commit_here && commit_retry;
+            if (retry_up && !retry_down) begin
+              retry_r[job] <= retry_r[job] + 1'b1;
+            end else if (retry_down && !retry_up) begin
+              retry_r[job] <= retry_r[job] - 1'b1;
+            end
           end
 
           // Extrinsic streams whose publish report is still due, negative while
@@ -352,10 +376,10 @@ module bnc_pass_control
           // pages that the job's codewords can hold
           if (!counting[job]) begin
             held_r[job] <= '0;
-          end else begin
-            held_t held_rest;
-            held_rest = held_r[job] - (held_sub[job] ? held_t'(pages_r[job]) : '0);
-            held_r[job] <= held_add[job] ? held_rest + held_t'(pages_r[job]) : held_rest;
+          end else if (held_add[job] && !held_sub[job]) begin
+            held_r[job] <= held_r[job] + held_t'(pages_r[job]);
+          end else if (held_sub[job] && !held_add[job]) begin
+            held_r[job] <= held_r[job] - held_t'(pages_r[job]);
           end
         end
       end
@@ -366,15 +390,13 @@ module bnc_pass_control
   // the job's whole remainder off its user at once.
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
-      logic here;
-      here = i_cw_ready.job == job_t'(job);
       counting[job] = !noticed_r[job] && !(i_notice_valid && i_notice_job == job_t'(job));
       pending_add[job] = commit && commit_job == job_t'(job);
       pending_sub[job] = (i_queue_taken && i_queue_taken_job == job_t'(job)) ||
-          (i_extra_ready && i_cw_ready.dropped && here);
-      held_add[job] = pending_add[job] || (i_first_ready && !i_cw_ready.dropped && here);
+          (i_extra_ready[job] && i_cw_ready.dropped);
+      held_add[job] = pending_add[job] || (i_first_ready[job] && !i_cw_ready.dropped);
       held_sub[job] = (i_result_take && i_result.job == job_t'(job)) ||
-          (i_extra_ready && i_cw_ready.dropped && here);
+          (i_extra_ready[job] && i_cw_ready.dropped);
     end
   end
 
@@ -393,33 +415,45 @@ module bnc_pass_control
   end
 
   // At most five page events in a cycle, each for one job and so one user.
-  // The grant's pages are added last, as a select between two sums, because
-  // the commit is the latest signal of the cycle.
+  // The stop notice and the grant's pages come from registers and are summed
+  // first. The report and the result then enter as the last two terms, and
+  // the commit, the latest signal of the cycle, selects between two sums.
   always_comb begin
     job_t report_job;
     job_t notice_job;
+    logic report_add;
+    logic report_sub;
     report_job = i_cw_ready.job;
     notice_job = i_notice_job;
+    report_add = first_ready && !i_cw_ready.dropped;
+    report_sub = extra_ready && i_cw_ready.dropped;
     for (int user = 0; user < NUM_USERS; user++) begin
-      held_t change;
-      change = '0;
-      if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
-        if (i_first_ready && !i_cw_ready.dropped) begin
-          change = change + held_t'(pages_r[report_job]);
-        end
-        if (i_extra_ready && i_cw_ready.dropped) begin
-          change = change - held_t'(pages_r[report_job]);
-        end
-      end
-      if (i_result_take && counting[i_result.job] && i_user[i_result.job] == user_t'(user)) begin
-        change = change - held_t'(pages_r[i_result.job]);
-      end
+      held_t settled;
+      held_t granted;
+      held_t report;
+      held_t result;
+      settled = user_held_r[user];
       if (i_notice_valid && !noticed_r[notice_job] && i_user[notice_job] == user_t'(user)) begin
-        change = change - held_r[notice_job];
+        settled = settled - held_r[notice_job];
       end
-      user_held_rest[user] = user_held_r[user] + change;
-      user_held_next[user] = (commit && counting[commit_job] && i_user[commit_job] == user_t'(user)) ?
-          user_held_rest[user] + held_t'(pages_r[commit_job]) : user_held_rest[user];
+      granted = settled;
+      if (counting[commit_job] && i_user[commit_job] == user_t'(user)) begin
+        granted = settled + held_t'(pages_r[commit_job]);
+      end
+      report = '0;
+      if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
+        if (report_add) begin
+          report = held_t'(pages_r[report_job]);
+        end else if (report_sub) begin
+          report = '0 - held_t'(pages_r[report_job]);
+        end
+      end
+      result = '0;
+      if (i_result_take && counting[i_result.job] && i_user[i_result.job] == user_t'(user)) begin
+        result = held_t'(pages_r[i_result.job]);
+      end
+      user_held_rest[user] = settled + report - result;
+      user_held_next[user] = commit ? granted + report - result : user_held_rest[user];
     end
   end
 
@@ -458,8 +492,7 @@ module bnc_pass_control
 
         reserve = user_sweeping[user] ? held_t'({user_pages_r[user], 1'b0}) : '0;
         need = user_held_r[user] + reserve + held_t'(user_pages_r[user]);
-        room_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota) &&
-            !settling[user];
+        room_r[user] <= enable_r[user] && need <= held_t'(quota_r[user]) && !settling[user];
       end
     end
   end
@@ -482,7 +515,7 @@ module bnc_pass_control
     if (i_queue_taken && counting[i_queue_taken_job]) begin
       pending_total_next = pending_total_next - 1'b1;
     end
-    if (i_extra_ready && i_cw_ready.dropped && counting[i_cw_ready.job]) begin
+    if (extra_ready && i_cw_ready.dropped && counting[i_cw_ready.job]) begin
       pending_total_next = pending_total_next - 1'b1;
     end
     if (i_notice_valid && !noticed_r[i_notice_job]) begin
@@ -513,7 +546,7 @@ module bnc_pass_control
       .i_max_passes   (max_r),
       .i_extra_closed (extra_closed_r | extra_close),
       .i_retry_closed (retry_closed_r | retry_close),
-      .i_ready_valid  (i_first_ready || i_extra_ready),
+      .i_ready_valid  (first_ready || extra_ready),
       .i_ready        (i_cw_ready),
       .o_ready_pass   (ready_pass),
       .i_grant_valid  (commit),
@@ -628,7 +661,7 @@ module bnc_pass_control
         end
         need = user_held_r[user] + held_t'(largest) +
             (user_sweeping[user] ? held_t'({largest, 1'b0}) : '0);
-        room_check_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota);
+        room_check_r[user] <= enable_r[user] && need <= held_t'(quota_r[user]);
       end
     end
   end

@@ -145,8 +145,8 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] job_release_due;
   logic [NUM_JOBS-1:0][SLOTS_W-1:0] job_slots_left;
   logic [NUM_JOBS-1:0] job_sweeping;
-  logic extra_ready;
-  logic first_report;
+  logic [NUM_JOBS-1:0] extra_ready;
+  logic [NUM_JOBS-1:0] first_report;
   logic [NUM_JOBS-1:0] publish_open;
   logic result_extra;
   logic queue_push;
@@ -560,13 +560,19 @@ module bnc_scheduler
     end
   end
 
-  assign extra_ready = i_cw_ready_valid && i_cw_ready.extra && valid_r[i_cw_ready.job] &&
-      phase_r[i_cw_ready.job] != PHASE_STOPPED;
-
-  // A report can still arrive between a job's outcome and its stop notice,
-  // and a dropped one is then counted.
-  assign first_report = i_cw_ready_valid && !i_cw_ready.extra && valid_r[i_cw_ready.job] &&
-      (phase_r[i_cw_ready.job] == PHASE_RUN || phase_r[i_cw_ready.job] == PHASE_DRAIN);
+  // Reports are decoded per job, so that the report's job number meets the
+  // job's registered phase in one gate instead of a 32-way multiplexer. A
+  // report can still arrive between a job's outcome and its stop notice, and
+  // a dropped one is then counted.
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      logic here;
+      here = i_cw_ready_valid && i_cw_ready.job == job_t'(job) && valid_r[job];
+      extra_ready[job] = here && i_cw_ready.extra && phase_r[job] != PHASE_STOPPED;
+      first_report[job] = here && !i_cw_ready.extra &&
+          (phase_r[job] == PHASE_RUN || phase_r[job] == PHASE_DRAIN);
+    end
+  end
 
   assign oldest_cw = (alloc_r + CW_W'(free_cw_r)) & CW_MASK;
 
