@@ -227,7 +227,7 @@ module bnc_dispatch
     end
   end
 
-  assign o_decode_valid = decode_valid_r && i_rst_n;
+  assign o_decode_valid = decode_valid_r;
   assign o_queue_taken = decode_valid_r && i_decode_ready && decode_queue_r;
   assign o_queue_taken_job = decode_r.job;
   assign o_decode = decode_r;

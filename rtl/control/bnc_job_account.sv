@@ -311,7 +311,7 @@ module bnc_job_account
     end
   end
 
-  assign o_compl_valid = compl_valid_r && i_rst_n;
+  assign o_compl_valid = compl_valid_r;
   assign o_compl = compl_r;
   assign o_pushed = pushed;
   assign o_immediate_valid = immediate_valid_r;

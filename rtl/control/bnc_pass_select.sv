@@ -276,7 +276,7 @@ module bnc_pass_select
   assign o_commit_cw = found_cw_r;
   assign o_commit_job = found_job_r;
   assign o_commit_retry = retry_mode_r;
-  assign o_pass_valid = pass_valid_r && i_rst_n;
+  assign o_pass_valid = pass_valid_r;
   assign o_pass = pass_r;
 
   // assertions

@@ -49,12 +49,21 @@ module bnc_scheduler
 );
 
   logic rst_n;
+  logic port_rst_n;
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_rst_n (rst_n)
+  );
+
+  // Handshake outputs are gated by a reset copy of their own, so that they do
+  // not wait for the unit's reset tree.
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
   );
 
   import bnc_control_pkg::*;
@@ -176,6 +185,7 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] pushed;
   logic abort_miss_r;
   logic [NUM_ENGINES-1:0] result_held_r;
+  logic [NUM_ENGINES-1:0] result_ready_r;
   decode_result_t [NUM_ENGINES-1:0] result_hold_r;
   logic [NUM_ENGINES-1:0] result_pending;
   decode_result_t [NUM_ENGINES-1:0] result_offer;
@@ -194,6 +204,11 @@ module bnc_scheduler
 
   // completions
   logic compl_immediate;
+
+  // handshakes at the ports, before the port reset gate
+  logic compl_valid;
+  logic decode_valid;
+  logic pass_valid;
 
   // admission
   assign admit_job       = job_held_r ? job_hold_r : i_job;
@@ -248,7 +263,7 @@ module bnc_scheduler
     end
   end
 
-  assign o_job_ready = job_ready_r && rst_n;
+  assign o_job_ready = job_ready_r && port_rst_n;
 
   // codeword indices, allocated as a ring and freed in frame order
   always_ff @(posedge i_clk) begin
@@ -349,18 +364,21 @@ module bnc_scheduler
   assign result_engine = result_pending[1] && (!result_pending[0] || result_priority_r);
   assign result_take = result_pending != '0;
   assign result = result_offer[result_engine];
-  assign o_result_ready = ~result_held_r & {NUM_ENGINES{rst_n}};
+  assign o_result_ready = result_ready_r & {NUM_ENGINES{port_rst_n}};
 
+  // the ready is a copy of its own, because result_held_r also selects every result field
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       result_priority_r <= 1'b0;
       result_held_r     <= '0;
+      result_ready_r    <= '1;
     end else begin
       if (result_take) begin
         result_priority_r <= !result_engine;
       end
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        result_held_r[engine] <= result_pending[engine] && result_engine != 1'(engine);
+        result_held_r[engine]  <= result_pending[engine] && result_engine != 1'(engine);
+        result_ready_r[engine] <= !(result_pending[engine] && result_engine != 1'(engine));
       end
     end
   end
@@ -498,7 +516,7 @@ module bnc_scheduler
       .o_outstanding       (outstanding_r),
       .o_pushed            (pushed),
       .o_immediate_valid   (immediate_valid_r),
-      .o_compl_valid       (o_compl_valid),
+      .o_compl_valid       (compl_valid),
       .i_compl_ready       (i_compl_ready),
       .o_compl             (o_compl)
   );
@@ -538,12 +556,16 @@ module bnc_scheduler
       .o_queue_taken_job(queue_taken_job),
       .o_reserve        (reserve_hit),
       .o_skip           (skip_hit),
-      .o_decode_valid   (o_decode_valid),
+      .o_decode_valid   (decode_valid),
       .i_decode_ready   (i_decode_ready),
       .o_decode         (o_decode),
       .i_result_take    (result_take),
       .i_result_engine  (result_engine)
   );
+
+  assign o_compl_valid = compl_valid && port_rst_n;
+  assign o_decode_valid = decode_valid && port_rst_n;
+  assign o_pass_valid = pass_valid && port_rst_n;
 
   assign o_abort_miss = abort_miss_r;
   assign o_abort_job_valid = abort_job_valid_r;
@@ -632,7 +654,7 @@ module bnc_scheduler
       .o_closed         (closed),
       .o_publish_open   (publish_open),
       .o_cw_soft        (cw_soft),
-      .o_pass_valid     (o_pass_valid),
+      .o_pass_valid     (pass_valid),
       .i_pass_ready     (i_pass_ready),
       .o_pass           (o_pass)
   );
