@@ -36,6 +36,7 @@ module bnc_frame_table
     output logic                                         o_weight_release,
     output logic         [     RECORDS-1:0][SLOTS_W-1:0] o_slots_left,
     output logic         [     RECORDS-1:0]              o_release_due,
+    output logic         [     RECORDS-1:0]              o_release_due_next,
     output logic         [     RECORDS-1:0]              o_swept,
     output logic         [     RECORDS-1:0]              o_slot_reused,
     output logic         [     SLOTS_W-1:0]              o_catchup,
@@ -225,6 +226,22 @@ module bnc_frame_table
           (records_r[index].lost || records_r[index].swept >= records_r[index].expected);
       o_slots_left[index] = (!records_r[index].has_slot) ? '1 :
           (o_release_due[index] ? '0 : SLOTS_W'(slot_distance_r[index]));
+    end
+  end
+
+  // Release flags of the next cycle, for registers that copy them. A record
+  // that is created starts with none, and a record that is not created can
+  // only gain one.
+  always_comb begin
+    for (int index = 0; index < RECORDS; index++) begin
+      if ((admit_new && tail_r == record_t'(index)) || (start_new && start_index == record_t'(index))) begin
+        o_release_due_next[index] = 1'b0;
+      end else begin
+        o_release_due_next[index] = o_release_due[index] ||
+            (valid_r[index] && records_r[index].has_slot && slot_distance_r[index] <= SLOT_W'(1)) ||
+            (weight_head_r == record_t'(index) &&
+            ((weight_short_r && weight_holder[index]) || give_up));
+      end
     end
   end
 
@@ -555,6 +572,9 @@ module bnc_frame_table
       ((valid_r & weights_given_r) == '1 && weight_head_r == head_r));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chan_hit));
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      1'b1 |=> o_release_due == $past(o_release_due_next));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sweep_hit));
 

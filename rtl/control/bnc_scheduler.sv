@@ -142,6 +142,7 @@ module bnc_scheduler
   logic records_full;
   logic [RECORDS-1:0][SLOTS_W-1:0] record_slots_left;
   logic [RECORDS-1:0] record_release_due;
+  logic [RECORDS-1:0] record_release_due_next;
   logic [RECORDS-1:0] record_swept;
   logic [RECORDS-1:0] record_slot_reused;
   logic [SLOTS_W-1:0] catchup;
@@ -152,6 +153,7 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] job_wait;
   logic [NUM_JOBS-1:0] job_run;
   logic [NUM_JOBS-1:0] job_release_due;
+  logic [NUM_JOBS-1:0] port_release_due_r;
   logic [NUM_JOBS-1:0][SLOTS_W-1:0] job_slots_left;
   logic [NUM_JOBS-1:0] job_sweeping;
   logic [NUM_JOBS-1:0] extra_ready;
@@ -343,6 +345,7 @@ module bnc_scheduler
       .o_weight_release  (o_weight_release),
       .o_slots_left      (record_slots_left),
       .o_release_due     (record_release_due),
+      .o_release_due_next(record_release_due_next),
       .o_swept           (record_swept),
       .o_slot_reused     (record_slot_reused),
       .o_catchup         (catchup),
@@ -441,7 +444,7 @@ module bnc_scheduler
       .i_closed            (closed),
       .i_publish_open      (publish_open),
       .i_pushed            (pushed),
-      .i_release_due       (job_release_due),
+      .i_release_due       (port_release_due_r),
       .o_valid             (valid_r),
       .o_phase             (phase_r),
       .o_end_kind          (end_kind_r),
@@ -582,6 +585,25 @@ module bnc_scheduler
     end
   end
 
+  // The release flags of o_jobs are registers, formed from the next state of
+  // the job table and the frame records, because the flags of the records
+  // also steer the grant and the weight release.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      port_release_due_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (admit && slot == job_t'(job)) begin
+          port_release_due_r[job] <= record_release_due_next[admit_record];
+        end else if (retire && valid_r[job] && record_r[job] == retire_record) begin
+          port_release_due_r[job] <= 1'b0;
+        end else begin
+          port_release_due_r[job] <= valid_r[job] && record_release_due_next[record_r[job]];
+        end
+      end
+    end
+  end
+
   // Reports are decoded per job, so that the report's job number meets the
   // job's registered phase in one gate instead of a 32-way multiplexer. A
   // report can still arrive between a job's outcome and its stop notice, and
@@ -688,6 +710,8 @@ module bnc_scheduler
       i_dma_done_valid |-> valid_r[i_dma_done.job] && phase_r[i_dma_done.job] != PHASE_STOPPED);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) start_event |-> !records_full);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_release_due_r == job_release_due);
 
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
     // the next data symbol overwrites the frame's first slot only after its detection reads
