@@ -292,7 +292,7 @@ Each unit has its own testbench with an independent model of the rules above and
      - passed, 933 register checks per seed
    * - scheduler
      - 1 to 8
-     - passed, 240 to 270 completions, 2,969 to 3,292 decodes and 761 to 777 grants checked per seed, each also for quota room and the slot rule (54 to 57 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 to 10 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 130, 64 and 12 of 400 extra passes (shares 0.485, 0.325, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
+     - passed, 249 to 283 completions, 2,942 to 3,395 decodes and 765 to 775 grants checked per seed, each also for quota room and the slot rule (53 to 59 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 to 10 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 193, 131, 64 and 12 of 400 extra passes (shares 0.483, 0.328, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed
