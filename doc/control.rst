@@ -166,7 +166,7 @@ Allocation sets the state to SOFT_NONE and keeps the version bit. A publish repo
 
 A pass is in flight from its grant, or from the first-pass report, until its result arrives with ``extrinsic_sent`` = 0, or until both its result and its publish report have arrived, in either order or together. At its end the codeword becomes waiting when its CRC has not passed, the pass was flipped, pass + 1 is below MAX_PASSES and its job is open for extra passes. Otherwise the codeword is final. A first-pass report with ``dropped`` set makes the codeword wait for a retry, and a retry whose LLRs are dropped again waits again. An extra pass whose LLRs are dropped ends the codeword with its previous outcome and counts in DROP_COUNT.
 
-A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below, registered, so this condition closes the job a cycle after the distance shrinks), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. ENABLE and QUOTA are registered at the input of ``bnc_pass_control``, so a write to USER_CTRL reaches this test and the room below one cycle after it reaches rate recovery. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
+A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below, registered, so this condition closes the job a cycle after the distance shrinks), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. The weight and quota conditions are registered per job from the values that the job table, the weights and the pages will hold in the next cycle, and the quota condition from the user table of the cycle before, so a write to USER_CTRL closes a job one cycle after it reaches rate recovery. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
 
 ``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The codeword's job and user are registered when it is found and read again in every cycle of the commit step, so the commit step selects the job's flags and the user's room by register. An index changes owner only at its allocation, which clears its pass flags, so a registered owner that is one cycle old never meets a commit. The grant's pages and counts are added last, as a select between two sums formed without it. The commit step waits while the user's room or the slot rule is settling (at most four cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only within the engine room of the interface section (Pass scheduling), which counts the NUM_ENGINES granted per-codeword passes without a decode command in all, not per engine.
 

@@ -36,6 +36,8 @@ module bnc_pass_control
     input  cw_ready_t                                           i_cw_ready,
     input  logic                                                i_result_take,
     input  decode_result_t                                      i_result,
+    input  logic                                                i_result_engine,
+    input  job_t           [ NUM_ENGINES-1:0]                   i_result_jobs,
     output logic                                                o_result_extra,
     input  logic                                                i_publish_valid,
     input  publish_t                                            i_publish,
@@ -157,9 +159,9 @@ module bnc_pass_control
   logic close_extra;
   logic close_retry;
 
-  // user limits
-  logic [NUM_USERS-1:0] enable_r;
-  logic [NUM_USERS-1:0][QUOTA_W-1:0] quota_r;
+  // per-job user tests
+  logic [NUM_JOBS-1:0] quota_short_r;
+  logic [NUM_JOBS-1:0] weight_zero_r;
 
   // report kinds, per job and in all
   logic first_ready;
@@ -176,14 +178,26 @@ module bnc_pass_control
   assign extra_dropped = (i_cw_ready.dropped && ready_pass != '0) ? i_extra_ready : '0;
   assign pass_reported = extra_ready && !i_cw_ready.dropped;
 
-  // The user limits are registered, because the quota and enable tests lead
-  // into the grant and the page counts, too long a path behind an input. A
-  // change of USER_CTRL therefore reaches the closing and room tests one
-  // cycle later than rate recovery.
+  // The quota and weight tests of each job lead into the grant, so they are
+  // registered from the pages and the user's weight that the next cycle
+  // will hold. The cycle after a job's own admission finds it waiting and
+  // never reads them. The quota comes from the user table of the cycle
+  // before, so a change of USER_CTRL closes a job one cycle after it
+  // reaches rate recovery.
   always_ff @(posedge i_clk) begin
-    for (int user = 0; user < NUM_USERS; user++) begin
-      enable_r[user] <= i_users[user].enable;
-      quota_r[user]  <= i_users[user].quota;
+    if (!i_rst_n) begin
+      quota_short_r <= '0;
+      weight_zero_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        logic [3:0] weight_next;
+        quota_short_r[job] <= !i_users[i_user[job]].enable ||
+            held_t'(codeword_pages(i_columns[job], i_modulation[job])) >
+            held_t'(i_users[i_user[job]].quota);
+        weight_next = (i_admit && i_admit_user == i_user[job]) ? i_admit_weight :
+            weight_r[i_user[job]];
+        weight_zero_r[job] <= weight_next == '0;
+      end
     end
   end
 
@@ -213,14 +227,11 @@ module bnc_pass_control
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       logic started;
-      logic quota_short;
       started = i_valid[job] && !i_wait[job];
-      quota_short = !enable_r[i_user[job]] ||
-          held_t'(pages_r[job]) > held_t'(quota_r[i_user[job]]);
       retry_close[job] = started &&
-          (!i_run[job] || i_release_due[job] || slot_short_r[job] || quota_short);
+          (!i_run[job] || i_release_due[job] || slot_short_r[job] || quota_short_r[job]);
       extra_close[job] = retry_close[job] ||
-          (started && (weight_r[i_user[job]] == '0 || max_r[job] <= 4'd1));
+          (started && (weight_zero_r[job] || max_r[job] <= 4'd1));
       extra_open[job] = !extra_closed_r[job] && !extra_close[job] && fits_r[job];
       retry_open[job] = !retry_closed_r[job] && !retry_close[job] && fits_r[job];
       retry_candidate[job] = retry_r[job] != '0 && retry_open[job] && i_deadline_valid[job] &&
@@ -448,9 +459,15 @@ module bnc_pass_control
           report = '0 - held_t'(pages_r[report_job]);
         end
       end
+      // each engine's offer is looked up before the arbitration's choice is known
       result = '0;
-      if (i_result_take && counting[i_result.job] && i_user[i_result.job] == user_t'(user)) begin
-        result = held_t'(pages_r[i_result.job]);
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        job_t result_job;
+        result_job = i_result_jobs[engine];
+        if (i_result_take && i_result_engine == 1'(engine) && counting[result_job] &&
+            i_user[result_job] == user_t'(user)) begin
+          result = held_t'(pages_r[result_job]);
+        end
       end
       user_held_rest[user] = settled + report - result;
       user_held_next[user] = commit ? granted + report - result : user_held_rest[user];
@@ -492,7 +509,8 @@ module bnc_pass_control
 
         reserve = user_sweeping[user] ? held_t'({user_pages_r[user], 1'b0}) : '0;
         need = user_held_r[user] + reserve + held_t'(user_pages_r[user]);
-        room_r[user] <= enable_r[user] && need <= held_t'(quota_r[user]) && !settling[user];
+        room_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota) &&
+            !settling[user];
       end
     end
   end
@@ -634,6 +652,9 @@ module bnc_pass_control
       i_pass_done_valid |-> detect_r[i_pass_done.job] != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_take |-> i_result.job == i_result_jobs[i_result_engine]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_queue_taken && !noticed_r[i_queue_taken_job] |-> pending_r[i_queue_taken_job] != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -661,13 +682,24 @@ module bnc_pass_control
         end
         need = user_held_r[user] + held_t'(largest) +
             (user_sweeping[user] ? held_t'({largest, 1'b0}) : '0);
-        room_check_r[user] <= enable_r[user] && need <= held_t'(quota_r[user]);
+        room_check_r[user] <= i_users[user].enable && need <= held_t'(i_users[user].quota);
       end
     end
   end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> room_check_r[i_user[commit_job]] && !settling_r[i_user[commit_job]]);
+
+  // the registered user tests against the tables as they stand
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_user_test_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[job] && !i_wait[job] |-> weight_zero_r[job] == (weight_r[i_user[job]] == '0));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[job] && !i_wait[job] && $stable(i_users) |->
+        quota_short_r[job] == (!i_users[i_user[job]].enable ||
+        held_t'(pages_r[job]) > held_t'(i_users[i_user[job]].quota)));
+  end
 
   // every live job's codeword counts in its user's n_max once admission has settled
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_pages_checks

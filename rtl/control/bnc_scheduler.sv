@@ -655,6 +655,8 @@ module bnc_scheduler
       .i_cw_ready       (i_cw_ready),
       .i_result_take    (result_take),
       .i_result         (result),
+      .i_result_engine  (result_engine),
+      .i_result_jobs    ({result_offer[1].job, result_offer[0].job}),
       .o_result_extra   (result_extra),
       .i_publish_valid  (i_publish_valid),
       .i_publish        (i_publish),
