@@ -229,19 +229,14 @@ module bnc_frame_table
     end
   end
 
-  // Release flags of the next cycle, for registers that copy them. A record
-  // that is created starts with none, and a record that is not created can
-  // only gain one.
+  // Release flags of the next cycle for the records that stay in use, for
+  // registers that copy them. Such a record can only gain a flag, and the
+  // admission and the frame start, which create records, stay off this path.
   always_comb begin
     for (int index = 0; index < RECORDS; index++) begin
-      if ((admit_new && tail_r == record_t'(index)) || (start_new && start_index == record_t'(index))) begin
-        o_release_due_next[index] = 1'b0;
-      end else begin
-        o_release_due_next[index] = o_release_due[index] ||
-            (valid_r[index] && records_r[index].has_slot && slot_distance_r[index] <= SLOT_W'(1)) ||
-            (weight_head_r == record_t'(index) &&
-            ((weight_short_r && weight_holder[index]) || give_up));
-      end
+      o_release_due_next[index] = o_release_due[index] ||
+          (valid_r[index] && records_r[index].has_slot && slot_distance_r[index] <= SLOT_W'(1)) ||
+          (weight_head_r == record_t'(index) && ((weight_short_r && weight_holder[index]) || give_up));
     end
   end
 
@@ -573,8 +568,10 @@ module bnc_frame_table
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chan_hit));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      1'b1 |=> o_release_due == $past(o_release_due_next));
+  for (genvar index = 0; index < RECORDS; index++) begin : g_release_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[index] |=> !valid_r[index] || o_release_due[index] == $past(o_release_due_next[index]));
+  end
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(sweep_hit));
 

@@ -587,14 +587,16 @@ module bnc_scheduler
 
   // The release flags of o_jobs are registers, formed from the next state of
   // the job table and the frame records, because the flags of the records
-  // also steer the grant and the weight release.
+  // also steer the grant and the weight release. A job is admitted into a
+  // record that has not started, and such a record is never due. A valid
+  // job's record stays in use until the job leaves with it.
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       port_release_due_r <= '0;
     end else begin
       for (int job = 0; job < NUM_JOBS; job++) begin
         if (admit && slot == job_t'(job)) begin
-          port_release_due_r[job] <= record_release_due_next[admit_record];
+          port_release_due_r[job] <= 1'b0;
         end else if (retire && valid_r[job] && record_r[job] == retire_record) begin
           port_release_due_r[job] <= 1'b0;
         end else begin
