@@ -128,6 +128,22 @@ package bnc_control_pkg;
     return desc;
   endfunction
 
+  // columns of one codeword, E / Qm
+  function automatic logic [COLUMN_W-1:0] symbol_columns(logic [E_W-1:0] e_len,
+                                                         modulation_e modulation);
+    logic [31:0] third;
+    case (modulation)
+      MOD_QPSK:  return COLUMN_W'(e_len >> 1);
+      MOD_QAM16: return COLUMN_W'(e_len >> 2);
+      // E / 6 as (E / 2) x ceil(2^17 / 3) / 2^17, exact below 2^17
+      MOD_QAM64: begin
+        third = 32'(e_len >> 1) * 32'd43691;
+        return COLUMN_W'(third >> 17);
+      end
+      default:   return COLUMN_W'(e_len >> 3);
+    endcase
+  endfunction
+
   // completion record as register words
   function automatic logic [COMPL_WORDS-1:0][31:0] compl_to_words(completion_t compl);
     logic [COMPL_WORDS-1:0][31:0] words;

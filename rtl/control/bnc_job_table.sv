@@ -59,21 +59,6 @@ module bnc_job_table
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [RECORD_W-1:0] record_t;
 
-  function automatic logic [COLUMN_W-1:0] symbol_columns(logic [E_W-1:0] e_len,
-                                                         modulation_e modulation);
-    logic [31:0] third;
-    case (modulation)
-      MOD_QPSK:  return COLUMN_W'(e_len >> 1);
-      MOD_QAM16: return COLUMN_W'(e_len >> 2);
-      // E / 6 as (E / 2) x ceil(2^17 / 3) / 2^17, exact below 2^17
-      MOD_QAM64: begin
-        third = 32'(e_len >> 1) * 32'd43691;
-        return COLUMN_W'(third >> 17);
-      end
-      default:   return COLUMN_W'(e_len >> 3);
-    endcase
-  endfunction
-
   // job table
   logic [NUM_JOBS-1:0] valid_r;
   phase_e [NUM_JOBS-1:0] phase_r;
@@ -88,7 +73,6 @@ module bnc_job_table
   cw_t [NUM_JOBS-1:0] cw_base_r;
   count_t [NUM_JOBS-1:0] num_cw_r;
   logic [NUM_JOBS-1:0][COLUMN_W-1:0] columns_r;
-  logic [NUM_JOBS-1:0][COLUMN_W-1:0] port_columns_r;
   logic [NUM_JOBS-1:0][CODE_W-1:0] code_r;
   logic [NUM_JOBS-1:0][1:0] rv_r;
   cycle_t [NUM_JOBS-1:0] time_r;
@@ -278,18 +262,6 @@ module bnc_job_table
     end
   end
 
-  // The columns drive the page and slot estimates of every job, so o_jobs
-  // takes a copy of its own. It is kept because synthesis would merge it
-  // with columns_r.
-  (* keep *)
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      port_columns_r <= '0;
-    end else if (i_admit) begin
-      port_columns_r[i_admit_slot] <= symbol_columns(i_job.desc.e_len, i_job.desc.modulation);
-    end
-  end
-
   // notifications to rate recovery and the decoders, one per cycle
   always_comb begin
     notify_grant = notify_r & (~notify_r + 1'b1);
@@ -321,7 +293,7 @@ module bnc_job_table
       o_jobs[job].ranges = ranges_r[job];
       o_jobs[job].cw_base = cw_base_r[job];
       o_jobs[job].num_cw = num_cw_r[job];
-      o_jobs[job].columns = port_columns_r[job];
+      o_jobs[job].columns = columns_r[job];
       o_jobs[job].code = code_r[job];
       o_jobs[job].rv = rv_r[job];
       o_jobs[job].release_due = i_release_due[job];
@@ -362,8 +334,6 @@ module bnc_job_table
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         stopped_r[job] == (phase_r[job] == PHASE_STOPPED));
-
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_columns_r[job] == columns_r[job]);
 
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_retire && valid_r[job] && record_r[job] == i_retire_record |->

@@ -154,6 +154,8 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] job_run;
   logic [NUM_JOBS-1:0] job_release_due;
   logic [NUM_JOBS-1:0] port_release_due_r;
+  logic [NUM_JOBS-1:0][COLUMN_W-1:0] port_columns_r;
+  job_alloc_t [NUM_JOBS-1:0] table_jobs;
   logic [NUM_JOBS-1:0][SLOTS_W-1:0] job_slots_left;
   logic [NUM_JOBS-1:0] job_sweeping;
   logic [NUM_JOBS-1:0] extra_ready;
@@ -463,8 +465,25 @@ module bnc_scheduler
       .o_deadline_valid    (deadline_valid_r),
       .o_abort_job_valid   (abort_job_valid_r),
       .o_abort_job         (abort_job_r),
-      .o_jobs              (o_jobs)
+      .o_jobs              (table_jobs)
   );
+
+  // The column counts of o_jobs are a copy of their own, because the job
+  // table's registers also drive the page and slot estimates of every job.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      port_columns_r <= '0;
+    end else if (admit) begin
+      port_columns_r[slot] <= symbol_columns(admit_job.desc.e_len, admit_job.desc.modulation);
+    end
+  end
+
+  always_comb begin
+    o_jobs = table_jobs;
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      o_jobs[job].columns = port_columns_r[job];
+    end
+  end
 
   assign compl_immediate = job_taken && immediate;
 
@@ -716,6 +735,8 @@ module bnc_scheduler
   assert property (@(posedge i_clk) disable iff (!rst_n) start_event |-> !records_full);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) port_release_due_r == job_release_due);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_columns_r == columns_r);
 
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
     // the next data symbol overwrites the frame's first slot only after its detection reads
