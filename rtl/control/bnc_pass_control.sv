@@ -31,8 +31,10 @@ module bnc_pass_control
     input  user_cfg_t      [   NUM_USERS-1:0]                   i_users,
     input  logic                                                i_notice_valid,
     input  job_t                                                i_notice_job,
-    input  logic           [    NUM_JOBS-1:0]                   i_first_ready,
-    input  logic           [    NUM_JOBS-1:0]                   i_extra_ready,
+    input  logic                                                i_first_ready,
+    input  logic                                                i_extra_ready,
+    input  logic           [    NUM_JOBS-1:0]                   i_first_jobs,
+    input  logic           [    NUM_JOBS-1:0]                   i_extra_jobs,
     input  cw_ready_t                                           i_cw_ready,
     input  logic                                                i_result_take,
     input  decode_result_t                                      i_result,
@@ -163,20 +165,16 @@ module bnc_pass_control
   logic [NUM_JOBS-1:0] quota_short_r;
   logic [NUM_JOBS-1:0] weight_zero_r;
 
-  // report kinds, per job and in all
-  logic first_ready;
-  logic extra_ready;
+  // report kinds per job
   logic [NUM_JOBS-1:0] first_dropped;
   logic [NUM_JOBS-1:0] retry_dropped;
   logic [NUM_JOBS-1:0] extra_dropped;
   logic pass_reported;
 
-  assign first_ready = i_first_ready != '0;
-  assign extra_ready = i_extra_ready != '0;
-  assign first_dropped = i_cw_ready.dropped ? i_first_ready : '0;
-  assign retry_dropped = (i_cw_ready.dropped && ready_pass == '0) ? i_extra_ready : '0;
-  assign extra_dropped = (i_cw_ready.dropped && ready_pass != '0) ? i_extra_ready : '0;
-  assign pass_reported = extra_ready && !i_cw_ready.dropped;
+  assign first_dropped = i_cw_ready.dropped ? i_first_jobs : '0;
+  assign retry_dropped = (i_cw_ready.dropped && ready_pass == '0) ? i_extra_jobs : '0;
+  assign extra_dropped = (i_cw_ready.dropped && ready_pass != '0) ? i_extra_jobs : '0;
+  assign pass_reported = i_extra_ready && !i_cw_ready.dropped;
 
   // The quota and weight tests of each job lead into the grant, so they are
   // registered from the pages and the user's weight that the next cycle
@@ -404,10 +402,10 @@ module bnc_pass_control
       counting[job] = !noticed_r[job] && !(i_notice_valid && i_notice_job == job_t'(job));
       pending_add[job] = commit && commit_job == job_t'(job);
       pending_sub[job] = (i_queue_taken && i_queue_taken_job == job_t'(job)) ||
-          (i_extra_ready[job] && i_cw_ready.dropped);
-      held_add[job] = pending_add[job] || (i_first_ready[job] && !i_cw_ready.dropped);
+          (i_extra_jobs[job] && i_cw_ready.dropped);
+      held_add[job] = pending_add[job] || (i_first_jobs[job] && !i_cw_ready.dropped);
       held_sub[job] = (i_result_take && i_result.job == job_t'(job)) ||
-          (i_extra_ready[job] && i_cw_ready.dropped);
+          (i_extra_jobs[job] && i_cw_ready.dropped);
     end
   end
 
@@ -436,8 +434,8 @@ module bnc_pass_control
     logic report_sub;
     report_job = i_cw_ready.job;
     notice_job = i_notice_job;
-    report_add = first_ready && !i_cw_ready.dropped;
-    report_sub = extra_ready && i_cw_ready.dropped;
+    report_add = i_first_ready && !i_cw_ready.dropped;
+    report_sub = i_extra_ready && i_cw_ready.dropped;
     for (int user = 0; user < NUM_USERS; user++) begin
       held_t settled;
       held_t granted;
@@ -533,7 +531,7 @@ module bnc_pass_control
     if (i_queue_taken && counting[i_queue_taken_job]) begin
       pending_total_next = pending_total_next - 1'b1;
     end
-    if (extra_ready && i_cw_ready.dropped && counting[i_cw_ready.job]) begin
+    if (i_extra_ready && i_cw_ready.dropped && counting[i_cw_ready.job]) begin
       pending_total_next = pending_total_next - 1'b1;
     end
     if (i_notice_valid && !noticed_r[i_notice_job]) begin
@@ -564,7 +562,7 @@ module bnc_pass_control
       .i_max_passes   (max_r),
       .i_extra_closed (extra_closed_r | extra_close),
       .i_retry_closed (retry_closed_r | retry_close),
-      .i_ready_valid  (first_ready || extra_ready),
+      .i_ready_valid  (i_first_ready || i_extra_ready),
       .i_ready        (i_cw_ready),
       .o_ready_pass   (ready_pass),
       .i_grant_valid  (commit),
