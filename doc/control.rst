@@ -123,7 +123,7 @@ Weights are given up in record order, one record per cycle, by the oldest record
 
 ``o_start_room`` is a register that is low in the cycle after one in which all 16 records were in use. The ingress refuses a frame start in a cycle in which it is low (interface section, Frames in flight), so an EVENT_FRAME_START never needs a record while 16 are in use. One that would need a record anyway creates none, starts no job and orphans none, so that the oldest record is never overwritten, and the assertions of ``bnc_frame_table`` and ``bnc_scheduler`` report it. EVENT_FRAME_REFUSED is ignored by the scheduler. No new record is created in the cycle after one in which ``o_start_room`` was low. The take of a frame refused in the cycle before reaches the host only in that cycle, and a job of that frame waiting in OFFER could otherwise be admitted once two releases had left 14 records in use.
 
-A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record gives up its weights. While the sum exceeds the ring's 3200 entries, the oldest record that still holds weights is due. ``o_jobs[j].release_due`` shows the flag of the job's record.
+A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record gives up its weights. While the sum exceeds the ring's 3200 entries, the oldest record that still holds weights is due. ``o_jobs[j].release_due`` shows the flag of the job's record in the same cycle. It is a register of its own, loaded from the next state of the job table and the records, because the records' flags also steer the grant and the weight release and would load the port.
 
 Dispatch
 ~~~~~~~~
@@ -166,7 +166,7 @@ Allocation sets the state to SOFT_NONE and keeps the version bit. A publish repo
 
 A pass is in flight from its grant, or from the first-pass report, until its result arrives with ``extrinsic_sent`` = 0, or until both its result and its publish report have arrived, in either order or together. At its end the codeword becomes waiting when its CRC has not passed, the pass was flipped, pass + 1 is below MAX_PASSES and its job is open for extra passes. Otherwise the codeword is final. A first-pass report with ``dropped`` set makes the codeword wait for a retry, and a retry whose LLRs are dropped again waits again. An extra pass whose LLRs are dropped ends the codeword with its previous outcome and counts in DROP_COUNT.
 
-A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below, registered, so this condition closes the job a cycle after the distance shrinks), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
+A job is closed for extra passes once it has started and any of these holds: it left RUN, its release is due, its user's weight is 0, its MAX_PASSES is 1 or less, its passes no longer fit before the slot reuse (below, registered, so this condition closes the job a cycle after the distance shrinks), its user is disabled or its quota is smaller than one codeword's pages. The same list without the weight and MAX_PASSES conditions closes it for retries. The weight and quota conditions are registered per job from the values that the job table, the weights and the pages will hold in the next cycle, and the quota condition from the user table of the cycle before, so a write to USER_CTRL closes a job one cycle after it reaches rate recovery. Closing is sticky. One closed job per cycle then has its waiting codewords made final, and its retrying codewords final with a quota drop, by clearing their flags and adding the job's counts of them to its final and drop counts.
 
 ``bnc_pass_select`` grants one pass at a time. A retry comes first. ``bnc_edf_select`` chooses among jobs with a retrying codeword, open for retries, with their deadline and with room in their user's quota, and the job's oldest retrying codeword is taken. Otherwise the deficit round robin chooses a user among those with a waiting codeword and quota room, and the user's oldest waiting codeword is taken. Oldest means first in allocation order from the oldest allocated index. The search is a rotated find-first over the 512 flags in two register stages. The codeword and its job are checked once more, with its user's quota room and its job's fit under the slot rule, and the pass is committed to the codeword table and held on ``o_pass`` until the detector takes it. The codeword's job and user are registered when it is found and read again in every cycle of the commit step, so the commit step selects the job's flags and the user's room by register. An index changes owner only at its allocation, which clears its pass flags, so a registered owner that is one cycle old never meets a commit. The grant's pages and counts are added last, as a select between two sums formed without it. The commit step waits while the user's room or the slot rule is settling (at most four cycles). A choice whose codeword was closed, or that no longer has room or fits, is dropped. A choice starts only within the engine room of the interface section (Pass scheduling), which counts the NUM_ENGINES granted per-codeword passes without a decode command in all, not per engine.
 
@@ -292,7 +292,7 @@ Each unit has its own testbench with an independent model of the rules above and
      - passed, 933 register checks per seed
    * - scheduler
      - 1 to 8
-     - passed, 240 to 270 completions, 2,969 to 3,292 decodes and 761 to 777 grants checked per seed, each also for quota room and the slot rule (54 to 57 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 to 10 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 194, 130, 64 and 12 of 400 extra passes (shares 0.485, 0.325, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
+     - passed, 249 to 283 completions, 2,942 to 3,395 decodes and 765 to 775 grants checked per seed, each also for quota room and the slot rule (53 to 59 of them with a nonzero catch-up charge), with every round robin decision and the deficits and position at every start against the reference, and 8 to 10 choices dropped at their commit step. In the section with every frame record in use, 16 frames held their records with completions held back, and room was checked low in the cycle after the first release and high in the cycle after that. A copy in which room fell at 15 records failed there, a copy whose frame table gave up a frame's weights without waiting for its passes failed in the section with a quota of one codeword's pages, where a job got no extra pass, and a copy that kept the weights of a frame whose release was due until its codewords were final failed in the release section. The section that sweeps a host abort over every cycle around a quota retry's choice finds the retry refused for aborts 2 to 6 cycles after the dropped report and granted from 7 cycles on. In the admission section the choices that reached their commit step 1 to 5 cycles after the admission were not granted and those at 0 to -5 were. In the abort section the reports 2 and 1 cycles before the abort flipped the version and those 0 to 2 cycles after did not, and every codeword read as aborted from the cycle after the abort. With seed 1 the saturated users of weights 15, 10, 5 and 1 took 193, 131, 64 and 12 of 400 extra passes (shares 0.483, 0.328, 0.160 and 0.030 against 0.484, 0.323, 0.161 and 0.032). Run against the unchanged design with ``+keep_going``, the three directed sections of admission rules fail with 10, 33 and 45 broken rules. The section with a dropped choice fails on the design before its round robin took ``i_commit``: after the choice of user 12 was dropped, the round robin held position 13 and deficits 11, 6, 14 and 0 for users 9 to 12, user 12 charged for a pass it did not get, against position 11 and deficits 11, 6, 9 and 8 in the reference
    * - dma
      - 1 to 6
      - passed, 520 to 540 completions and 11,800 to 12,600 checked beats per seed

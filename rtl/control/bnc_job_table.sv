@@ -59,21 +59,6 @@ module bnc_job_table
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [RECORD_W-1:0] record_t;
 
-  function automatic logic [COLUMN_W-1:0] symbol_columns(logic [E_W-1:0] e_len,
-                                                         modulation_e modulation);
-    logic [31:0] third;
-    case (modulation)
-      MOD_QPSK:  return COLUMN_W'(e_len >> 1);
-      MOD_QAM16: return COLUMN_W'(e_len >> 2);
-      // E / 6 as (E / 2) x ceil(2^17 / 3) / 2^17, exact below 2^17
-      MOD_QAM64: begin
-        third = 32'(e_len >> 1) * 32'd43691;
-        return COLUMN_W'(third >> 17);
-      end
-      default:   return COLUMN_W'(e_len >> 3);
-    endcase
-  endfunction
-
   // job table
   logic [NUM_JOBS-1:0] valid_r;
   phase_e [NUM_JOBS-1:0] phase_r;

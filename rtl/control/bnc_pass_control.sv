@@ -33,9 +33,13 @@ module bnc_pass_control
     input  job_t                                                i_notice_job,
     input  logic                                                i_first_ready,
     input  logic                                                i_extra_ready,
+    input  logic           [    NUM_JOBS-1:0]                   i_first_jobs,
+    input  logic           [    NUM_JOBS-1:0]                   i_extra_jobs,
     input  cw_ready_t                                           i_cw_ready,
     input  logic                                                i_result_take,
     input  decode_result_t                                      i_result,
+    input  logic                                                i_result_engine,
+    input  job_t           [ NUM_ENGINES-1:0]                   i_result_jobs,
     output logic                                                o_result_extra,
     input  logic                                                i_publish_valid,
     input  publish_t                                            i_publish,
@@ -157,16 +161,43 @@ module bnc_pass_control
   logic close_extra;
   logic close_retry;
 
-  // report kinds
-  logic first_dropped;
-  logic retry_dropped;
-  logic extra_dropped;
+  // per-job user tests
+  logic [NUM_JOBS-1:0] quota_short_r;
+  logic [NUM_JOBS-1:0] weight_zero_r;
+
+  // report kinds per job
+  logic [NUM_JOBS-1:0] first_dropped;
+  logic [NUM_JOBS-1:0] retry_dropped;
+  logic [NUM_JOBS-1:0] extra_dropped;
   logic pass_reported;
 
-  assign first_dropped = i_first_ready && i_cw_ready.dropped;
-  assign retry_dropped = i_extra_ready && i_cw_ready.dropped && ready_pass == '0;
-  assign extra_dropped = i_extra_ready && i_cw_ready.dropped && ready_pass != '0;
+  assign first_dropped = i_cw_ready.dropped ? i_first_jobs : '0;
+  assign retry_dropped = (i_cw_ready.dropped && ready_pass == '0) ? i_extra_jobs : '0;
+  assign extra_dropped = (i_cw_ready.dropped && ready_pass != '0) ? i_extra_jobs : '0;
   assign pass_reported = i_extra_ready && !i_cw_ready.dropped;
+
+  // The quota and weight tests of each job lead into the grant, so they are
+  // registered from the pages and the user's weight that the next cycle
+  // will hold. The cycle after a job's own admission finds it waiting and
+  // never reads them. The quota comes from the user table of the cycle
+  // before, so a change of USER_CTRL closes a job one cycle after it
+  // reaches rate recovery.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quota_short_r <= '0;
+      weight_zero_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        logic [3:0] weight_next;
+        quota_short_r[job] <= !i_users[i_user[job]].enable ||
+            held_t'(codeword_pages(i_columns[job], i_modulation[job])) >
+            held_t'(i_users[i_user[job]].quota);
+        weight_next = (i_admit && i_admit_user == i_user[job]) ? i_admit_weight :
+            weight_r[i_user[job]];
+        weight_zero_r[job] <= weight_next == '0;
+      end
+    end
+  end
 
   // Closing a job for further passes is sticky and uses the fixed bound alone.
   // The catch-up charge only holds grants back while the sweep is behind.
@@ -194,14 +225,11 @@ module bnc_pass_control
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
       logic started;
-      logic quota_short;
       started = i_valid[job] && !i_wait[job];
-      quota_short = !i_users[i_user[job]].enable ||
-          held_t'(pages_r[job]) > held_t'(i_users[i_user[job]].quota);
       retry_close[job] = started &&
-          (!i_run[job] || i_release_due[job] || slot_short_r[job] || quota_short);
+          (!i_run[job] || i_release_due[job] || slot_short_r[job] || quota_short_r[job]);
       extra_close[job] = retry_close[job] ||
-          (started && (weight_r[i_user[job]] == '0 || max_r[job] <= 4'd1));
+          (started && (weight_zero_r[job] || max_r[job] <= 4'd1));
       extra_open[job] = !extra_closed_r[job] && !extra_close[job] && fits_r[job];
       retry_open[job] = !retry_closed_r[job] && !retry_close[job] && fits_r[job];
       retry_candidate[job] = retry_r[job] != '0 && retry_open[job] && i_deadline_valid[job] &&
@@ -240,18 +268,16 @@ module bnc_pass_control
       // every quota drop of a first pass or an extra pass counts, also when a retry decodes
       // the codeword later, so that no quota violation goes unreported
       // a codeword that met the data-slot guard is final and counted apart from quota drops
-      if (i_cw_ready.job == job_t'(job)) begin
-        if ((extra_dropped || first_dropped) && !i_cw_ready.rewritten) begin
-          o_drop_add[job] = 1'b1;
-        end
-        if ((extra_dropped || first_dropped || retry_dropped) && i_cw_ready.rewritten) begin
-          o_slot_drop_add[job] = 1'b1;
-        end
-        if (extra_dropped || ((first_dropped || retry_dropped) &&
-                              (retry_close[job] || retry_closed_r[job] || i_cw_ready.rewritten))) begin
-          o_final_add[job] = o_final_add[job] + 1'b1;
-          o_drop_undecoded[job] = !extra_dropped;
-        end
+      if ((extra_dropped[job] || first_dropped[job]) && !i_cw_ready.rewritten) begin
+        o_drop_add[job] = 1'b1;
+      end
+      if ((extra_dropped[job] || first_dropped[job] || retry_dropped[job]) && i_cw_ready.rewritten) begin
+        o_slot_drop_add[job] = 1'b1;
+      end
+      if (extra_dropped[job] || ((first_dropped[job] || retry_dropped[job]) &&
+                                 (retry_close[job] || retry_closed_r[job] || i_cw_ready.rewritten))) begin
+        o_final_add[job] = o_final_add[job] + 1'b1;
+        o_drop_undecoded[job] = !extra_dropped[job];
       end
       if (close_valid && close_job == job_t'(job)) begin
         o_closed_final[job] = (close_extra ? parked_r[job] : '0) +
@@ -320,15 +346,22 @@ module bnc_pass_control
           end else begin
             // the grant comes last, as a select between two sums
             count_t parked_rest;
-            count_t retry_rest;
+            logic retry_up;
+            logic retry_down;
             parked_rest = parked_r[job] +
                 count_t'(end_valid[0] && !end_final[0] && end_job[0] == job_t'(job)) +
                 count_t'(end_valid[1] && !end_final[1] && end_job[1] == job_t'(job));
-            retry_rest = retry_r[job] +
-                count_t'((first_dropped || retry_dropped) && i_cw_ready.job == job_t'(job) &&
-                !retry_close[job] && !retry_closed_r[job] && !i_cw_ready.rewritten);
             parked_r[job] <= (commit_here && !commit_retry) ? parked_rest - 1'b1 : parked_rest;
-            retry_r[job]  <= (commit_here && commit_retry) ? retry_rest - 1'b1 : retry_rest;
+
+            // the report and the grant only select among sums formed from registers
+            retry_up = (first_dropped[job] || retry_dropped[job]) && !retry_close[job] &&
+                !retry_closed_r[job] && !i_cw_ready.rewritten;
+            retry_down = commit_here && commit_retry;
+            if (retry_up && !retry_down) begin
+              retry_r[job] <= retry_r[job] + 1'b1;
+            end else if (retry_down && !retry_up) begin
+              retry_r[job] <= retry_r[job] - 1'b1;
+            end
           end
 
           // Extrinsic streams whose publish report is still due, negative while
@@ -352,10 +385,10 @@ module bnc_pass_control
           // pages that the job's codewords can hold
           if (!counting[job]) begin
             held_r[job] <= '0;
-          end else begin
-            held_t held_rest;
-            held_rest = held_r[job] - (held_sub[job] ? held_t'(pages_r[job]) : '0);
-            held_r[job] <= held_add[job] ? held_rest + held_t'(pages_r[job]) : held_rest;
+          end else if (held_add[job] && !held_sub[job]) begin
+            held_r[job] <= held_r[job] + held_t'(pages_r[job]);
+          end else if (held_sub[job] && !held_add[job]) begin
+            held_r[job] <= held_r[job] - held_t'(pages_r[job]);
           end
         end
       end
@@ -366,15 +399,13 @@ module bnc_pass_control
   // the job's whole remainder off its user at once.
   always_comb begin
     for (int job = 0; job < NUM_JOBS; job++) begin
-      logic here;
-      here = i_cw_ready.job == job_t'(job);
       counting[job] = !noticed_r[job] && !(i_notice_valid && i_notice_job == job_t'(job));
       pending_add[job] = commit && commit_job == job_t'(job);
       pending_sub[job] = (i_queue_taken && i_queue_taken_job == job_t'(job)) ||
-          (i_extra_ready && i_cw_ready.dropped && here);
-      held_add[job] = pending_add[job] || (i_first_ready && !i_cw_ready.dropped && here);
+          (i_extra_jobs[job] && i_cw_ready.dropped);
+      held_add[job] = pending_add[job] || (i_first_jobs[job] && !i_cw_ready.dropped);
       held_sub[job] = (i_result_take && i_result.job == job_t'(job)) ||
-          (i_extra_ready && i_cw_ready.dropped && here);
+          (i_extra_jobs[job] && i_cw_ready.dropped);
     end
   end
 
@@ -393,33 +424,51 @@ module bnc_pass_control
   end
 
   // At most five page events in a cycle, each for one job and so one user.
-  // The grant's pages are added last, as a select between two sums, because
-  // the commit is the latest signal of the cycle.
+  // The stop notice and the grant's pages come from registers and are summed
+  // first. The report and the result then enter as the last two terms, and
+  // the commit, the latest signal of the cycle, selects between two sums.
   always_comb begin
     job_t report_job;
     job_t notice_job;
+    logic report_add;
+    logic report_sub;
     report_job = i_cw_ready.job;
     notice_job = i_notice_job;
+    report_add = i_first_ready && !i_cw_ready.dropped;
+    report_sub = i_extra_ready && i_cw_ready.dropped;
     for (int user = 0; user < NUM_USERS; user++) begin
-      held_t change;
-      change = '0;
-      if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
-        if (i_first_ready && !i_cw_ready.dropped) begin
-          change = change + held_t'(pages_r[report_job]);
-        end
-        if (i_extra_ready && i_cw_ready.dropped) begin
-          change = change - held_t'(pages_r[report_job]);
-        end
-      end
-      if (i_result_take && counting[i_result.job] && i_user[i_result.job] == user_t'(user)) begin
-        change = change - held_t'(pages_r[i_result.job]);
-      end
+      held_t settled;
+      held_t granted;
+      held_t report;
+      held_t result;
+      settled = user_held_r[user];
       if (i_notice_valid && !noticed_r[notice_job] && i_user[notice_job] == user_t'(user)) begin
-        change = change - held_r[notice_job];
+        settled = settled - held_r[notice_job];
       end
-      user_held_rest[user] = user_held_r[user] + change;
-      user_held_next[user] = (commit && counting[commit_job] && i_user[commit_job] == user_t'(user)) ?
-          user_held_rest[user] + held_t'(pages_r[commit_job]) : user_held_rest[user];
+      granted = settled;
+      if (counting[commit_job] && i_user[commit_job] == user_t'(user)) begin
+        granted = settled + held_t'(pages_r[commit_job]);
+      end
+      report = '0;
+      if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
+        if (report_add) begin
+          report = held_t'(pages_r[report_job]);
+        end else if (report_sub) begin
+          report = '0 - held_t'(pages_r[report_job]);
+        end
+      end
+      // each engine's offer is looked up before the arbitration's choice is known
+      result = '0;
+      for (int engine = 0; engine < NUM_ENGINES; engine++) begin
+        job_t result_job;
+        result_job = i_result_jobs[engine];
+        if (i_result_take && i_result_engine == 1'(engine) && counting[result_job] &&
+            i_user[result_job] == user_t'(user)) begin
+          result = held_t'(pages_r[result_job]);
+        end
+      end
+      user_held_rest[user] = settled + report - result;
+      user_held_next[user] = commit ? granted + report - result : user_held_rest[user];
     end
   end
 
@@ -601,6 +650,9 @@ module bnc_pass_control
       i_pass_done_valid |-> detect_r[i_pass_done.job] != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_result_take |-> i_result.job == i_result_jobs[i_result_engine]);
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_queue_taken && !noticed_r[i_queue_taken_job] |-> pending_r[i_queue_taken_job] != '0);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -635,6 +687,17 @@ module bnc_pass_control
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       commit |-> room_check_r[i_user[commit_job]] && !settling_r[i_user[commit_job]]);
+
+  // the registered user tests against the tables as they stand
+  for (genvar job = 0; job < NUM_JOBS; job++) begin : g_user_test_checks
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[job] && !i_wait[job] |-> weight_zero_r[job] == (weight_r[i_user[job]] == '0));
+
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid[job] && !i_wait[job] && $stable(i_users) |->
+        quota_short_r[job] == (!i_users[i_user[job]].enable ||
+        held_t'(pages_r[job]) > held_t'(i_users[i_user[job]].quota)));
+  end
 
   // every live job's codeword counts in its user's n_max once admission has settled
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_pages_checks

@@ -49,12 +49,21 @@ module bnc_scheduler
 );
 
   logic rst_n;
+  logic port_rst_n;
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_rst_n (rst_n)
+  );
+
+  // Handshake outputs are gated by a reset copy of their own, so that they do
+  // not wait for the unit's reset tree.
+  bnc_reset_stage u_port_reset_stage (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .o_rst_n (port_rst_n)
   );
 
   import bnc_control_pkg::*;
@@ -133,6 +142,7 @@ module bnc_scheduler
   logic records_full;
   logic [RECORDS-1:0][SLOTS_W-1:0] record_slots_left;
   logic [RECORDS-1:0] record_release_due;
+  logic [RECORDS-1:0] record_release_due_next;
   logic [RECORDS-1:0] record_swept;
   logic [RECORDS-1:0] record_slot_reused;
   logic [SLOTS_W-1:0] catchup;
@@ -143,10 +153,13 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] job_wait;
   logic [NUM_JOBS-1:0] job_run;
   logic [NUM_JOBS-1:0] job_release_due;
+  logic [NUM_JOBS-1:0] port_release_due_r;
+  logic [NUM_JOBS-1:0][COLUMN_W-1:0] port_columns_r;
+  job_alloc_t [NUM_JOBS-1:0] table_jobs;
   logic [NUM_JOBS-1:0][SLOTS_W-1:0] job_slots_left;
   logic [NUM_JOBS-1:0] job_sweeping;
-  logic extra_ready;
-  logic first_report;
+  logic [NUM_JOBS-1:0] extra_ready;
+  logic [NUM_JOBS-1:0] first_report;
   logic [NUM_JOBS-1:0] publish_open;
   logic result_extra;
   logic queue_push;
@@ -176,6 +189,7 @@ module bnc_scheduler
   logic [NUM_JOBS-1:0] pushed;
   logic abort_miss_r;
   logic [NUM_ENGINES-1:0] result_held_r;
+  logic [NUM_ENGINES-1:0] result_ready_r;
   decode_result_t [NUM_ENGINES-1:0] result_hold_r;
   logic [NUM_ENGINES-1:0] result_pending;
   decode_result_t [NUM_ENGINES-1:0] result_offer;
@@ -194,6 +208,11 @@ module bnc_scheduler
 
   // completions
   logic compl_immediate;
+
+  // handshakes at the ports, before the port reset gate
+  logic compl_valid;
+  logic decode_valid;
+  logic pass_valid;
 
   // admission
   assign admit_job       = job_held_r ? job_hold_r : i_job;
@@ -248,7 +267,7 @@ module bnc_scheduler
     end
   end
 
-  assign o_job_ready = job_ready_r && rst_n;
+  assign o_job_ready = job_ready_r && port_rst_n;
 
   // codeword indices, allocated as a ring and freed in frame order
   always_ff @(posedge i_clk) begin
@@ -328,6 +347,7 @@ module bnc_scheduler
       .o_weight_release  (o_weight_release),
       .o_slots_left      (record_slots_left),
       .o_release_due     (record_release_due),
+      .o_release_due_next(record_release_due_next),
       .o_swept           (record_swept),
       .o_slot_reused     (record_slot_reused),
       .o_catchup         (catchup),
@@ -349,18 +369,21 @@ module bnc_scheduler
   assign result_engine = result_pending[1] && (!result_pending[0] || result_priority_r);
   assign result_take = result_pending != '0;
   assign result = result_offer[result_engine];
-  assign o_result_ready = ~result_held_r & {NUM_ENGINES{rst_n}};
+  assign o_result_ready = result_ready_r & {NUM_ENGINES{port_rst_n}};
 
+  // the ready is a copy of its own, because result_held_r also selects every result field
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       result_priority_r <= 1'b0;
       result_held_r     <= '0;
+      result_ready_r    <= '1;
     end else begin
       if (result_take) begin
         result_priority_r <= !result_engine;
       end
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        result_held_r[engine] <= result_pending[engine] && result_engine != 1'(engine);
+        result_held_r[engine]  <= result_pending[engine] && result_engine != 1'(engine);
+        result_ready_r[engine] <= !(result_pending[engine] && result_engine != 1'(engine));
       end
     end
   end
@@ -423,7 +446,7 @@ module bnc_scheduler
       .i_closed            (closed),
       .i_publish_open      (publish_open),
       .i_pushed            (pushed),
-      .i_release_due       (job_release_due),
+      .i_release_due       (port_release_due_r),
       .o_valid             (valid_r),
       .o_phase             (phase_r),
       .o_end_kind          (end_kind_r),
@@ -442,8 +465,25 @@ module bnc_scheduler
       .o_deadline_valid    (deadline_valid_r),
       .o_abort_job_valid   (abort_job_valid_r),
       .o_abort_job         (abort_job_r),
-      .o_jobs              (o_jobs)
+      .o_jobs              (table_jobs)
   );
+
+  // The column counts of o_jobs are a copy of their own, because the job
+  // table's registers also drive the page and slot estimates of every job.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      port_columns_r <= '0;
+    end else if (admit) begin
+      port_columns_r[slot] <= symbol_columns(admit_job.desc.e_len, admit_job.desc.modulation);
+    end
+  end
+
+  always_comb begin
+    o_jobs = table_jobs;
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      o_jobs[job].columns = port_columns_r[job];
+    end
+  end
 
   assign compl_immediate = job_taken && immediate;
 
@@ -498,7 +538,7 @@ module bnc_scheduler
       .o_outstanding       (outstanding_r),
       .o_pushed            (pushed),
       .o_immediate_valid   (immediate_valid_r),
-      .o_compl_valid       (o_compl_valid),
+      .o_compl_valid       (compl_valid),
       .i_compl_ready       (i_compl_ready),
       .o_compl             (o_compl)
   );
@@ -538,12 +578,16 @@ module bnc_scheduler
       .o_queue_taken_job(queue_taken_job),
       .o_reserve        (reserve_hit),
       .o_skip           (skip_hit),
-      .o_decode_valid   (o_decode_valid),
+      .o_decode_valid   (decode_valid),
       .i_decode_ready   (i_decode_ready),
       .o_decode         (o_decode),
       .i_result_take    (result_take),
       .i_result_engine  (result_engine)
   );
+
+  assign o_compl_valid = compl_valid && port_rst_n;
+  assign o_decode_valid = decode_valid && port_rst_n;
+  assign o_pass_valid = pass_valid && port_rst_n;
 
   assign o_abort_miss = abort_miss_r;
   assign o_abort_job_valid = abort_job_valid_r;
@@ -560,13 +604,40 @@ module bnc_scheduler
     end
   end
 
-  assign extra_ready = i_cw_ready_valid && i_cw_ready.extra && valid_r[i_cw_ready.job] &&
-      phase_r[i_cw_ready.job] != PHASE_STOPPED;
+  // The release flags of o_jobs are registers, formed from the next state of
+  // the job table and the frame records, because the flags of the records
+  // also steer the grant and the weight release. A job is admitted into a
+  // record that has not started, and such a record is never due. A valid
+  // job's record stays in use until the job leaves with it.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      port_release_due_r <= '0;
+    end else begin
+      for (int job = 0; job < NUM_JOBS; job++) begin
+        if (admit && slot == job_t'(job)) begin
+          port_release_due_r[job] <= 1'b0;
+        end else if (retire && valid_r[job] && record_r[job] == retire_record) begin
+          port_release_due_r[job] <= 1'b0;
+        end else begin
+          port_release_due_r[job] <= valid_r[job] && record_release_due_next[record_r[job]];
+        end
+      end
+    end
+  end
 
-  // A report can still arrive between a job's outcome and its stop notice,
-  // and a dropped one is then counted.
-  assign first_report = i_cw_ready_valid && !i_cw_ready.extra && valid_r[i_cw_ready.job] &&
-      (phase_r[i_cw_ready.job] == PHASE_RUN || phase_r[i_cw_ready.job] == PHASE_DRAIN);
+  // Reports are decoded per job, so that the report's job number meets the
+  // job's registered phase in one gate instead of a 32-way multiplexer. A
+  // report can still arrive between a job's outcome and its stop notice, and
+  // a dropped one is then counted.
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      logic here;
+      here = i_cw_ready_valid && i_cw_ready.job == job_t'(job) && valid_r[job];
+      extra_ready[job] = here && i_cw_ready.extra && phase_r[job] != PHASE_STOPPED;
+      first_report[job] = here && !i_cw_ready.extra &&
+          (phase_r[job] == PHASE_RUN || phase_r[job] == PHASE_DRAIN);
+    end
+  end
 
   assign oldest_cw = (alloc_r + CW_W'(free_cw_r)) & CW_MASK;
 
@@ -600,11 +671,15 @@ module bnc_scheduler
       .i_users          (i_users),
       .i_notice_valid   (abort_job_valid_r),
       .i_notice_job     (abort_job_r),
-      .i_first_ready    (first_report),
-      .i_extra_ready    (extra_ready),
+      .i_first_ready    (first_report != '0),
+      .i_extra_ready    (extra_ready != '0),
+      .i_first_jobs     (first_report),
+      .i_extra_jobs     (extra_ready),
       .i_cw_ready       (i_cw_ready),
       .i_result_take    (result_take),
       .i_result         (result),
+      .i_result_engine  (result_engine),
+      .i_result_jobs    ({result_offer[1].job, result_offer[0].job}),
       .o_result_extra   (result_extra),
       .i_publish_valid  (i_publish_valid),
       .i_publish        (i_publish),
@@ -626,7 +701,7 @@ module bnc_scheduler
       .o_closed         (closed),
       .o_publish_open   (publish_open),
       .o_cw_soft        (cw_soft),
-      .o_pass_valid     (o_pass_valid),
+      .o_pass_valid     (pass_valid),
       .i_pass_ready     (i_pass_ready),
       .o_pass           (o_pass)
   );
@@ -660,6 +735,10 @@ module bnc_scheduler
       i_dma_done_valid |-> valid_r[i_dma_done.job] && phase_r[i_dma_done.job] != PHASE_STOPPED);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) start_event |-> !records_full);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_release_due_r == job_release_due);
+
+  assert property (@(posedge i_clk) disable iff (!rst_n) port_columns_r == columns_r);
 
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
     // the next data symbol overwrites the frame's first slot only after its detection reads
