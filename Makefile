@@ -67,7 +67,7 @@ model:
 formal:
 	formal/run.sh
 
-# the unbounded proofs of the scheduler units (progress, completion uniqueness, pass queue) and their simulation, in CI
+# the unbounded proofs of the scheduler units (progress, completion uniqueness, pass queue, codeword ownership) and their simulation, in CI
 formal-ci:
 	formal/run.sh ci
 

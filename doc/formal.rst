@@ -198,7 +198,7 @@ The harness keeps ghost state: for each index, whether it is held and by which s
 
 The scheduler registers its reset, so it leaves reset one cycle after the harness. The ghost state leaves reset with the scheduler, and the properties are checked from that cycle on. The invariants written for the induction tie the scheduler's reset stage to the harness's copy of it, and they relate ``alloc_r`` and ``free_cw_r`` to the ghost positions, the frame table's count to its head, tail and valid records, each valid record to a contiguous run of indices that starts where the one before it ends (the oldest at the oldest held index, the newest ending at ``alloc_r``), and the held indices to the allocated part of the ring, each owned by a valid job that has it in its range and lies in that job's record's run. Runs of valid records are also asserted in order, pairwise, so that a freed index cannot lie in a later record's run. A valid record whose weights were given up (``weights_given_r``) is started or orphaned, because only such a record gives them up, so a record that admissions can still join is never the one released. Only two tracked slots, free values taken in reset, carry the properties that name a slot (exclusive, no use after free, freed whole), and they stand for every pair because their choice is free. The per-index properties and invariants cover all 32 slots through the owner.
 
-``owner_prove`` proves the properties and the invariants together by k-induction at depth 1 with bitwuzla, so they hold at any depth. It took 141 s of wall time and 137 s of CPU time on one core (``taskset -c 3``) at a load average of about 13. With yices the same induction step did not finish within 18 minutes. ``owner_bmc`` checks the properties alone from reset to depth 6 with yices, and ``formal/run.sh ci`` runs it with a limit of 600 seconds (``OWNER_LIMIT``). The cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 7.
+``owner_prove`` proves the properties and the invariants together by k-induction at depth 1 with bitwuzla, so they hold at any depth. It took 141 s of wall time and 137 s of CPU time on one core (``taskset -c 3``) at a load average of about 13. With yices the same induction step did not finish within 18 minutes. It passed again in 147 s on one core (``taskset -c 7``) on the scheduler whose inputs and handshake outputs were registered for the port budgets. ``owner_bmc`` checks the properties alone from reset to depth 6 with yices. ``formal/run.sh ci`` runs both with a limit of 600 seconds each (``OWNER_LIMIT``). The cover task ``owner_cover`` reaches a release and an admission of indices in one cycle at step 7.
 
 Decode commands and passes name their codeword on ``o_decode`` and ``o_pass``, which come from the cut units. That they use only held indices of their own job follows from the no-use-after-free property together with the scheduler's own codeword assertion (a decode command's codeword lies in its valid job's range), which the scheduler wrapper proves to its depth and the unit tests simulate. The simulation counterpart below checks the uses directly.
 
@@ -307,7 +307,7 @@ Results
      - abc bmc3
      - not run on this harness and never proved. Before the codeword table joined the scheduler, step 67 had not finished after 9 minutes
 
-``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, the four scheduler-wide tasks first, and then the three random runs described below. A scheduler-wide task is stopped at 1,800 seconds (``SCHEDULER_LIMIT``) and every other task at 600, because each scheduler-wide task reads and prepares the whole scheduler before its solver starts. ``formal/run.sh ci`` runs the six unbounded proofs (the four progress bounds, completion uniqueness and the pass queue) with a limit of 300 seconds each, ``owner_bmc`` with a limit of 600 seconds (``OWNER_LIMIT``, which also applies to the other ownership tasks), 20 seeds of the progress and uniqueness random runs and 10 seeds of the scheduler wrapper's. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets one limit in seconds for every task.
+``make formal`` (``formal/run.sh``) runs every task above except ``cover_one`` and ``progress``, two at a time, the four scheduler-wide tasks first, and then the three random runs described below. A scheduler-wide task is stopped at 1,800 seconds (``SCHEDULER_LIMIT``) and every other task at 600, because each scheduler-wide task reads and prepares the whole scheduler before its solver starts. ``formal/run.sh ci`` runs the six unbounded proofs (the four progress bounds, completion uniqueness and the pass queue) with a limit of 300 seconds each, ``owner_bmc`` and ``owner_prove`` with a limit of 600 seconds (``OWNER_LIMIT``, which also applies to ``owner_cover``), 20 seeds of the progress and uniqueness random runs and 10 seeds of the scheduler wrapper's. Other tasks are run by name (``formal/run.sh progress``). Every task is reported as PASS, FAIL or TIMEOUT, a task that reaches its limit or ends undecided fails, and so does the run. ``FORMAL_LIMIT`` sets one limit in seconds for every task.
 
 The last ``make formal`` passed every task and all three random runs in 2,048 s of wall time and 1,513 s of CPU time, on a host with a load average of 20 to 30 on 8 cores. The scheduler-wide tasks took 1,113 s (``bmc``), 995 s (``bmc_one``), 682 s (``cover``) and 663 s (``cover_pass``), each inside its limit, and the unit proofs 13 to 214 s (``drr_prove`` the longest). The times in the Results table come from runs on a less loaded host, except those of ``unique_prove`` and ``queue_prove``, which come from a run at the load above. In an earlier run of ``formal/run.sh ci`` held to two cores at that load, ``drr_prove`` reached the 300-second limit (it took 85 s on a less loaded host and 214 s in the full run), so the CI subset can fail on time alone on a loaded host. The next run of ``formal/run.sh ci``, held to two cores with ``taskset -c 0,1`` at a load average of about 20, passed in 354 s of wall time and 325 s of CPU time, with ``drr_prove`` at 182 s, ``unique_prove`` at 33 s and ``queue_prove`` at 25 s, and its 10 scheduler seeds granted 46 extra passes. Those runs predate the round robin's depth-2 proof, its commit step and the ownership tasks.
 

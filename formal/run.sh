@@ -12,9 +12,9 @@ watchdog_long_prove:bnc_job_table drr_cover:bnc_drr dispatch_cover:bnc_dispatch
 completion_cover:bnc_job_account unique_cover:bnc_completion queue_cover:bnc_pass_queue
 bmc:bnc_scheduler bmc_one:bnc_scheduler cover:bnc_scheduler
 cover_pass:bnc_scheduler cover_one:bnc_scheduler progress:bnc_scheduler"
-ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove unique_prove queue_prove owner_bmc"
+ci_tasks="drr_prove dispatch_prove watchdog_prove completion_prove unique_prove queue_prove owner_bmc owner_prove"
 full_tasks="bmc bmc_one cover cover_pass $ci_tasks watchdog_long_prove drr_cover dispatch_cover
-completion_cover unique_cover queue_cover owner_prove owner_cover"
+completion_cover unique_cover queue_cover owner_cover"
 
 case "${1:-}" in
   ci)
