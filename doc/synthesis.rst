@@ -146,26 +146,26 @@ The LDPC rows are per engine. The table lists the instances of the units whose s
 Results
 -------
 
-The tables give the figures of ``make synth`` for every unit of this revision, with the port budgets of Constraints. The units were run in groups with ``SYNTH_UNITS``, each from the commit named in its row, whose sources of the unit are those of this revision (later commits change other units, testbenches, documents, or only the unit's assertions, which synthesis drops). The groups ran side by side on a machine whose load stood between 7 and 22 on eight cores, so synthesis time says little about the unit. Every group was timed again with ``SYNTH_TIMING_ONLY=1`` once the timing script had its third step. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner after buffering and after the setup repair (see Constraints), with no wire parasitics, and the failing endpoints are counted after the repair. Hold slack is at the fast corner after the repair, with ideal clocks and without the hold buffers that layout inserts. Every unit's timing log counts no path from an input other than the reset to an output (``bnc_feedthrough 0``).
+The tables give the figures of ``make synth`` for every unit of this revision, with the port budgets of Constraints. The units were run alone or in groups with ``SYNTH_UNITS``, each from the commit named in its row, whose sources of the unit are those of this revision (later commits change other units, testbenches, documents, or only the unit's assertions, which synthesis drops), except where Results says otherwise. The runs went side by side on a machine whose load stood between 7 and 15 on eight cores, so synthesis time says little about the unit. The rows of units whose sources did not change in this revision come from earlier runs, timed again with the present budgets and timing script. Cells include the macros, and the area includes the macro area. Slack is the worst setup slack at the slow corner after buffering and after the setup repair (see Constraints), with no wire parasitics, and the failing endpoints are counted after the repair. Hold slack is at the fast corner after the repair, with ideal clocks and without the hold buffers that layout inserts. Every unit's timing log counts no path from an input other than the reset to an output (``bnc_feedthrough 0``).
 
 ===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 Unit                  Copies Cells   Area (um^2) Macros Slack, buffered (ps) Slack, repaired (ps) Failing endpoints Hold, BC (ps) Synthesis time Commit
 ===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 ``bnc_channel_ring``  1      26,673  63,402      221    +242.2               +242.2               0                 -1.3          4:20           ``23671ac``
 ``bnc_symbol_store``  1      13,262  216,651     64     +242.1               +242.1               0                 -1.1          2:00           ``23671ac``
-``bnc_qr``            1      487,362 66,262      24     -269.8               -119.7               61                +5.1          1:17:41        ``23671ac``
-``bnc_detector``      1      200,675 104,178     120    -550.1               -436.6               29                -1.8          41:53          ``23671ac``
-``bnc_soft_store``    1      12,290  337,052     100    +87.8                +87.8                0                 -1.2          2:37           ``6b7c9ba``
-``bnc_backsub``       1      420,667 55,770      28     -69.1                -47.5                919               +5.0          55:15          ``90036e9``
-``bnc_ingress``       1      138,141 52,742      26     +174.5               +174.5               0                 -1.8          14:27          ``d6168f8``
-``bnc_dma``           1      23,436  2,839       0      -161.1               -31.7                7                 -1.8          1:35           ``d6168f8``
+``bnc_qr``            1      488,190 66,320      24     +216.3               +216.3               0                 -1.2          34:10          ``65766dc``
+``bnc_detector``      1      200,663 104,580     120    +215.6               +215.6               0                 -1.8          16:12          ``920787e``
+``bnc_soft_store``    1      12,365  337,054     100    +217.5               +217.5               0                 -1.2          0:25           ``2d33d5e``
+``bnc_backsub``       1      419,697 55,606      28     +167.0               +167.0               0                 +10.3         24:25          ``4aad5f9``
+``bnc_ingress``       1      137,798 52,759      26     +220.9               +220.9               0                 -1.8          6:14           ``2d33d5e``
+``bnc_dma``           1      23,892  2,882       0      +48.0                +48.0                0                 -1.8          5:38           ``823f4c0``
 ``bnc_weight_ring``   1      55,183  199,726     70     +209.3               +209.3               0                 -1.2          3:30           ``37ba7ae``
-``bnc_gram``          1      117,900 16,116      2      -15.8                +5.6                 0                 -1.8          10:32          ``37ba7ae``
-``bnc_ldpc_engine``   2      246,124 83,552      172    -172.2               -54.2                1                 -1.8          12:23          ``3beaa5a``
-``bnc_demapper``      1      121,410 16,141      0      +113.6               +113.6               0                 -1.2          10:41          ``3beaa5a``
-``bnc_host``          1      75,383  10,277      12     -210.3               -57.7                1                 -1.8          5:46           ``3beaa5a``
-``bnc_remapper``      1      69,935  20,956      8      -82.8                +2.1                 0                 -1.3          3:16           ``74e5076``
-``bnc_rate_recovery`` 1      305,878 151,382     204    -256.1               -125.1               5142              -1.8          32:53          ``90036e9``
+``bnc_gram``          1      117,321 16,067      2      +216.3               +216.3               0                 -1.8          10:12          ``65766dc``
+``bnc_ldpc_engine``   2      247,090 83,663      172    +210.0               +210.0               0                 -1.8          6:16           ``7d42c01``
+``bnc_demapper``      1      120,462 16,077      0      +216.3               +216.3               0                 -1.2          8:48           ``2d33d5e``
+``bnc_host``          1      76,524  10,438      12     +46.2                +46.2                0                 -1.8          8:45           ``7d42c01``
+``bnc_remapper``      1      70,342  20,988      8      +212.7               +212.7               0                 -1.3          3:32           ``2d33d5e``
+``bnc_rate_recovery`` 1      307,983 151,629     204    +79.1                +79.1                0                 -1.8          12:21          ``938da04``
 ===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
 The channel estimator and the scheduler are synthesized in parts, as before (see Channel estimator and Scheduler), and their parts are timed with the part budgets of ``syn/asap7_part.sdc``, except the shells ``bnc_chest.shell`` and ``bnc_scheduler.shell``, whose ports are the units' ports and take the unit budgets. The bridge and the layer transforms are instantiated once in each lane:
@@ -176,22 +176,22 @@ Part                      Copies Cells   Area (um^2) Macros Slack, buffered (ps)
 ``bnc_chest_lane.shell1`` 1      132,500 20,289      4      +302.0               +302.0               0                 +12.3         24:33          ``23671ac``
 ``bnc_chest.shell``       1      69,732  42,443      122    +219.1               +219.1               0                 -30.0         5:48           ``d6168f8``
 ``bnc_cw_table``          1      160,870 18,154      0      +1084.3              +1084.3              0                 +51.6         25:32          ``d6168f8``
-``bnc_scheduler.shell``   1      319,597 37,436      4      -315.4               -117.9               230               -27.1         26:19          ``d6168f8``
+``bnc_scheduler.shell``   1      327,170 38,297      4      +174.9               +174.9               0                 -27.1         25:40          ``6da6ce8``
 ``bnc_chest_bridge``      2      137,551 17,491      0      +338.4               +338.4               0                 +24.0         28:12          ``77810a7``
 ``bnc_chest_lane.shell0`` 1      134,729 20,584      4      +307.3               +307.3               0                 +11.4         19:00          ``77810a7``
 ``bnc_chest_layers``      2      262,048 48,266      28     +263.8               +263.8               0                 +11.1         56:16          ``77810a7``
 ========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
-The units and parts hold 4,177,069 cells, 1,751,018 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
+The units and parts hold 4,188,734 cells, 1,752,786 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
 
-Eight units miss the budgets after the repair. Their worst paths are of four kinds:
+Every unit meets its port budgets after the repair, with no failing endpoint. A unit whose outputs leave registers with nothing after them reaches about +210 to +220 ps, because the register's clock-to-output delay (about 100 ps at the slow corner) and the output buffer of ``buffer_ports`` (about 60 ps) take the rest of the 400 ps. A gate after the register, even one driven by a port reset copy with a few loads, leaves about +180 ps at best. Five units stay below the margin of +200 ps (see Margin):
 
-* outputs gated by the unit's reset stage, whose net reaches every register of the unit, so that the gate sees the end of a buffer tree: the host's ``o_abort_valid`` (-57.7 ps) and several of the DMA's handshakes before the repair (-161.1 ps);
-* outputs formed by logic after registers: the detector's read addresses and valids of the three stores, selected between the sweep and a pass (-436.6 ps), the QR's input ready from its phase counter (-119.7 ps), rate recovery's LLR ready from its abort flags (-125.1 ps), the scheduler's ``o_jobs`` flags (-116.4 ps), the LDPC engine's load ready, which shares its net with the engine's load enable (-54.2 ps), the back substitution's weight-ring write data (-47.5 ps) and the DMA's write-data ready (-31.7 ps);
-* input paths that no longer fit behind an arrival at 800 ps: the scheduler's user table and codeword reports into the quota hold of ``bnc_pass_control`` (-117.9 ps), rate recovery's job table into its record prefetch (-97.2 ps);
-* the soft store's write ready and the demapper's output valid pass but keep only +87.8 and +113.6 ps, through the same reset gating.
+* the host (+46.2 ps) and the DMA (+48.0 ps), on the block's own handshake outputs, which are gated by ``i_rst_n`` itself because the interface specification (Clock and reset) holds them low from the first cycle of a reset. Such a path starts at the reset's arrival at 200 ps and must settle by 400 ps, so it cannot reach the margin. Their outputs to other units, gated by the port reset copy, have +122.3 ps (the host's ``o_armed_valid``, ``o_compl_ready``, ``o_abort_valid`` and ``o_job_valid``) and +176.1 ps (the DMA's client readies and read data valid);
+* rate recovery (+79.1 ps), on its handshake outputs, whose port reset copy also resets the command FIFO and the write-back skid, about 30 loads;
+* the scheduler's shell (+174.9 ps), on its five handshake outputs behind the port reset copy, and on the job table's record flags into the quota hold of ``bnc_pass_control`` (+183.4 ps) and the codeword reports into the user holds (+198.7 ps);
+* the back substitution (+167.0 ps), on the products of a cell's r x from a boundary cell's x (``u_b1.o_x`` to ``u_c01.ri_xi_r``), an operand register with many loads of the kind described under Failing paths. Three runs of this revision each left one such multiply below the margin, a different one each time (+193.0 ps and +173.2 ps in the other two).
 
-Each fix is a register at the named port (formed a cycle ahead where a ready is involved) or at the named input, or a reset copy of its own for the gate, as the weight ring, the demapper's ready and the host's job port already have. None of them has been made, and the detector's would lengthen its read pipelines.
+The handshake outputs that pass the margin leave registers of their own whose next state also takes ``i_rst_n`` (the detector, QR and Gram unit, for example), which keeps the cycles of a gate by the reset copy (architecture, Timing between units). The remaining handshake outputs of the host, DMA, rate recovery and scheduler can take the same form. In several runs Yosys merged a register with a copy that had the same inputs, unless both carried the keep attribute and sometimes even then, so a copy made for a port has to be checked in the netlist.
 
 Failing paths
 ~~~~~~~~~~~~~
@@ -225,13 +225,13 @@ Four units have negative slack on the netlist, all on unbuffered nets to many lo
 Margin
 ~~~~~~
 
-Every unit's worst setup slack at the slow corner after buffering must be at least +200 ps, so that layout can close with wire delay and clock skew. Paths through the scheduler's codeword table miss it (see Scheduler), and so does the back substitution (see Failing paths). Of the other units in Results, the Gram unit (+349 ps) has the smallest margin.
+Every unit's worst setup slack at the slow corner after the setup repair must be at least +200 ps, so that layout can close with wire delay and clock skew. The units that miss it in this revision are listed under Results, and the rest of this subsection gives earlier runs.
 
 The Gram unit had +85 ps, from its exponent register to the normalized off-diagonal elements of A. The exponent's six bits set the shift of 16 elements of A, of sigma^2 and of 32 elements of H through the scaling function, which works on 64-bit values with a 32-bit shift amount and checks a left shift for overflow by shifting back. Each exponent bit therefore reached thousands of multiplexer inputs, and buffering took about 400 ps of the path. The shifts of A (``MANT_FRAC`` - 2m) and of H (``MANT_FRAC`` - m) are now formed from the leading-zero count and registered beside the exponent in the same cycle, and A and H are normalized by shifters as narrow as their ranges. The exponent m lies between -4 and 17, so A is shifted by -13 to 29 bits and H by 4 to 25. A left shift takes its saturation from the bits of the value above the result, and a right shift adds the rounding bit to the shifted value. The H pass registers its shift in the cycle before its normalization in the same way. sigma^2 keeps the former scaling. Every latency is unchanged. Bit-exactness was checked in three ways: a Yosys SAT proof showed the new functions equal to the former one for every 35-bit value and every shift in range (run once, not kept as a make target), and ``make unit-weights_chain`` (which compares A, H^H and the H pass with the model bit for bit) and the top-level test ``top_small`` pass. That run gave 112,499 cells instead of 173,414 and +545 ps instead of +490 ps on the netlist. After buffering the normalization paths had between +468 ps (sigma^2) and +903 ps (off-diagonal elements of A), read by hand from the netlist of that run, after ``repair_design``, with one timing query per register group.
 
 The worst path of that run after buffering was the accumulator of the multiply-accumulate lanes, at +191 ps from ``product_step_r`` to ``acc_im_r``. Each lane added into one of two entries, which ``product_step_r`` chose for the read, the clear and the write of the sum, so one of its bits drove about 1,050 selects and enables, and ``repair_design`` placed about 1.9 ns of buffers in front of the adder. Each lane now keeps one running sum, which is cleared behind its adder in the cycle that completes an entry. The completed sums are registered straight into A, entries 0 to 4 and entries 5 to 9 each in the cycle that completes them, so the clear and the write enables reach register inputs only, and the stage that copied the accumulators into A is gone. A run with this change alone gave +203 ps after buffering, on the three-input addition of the running sum (``product_re_a_r`` to ``partial_re_r``), and +251 ps from the diagonal of A to ``total_r``. The two real products of each complex product are therefore added in a register stage of their own (``term_re_r`` and ``term_im_r``), and the largest diagonal element, which is complete three cycles before ``total_r`` takes it, is found over two free-running register stages. The operand selection of the multipliers reads a step counter of its own instead of the phase counter minus three. Every latency at the ports is unchanged. ``make unit-weights_chain`` measures 521 cycles from the first channel read to the first weight write and 8.000 cycles per subcarrier, as before, and compares A, H^H and the H pass with the model bit for bit. ``top_small``, ``top_corner_dead_antenna`` and ``top_corner_zero_element`` pass, and ``top_small`` reports its completion in the same cycle as before the change.
 
-The run of the current Gram unit (the Results table) has +349 ps after buffering, from ``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``. Every endpoint other than the product registers has at least +537 ps, the accumulator paths included.
+The run of the Gram unit after that change had +349 ps after buffering, from ``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``. Every endpoint other than the product registers has at least +537 ps, the accumulator paths included.
 
 The detector's data-slot guard forms the ring-read valid in the cycle of the read, from a 16-to-1 selection of the slot marks and a compare of sequence numbers, in the pass (``bnc_detect_pass``) and in the sweep (``bnc_detect_sequencer``). The detector's run in Results contains the guard, and its worst path (+427 ps) lies elsewhere, from the datapath's ``half_r`` to its cancellation products (``cancel_ri_r``). Before that run finished, both modules were synthesized alone from the same ``syn/config.mk`` and ``syn/asap7.sdc``, so their ports carry the 100 ps budgets of a unit, and the figures below are those of the sub-blocks, not of the detector. The guard paths were read by hand from each netlist after ``repair_design``.
 
