@@ -476,7 +476,7 @@ The soft store forms its word address (version x 25,600 + slot x 1600 + k) befor
 Layout results
 ~~~~~~~~~~~~~~
 
-``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf`` with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because the reset-gated and logic-formed outputs of Results lie close to their 400 ps budget. No other unit was laid out in this revision. The table below gives the runs of earlier revisions under the former budgets.
+``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf``, before the DMA's outputs were registered for this revision, with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because the reset-gated and logic-formed outputs of Results lie close to their 400 ps budget. No other unit was laid out in this revision. The table below gives the runs of earlier revisions under the former budgets.
 
 ``make pnr`` laid out ``bnc_symbol_store`` with the present budgets from commit ``fbefdb3``, whose symbol store is this revision's, on two cores beside synthesis and test runs: 29,287 cells with 64 macros at 35.5 % of a 624,772 um^2 core. After clock tree synthesis setup fails by -396.2 ps at WC and -306.2 ps at BC (128 endpoints, -35.3 ns in total at WC), and hold passes (+9.6 and +32.8 ps). The failing paths run from the read-data registers to the output pins, for example 116 ps in the register, 53 ps in a buffer and 623 ps of wire to ``o_rd_data[9]``, because the placer puts the registers among the macros that feed them, far from the pins. Detailed routing was stopped by the out-of-memory handler at 20.1 GB after 46 min. The budgets leave no room for wires of that length inside a unit, so the symbol store needs its read data registered again near the pins, or the pins placed at their registers, and neither has been tried. The earlier runs below used the former budgets of 100 ps at every port.
 
