@@ -277,6 +277,16 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The port budgets were stated only in the synthesis document.
      - The interface specification states them (Port timing).
      - none needed
+   * - T7
+     - low
+     - A handshake output that is a bare register cleared by the unit's reset stage stays high in the first cycle of the unit's reset when it was set in the cycle in which ``i_rst_n`` fell: the DMA's ``o_done_valid`` after a last B response in that cycle, the LDPC engine's write-data, write-request, result, write-back and extrinsic valids, and rate recovery's HARQ read request and codeword report. The DMA, LDPC and rate recovery documents say that every output valid is low in reset. No transfer takes place, because every consumer's ready is low in that cycle, and a pulse reaches only registers that the same reset clears.
+     - Each such output is to take ``i_rst_n`` into its register's next state, as the detector's and the QR's handshake outputs do (architecture, Timing between units). Not yet made, listed in the README.
+     - none yet: no unit testbench resets with a done, request or report in flight in that cycle.
+   * - T8
+     - none found
+     - The registered ring reads of the detector with the data-slot guard decided a cycle earlier on the unregistered marks, the registered copy of the job routing fields, the scheduler's registered release flags and quota tests, the engine's registered CRC polynomial and the soft store's registered write ready were each worked through cycle by cycle (a mark set in the cycle between the decision and the read, a job admitted or aborted as its fields are copied, a user word or CRC_POLY written as a job closes or a pass drains, three writes in a row, resets of one cycle and longer) without a fault.
+     - none needed
+     - ``detect_sweep`` and ``detect_pass`` (rewritten slots), ``scheduler`` seeds 1 to 8, ``ldpc``, ``soft_protocol``, and the top-level tests of each changed unit.
 
 A further point from the plan's own analysis: the requirement that the diagonal stays real holds for each diagonal element at the moment it becomes a pivot, not for a33 and a44 in between, which are complex (for A = [[2,1,1],[1,2,j],[1,-j,2]] the first rotation pair gives a33 = (8 - j)/sqrt(30)). The QR stores them as complex values and checks each pivot's imaginary part against the rounding bound.
 
