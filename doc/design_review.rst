@@ -283,7 +283,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Each such output is to take ``i_rst_n`` into its register's next state, as the detector's and the QR's handshake outputs do (architecture, Timing between units). Not yet made, listed in the README.
      - none yet: no unit testbench resets with a done, request or report in flight in that cycle.
    * - T8
-     - none found
+     - none
      - The registered ring reads of the detector with the data-slot guard decided a cycle earlier on the unregistered marks, the registered copy of the job routing fields, the scheduler's registered release flags and quota tests, the engine's registered CRC polynomial and the soft store's registered write ready were each worked through cycle by cycle (a mark set in the cycle between the decision and the read, a job admitted or aborted as its fields are copied, a user word or CRC_POLY written as a job closes or a pass drains, three writes in a row, resets of one cycle and longer) without a fault.
      - none needed
      - ``detect_sweep`` and ``detect_pass`` (rewritten slots), ``scheduler`` seeds 1 to 8, ``ldpc``, ``soft_protocol``, and the top-level tests of each changed unit.
