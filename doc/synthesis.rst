@@ -182,6 +182,8 @@ Part                      Copies Cells   Area (um^2) Macros Slack, buffered (ps)
 ``bnc_chest_layers``      2      262,048 48,266      28     +263.8               +263.8               0                 +11.1         56:16          ``77810a7``
 ========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
+The scheduler's shell is the exception: its row comes from commit ``6da6ce8``, and the scheduler's last change in this revision, which passes the report valids to ``bnc_pass_control`` both as one flag and per job, has no finished run.
+
 The units and parts hold 4,188,734 cells, 1,752,786 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
 
 Every unit meets its port budgets after the repair, with no failing endpoint. A unit whose outputs leave registers with nothing after them reaches about +210 to +220 ps, because the register's clock-to-output delay (about 100 ps at the slow corner) and the output buffer of ``buffer_ports`` (about 60 ps) take the rest of the 400 ps. A gate after the register, even one driven by a port reset copy with a few loads, leaves about +180 ps at best. Five units stay below the margin of +200 ps (see Margin):
