@@ -113,7 +113,7 @@ Ingress FFT delay banks of 128 words                          2     ``fakeram7_1
 ``u_channel_ring`` banks (3200 x 32, fold 2)                  16    ``fakeregfile_128x64`` 13
 ``u_channel_ring.u_noise`` (noise bank)                       1     ``fakeregfile_128x64`` 13
 ``u_qr.g_row_ram[*].u_ram``                                   4     ``fakeregfile_64x64``  6
-``u_backsub.u_out_fifo``                                      1     ``fakeregfile_32x46``  28
+``u_backsub.u_out_ram``                                       1     ``fakeregfile_32x46``  28
 LDPC ``u_banks.g_bank[*].u_input`` (40 x 1024)                4     ``fakeram7_64x256``    4
 LDPC ``u_banks.g_bank[*].u_app`` (40 x 1024)                  4     ``fakeregfile_64x64``  16
 LDPC ``u_core.u_check_state`` (32 x 2688)                     1     ``fakeregfile_32x46``  59
