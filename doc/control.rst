@@ -84,6 +84,8 @@ Scheduler
    * - ``bnc_drr``
      - deficit round robin over the 16 users in closed form, three register stages
 
+The scheduler registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Its handshake outputs (``o_job_ready``, ``o_result_ready``, ``o_decode_valid``, ``o_pass_valid`` and ``o_compl_valid``) leave registers that also take ``i_rst_n`` into their next state, so they are low in every cycle of the unit's reset with no gate between the register and the port. ``o_result_ready`` is high from the first cycle after reset. The three valids are copies of the valids inside ``bnc_job_account``, ``bnc_dispatch`` and ``bnc_pass_select``, which the scheduler's own logic uses, and ``o_job_ready`` is the register that admission itself samples.
+
 Job table
 ~~~~~~~~~
 

@@ -29,6 +29,7 @@ module bnc_dispatch
     output logic        [NUM_JOBS-1:0]                   o_reserve,
     output logic        [NUM_JOBS-1:0]                   o_skip,
     output logic                                         o_decode_valid,
+    output logic                                         o_decode_valid_nxt,
     input  logic                                         i_decode_ready,
     output decode_cmd_t                                  o_decode,
     input  logic                                         i_result_take,
@@ -70,6 +71,7 @@ module bnc_dispatch
   logic [OFFSET_W-1:0] out_offset_r;
   logic [OFFSET_W-1:0] harq_offset_r;
   logic decode_valid_r;
+  logic decode_valid_nxt;
   decode_cmd_t decode_r;
   logic decode_queue_r;
   logic [NUM_ENGINES-1:0][ENGINE_LOAD_W-1:0] engine_load_r;
@@ -154,6 +156,15 @@ module bnc_dispatch
   assign engine_choice = (engine_load_r[1] < engine_load_r[0]) ||
       (engine_load_r[1] == engine_load_r[0] && engine_toggle_r);
 
+  always_comb begin
+    decode_valid_nxt = decode_valid_r;
+    if (state_r == DISPATCH_ADDRESS) begin
+      decode_valid_nxt = 1'b1;
+    end else if (state_r == DISPATCH_OFFER && i_decode_ready) begin
+      decode_valid_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= DISPATCH_IDLE;
@@ -161,6 +172,7 @@ module bnc_dispatch
       engine_load_r <= '0;
       engine_toggle_r <= 1'b0;
     end else begin
+      decode_valid_r <= decode_valid_nxt;
       case (state_r)
         DISPATCH_IDLE: begin
           if (o_reserve != '0 || queue_take) begin
@@ -170,13 +182,11 @@ module bnc_dispatch
         DISPATCH_READ: state_r <= DISPATCH_ADDRESS;
         DISPATCH_ADDRESS: begin
           state_r <= DISPATCH_OFFER;
-          decode_valid_r <= 1'b1;
           engine_toggle_r <= !engine_toggle_r;
         end
         default: begin
           if (i_decode_ready) begin
             state_r <= DISPATCH_IDLE;
-            decode_valid_r <= 1'b0;
           end
         end
       endcase
@@ -228,6 +238,7 @@ module bnc_dispatch
   end
 
   assign o_decode_valid = decode_valid_r;
+  assign o_decode_valid_nxt = decode_valid_nxt;
   assign o_queue_taken = decode_valid_r && i_decode_ready && decode_queue_r;
   assign o_queue_taken_job = decode_r.job;
   assign o_decode = decode_r;

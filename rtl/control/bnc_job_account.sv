@@ -55,6 +55,7 @@ module bnc_job_account
     output logic [NUM_JOBS-1:0] o_pushed,
     output logic o_immediate_valid,
     output logic o_compl_valid,
+    output logic o_compl_valid_nxt,
     input logic i_compl_ready,
     output completion_t o_compl
 );
@@ -104,6 +105,7 @@ module bnc_job_account
   job_t done_job;
   logic compl_load;
   logic compl_valid_r;
+  logic compl_valid_nxt;
   completion_t compl_r;
   completion_t job_compl;
   logic [NUM_JOBS-1:0] pushed;
@@ -299,19 +301,22 @@ module bnc_job_account
     end
   end
 
+  assign compl_valid_nxt = compl_load || (compl_valid_r && !i_compl_ready);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       compl_valid_r <= 1'b0;
       compl_r <= '0;
-    end else if (compl_load) begin
-      compl_valid_r <= 1'b1;
-      compl_r <= done_found ? job_compl : immediate_r;
-    end else if (i_compl_ready) begin
-      compl_valid_r <= 1'b0;
+    end else begin
+      compl_valid_r <= compl_valid_nxt;
+      if (compl_load) begin
+        compl_r <= done_found ? job_compl : immediate_r;
+      end
     end
   end
 
   assign o_compl_valid = compl_valid_r;
+  assign o_compl_valid_nxt = compl_valid_nxt;
   assign o_compl = compl_r;
   assign o_pushed = pushed;
   assign o_immediate_valid = immediate_valid_r;

@@ -62,6 +62,7 @@ module bnc_pass_control
     output logic           [    NUM_JOBS-1:0]                   o_publish_open,
     output cw_soft_t       [   CODEWORDS-1:0]                   o_cw_soft,
     output logic                                                o_pass_valid,
+    output logic                                                o_pass_valid_nxt,
     input  logic                                                i_pass_ready,
     output pass_cmd_t                                           o_pass
 );
@@ -615,6 +616,7 @@ module bnc_pass_control
       .o_commit_job     (commit_job),
       .o_commit_retry   (commit_retry),
       .o_pass_valid     (o_pass_valid),
+      .o_pass_valid_nxt (o_pass_valid_nxt),
       .i_pass_ready     (i_pass_ready),
       .o_pass           (o_pass)
   );

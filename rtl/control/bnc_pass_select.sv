@@ -25,6 +25,7 @@ module bnc_pass_select
     output job_t                           o_commit_job,
     output logic                           o_commit_retry,
     output logic                           o_pass_valid,
+    output logic                           o_pass_valid_nxt,
     input  logic                           i_pass_ready,
     output pass_cmd_t                      o_pass
 );
@@ -85,6 +86,7 @@ module bnc_pass_select
   logic commit_hold;
   logic commit_ok;
   logic pass_valid_r;
+  logic pass_valid_nxt;
   pass_cmd_t pass_r;
 
   // waiting codewords of jobs that are open and fit the slot rule now
@@ -225,6 +227,8 @@ module bnc_pass_select
 
   assign drr_commit = commit_ok && !retry_mode_r;
 
+  assign pass_valid_nxt = commit_ok || (pass_valid_r && !i_pass_ready);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= SELECT_IDLE;
@@ -258,17 +262,14 @@ module bnc_pass_select
             state_r <= SELECT_IDLE;
           end
           if (commit_ok) begin
-            pass_valid_r <= 1'b1;
-            pass_r.cw <= found_cw_r;
-            pass_r.job <= found_job_r;
+            pass_r.cw   <= found_cw_r;
+            pass_r.job  <= found_job_r;
             pass_r.pass <= retry_mode_r ? '0 : i_grant_pass;
           end
         end
         default: state_r <= SELECT_IDLE;
       endcase
-      if (pass_valid_r && i_pass_ready) begin
-        pass_valid_r <= 1'b0;
-      end
+      pass_valid_r <= pass_valid_nxt;
     end
   end
 
@@ -277,6 +278,7 @@ module bnc_pass_select
   assign o_commit_job = found_job_r;
   assign o_commit_retry = retry_mode_r;
   assign o_pass_valid = pass_valid_r;
+  assign o_pass_valid_nxt = pass_valid_nxt;
   assign o_pass = pass_r;
 
   // assertions

@@ -49,21 +49,12 @@ module bnc_scheduler
 );
 
   logic rst_n;
-  logic port_rst_n;
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_rst_n (rst_n)
-  );
-
-  // Handshake outputs are gated by a reset copy of their own, so that they do
-  // not wait for the unit's reset tree.
-  bnc_reset_stage u_port_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (port_rst_n)
   );
 
   import bnc_control_pkg::*;
@@ -192,6 +183,7 @@ module bnc_scheduler
   logic [NUM_ENGINES-1:0] result_ready_r;
   decode_result_t [NUM_ENGINES-1:0] result_hold_r;
   logic [NUM_ENGINES-1:0] result_pending;
+  logic [NUM_ENGINES-1:0] result_keep;
   decode_result_t [NUM_ENGINES-1:0] result_offer;
   logic result_take;
   logic result_engine;
@@ -209,10 +201,16 @@ module bnc_scheduler
   // completions
   logic compl_immediate;
 
-  // handshakes at the ports, before the port reset gate
+  // port handshakes
   logic compl_valid;
+  logic compl_valid_nxt;
+  logic compl_valid_port_r;
   logic decode_valid;
+  logic decode_valid_nxt;
+  logic decode_valid_port_r;
   logic pass_valid;
+  logic pass_valid_nxt;
+  logic pass_valid_port_r;
 
   // admission
   assign admit_job       = job_held_r ? job_hold_r : i_job;
@@ -241,7 +239,9 @@ module bnc_scheduler
   // The offer is judged in one cycle and taken in the next, so that o_job_ready
   // comes from a register. Only an admission, an immediate completion or a
   // frame start can take room away in between, and each keeps the ready low. A
-  // job taken in the cycle of a frame start waits in job_hold_r.
+  // job taken in the cycle of a frame start waits in job_hold_r. The ready also
+  // takes i_rst_n in, so it is low from the first cycle of a reset without a
+  // gate after the register.
   always_comb begin
     if (offer_immediate) begin
       job_ready_nxt = !immediate_valid_r;
@@ -256,7 +256,7 @@ module bnc_scheduler
       job_ready_r <= 1'b0;
       job_held_r  <= 1'b0;
     end else begin
-      job_ready_r <= job_ready_nxt;
+      job_ready_r <= i_rst_n && job_ready_nxt;
       job_held_r  <= (job_held_r || (job_taken && !immediate)) && !admit;
     end
   end
@@ -267,7 +267,7 @@ module bnc_scheduler
     end
   end
 
-  assign o_job_ready = job_ready_r && port_rst_n;
+  assign o_job_ready = job_ready_r;
 
   // codeword indices, allocated as a ring and freed in frame order
   always_ff @(posedge i_clk) begin
@@ -369,21 +369,23 @@ module bnc_scheduler
   assign result_engine = result_pending[1] && (!result_pending[0] || result_priority_r);
   assign result_take = result_pending != '0;
   assign result = result_offer[result_engine];
-  assign o_result_ready = result_ready_r & {NUM_ENGINES{port_rst_n}};
+  assign result_keep = result_pending & ~(NUM_ENGINES'(1) << result_engine);
+  assign o_result_ready = result_ready_r;
 
-  // the ready is a copy of its own, because result_held_r also selects every result field
+  // The ready is a copy of its own, because result_held_r also selects every
+  // result field. It takes i_rst_n in to be low from the first cycle of a reset.
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       result_priority_r <= 1'b0;
       result_held_r     <= '0;
-      result_ready_r    <= '1;
+      result_ready_r    <= {NUM_ENGINES{i_rst_n}};
     end else begin
       if (result_take) begin
         result_priority_r <= !result_engine;
       end
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        result_held_r[engine]  <= result_pending[engine] && result_engine != 1'(engine);
-        result_ready_r[engine] <= !(result_pending[engine] && result_engine != 1'(engine));
+        result_held_r[engine]  <= result_keep[engine];
+        result_ready_r[engine] <= i_rst_n && !result_keep[engine];
       end
     end
   end
@@ -539,6 +541,7 @@ module bnc_scheduler
       .o_pushed            (pushed),
       .o_immediate_valid   (immediate_valid_r),
       .o_compl_valid       (compl_valid),
+      .o_compl_valid_nxt   (compl_valid_nxt),
       .i_compl_ready       (i_compl_ready),
       .o_compl             (o_compl)
   );
@@ -554,40 +557,57 @@ module bnc_scheduler
   bnc_dispatch #(
       .CODEWORDS(CODEWORDS)
   ) u_dispatch (
-      .i_clk            (i_clk),
-      .i_rst_n          (rst_n),
-      .i_candidate      (candidate),
-      .i_deadline       (deadline_r),
-      .i_next           (next_r),
-      .i_cw_base        (cw_base_r),
-      .i_user           (user_r),
-      .i_code           (code_r),
-      .i_modulation     (modulation_r),
-      .i_admit          (admit),
-      .i_admit_slot     (slot),
-      .i_admit_param    (admit_param),
-      .i_mark           (i_cw_ready_valid && ready_hit != '0),
-      .i_mark_cw        (i_cw_ready.cw),
-      .i_mark_dropped   (i_cw_ready.dropped),
-      .i_queue_push     (queue_push),
-      .i_queue_cw       (queue_cw),
-      .i_queue_job      (queue_job),
-      .i_queue_pass     (queue_pass),
-      .i_release_due    (job_release_due),
-      .o_queue_taken    (queue_taken),
-      .o_queue_taken_job(queue_taken_job),
-      .o_reserve        (reserve_hit),
-      .o_skip           (skip_hit),
-      .o_decode_valid   (decode_valid),
-      .i_decode_ready   (i_decode_ready),
-      .o_decode         (o_decode),
-      .i_result_take    (result_take),
-      .i_result_engine  (result_engine)
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_candidate       (candidate),
+      .i_deadline        (deadline_r),
+      .i_next            (next_r),
+      .i_cw_base         (cw_base_r),
+      .i_user            (user_r),
+      .i_code            (code_r),
+      .i_modulation      (modulation_r),
+      .i_admit           (admit),
+      .i_admit_slot      (slot),
+      .i_admit_param     (admit_param),
+      .i_mark            (i_cw_ready_valid && ready_hit != '0),
+      .i_mark_cw         (i_cw_ready.cw),
+      .i_mark_dropped    (i_cw_ready.dropped),
+      .i_queue_push      (queue_push),
+      .i_queue_cw        (queue_cw),
+      .i_queue_job       (queue_job),
+      .i_queue_pass      (queue_pass),
+      .i_release_due     (job_release_due),
+      .o_queue_taken     (queue_taken),
+      .o_queue_taken_job (queue_taken_job),
+      .o_reserve         (reserve_hit),
+      .o_skip            (skip_hit),
+      .o_decode_valid    (decode_valid),
+      .o_decode_valid_nxt(decode_valid_nxt),
+      .i_decode_ready    (i_decode_ready),
+      .o_decode          (o_decode),
+      .i_result_take     (result_take),
+      .i_result_engine   (result_engine)
   );
 
-  assign o_compl_valid = compl_valid && port_rst_n;
-  assign o_decode_valid = decode_valid && port_rst_n;
-  assign o_pass_valid = pass_valid && port_rst_n;
+  // The valids at the ports are copies of the units' own valids that also take
+  // i_rst_n in, so they are low from the first cycle of a reset without a gate
+  // after the register. Each differs from its original by that term, which
+  // keeps synthesis from merging the two.
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      compl_valid_port_r  <= 1'b0;
+      decode_valid_port_r <= 1'b0;
+      pass_valid_port_r   <= 1'b0;
+    end else begin
+      compl_valid_port_r  <= i_rst_n && compl_valid_nxt;
+      decode_valid_port_r <= i_rst_n && decode_valid_nxt;
+      pass_valid_port_r   <= i_rst_n && pass_valid_nxt;
+    end
+  end
+
+  assign o_compl_valid = compl_valid_port_r;
+  assign o_decode_valid = decode_valid_port_r;
+  assign o_pass_valid = pass_valid_port_r;
 
   assign o_abort_miss = abort_miss_r;
   assign o_abort_job_valid = abort_job_valid_r;
@@ -702,6 +722,7 @@ module bnc_scheduler
       .o_publish_open   (publish_open),
       .o_cw_soft        (cw_soft),
       .o_pass_valid     (pass_valid),
+      .o_pass_valid_nxt (pass_valid_nxt),
       .i_pass_ready     (i_pass_ready),
       .o_pass           (o_pass)
   );
@@ -739,6 +760,17 @@ module bnc_scheduler
   assert property (@(posedge i_clk) disable iff (!rst_n) port_release_due_r == job_release_due);
 
   assert property (@(posedge i_clk) disable iff (!rst_n) port_columns_r == columns_r);
+
+  // port handshakes against the units' own, and low in the cycle after i_rst_n is sampled low
+  assert property (@(posedge i_clk) disable iff (!rst_n)
+      rst_n |=> job_ready_r == $past(job_ready_nxt));
+  assert property (@(posedge i_clk) disable iff (!rst_n) result_ready_r == ~result_held_r);
+  assert property (@(posedge i_clk) disable iff (!rst_n) compl_valid_port_r == compl_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n) decode_valid_port_r == decode_valid);
+  assert property (@(posedge i_clk) disable iff (!rst_n) pass_valid_port_r == pass_valid);
+  assert property (@(posedge i_clk)
+      !i_rst_n |=> !job_ready_r && result_ready_r == '0 && !compl_valid_port_r &&
+      !decode_valid_port_r && !pass_valid_port_r);
 
   for (genvar job = 0; job < NUM_JOBS; job++) begin : g_job_checks
     // the next data symbol overwrites the frame's first slot only after its detection reads
