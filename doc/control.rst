@@ -125,7 +125,7 @@ Weights are given up in record order, one record per cycle, by the oldest record
 
 ``o_start_room`` is a register that is low in the cycle after one in which all 16 records were in use. The ingress refuses a frame start in a cycle in which it is low (interface section, Frames in flight), so an EVENT_FRAME_START never needs a record while 16 are in use. One that would need a record anyway creates none, starts no job and orphans none, so that the oldest record is never overwritten, and the assertions of ``bnc_frame_table`` and ``bnc_scheduler`` report it. EVENT_FRAME_REFUSED is ignored by the scheduler. No new record is created in the cycle after one in which ``o_start_room`` was low. The take of a frame refused in the cycle before reaches the host only in that cycle, and a job of that frame waiting in OFFER could otherwise be admitted once two releases had left 14 records in use.
 
-A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record gives up its weights. While the sum exceeds the ring's 3200 entries, the oldest record that still holds weights is due. ``o_jobs[j].release_due`` shows the flag of the job's record in the same cycle. It is a register of its own, loaded from the next state of the job table and the records, because the records' flags also steer the grant and the weight release and would load the port.
+A record's release becomes due, and stays due, when a later frame needs its data slot or its weight region. The record takes its first ring slot f from its first EVENT_SYMBOL_DONE (slot - symbol + 1), and the table keeps the slot that the next data symbol will take. The distance d = (f - next slot) mod 16 counts the slot writes still ahead of f, and release is due from d <= 1. Each record's distance is a register, loaded from the data symbol's event in the same cycle as the next slot, so the subtraction is not on the grant path. For the weight ring, the table adds K of every frame whose estimate was stored and subtracts it when the record gives up its weights. While the sum exceeds the ring's 3200 entries, the oldest record that still holds weights is due. ``o_jobs[j].release_due`` shows the flag of the job's record in the same cycle. It is a register per job, loaded from the next state of the job table and the records, because the records' flags also steer the weight release and would load the port. The same register closes the job for further passes, so the record lookup is not on the grant path.
 
 Dispatch
 ~~~~~~~~

@@ -140,6 +140,8 @@ module bnc_pass_control
   logic [NUM_JOBS-1:0] pending_sub;
   logic [NUM_JOBS-1:0] held_add;
   logic [NUM_JOBS-1:0] held_sub;
+  held_t [NUM_JOBS-1:0] pages_negated;
+  logic [NUM_USERS-1:0][NUM_JOBS-1:0] user_counting;
 
   // codeword table and pass choice
   logic [3:0] ready_pass;
@@ -424,6 +426,17 @@ module bnc_pass_control
     end
   end
 
+  // The report's job number arrives late, so it only selects per-job terms
+  // that are formed from registers beforehand.
+  always_comb begin
+    for (int job = 0; job < NUM_JOBS; job++) begin
+      pages_negated[job] = '0 - held_t'(pages_r[job]);
+      for (int user = 0; user < NUM_USERS; user++) begin
+        user_counting[user][job] = counting[job] && i_user[job] == user_t'(user);
+      end
+    end
+  end
+
   // At most five page events in a cycle, each for one job and so one user.
   // The stop notice and the grant's pages come from registers and are summed
   // first. The report and the result then enter as the last two terms, and
@@ -451,11 +464,11 @@ module bnc_pass_control
         granted = settled + held_t'(pages_r[commit_job]);
       end
       report = '0;
-      if (i_user[report_job] == user_t'(user) && counting[report_job]) begin
+      if (user_counting[user][report_job]) begin
         if (report_add) begin
           report = held_t'(pages_r[report_job]);
         end else if (report_sub) begin
-          report = '0 - held_t'(pages_r[report_job]);
+          report = pages_negated[report_job];
         end
       end
       // each engine's offer is looked up before the arbitration's choice is known

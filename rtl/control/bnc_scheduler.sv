@@ -626,9 +626,10 @@ module bnc_scheduler
 
   // The release flags of o_jobs are registers, formed from the next state of
   // the job table and the frame records, because the flags of the records
-  // also steer the grant and the weight release. A job is admitted into a
-  // record that has not started, and such a record is never due. A valid
-  // job's record stays in use until the job leaves with it.
+  // also steer the weight release. The same registers close jobs for further
+  // passes, which keeps the record lookup off the grant. A job is admitted
+  // into a record that has not started, and such a record is never due. A
+  // valid job's record stays in use until the job leaves with it.
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
       port_release_due_r <= '0;
@@ -681,7 +682,7 @@ module bnc_scheduler
       .i_modulation     (modulation_r),
       .i_deadline       (deadline_r),
       .i_deadline_valid (deadline_valid_r),
-      .i_release_due    (job_release_due),
+      .i_release_due    (port_release_due_r),
       .i_slots_left     (job_slots_left),
       .i_sweeping       (job_sweeping),
       .i_stopping       (job_stopping),
