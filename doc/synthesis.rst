@@ -176,24 +176,21 @@ Part                      Copies Cells   Area (um^2) Macros Slack, buffered (ps)
 ``bnc_chest_lane.shell1`` 1      132,500 20,289      4      +302.0               +302.0               0                 +12.3         24:33          ``23671ac``
 ``bnc_chest.shell``       1      69,732  42,443      122    +219.1               +219.1               0                 -30.0         5:48           ``d6168f8``
 ``bnc_cw_table``          1      160,870 18,154      0      +1084.3              +1084.3              0                 +51.6         25:32          ``d6168f8``
-``bnc_scheduler.shell``   1      327,170 38,297      4      +174.9               +174.9               0                 -27.1         25:40          ``6da6ce8``
+``bnc_scheduler.shell``   1      329,218 38,422      4      +205.2               +205.2               0                 -27.1         12:53          ``5f02af5``
 ``bnc_chest_bridge``      2      137,551 17,491      0      +338.4               +338.4               0                 +24.0         28:12          ``77810a7``
 ``bnc_chest_lane.shell0`` 1      134,729 20,584      4      +307.3               +307.3               0                 +11.4         19:00          ``77810a7``
 ``bnc_chest_layers``      2      262,048 48,266      28     +263.8               +263.8               0                 +11.1         56:16          ``77810a7``
 ========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
-The scheduler's shell is the exception: its row comes from commit ``6da6ce8``, and the scheduler's last change in this revision, which passes the report valids to ``bnc_pass_control`` both as one flag and per job, has no finished run.
+The units and parts hold 4,190,782 cells, 1,752,911 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
 
-The units and parts hold 4,188,734 cells, 1,752,786 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
-
-Every unit meets its port budgets after the repair, with no failing endpoint. A unit whose outputs leave registers with nothing after them reaches about +210 to +220 ps, because the register's clock-to-output delay (about 100 ps at the slow corner) and the output buffer of ``buffer_ports`` (about 60 ps) take the rest of the 400 ps. A gate after the register, even one driven by a port reset copy with a few loads, leaves about +180 ps at best. Five units stay below the margin of +200 ps (see Margin):
+Every unit meets its port budgets after the repair, with no failing endpoint. A unit whose outputs leave registers with nothing after them reaches about +210 to +220 ps, because the register's clock-to-output delay (about 100 ps at the slow corner) and the output buffer of ``buffer_ports`` (about 60 ps) take the rest of the 400 ps. A gate after the register, even one driven by a port reset copy with a few loads, leaves about +180 ps at best. Four units stay below the margin of +200 ps (see Margin):
 
 * the host (+46.2 ps) and the DMA (+48.0 ps), on the block's own handshake outputs, which are gated by ``i_rst_n`` itself because the interface specification (Clock and reset) holds them low from the first cycle of a reset. Such a path starts at the reset's arrival at 200 ps and must settle by 400 ps, so it cannot reach the margin. Their outputs to other units, gated by the port reset copy, have +122.3 ps (the host's ``o_armed_valid``, ``o_compl_ready``, ``o_abort_valid`` and ``o_job_valid``) and +176.1 ps (the DMA's client readies and read data valid);
 * rate recovery (+79.1 ps), on its handshake outputs, whose port reset copy also resets the command FIFO and the write-back skid, about 30 loads;
-* the scheduler's shell (+174.9 ps), on its five handshake outputs behind the port reset copy, and on the job table's record flags into the quota hold of ``bnc_pass_control`` (+183.4 ps) and the codeword reports into the user holds (+198.7 ps);
 * the back substitution (+167.0 ps), on the products of a cell's r x from a boundary cell's x (``u_b1.o_x`` to ``u_c01.ri_xi_r``), an operand register with many loads of the kind described under Failing paths. Three runs of this revision each left one such multiply below the margin, a different one each time (+193.0 ps and +173.2 ps in the other two).
 
-The handshake outputs that pass the margin leave registers of their own whose next state also takes ``i_rst_n`` (the detector, QR and Gram unit, for example), which keeps the cycles of a gate by the reset copy (architecture, Timing between units). The remaining handshake outputs of the host, DMA, rate recovery and scheduler can take the same form. In several runs Yosys merged a register with a copy that had the same inputs, unless both carried the keep attribute and sometimes even then, so a copy made for a port has to be checked in the netlist.
+The handshake outputs that pass the margin leave registers of their own whose next state also takes ``i_rst_n`` (the detector, QR and Gram unit, for example), which keeps the cycles of a gate by the reset copy (architecture, Timing between units). The scheduler's shell reached +205.2 ps that way, with its grant closing a job on the registered release flag and the per-job page report formed from registers. The remaining handshake outputs of the host, DMA and rate recovery can take the same form. In several runs Yosys merged a register with a copy that had the same inputs, unless both carried the keep attribute and sometimes even then, so a copy made for a port has to be checked in the netlist.
 
 Failing paths
 ~~~~~~~~~~~~~
