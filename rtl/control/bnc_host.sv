@@ -60,8 +60,8 @@ module bnc_host
       .o_rst_n (rst_n)
   );
 
-  // Handshake outputs are gated by a reset copy of their own, so that they do
-  // not wait for the unit's reset tree.
+  // The bus handshakes and interrupts are gated by a reset copy of their own,
+  // so that they do not wait for the unit's reset tree.
   logic port_rst_n;
 
   bnc_reset_stage u_port_reset_stage (
@@ -407,7 +407,7 @@ module bnc_host
       abort_valid_r <= 1'b0;
       abort_tag_r   <= '0;
     end else begin
-      abort_valid_r <= abort_write;
+      abort_valid_r <= i_rst_n && abort_write;
       if (abort_write) begin
         abort_tag_r <= write_data_r[15:0];
       end
@@ -427,6 +427,7 @@ module bnc_host
   bnc_host_frame u_frame (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
+      .i_block_rst_n   (i_rst_n),
       .i_cfg_write     (cfg_write),
       .i_commit        (commit_write),
       .i_wdata         (write_data_r),
@@ -470,6 +471,7 @@ module bnc_host
   bnc_job_check u_job_check (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
+      .i_block_rst_n  (i_rst_n),
       .i_push         (push_write),
       .i_push_desc    (desc_from_words(desc_words_r)),
       .o_overflow     (job_overflow),
@@ -532,7 +534,7 @@ module bnc_host
   );
 
   // Completion ring. The push ready at the port is a register of its own,
-  // formed from the ring's next count.
+  // formed from the ring's next count and i_rst_n.
   assign compl_push = i_compl_valid && compl_ring_ready;
   assign compl_pop  = pop_write && compl_head_valid;
 
@@ -554,13 +556,14 @@ module bnc_host
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      compl_ready_r <= 1'b1;
+      compl_ready_r <= i_rst_n;
     end else begin
-      compl_ready_r <= compl_count + 6'(compl_push) - 6'(compl_pop) != 6'(COMPL_RING_DEPTH);
+      compl_ready_r <= i_rst_n &&
+          compl_count + 6'(compl_push) - 6'(compl_pop) != 6'(COMPL_RING_DEPTH);
     end
   end
 
-  assign o_compl_ready = compl_ready_r && port_rst_n;
+  assign o_compl_ready = compl_ready_r;
   assign compl_words = compl_head_valid ? compl_to_words(compl_head) : '0;
   assign compl_level_hit = compl_count != '0 &&
       compl_count >= ((compl_thresh_r == '0) ? 6'd1 : compl_thresh_r);
@@ -710,20 +713,26 @@ module bnc_host
   assign unused_bus = ^{i_s_axil_awprot, i_s_axil_arprot, i_s_axil_wstrb, i_s_axil_awaddr[1:0],
                         i_s_axil_araddr[1:0]};
 
-  // outputs, held low while rst_n is low
+  // interrupts
   assign o_irq_completion = irq_completion_r && bus_rst_n;
   assign o_irq_error = irq_error_r && bus_rst_n;
   assign o_irq_frame = irq_frame_r && bus_rst_n;
+
+  // The handshakes towards the other units leave registers that also take
+  // i_rst_n into their next state. They are low in exactly the cycles of the
+  // unit's reset, with no gate between the register and the port.
+  assign o_armed_valid = armed_port;
+  assign o_job_valid = job_valid;
+  assign o_abort_valid = abort_valid_r;
+
+  // configuration outputs
   assign o_enable = enable_r;
-  assign o_armed_valid = armed_port && port_rst_n;
   assign o_armed_cfg = armed_cfg;
   assign o_crc_poly = crc_poly_r;
   assign o_noise_floor = noise_floor_r;
   assign o_watchdog_limit = watchdog_r;
   assign o_latency_budget = latency_r;
   assign o_cycle = cycle_r;
-  assign o_abort_valid = abort_valid_r && port_rst_n;
-  assign o_job_valid = job_valid && port_rst_n;
   assign o_abort_tag = abort_tag_r;
 
   // assertions
@@ -744,9 +753,9 @@ module bnc_host
 
   assert property (@(posedge i_clk) disable iff (!rst_n) read_accept |-> !rvalid_r);
 
-  assert property (@(posedge i_clk) disable iff (!rst_n) o_compl_ready == compl_ring_ready);
+  assert property (@(posedge i_clk) o_compl_ready == (compl_ring_ready && rst_n));
 
-  assert property (@(posedge i_clk) disable iff (!rst_n) armed_port == armed_valid);
+  assert property (@(posedge i_clk) o_abort_valid == ($past(abort_write) && rst_n));
 
   assert property (@(posedge i_clk) disable iff (!rst_n)
       i_compl_valid && !o_compl_ready |=> i_compl_valid && $stable(

@@ -4,6 +4,7 @@ module bnc_host_frame
 (
     input  logic                                   i_clk,
     input  logic                                   i_rst_n,
+    input  logic                                   i_block_rst_n,
     input  logic         [              3:0]       i_cfg_write,
     input  logic                                   i_commit,
     input  logic         [             31:0]       i_wdata,
@@ -159,16 +160,15 @@ module bnc_host_frame
     end
   end
 
-  // the armed flag's copy for the unit's output, kept apart from the one that
-  // the job checks and the registers read
+  // The armed flag's copy for the unit's output is kept apart from the one that
+  // the job checks and the registers read. It also takes the block's reset
+  // input, so that it drops with the unit's reset without a gate at the port.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       armed_port_r <= 1'b0;
-    end else if (commit_accept) begin
-      armed_port_r <= 1'b1;
-    end else if (take) begin
-      armed_port_r <= 1'b0;
+    end else begin
+      armed_port_r <= i_block_rst_n && (commit_accept || (armed_port_r && !take));
     end
   end
 
@@ -282,6 +282,8 @@ module bnc_host_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_accept |=> armed_valid_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit_accept && commit_refuse));
+
+  assert property (@(posedge i_clk) armed_port_r == (armed_valid_r && i_rst_n));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       noise_report |=> noise_valid_r && noise_count_r == $past(

@@ -4,6 +4,7 @@ module bnc_job_check
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_block_rst_n,
     input  logic                       i_push,
     input  job_desc_t                  i_push_desc,
     output logic                       o_overflow,
@@ -256,14 +257,15 @@ module bnc_job_check
 
   // The offer and the late flag are registers of their own for the port.
   // Synthesis merges registers with the same input unless both are kept, so
-  // both sides carry keep.
+  // both sides carry keep. The offer also takes the block's reset input, so
+  // that it drops with the unit's reset without a gate at the port.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       offer_r <= 1'b0;
       late_port_r <= 1'b0;
     end else begin
-      offer_r <= state_nxt == CHECK_OFFER;
+      offer_r <= i_block_rst_n && state_nxt == CHECK_OFFER;
       late_port_r <= late_nxt;
     end
   end
@@ -517,6 +519,8 @@ module bnc_job_check
   assign o_admit_pending = state_r == CHECK_OFFER && !late_r && reason_r == INVALID_NONE;
 
   // assertions
+  assert property (@(posedge i_clk) offer_r == (state_r == CHECK_OFFER && i_rst_n));
+
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> queue_ready);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
