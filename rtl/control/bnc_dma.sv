@@ -54,7 +54,6 @@ module bnc_dma
 );
 
   logic rst_n;
-  logic port_rst_n;
   logic awvalid;
   logic wvalid;
   logic bready;
@@ -66,14 +65,6 @@ module bnc_dma
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_rst_n (rst_n)
-  );
-
-  // Client handshakes are gated by a reset copy of their own, so that they do
-  // not wait for the unit's reset tree.
-  bnc_reset_stage u_port_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (port_rst_n)
   );
 
   localparam int HAZARD_DEPTH = 4;
@@ -102,7 +93,6 @@ module bnc_dma
   ) u_write (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_port_rst_n  (port_rst_n),
       .i_bus_rst_n   (i_rst_n),
       .i_users       (i_users),
       .i_req_valid   (i_wr_req_valid),
@@ -138,7 +128,6 @@ module bnc_dma
   ) u_read (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_port_rst_n  (port_rst_n),
       .i_bus_rst_n   (i_rst_n),
       .i_users       (i_users),
       .i_req_valid   (i_rd_req_valid),

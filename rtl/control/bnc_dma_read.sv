@@ -6,7 +6,6 @@ module bnc_dma_read
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    input  logic                                    i_port_rst_n,
     input  logic                                    i_bus_rst_n,
     input  user_cfg_t  [   NUM_USERS-1:0]           i_users,
     input  logic                                    i_req_valid,
@@ -178,16 +177,17 @@ module bnc_dma_read
     end
   end
 
-  // request ready, formed from the next state
+  // Request ready, formed from the next state. It also takes i_bus_rst_n, so
+  // that it is low in the cycles of the unit's reset without a gate after it.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_ready_r <= 1'b1;
+      req_ready_r <= i_bus_rst_n;
     end else begin
-      req_ready_r <= state_nxt == READ_IDLE;
+      req_ready_r <= i_bus_rst_n && state_nxt == READ_IDLE;
     end
   end
 
-  assign o_req_ready = req_ready_r && i_port_rst_n;
+  assign o_req_ready = req_ready_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == READ_IDLE && i_req_valid) begin
@@ -332,11 +332,11 @@ module bnc_dma_read
     if (!i_rst_n) begin
       data_valid_r <= 1'b0;
     end else begin
-      data_valid_r <= (out_valid && !i_data_ready) || !beat_ready || take;
+      data_valid_r <= i_bus_rst_n && ((out_valid && !i_data_ready) || !beat_ready || take);
     end
   end
 
-  assign o_data_valid = data_valid_r && i_port_rst_n;
+  assign o_data_valid = data_valid_r;
   assign r_ready = take && !record_head.window;
   assign record_pop = take && beat_last;
 
@@ -379,13 +379,13 @@ module bnc_dma_read
   assign o_done = done_r;
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_ready == (state_r == READ_IDLE));
+  assert property (@(posedge i_clk) o_req_ready == (state_r == READ_IDLE && i_rst_n));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arvalid == arvalid_r);
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rready == r_skid_ready);
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_data_valid == out_valid);
+  assert property (@(posedge i_clk) o_data_valid == (out_valid && i_rst_n));
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && o_req_ready |-> i_req.beats != '0);

@@ -8,7 +8,6 @@ module bnc_dma_write
 ) (
     input  logic                                    i_clk,
     input  logic                                    i_rst_n,
-    input  logic                                    i_port_rst_n,
     input  logic                                    i_bus_rst_n,
     input  user_cfg_t  [   NUM_USERS-1:0]           i_users,
     input  logic       [     CLIENTS-1:0]           i_req_valid,
@@ -557,28 +556,29 @@ module bnc_dma_write
   assign o_hazard_start = hazard_start_r;
   assign o_hazard_end = hazard_end_r;
 
-  // Client handshakes are registers formed from the next state, gated by the
-  // port reset stage. The data ready follows the order head and the skid
+  // Client handshakes are registers formed from the next state. They also take
+  // i_bus_rst_n, so that they are low in the cycles of the unit's reset without
+  // a gate after them. The data ready follows the order head and the skid
   // ready of the next cycle, and a refused request's room.
   assign w_ready_nxt = !(w_valid && !i_wready && (!w_in_ready || w_in_valid));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_ready_r  <= '1;
+      req_ready_r  <= {CLIENTS{i_bus_rst_n}};
       data_ready_r <= '0;
     end else begin
       for (int client = 0; client < CLIENTS; client++) begin
-        req_ready_r[client] <= state_nxt[client] == CLIENT_IDLE && (client != HAZARD_CLIENT ||
-            hazard_count_nxt != HAZARD_COUNT_W'(HAZARD_DEPTH));
-        data_ready_r[client] <= (order_count_nxt != '0 && w_ready_nxt &&
+        req_ready_r[client] <= i_bus_rst_n && state_nxt[client] == CLIENT_IDLE &&
+            (client != HAZARD_CLIENT || hazard_count_nxt != HAZARD_COUNT_W'(HAZARD_DEPTH));
+        data_ready_r[client] <= i_bus_rst_n && ((order_count_nxt != '0 && w_ready_nxt &&
             order_head_nxt.client == CLIENT_W'(client)) || (state_nxt[client] == CLIENT_DISCARD &&
-            pending_nxt[client] == '0 && record_count_nxt[client] != RECORD_COUNT_W'(OUTSTANDING));
+            pending_nxt[client] == '0 && record_count_nxt[client] != RECORD_COUNT_W'(OUTSTANDING)));
       end
     end
   end
 
-  assign o_req_ready  = req_ready_r & {CLIENTS{i_port_rst_n}};
-  assign o_data_ready = data_ready_r & {CLIENTS{i_port_rst_n}};
+  assign o_req_ready  = req_ready_r;
+  assign o_data_ready = data_ready_r;
 
   // The AXI4 handshakes are registers that also clear while i_bus_rst_n is
   // low, so that the parent gates each with i_bus_rst_n alone and they are
@@ -610,12 +610,12 @@ module bnc_dma_write
       order_valid_r |-> order_head_r == order_store_r[order_read_r]);
 
   for (genvar client = 0; client < CLIENTS; client++) begin : g_ready_checks
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_req_ready[client] == req_open[client]);
+    assert property (@(posedge i_clk) o_req_ready[client] == (req_open[client] && i_rst_n));
 
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_data_ready[client] == ((order_valid && w_in_ready && order_head.client == CLIENT_W'(client)) ||
-        (state_r[client] == CLIENT_DISCARD && pending_r[client] == '0 && record_ready[client])));
+    assert property (@(posedge i_clk)
+        o_data_ready[client] == (i_rst_n && ((order_valid && w_in_ready &&
+        order_head.client == CLIENT_W'(client)) || (state_r[client] == CLIENT_DISCARD &&
+        pending_r[client] == '0 && record_ready[client]))));
   end
 
   if (HAZARD_DEPTH != 2 ** HAZARD_INDEX_W) begin : g_hazard_check
