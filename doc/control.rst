@@ -54,6 +54,8 @@ The code shadow keeps header words 0 to 3 of each entry and, for the circulant l
 
 The completion ring is a ``bnc_fifo`` of 32 records of 226 bits in RAM. Its first-word fall-through head feeds COMPL_ENTRY0 to COMPL_ENTRY7, and a pop takes effect before the answer to the COMPL_POP write, so the next read sees the next record.
 
+The host registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Its handshakes towards the other units (``o_armed_valid``, ``o_job_valid``, ``o_abort_valid`` and ``o_compl_ready``) take ``i_rst_n`` into the next state of their registers, which holds them low in the cycles of the unit's reset with no gate after the register. The AXI4-Lite handshakes and the interrupts are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low.
+
 Scheduler
 ---------
 
@@ -260,7 +262,7 @@ The read stream works the same way, and its beats leave for rate recovery throug
 
 HARQ write requests are kept in a four-entry table from acceptance until their completion is reported. A read waits after its window check until no entry overlaps it, and the HARQ write stream stops taking requests while the table is full. Completions from the four sources are granted round robin into the ``o_done`` register, one per cycle. A source that is not granted holds its response, and the B or R channel waits behind it.
 
-The DMA registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises, and its client handshakes (``o_wr_req_ready``, ``o_wr_data_ready``, ``o_rd_req_ready``, ``o_rd_data_valid`` and ``o_done_valid``) are low in reset. The AXI4 valid and ready outputs are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low.
+The DMA registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises, and its client handshakes (``o_wr_req_ready``, ``o_wr_data_ready``, ``o_rd_req_ready``, ``o_rd_data_valid`` and ``o_done_valid``) are low in reset. The readies and ``o_rd_data_valid`` also take ``i_rst_n`` into the next state of their registers, which holds them low in the cycles of the unit's reset with no gate after the register. The AXI4 valid and ready outputs are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low.
 
 Verification
 ------------
