@@ -98,6 +98,7 @@ rtl/control/bnc_dispatch.sv
 rtl/control/bnc_job_table.sv
 rtl/control/bnc_job_account.sv
 rtl/control/bnc_scheduler.sv
+rtl/control/bnc_reset_copy.sv
 rtl/control/bnc_host_frame.sv
 rtl/control/bnc_code_shadow.sv
 rtl/control/bnc_user_table.sv

@@ -54,6 +54,7 @@ module bnc_dma
 );
 
   logic rst_n;
+  logic rst_n_nxt;
   logic awvalid;
   logic wvalid;
   logic bready;
@@ -65,6 +66,13 @@ module bnc_dma
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_rst_n (rst_n)
+  );
+
+  // The handshake registers take i_rst_n through a copy, which keeps their
+  // load off the gates of the AXI4 outputs.
+  bnc_reset_copy u_reset_copy (
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n_nxt)
   );
 
   localparam int HAZARD_DEPTH = 4;
@@ -93,7 +101,7 @@ module bnc_dma
   ) u_write (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_bus_rst_n   (i_rst_n),
+      .i_bus_rst_n   (rst_n_nxt),
       .i_users       (i_users),
       .i_req_valid   (i_wr_req_valid),
       .o_req_ready   (o_wr_req_ready),
@@ -128,7 +136,7 @@ module bnc_dma
   ) u_read (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_bus_rst_n   (i_rst_n),
+      .i_bus_rst_n   (rst_n_nxt),
       .i_users       (i_users),
       .i_req_valid   (i_rd_req_valid),
       .o_req_ready   (o_rd_req_ready),

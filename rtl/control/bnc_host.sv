@@ -63,11 +63,19 @@ module bnc_host
   // The bus handshakes and interrupts are gated by a reset copy of their own,
   // so that they do not wait for the unit's reset tree.
   logic port_rst_n;
+  logic rst_n_nxt;
 
   bnc_reset_stage u_port_reset_stage (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .o_rst_n (port_rst_n)
+  );
+
+  // The handshake registers towards the other units take i_rst_n through a
+  // copy, which keeps their load off the gates of the bus outputs.
+  bnc_reset_copy u_reset_copy (
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n_nxt)
   );
 
   import bnc_control_pkg::*;
@@ -407,7 +415,7 @@ module bnc_host
       abort_valid_r <= 1'b0;
       abort_tag_r   <= '0;
     end else begin
-      abort_valid_r <= i_rst_n && abort_write;
+      abort_valid_r <= rst_n_nxt && abort_write;
       if (abort_write) begin
         abort_tag_r <= write_data_r[15:0];
       end
@@ -427,7 +435,7 @@ module bnc_host
   bnc_host_frame u_frame (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
-      .i_block_rst_n   (i_rst_n),
+      .i_block_rst_n   (rst_n_nxt),
       .i_cfg_write     (cfg_write),
       .i_commit        (commit_write),
       .i_wdata         (write_data_r),
@@ -471,7 +479,7 @@ module bnc_host
   bnc_job_check u_job_check (
       .i_clk          (i_clk),
       .i_rst_n        (rst_n),
-      .i_block_rst_n  (i_rst_n),
+      .i_block_rst_n  (rst_n_nxt),
       .i_push         (push_write),
       .i_push_desc    (desc_from_words(desc_words_r)),
       .o_overflow     (job_overflow),
@@ -534,7 +542,7 @@ module bnc_host
   );
 
   // Completion ring. The push ready at the port is a register of its own,
-  // formed from the ring's next count and i_rst_n.
+  // formed from the ring's next count and the reset input.
   assign compl_push = i_compl_valid && compl_ring_ready;
   assign compl_pop  = pop_write && compl_head_valid;
 
@@ -556,9 +564,9 @@ module bnc_host
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
-      compl_ready_r <= i_rst_n;
+      compl_ready_r <= rst_n_nxt;
     end else begin
-      compl_ready_r <= i_rst_n &&
+      compl_ready_r <= rst_n_nxt &&
           compl_count + 6'(compl_push) - 6'(compl_pop) != 6'(COMPL_RING_DEPTH);
     end
   end
