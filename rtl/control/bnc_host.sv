@@ -52,30 +52,30 @@ module bnc_host
 );
 
   logic rst_n;
+  logic rst_n_nxt;
+  logic port_rst_n;
+
+  // The reset stages and the handshake registers towards the other units take
+  // i_rst_n through a copy, which keeps their load off the gates of the bus
+  // outputs.
+  bnc_reset_copy u_reset_copy (
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n_nxt)
+  );
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
+      .i_rst_n (rst_n_nxt),
       .o_rst_n (rst_n)
   );
 
   // The bus handshakes and interrupts are gated by a reset copy of their own,
   // so that they do not wait for the unit's reset tree.
-  logic port_rst_n;
-  logic rst_n_nxt;
-
   bnc_reset_stage u_port_reset_stage (
       .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
+      .i_rst_n (rst_n_nxt),
       .o_rst_n (port_rst_n)
-  );
-
-  // The handshake registers towards the other units take i_rst_n through a
-  // copy, which keeps their load off the gates of the bus outputs.
-  bnc_reset_copy u_reset_copy (
-      .i_rst_n(i_rst_n),
-      .o_rst_n(rst_n_nxt)
   );
 
   import bnc_control_pkg::*;
