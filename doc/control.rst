@@ -22,6 +22,8 @@ Host unit
      - code table headers for validation, circulant list tracking, mark-valid and invalidate commands, forwarding of code table writes
    * - ``bnc_user_table``
      - per-user enable, quota, window and budget, cumulative error and slot-drop counters
+   * - ``bnc_reset_copy``
+     - copy of ``i_rst_n`` for the next state of the handshake registers, also used by the DMA
 
 A register write is taken from the bus in one cycle, decoded from registered address and data in the next and answered in the cycle after that. Every side effect (commit, push, pop, abort, code command) therefore happens in one known cycle, and the next write cannot take effect until two cycles later. A read is answered from a registered address through one multiplexer stage.
 
@@ -54,7 +56,7 @@ The code shadow keeps header words 0 to 3 of each entry and, for the circulant l
 
 The completion ring is a ``bnc_fifo`` of 32 records of 226 bits in RAM. Its first-word fall-through head feeds COMPL_ENTRY0 to COMPL_ENTRY7, and a pop takes effect before the answer to the COMPL_POP write, so the next read sees the next record.
 
-The host registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Its handshakes towards the other units (``o_armed_valid``, ``o_job_valid``, ``o_abort_valid`` and ``o_compl_ready``) take ``i_rst_n`` into the next state of their registers, which holds them low in the cycles of the unit's reset with no gate after the register. The AXI4-Lite handshakes and the interrupts are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low.
+The host registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Its handshakes towards the other units (``o_armed_valid``, ``o_job_valid``, ``o_abort_valid`` and ``o_compl_ready``) take ``i_rst_n`` into the next state of their registers, which holds them low in the cycles of the unit's reset with no gate after the register. The AXI4-Lite handshakes and the interrupts are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low. These registers and the two reset stages take ``i_rst_n`` through ``bnc_reset_copy``, which synthesis keeps as a level of hierarchy. The mapper then cannot load the reset input with their logic, which would otherwise put a buffer in front of the gates of the bus outputs.
 
 Scheduler
 ---------
@@ -255,6 +257,8 @@ DMA
      - three write streams, window check, burst split, AW arbitration, W ordering, response matching, HARQ hazard ranges
    * - ``bnc_dma_read``
      - the read stream, window check, hazard wait, burst split, error beats for refused requests
+   * - ``bnc_reset_copy``
+     - copy of ``i_rst_n`` for the next state of the handshake registers
 
 Each write stream has a front end that takes one request, forms its end address, checks it against the user's window in the next cycle and then either issues bursts or discards the request's data beats. A stream's data arrives in request order, so a refused request drains its beats only after the stream's earlier bursts have taken theirs. Bursts of the three streams are granted round robin into one AW register. Each grant reserves a place in a four-entry W order queue and records the burst in the stream's own eight-entry record queue, and the stream and length enter the W order queue when the AW transfer takes place, so no W beat is offered before its address has been accepted. W beats leave through a skid buffer, and B responses arrive through another, so no AXI ready depends on an AXI valid. The W order queue keeps its head in registers. ``o_wr_req_ready`` and ``o_wr_data_ready`` are registers, formed a cycle ahead from the next state of the stream, of its record queue, of the order queue's head and of the W skid buffer, and ``o_rd_req_ready`` likewise from the next state of the read stream. A response pops the head record of the stream its ID names, and the last burst of a request reports on ``o_done``. A refused request leaves a record that reports without a response, in its place in the stream's order.
 
@@ -262,7 +266,7 @@ The read stream works the same way, and its beats leave for rate recovery throug
 
 HARQ write requests are kept in a four-entry table from acceptance until their completion is reported. A read waits after its window check until no entry overlaps it, and the HARQ write stream stops taking requests while the table is full. Completions from the four sources are granted round robin into the ``o_done`` register, one per cycle. A source that is not granted holds its response, and the B or R channel waits behind it.
 
-The DMA registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises, and its client handshakes (``o_wr_req_ready``, ``o_wr_data_ready``, ``o_rd_req_ready``, ``o_rd_data_valid`` and ``o_done_valid``) are low in reset. The readies and ``o_rd_data_valid`` also take ``i_rst_n`` into the next state of their registers, which holds them low in the cycles of the unit's reset with no gate after the register. The AXI4 valid and ready outputs are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low.
+The DMA registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises, and its client handshakes (``o_wr_req_ready``, ``o_wr_data_ready``, ``o_rd_req_ready``, ``o_rd_data_valid`` and ``o_done_valid``) are low in reset. The readies and ``o_rd_data_valid`` also take ``i_rst_n`` into the next state of their registers, which holds them low in the cycles of the unit's reset with no gate after the register. The AXI4 valid and ready outputs are also held low by ``i_rst_n`` itself, so they are low from the first cycle in which it is low. As in the host, every register that takes in ``i_rst_n`` does so through ``bnc_reset_copy``, and ``i_rst_n`` itself drives only the reset stage and the gates of the AXI4 outputs.
 
 Verification
 ------------
