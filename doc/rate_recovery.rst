@@ -119,7 +119,7 @@ A command taken before the abort is loaded normally, and its ``drop`` is settled
 Reset
 -----
 
-Rate recovery registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every control register, the open codewords, the queues, the owner tags, the quota counters, the abort marks and the code table copy, and restarts the free list with pages 0 to 511. RAM contents are kept and read only after they are written again. In reset ``o_llr_ready``, ``o_decode_ready``, ``o_writeback_ready``, ``o_harq_rd_data_ready`` and every output valid are low. The ready outputs, ``o_load_valid``, ``o_harq_wr_req_valid`` and ``o_harq_wr_data_valid`` are gated by a second copy of the reset register, which drives only those gates and the registers behind them, and each of them is one gate after its own register. Every input is taken normally from the first cycle after reset, the second cycle after ``i_rst_n`` rises, and the code table must be written again before a command is loaded.
+Rate recovery registers ``i_rst_n`` once, so it enters and leaves reset one cycle after ``i_rst_n`` falls and rises. Reset clears every control register, the open codewords, the queues, the owner tags, the quota counters, the abort marks and the code table copy, and restarts the free list with pages 0 to 511. RAM contents are kept and read only after they are written again. In reset ``o_llr_ready``, ``o_decode_ready``, ``o_writeback_ready``, ``o_harq_rd_data_ready`` and every output valid are low. The ready outputs, ``o_load_valid``, ``o_harq_wr_req_valid`` and ``o_harq_wr_data_valid`` each leave a register of their own with no gate after it. Each of these registers also takes ``i_rst_n`` into its next state, so the output is low in exactly the cycles of the unit reset. Every input is taken normally from the first cycle after reset, the second cycle after ``i_rst_n`` rises, and the code table must be written again before a command is loaded.
 
 Errors
 ------

@@ -44,19 +44,9 @@ module bnc_rate_recovery
 
   // reset, registered once for the unit
   bnc_reset_stage u_reset_stage (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .o_rst_n (rst_n)
-  );
-
-  // Handshake outputs are gated by a reset copy of their own, so that they do not
-  // wait for the unit's reset tree.
-  logic port_rst_n;
-
-  bnc_reset_stage u_port_reset_stage (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .o_rst_n(port_rst_n)
+      .o_rst_n(rst_n)
   );
 
   localparam int RECORD_DEPTH = 8;
@@ -153,7 +143,7 @@ module bnc_rate_recovery
   ) u_gather (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n),
-      .i_port_rst_n  (port_rst_n),
+      .i_block_rst_n (i_rst_n),
       .i_users       (i_users),
       .i_jobs        (i_jobs),
       .i_llr_valid   (i_llr_valid),
@@ -269,7 +259,7 @@ module bnc_rate_recovery
   bnc_rr_loader u_loader (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
-      .i_port_rst_n        (port_rst_n),
+      .i_block_rst_n       (i_rst_n),
       .i_headers           (headers),
       .i_dead              (dead),
       .i_decode_valid      (i_decode_valid),
@@ -326,7 +316,7 @@ module bnc_rate_recovery
   bnc_rr_combine u_combine (
       .i_clk           (i_clk),
       .i_rst_n         (rst_n),
-      .i_port_rst_n    (port_rst_n),
+      .i_block_rst_n   (i_rst_n),
       .i_clear         (clear),
       .i_prior_valid   (prior_valid),
       .i_prior_index   (prior_index),
@@ -353,7 +343,7 @@ module bnc_rate_recovery
   bnc_rr_writeback u_writeback (
       .i_clk               (i_clk),
       .i_rst_n             (rst_n),
-      .i_port_rst_n        (port_rst_n),
+      .i_block_rst_n       (i_rst_n),
       .i_headers           (headers),
       .i_writeback_valid   (i_writeback_valid),
       .o_writeback_ready   (o_writeback_ready),

@@ -7,7 +7,7 @@ module bnc_rr_combine
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_port_rst_n,
+    input logic i_block_rst_n,
     input logic i_clear,
     input logic i_prior_valid,
     input logic [COMBINE_WORD_W-1:0] i_prior_index,
@@ -523,23 +523,26 @@ module bnc_rr_combine
     load_port.first = load_fields_port_r.first;
   end
 
-  // per-engine valids for the ports, registered from the next output register state
+  // Per-engine valids for the ports are registered from the next output register state.
+  // They take the block reset in as well, so no gate follows them.
   assign load_valid_nxt  = out_pop || (load_valid_r && !load_take);
   assign load_engine_nxt = out_pop ? out_head.cmd.engine : load_r.cmd.engine;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
+    if (!i_rst_n) begin
       load_valid_port_r <= '0;
     end else begin
       for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-        load_valid_port_r[engine] <= load_valid_nxt && load_engine_nxt == 1'(engine);
+        load_valid_port_r[engine] <= i_block_rst_n && load_valid_nxt &&
+            load_engine_nxt == 1'(engine);
       end
     end
   end
 
   always_comb begin
     for (int engine = 0; engine < NUM_ENGINES; engine++) begin
-      o_load_valid[engine] = i_port_rst_n && load_valid_port_r[engine];
+      o_load_valid[engine] = load_valid_port_r[engine];
       o_load[engine] = load_port;
     end
   end
@@ -547,13 +550,12 @@ module bnc_rr_combine
   // assertions
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_push || out_push_ready);
   for (genvar engine = 0; engine < NUM_ENGINES; engine++) begin : g_valid_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_load_valid[engine] == (load_valid_r && load_r.cmd.engine == 1'(engine)));
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_load_valid[engine] |-> o_load[engine] == load_r);
   end
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_pop && out_head.drop |-> head_drop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_pop && out_head.drop |-> head_drop);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_valid_r && !load_take && load_r.first && i_dead[load_r.cmd.job] |=> load_r.drop);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

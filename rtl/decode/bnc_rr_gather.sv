@@ -6,7 +6,7 @@ module bnc_rr_gather
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_port_rst_n,
+    input logic i_block_rst_n,
     input user_cfg_t [NUM_USERS-1:0] i_users,
     input job_alloc_t [NUM_JOBS-1:0] i_jobs,
     input logic i_llr_valid,
@@ -101,11 +101,13 @@ module bnc_rr_gather
   // input stage
   // Room counts a record for every beat in the stage, pushed or not. The ready is
   // registered from the next record count and abort state, and the port reads a copy
-  // of its own because the internal one loads every input register.
+  // of its own because the internal one loads every input register. The copy takes
+  // the raw reset in as well, so it drops with the unit reset without a gate after it.
   assign record_count_nxt = COUNT_W'(i_record_count) + COUNT_W'(push) - COUNT_W'(i_record_pop);
   assign room = record_count_nxt + COUNT_W'(accept) < COUNT_W'(RECORD_DEPTH);
   assign llr_ready_nxt = abort_pending_nxt == '0 && room;
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       llr_ready_r <= 1'b1;
@@ -114,15 +116,16 @@ module bnc_rr_gather
     end
   end
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
-      llr_ready_port_r <= 1'b1;
+    if (!i_rst_n) begin
+      llr_ready_port_r <= i_block_rst_n;
     end else begin
-      llr_ready_port_r <= llr_ready_nxt;
+      llr_ready_port_r <= i_block_rst_n && llr_ready_nxt;
     end
   end
 
-  assign o_llr_ready = i_port_rst_n && llr_ready_port_r;
+  assign o_llr_ready = llr_ready_port_r;
   assign accept = i_llr_valid && i_rst_n && llr_ready_r;
 
   always_ff @(posedge i_clk) begin
@@ -519,8 +522,7 @@ module bnc_rr_gather
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       llr_ready_r == (abort_pending_r == '0 &&
       COUNT_W'(i_record_count) + COUNT_W'(beat_valid_r) < COUNT_W'(RECORD_DEPTH)));
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
-      llr_ready_port_r == llr_ready_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) llr_ready_port_r == llr_ready_r);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !push || COUNT_W'(i_record_count) < COUNT_W'(RECORD_DEPTH));
 

@@ -8,7 +8,7 @@ module bnc_rr_loader
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_port_rst_n,
+    input logic i_block_rst_n,
     input code_header_t [NUM_CODES-1:0] i_headers,
     input logic [NUM_JOBS-1:0] i_dead,
     input logic i_decode_valid,
@@ -64,6 +64,7 @@ module bnc_rr_loader
 
   localparam int READ_LATENCY = 2;
   localparam int CHUNK_COUNT_W = $clog2(CHUNK_DEPTH + 1);
+  localparam int COMMAND_COUNT_W = $clog2(COMMAND_DEPTH + 1);
 
   typedef enum logic [2:0] {
     LOAD_IDLE,
@@ -90,7 +91,11 @@ module bnc_rr_loader
   logic command_pop;
   decode_cmd_t command_head;
   decode_cmd_t cmd_r;
-  logic [$clog2(COMMAND_DEPTH+1)-1:0] unused_command_count;
+  logic command_push;
+  logic command_push_ready;
+  logic [COMMAND_COUNT_W-1:0] command_count;
+  logic [COMMAND_COUNT_W-1:0] command_count_nxt;
+  logic decode_ready_r;
   logic discard_valid;
   logic discard_pop;
   discard_cmd_t discard_head;
@@ -159,15 +164,32 @@ module bnc_rr_loader
       .DEPTH(COMMAND_DEPTH)
   ) u_command (
       .i_clk       (i_clk),
-      .i_rst_n     (i_port_rst_n),
-      .i_push_valid(i_decode_valid),
-      .o_push_ready(o_decode_ready),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(command_push),
+      .o_push_ready(command_push_ready),
       .i_push_data (i_decode),
       .o_pop_valid (command_valid),
       .i_pop_ready (command_pop),
       .o_pop_data  (command_head),
-      .o_count     (unused_command_count)
+      .o_count     (command_count)
   );
+
+  // The port ready repeats the FIFO's own ready from its next count, and takes the block
+  // reset in as well, so the port needs no gate after the register.
+  assign command_push = i_decode_valid && decode_ready_r;
+  assign command_count_nxt = command_count + COMMAND_COUNT_W'(command_push) -
+      COMMAND_COUNT_W'(command_pop);
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decode_ready_r <= i_block_rst_n;
+    end else begin
+      decode_ready_r <= i_block_rst_n && command_count_nxt != COMMAND_COUNT_W'(COMMAND_DEPTH);
+    end
+  end
+
+  assign o_decode_ready = decode_ready_r;
 
   // Rewritten codewords whose pages are walked and freed without a load. They go first,
   // because they only give pages back.
@@ -378,15 +400,16 @@ module bnc_rr_loader
       (state_r == LOAD_PRIOR_REQUEST && harq_req_valid_r && i_harq_rd_req_ready) ||
       (state_r == LOAD_PRIOR_DATA && !(prior_take && prior_last));
 
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
+    if (!i_rst_n) begin
       harq_data_ready_r <= 1'b0;
     end else begin
-      harq_data_ready_r <= harq_data_ready_nxt;
+      harq_data_ready_r <= i_block_rst_n && harq_data_ready_nxt;
     end
   end
 
-  assign o_harq_rd_data_ready = i_port_rst_n && harq_data_ready_r;
+  assign o_harq_rd_data_ready = harq_data_ready_r;
   assign prior_last = prior_beat_r == prior_beats_r - 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -528,10 +551,11 @@ module bnc_rr_loader
       };
 
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_read_data_valid || chunk_push_ready);
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decode_ready_r == command_push_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_harq_rd_data_ready == (state_r == LOAD_PRIOR_DATA));
 
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_harq_rd_req_valid |-> o_harq_rd_req == harq_req_check);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_read_data_valid == inflight_r[READ_LATENCY-1]);

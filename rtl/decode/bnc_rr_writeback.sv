@@ -5,7 +5,7 @@ module bnc_rr_writeback
 (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_port_rst_n,
+    input logic i_block_rst_n,
     input code_header_t [NUM_CODES-1:0] i_headers,
     input logic [NUM_ENGINES-1:0] i_writeback_valid,
     output logic [NUM_ENGINES-1:0] o_writeback_ready,
@@ -33,6 +33,7 @@ module bnc_rr_writeback
   logic last_served_r;
   logic [NUM_ENGINES-1:0] offer_r;
   logic request_valid_r;
+  logic request_valid_nxt;
   dma_req_t request_r;
   writeback_beat_t held_r;
   logic pick;
@@ -42,6 +43,9 @@ module bnc_rr_writeback
   logic beat_valid;
   dma_wdata_t beat;
   logic beat_ready;
+  logic data_valid;
+  logic data_valid_nxt;
+  logic data_valid_port_r;
   logic [NUM_ENGINES-1:0] offer_nxt;
   logic stream_nxt;
   logic engine_nxt;
@@ -52,7 +56,7 @@ module bnc_rr_writeback
   // Engine 0 goes first unless it was served last. The ready is a register, so the
   // choice is offered in the next cycle and a stream withdrawn meanwhile is passed over.
   // A new stream waits until the last one has left the output register.
-  assign pick = state_r == WRITE_IDLE && i_writeback_valid != '0 && !o_harq_wr_data_valid;
+  assign pick = state_r == WRITE_IDLE && i_writeback_valid != '0 && !data_valid;
   assign pick_engine = (i_writeback_valid == 2'b10) ||
       (i_writeback_valid == 2'b11 && !last_served_r);
   assign first_take = state_r == WRITE_OFFER && i_writeback_valid[engine_r];
@@ -63,7 +67,6 @@ module bnc_rr_writeback
       state_r <= WRITE_IDLE;
       last_served_r <= 1'b1;
       offer_r <= '0;
-      request_valid_r <= 1'b0;
     end else begin
       case (state_r)
         WRITE_IDLE: begin
@@ -83,12 +86,10 @@ module bnc_rr_writeback
         end
         WRITE_SIZE: begin
           state_r <= WRITE_REQUEST;
-          request_valid_r <= 1'b1;
         end
         WRITE_REQUEST: begin
           if (i_harq_wr_req_ready) begin
             state_r <= WRITE_FIRST;
-            request_valid_r <= 1'b0;
           end
         end
         WRITE_FIRST: begin
@@ -132,23 +133,36 @@ module bnc_rr_writeback
     stream_nxt = (state_r == WRITE_FIRST && beat_ready && !held_r.last) ||
         (state_r == WRITE_STREAM && !(stream_take && i_writeback[engine_r].last));
     engine_nxt = pick ? pick_engine : engine_r;
-    beat_ready_nxt = !(o_harq_wr_data_valid && !i_harq_wr_data_ready &&
-        (!beat_ready || beat_valid));
+    beat_ready_nxt = !(data_valid && !i_harq_wr_data_ready && (!beat_ready || beat_valid));
     writeback_ready_nxt = offer_nxt |
         ({NUM_ENGINES{stream_nxt && beat_ready_nxt}} & (NUM_ENGINES'(1) << engine_nxt));
   end
 
+  // Port handshakes take the block reset in as well, so no gate follows their registers.
+  (* keep *)
   always_ff @(posedge i_clk) begin
-    if (!i_port_rst_n) begin
+    if (!i_rst_n) begin
       writeback_ready_r <= '0;
     end else begin
-      writeback_ready_r <= writeback_ready_nxt;
+      writeback_ready_r <= writeback_ready_nxt & {NUM_ENGINES{i_block_rst_n}};
     end
   end
 
-  assign o_writeback_ready = writeback_ready_r & {NUM_ENGINES{i_port_rst_n}};
+  assign o_writeback_ready = writeback_ready_r;
 
-  assign o_harq_wr_req_valid = i_port_rst_n && request_valid_r;
+  assign request_valid_nxt = state_r == WRITE_SIZE ||
+      (request_valid_r && !(state_r == WRITE_REQUEST && i_harq_wr_req_ready));
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_valid_r <= 1'b0;
+    end else begin
+      request_valid_r <= i_block_rst_n && request_valid_nxt;
+    end
+  end
+
+  assign o_harq_wr_req_valid = request_valid_r;
   assign o_harq_wr_req = request_r;
 
   // data beats, held first beat then the stream, through a skid register
@@ -169,14 +183,29 @@ module bnc_rr_writeback
       .WIDTH($bits(dma_wdata_t))
   ) u_data (
       .i_clk  (i_clk),
-      .i_rst_n(i_port_rst_n),
+      .i_rst_n(i_rst_n),
       .i_valid(beat_valid),
       .o_ready(beat_ready),
       .i_data (beat),
-      .o_valid(o_harq_wr_data_valid),
+      .o_valid(data_valid),
       .i_ready(i_harq_wr_data_ready),
       .o_data (o_harq_wr_data)
   );
+
+  // The port valid repeats the skid register's output valid, formed from its handshakes
+  // with a held skid entry seen as a low ready.
+  assign data_valid_nxt = !beat_ready || beat_valid || (data_valid && !i_harq_wr_data_ready);
+
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_valid_port_r <= 1'b0;
+    end else begin
+      data_valid_port_r <= i_block_rst_n && data_valid_nxt;
+    end
+  end
+
+  assign o_harq_wr_data_valid = data_valid_port_r;
 
   // write-backs not yet taken by the DMA
   always_comb begin
@@ -192,7 +221,7 @@ module bnc_rr_writeback
   end
 
   // assertions
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !i_port_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_writeback_ready == (offer_r | ({NUM_ENGINES{state_r == WRITE_STREAM && beat_ready}} &
       (NUM_ENGINES'(1) << engine_r))));
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -203,6 +232,9 @@ module bnc_rr_writeback
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_take |-> i_writeback[engine_r].cmd == held_r.cmd);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(o_writeback_ready) <= 1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      request_valid_r == (state_r == WRITE_REQUEST));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) data_valid_port_r == data_valid);
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_harq_wr_data_valid |-> state_r != WRITE_SIZE && state_r != WRITE_REQUEST);
 
