@@ -165,7 +165,7 @@ Unit                  Copies Cells   Area (um^2) Macros Slack, buffered (ps) Sla
 ``bnc_demapper``      1      120,462 16,077      0      +216.3               +216.3               0                 -1.2          8:48           ``2d33d5e``
 ``bnc_host``          1      75,950  10,389      12     +46.4                +46.4                0                 -1.8          3:09           ``cad9857``
 ``bnc_remapper``      1      70,342  20,988      8      +212.7               +212.7               0                 -1.3          3:32           ``2d33d5e``
-``bnc_rate_recovery`` 1      307,983 151,629     204    +79.1                +79.1                0                 -1.8          12:21          ``938da04``
+``bnc_rate_recovery`` 1      308,168 151,663     204    +206.9               +206.9               0                 -1.8          11:02          ``5adc749``
 ===================== ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
 The channel estimator and the scheduler are synthesized in parts, as before (see Channel estimator and Scheduler), and their parts are timed with the part budgets of ``syn/asap7_part.sdc``, except the shells ``bnc_chest.shell`` and ``bnc_scheduler.shell``, whose ports are the units' ports and take the unit budgets. The bridge and the layer transforms are instantiated once in each lane:
@@ -182,15 +182,14 @@ Part                      Copies Cells   Area (um^2) Macros Slack, buffered (ps)
 ``bnc_chest_layers``      2      262,048 48,266      28     +263.8               +263.8               0                 +11.1         56:16          ``77810a7``
 ========================= ====== ======= =========== ====== ==================== ==================== ================= ============= ============== ===========
 
-The units and parts hold 4,190,042 cells, 1,752,839 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
+The units and parts hold 4,190,227 cells, 1,752,873 um^2 and 1,413 macros, the LDPC engine, the bridge and the layer transforms counted twice.
 
-Every unit meets its port budgets after the repair, with no failing endpoint. A unit whose outputs leave registers with nothing after them reaches about +210 to +220 ps, because the register's clock-to-output delay (about 100 ps at the slow corner) and the output buffer of ``buffer_ports`` (about 60 ps) take the rest of the 400 ps. A gate after the register, even one driven by a port reset copy with a few loads, leaves about +180 ps at best. Four units stay below the margin of +200 ps (see Margin):
+Every unit meets its port budgets after the repair, with no failing endpoint. A unit whose outputs leave registers with nothing after them reaches about +210 to +220 ps, because the register's clock-to-output delay (about 100 ps at the slow corner) and the output buffer of ``buffer_ports`` (about 60 ps) take the rest of the 400 ps. A gate after the register, even one driven by a port reset copy with a few loads, leaves about +180 ps at best. Three units stay below the margin of +200 ps (see Margin):
 
 * the host (+46.4 ps) and the DMA (+50.5 ps), only on the block's own handshake outputs, which are gated by ``i_rst_n`` itself because the interface specification (Clock and reset) holds them low from the first cycle of a reset. Such a path starts at the reset's arrival at 200 ps and must settle by 400 ps, so it cannot reach the margin. Their outputs to other units are above +200 ps. They take ``i_rst_n`` into their registers through a kept buffer (``bnc_reset_copy``), so that the reset input itself drives only the port gates and the reset stages, because a buffer that ABC placed on the shared net had taken the port gates' margin;
-* rate recovery (+79.1 ps), on its handshake outputs, whose port reset copy also resets the command FIFO and the write-back skid, about 30 loads;
 * the back substitution (+167.0 ps), on the products of a cell's r x from a boundary cell's x (``u_b1.o_x`` to ``u_c01.ri_xi_r``), an operand register with many loads of the kind described under Failing paths. Three runs of this revision each left one such multiply below the margin, a different one each time (+193.0 ps and +173.2 ps in the other two).
 
-The handshake outputs that pass the margin leave registers of their own whose next state also takes ``i_rst_n`` (the detector, QR and Gram unit, for example), which keeps the cycles of a gate by the reset copy (architecture, Timing between units). The scheduler's shell reached +205.2 ps that way, with its grant closing a job on the registered release flag and the per-job page report formed from registers. The remaining handshake outputs of rate recovery can take the same form. In several runs Yosys merged a register with a copy that had the same inputs, unless both carried the keep attribute and sometimes even then, so a copy made for a port has to be checked in the netlist.
+The handshake outputs that pass the margin leave registers of their own whose next state also takes ``i_rst_n`` (the detector, QR and Gram unit, for example), which keeps the cycles of a gate by the reset copy (architecture, Timing between units). The scheduler's shell reached +205.2 ps, with its grant closing a job on the registered release flag and the per-job page report formed from registers. Rate recovery and the scheduler's shell reached the margin that way as well. In several runs Yosys merged a register with a copy that had the same inputs, unless both carried the keep attribute and sometimes even then, so a copy made for a port has to be checked in the netlist.
 
 Failing paths
 ~~~~~~~~~~~~~
