@@ -78,7 +78,8 @@ Port                                 Requirement
 ==================================== =========================================
 ``i_rst_n``                          arrives within 200 ps of the edge
 Every other input                    arrives within 800 ps of the edge, changes no earlier than 20 ps after it
-Every output                         settles within 400 ps of the edge, changes no earlier than 70 ps after it
+``o_ant_tready``                     settles within 2,400 ps of the edge, changes no earlier than 70 ps after it
+Every other output                   settles within 400 ps of the edge, changes no earlier than 70 ps after it
 Input drive, output load             as a ``BUFx2_ASAP7_75t_R``, 10 fF
 ==================================== =========================================
 
