@@ -69,7 +69,7 @@ Shared definitions (formats, descriptor and completion layouts, enumerations and
 Timing between units
 --------------------
 
-Every unit is synthesized, timed and laid out on its own, so the paths between units are timed through port budgets that every unit meets. No unit has a combinational path from an input to an output, except from its reset input, so a path between units starts at a register of one unit and ends at a register of the next. A unit's outputs settle within 400 ps of the clock edge at the slow corner, and a unit takes its inputs to arrive 800 ps after the edge, which leaves 350 ps for the wiring between units and 50 ps for the skew between their clock trees. For hold, outputs change no earlier than 70 ps after the edge, and inputs are taken to change no earlier than 20 ps after it. Each unit registers the reset once (``bnc_reset_stage``), so every unit enters and leaves reset in the same cycle, one after ``i_rst_n``, and the reset stage sits on the unit's own clock tree. The handshakes of the block's ports also follow ``i_rst_n`` directly, so they are low from the first cycle of a reset. A handshake output that must be low during reset is not gated by the unit's reset stage, whose net reaches every register through a buffer tree too slow for the output budget. It either leaves a register of its own that also takes ``i_rst_n`` into its next state, or is gated by a second copy of the reset stage (``u_port_reset_stage``) that drives only such gates. Both hold the output low in exactly the cycles of the unit's reset, and the register leaves the output's path without a gate, which the margin of +200 ps needs in most units. In the host and the DMA those registers take ``i_rst_n`` through a kept buffer (``bnc_reset_copy``), so that the reset input itself drives only the gates of the block's port handshakes and the reset stages. The block's own ports meet the same budgets (interface specification, Port timing), which are in ``syn/asap7.sdc``.
+Every unit is synthesized, timed and laid out on its own, so the paths between units are timed through port budgets that every unit meets. No unit has a combinational path from an input to an output, except from its reset input, so a path between units starts at a register of one unit and ends at a register of the next. A unit's outputs settle within 400 ps of the clock edge at the slow corner, and a unit takes its inputs to arrive 800 ps after the edge, which leaves 350 ps for the wiring between units and 50 ps for the skew between their clock trees. For hold, outputs change no earlier than 70 ps after the edge, and inputs are taken to change no earlier than 20 ps after it. Each unit registers the reset once (``bnc_reset_stage``), so every unit enters and leaves reset in the same cycle, one after ``i_rst_n``, and the reset stage sits on the unit's own clock tree. The handshakes of the block's ports also follow ``i_rst_n`` directly, so they are low from the first cycle of a reset. A handshake output that must be low during reset is not gated by the unit's reset stage, whose net reaches every register through a buffer tree too slow for the output budget. It either leaves a register of its own that also takes ``i_rst_n`` into its next state, or is gated by a second copy of the reset stage (``u_port_reset_stage``) that drives only such gates. Both hold the output low in exactly the cycles of the unit's reset, and the register leaves the output's path without a gate, which the margin of +200 ps needs in most units. In the host and the DMA those registers take ``i_rst_n`` through a kept buffer (``bnc_reset_copy``), so that the reset input itself drives only the gates of the block's port handshakes and the reset stages. The block's own ports meet the same budgets except ``o_ant_tready`` (interface specification, Port timing), which are in ``syn/asap7.sdc``.
 
 Buffers
 -------
