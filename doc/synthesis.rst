@@ -397,7 +397,7 @@ Every unit has figures from this revision's sources, the estimator and the sched
 
 A complete ``make synth`` therefore takes several hours with three units at a time on a shared machine.
 
-Nothing above is placed or routed, so wire delay, clock skew and the cross-unit paths are timed only by the layout flow (see Layout), which has been run on one unit.
+Nothing above is placed or routed, so wire delay and clock skew are timed only by the layout flow (see Layout), and the paths between units only against the port budgets.
 
 Layout
 ------
@@ -405,7 +405,7 @@ Layout
 ``make pnr`` runs the OpenROAD flow from synthesis to the final database on every unit of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit, and every unit is laid out whole: the 18 instances of ``syn/units.txt`` (both LDPC engines, and the channel estimator and the scheduler as whole units), one after another. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another). Where the results folder of ``make synth`` (``SYNTH_WORK``, ``/tmp/bnc_synth``) holds a unit whose ``sources.sha256`` matches the hash of this copy, its netlist and database are copied into the run folder and dated after the sources, so the flow starts at the floorplan. Any other unit is synthesized again by the flow. Any change under ``rtl/`` or ``syn/``, floorplan settings included, therefore needs a new ``make synth`` before ``make pnr`` can reuse its netlists. The script runs the flow's ``finish`` target (or the stage named by ``PNR_TARGET``, such as ``cts``) for each unit in ``PNR_UNITS`` (all of ``syn/units.txt`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A unit whose run fails does not stop the later units, and ``make pnr`` fails when any flow or timing step failed or ``syn/pnr_check.py`` fails. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
 It also prints each unit's last flow step that finished, its wall time as the sum of the flow's steps and its peak memory as the largest of them, all read from the flow's step logs, and it fails when a step did not finish, which its log shows by a missing closing time and memory line or by a kill or a non-zero exit.
 
-A unit that is too large to lay out whole is represented by the sub-block that holds its tightest synthesized paths, where that sub-block is small enough. A name in ``PNR_UNITS`` can be any module of ``bnc_top``, which the flow builds with its default parameters, and the sub-block is laid out as a unit of its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. Its ports therefore get the port budget of a unit (see Constraints), and its paths to the rest of its unit are timed only against that budget. A sub-block is laid out only when it is expected below about 40,000 cells. Its size is taken from an earlier run of the flow's synthesis on the module where one exists, and otherwise from a generic Yosys synthesis (``synth -flatten`` and ABC to simple gates), run by hand and not kept as a make target.
+A sub-block is laid out only when ``PNR_UNITS`` names it. A name in ``PNR_UNITS`` can be any module of ``bnc_top``, which the flow builds with its default parameters, and the sub-block is laid out as a unit of its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. Its ports therefore get the port budget of a unit (see Constraints), and its paths to the rest of its unit are timed only against that budget. The sub-blocks of Earlier runs were chosen below about 40,000 cells, by their size in an earlier run of the flow's synthesis on the module where one existed and otherwise in a generic Yosys synthesis (``synth -flatten`` and ABC to simple gates), run by hand and not kept as a make target. The back substitution's post stage was started before it was sized (Not laid out).
 
 ==================================== ========================================================================
 Setting                              Value
@@ -464,11 +464,11 @@ Macro placement
 
 The platform starts its standard-cell rows 2 um from every macro (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``). With the former halo of 2 um the macro placer could set neighbouring macros 4 um apart, which leaves no row between them, so no buffer can be placed inside an array of macros. The first run of ``bnc_symbol_store`` (commit ``9f1e8da``, 64 macros of 20 x 167 um in a core 697 um square at 45 %) showed the result. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reached the macros about 5.5 ns after the edge and the flip-flops about 1.3 ns after it. The address nets had slews of up to 2.7 ns, and the unit missed by -3654 ps of setup and -1990 ps of hold at WC after clock tree synthesis. That run also took its port reference from a macro clock pin, which the SDC no longer allows (see Port delays and the clock tree).
 
-The halo is now 5 um, so every channel is 10 um wide and holds 6 um of rows. With 5 um halos the symbol store's macros cover 342,802 um^2, which leaves too little of a 45 % core for the placer, so the symbol store and the soft store get a 35 % core. In the run at commit ``696cf0c`` the macro placer set the macros in four rows with 10 um channels in a core 790 um square. Clock tree synthesis gave the macros a tree of their own with 16 leaf buffers and 5 to 6 buffer levels, balanced against the 140 flip-flops, and on the worst setup path the clock reached the reference flip-flop after 1559 ps and the macro after 1564 ps at WC. The clock tree no longer limits the unit.
+The halo is now 5 um, so every channel is 10 um wide and holds 6 um of rows. With 5 um halos the symbol store's macros cover 342,802 um^2, which leaves too little of a 45 % core for the placer, so the symbol store and the soft store had a 35 % core in the runs under Earlier runs, except the symbol store's run at ``470866f`` (below). In the run at commit ``696cf0c`` the macro placer set the macros in four rows with 10 um channels in a core 790 um square. Clock tree synthesis gave the macros a tree of their own with 16 leaf buffers and 5 to 6 buffer levels, balanced against the 140 flip-flops, and on the worst setup path the clock reached the reference flip-flop after 1559 ps and the macro after 1564 ps at WC. The clock tree no longer limits the unit.
 
 The data paths still miss. Every input of the symbol store reaches all 64 macros in one cycle (the write data, both addresses and the slot selects), and the read data of every macro reaches the output register in the next. The port budget leaves about 2.45 ns for each of these at WC, across a core that the macros fill. After placement, with ideal clocks, the worst path ran from ``i_rd_sc[8]`` through 32 buffers and the address select of its macro to the macro's address pin in 3.36 ns (-908 ps). Its cells lay along 3,216 um of Manhattan distance in the 790 um core, and the select sat 370 um from the address pin of its macro. The repair after clock tree synthesis ended at -502 ps after 4,200 iterations, and the timing step gives -476 ps at WC on ``i_wr_data[24]`` to one macro's write data.
 
-A second run (commit ``470866f``) shaped the core to the macro array, at 50 % and an aspect ratio of 1.5 (540 x 809 um). It improved the slack after placement to -722 ps. After clock tree synthesis the worst path was the read data instead, from a macro to the output register of ``o_rd_data[25]``, with 2,866 ps of data path and a clock that reached the macro 303 ps after the flip-flop, for -573 ps at WC and -290 ps at BC. The hold repair added 1,114 buffers. ``syn/config.mk`` keeps the square core of the first run.
+A second run (commit ``470866f``) shaped the core to the macro array, at 50 % and an aspect ratio of 1.5 (540 x 809 um). It improved the slack after placement to -722 ps. After clock tree synthesis the worst path was the read data instead, from a macro to the output register of ``o_rd_data[25]``, with 2,866 ps of data path and a clock that reached the macro 303 ps after the flip-flop, for -573 ps at WC and -290 ps at BC. The hold repair added 1,114 buffers.
 
 Neither change of the floorplan closed the unit, so the three large one-port stores have a register stage on each side of their macros. The macros of a store are split into groups, and every group has its own copy of the request registers: the read and write enables, the address and the write data. A copy drives only its own group's macros, so the placer can set it beside them. The path from the ports to a copy still crosses the core within the port budget, but it no longer ends at a macro pin behind an address select, and each input drives one register per group instead of every macro. The read data of each group is registered after the group's own bank select, beside its macros, in the output register of the group's RAM wrappers (``OUT_REG``). That register is a flip-flop in both builds, behind the macro's own read register, which stands for the RAM read. The data of the group that was read then passes one more register before the output port, so the long path from the group to the port also starts at a register.
 
@@ -487,7 +487,7 @@ Store                Group                             Macros per group         
 
 Every store's read latency is 4 cycles (request register, macro read, group read data register, output register), where it was 2. A write reaches its macros one cycle after it is taken at the port. Reads and writes pass the same request stage, so they reach the macros in the order and with the spacing in which they were taken at the ports, and every rule of a store's specification that is stated in port cycles holds as before.
 
-The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure (see Not laid out). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages, the symbol store meets setup after clock tree synthesis by more than a nanosecond at WC, and the soft store, whose groups hold four macros behind one bank select, still misses (see Layout results).
+The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure, in which a read reaches all of its 221 macros in one cycle (see Floorplans of the stores). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages and the floorplans of Floorplans of the stores, both stores meet setup and hold at WC and BC after clock tree synthesis (see Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -495,7 +495,7 @@ Layout results
 Runs of this revision
 ^^^^^^^^^^^^^^^^^^^^^
 
-The table gives the layouts run on this revision's sources, each with ``syn/pnr.sh`` (``PNR_TARGET`` set to ``cts`` where the table says so, continued with the flow's own targets in the same folder), on 1 to 3 cores beside five other layouts on eight cores, with the figures of ``syn/pnr_check.py``. The settings of each run were those of the commit named, and a later commit of the same unit's floorplan was not laid out again unless the table says so. No unit of this revision has been routed to the end, so ``make pnr`` fails, and no run covered ``bnc_dma`` again (its routed pass at ``1e82c0c`` is below). Cells leave out physical-only cells.
+The table gives the layouts run on this revision's sources, each with ``syn/pnr.sh`` (``PNR_TARGET`` set to ``cts`` where the table says so, continued with the flow's own targets in the same folder), on 1 to 3 cores beside five other layouts on eight cores, with the figures of ``syn/pnr_check.py``. The settings of each run were those of the commit named, and a later commit of the same unit's floorplan was not laid out again unless the table says so. No unit of this revision has been routed to the end, so ``make pnr`` fails, and no run covered ``bnc_dma`` again (its routed pass at ``1e82c0c`` is under Earlier runs). Cells leave out physical-only cells.
 
 ==================== =========== ======= ====== =========== ====== ======== ======== ======= ======= ============================== ==============
 Unit                 Commit      Cells   Macros Area (um^2) Util % Setup WC Setup BC Hold WC Hold BC Reached                        Peak memory
@@ -513,7 +513,7 @@ Unit                 Commit      Cells   Macros Area (um^2) Util % Setup WC Setu
 
 The slacks are in ps after clock tree synthesis. No run has figures after routing.
 
-* The symbol store's floorplan takes the output paths off the far side of the die: after clock tree synthesis every slack is positive, where the customer's run of ``1e82c0c`` had -396.2 ps, and global routing had no overflow. With rows in every gap between macros (``359226d``) its detailed routing passed 11 GB in its first iteration and was stopped after 2 h 25 min. With the rows 5 um from a macro and the legalizer's reach of 60 um that ``syn/config.mk`` holds (``16b55ec``, continued from detailed placement with the flow's ``finish`` target because the run of ``7e227c8`` failed there), the first iteration of detailed routing took 2 h 7 min, left 5,660 violations and peaked at 11.7 GB. Its second iteration was running when this revision was submitted, without a result.
+* The symbol store's floorplan takes the output paths off the far side of the die: after clock tree synthesis every slack is positive, where the run of ``1e82c0c`` under Earlier runs had -396.2 ps, and global routing had no overflow. With rows in every gap between macros (``359226d``) its detailed routing passed 11 GB in its first iteration and was stopped after 2 h 25 min. With the rows 5 um from a macro and the legalizer's reach of 60 um that ``syn/config.mk`` holds (``16b55ec``, continued from detailed placement with the flow's ``finish`` target because the run of ``7e227c8`` failed there), the first iteration of detailed routing took 2 h 7 min, left 5,660 violations and peaked at 11.7 GB. Its second iteration was running when this revision was submitted, without a result.
 * The soft store meets every figure after clock tree synthesis, with +0.9 ps of setup at WC on the read inputs to the far groups' request registers. Its global routing, run with the setup margin of ``bc5f0fc``, finished in 10 minutes at 5.7 GB with +18.0 ps of setup at WC and +30.1 ps of hold in the flow's own report. It was not detail-routed.
 * The weight ring met every figure after clock tree synthesis with the two banks side by side (``a99cccb``), but its global routing still overflowed in 7,922 routing cells, 97 % of them horizontal, between the banks' read-data selects, and was stopped. With the banks' columns interleaved against that (``2418b73``, held in ``syn/config.mk``) the clock reached the output registers along the bottom edge up to 288 ps after the port reference register by the top edge, and setup misses by -64.7 ps at WC. That floorplan was not globally routed.
 * The channel ring missed setup after clock tree synthesis on 1,813 write-mask pins (-125.8 ps), which the flow had buffered as one chain of 30 and more buffers. The mask tree of ``7199abd`` gave +442 ps on the mask and +143 ps at worst with ideal clocks on a copy of that run's placement, and that run had not finished clock tree synthesis when this revision was submitted.
@@ -523,11 +523,13 @@ The slacks are in ps after clock tree synthesis. No run has figures after routin
 Earlier runs
 ^^^^^^^^^^^^
 
-``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf``, before the DMA's outputs were registered for this revision, with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because the reset-gated and logic-formed outputs of Results lie close to their 400 ps budget. No other unit was laid out in this revision. The table below gives the runs of earlier revisions under the former budgets.
+A plain ``make pnr`` of commit ``1e82c0c`` on eight cores laid out ``bnc_dma``, whose sources and layout settings are unchanged since, and passed it: 24,615 cells at 47.4 % after clock tree synthesis, setup +58.6 ps at WC and +132.4 ps at BC, hold +46.5 ps at WC and +0.1 ps at BC, and after routing (24,622 cells) +65.3, +136.9, +47.9 and +1.3 ps, with no unrouted net and no router violation, in 0:56 h with a peak of 7.5 GB in detailed routing. The same run's symbol store missed (-396.2 ps of setup at WC after clock tree synthesis, as in the run of ``fbefdb3`` below).
 
-``make pnr`` laid out ``bnc_symbol_store`` with the present budgets from commit ``fbefdb3``, whose symbol store is this revision's, on two cores beside synthesis and test runs: 29,287 cells with 64 macros at 35.5 % of a 624,772 um^2 core. After clock tree synthesis setup fails by -396.2 ps at WC and -306.2 ps at BC (128 endpoints, -35.3 ns in total at WC), and hold passes (+9.6 and +32.8 ps). The failing paths run from the read-data registers to the output pins, for example 116 ps in the register, 53 ps in a buffer and 623 ps of wire to ``o_rd_data[9]``, because the placer puts the registers among the macros that feed them, far from the pins. Detailed routing was stopped by the out-of-memory handler at 20.1 GB after 46 min. The budgets leave no room for wires of that length inside a unit, so the symbol store needs its read data registered again near the pins, or the pins placed at their registers, and neither has been tried. The earlier runs below used the former budgets of 100 ps at every port.
+``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf``, before the DMA's outputs were registered (``5266e4c`` and the commits after it), with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because its reset-gated and logic-formed outputs of that commit lay close to their 400 ps budget. No other unit was laid out from the sources of ``a0608cf`` to ``4ad5eef``. The table below gives the runs of earlier revisions under the former budgets.
 
-The table gives earlier revisions' runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The layout settings of a unit without macros are the same there as in this revision. The symbol store runs are at the commits named, and the second one's core is no longer in ``syn/config.mk``. The third has the register stages of Macro placement. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
+``make pnr`` laid out ``bnc_symbol_store`` with the present budgets from commit ``fbefdb3``, whose symbol store is this revision's, on two cores beside synthesis and test runs: 29,287 cells with 64 macros at 35.5 % of a 624,772 um^2 core. After clock tree synthesis setup fails by -396.2 ps at WC and -306.2 ps at BC (128 endpoints, -35.3 ns in total at WC), and hold passes (+9.6 and +32.8 ps). The failing paths run from the read-data registers to the output pins, for example 116 ps in the register, 53 ps in a buffer and 623 ps of wire to ``o_rd_data[9]``, because the placer puts the registers among the macros that feed them, far from the pins. Detailed routing was stopped by the out-of-memory handler at 20.1 GB after 46 min. The budgets leave no room for wires of that length inside a unit. The floorplan of Floorplans of the stores therefore places each output register beside its pin. The earlier runs below used the former budgets of 100 ps at every port.
+
+The table gives earlier revisions' runs of ``make pnr``, each on two cores under a machine load of about 14 on eight cores, from ``syn/sta_layout.tcl`` and the flow's logs. ``bnc_dma`` was laid out from commit ``5d117d8``, which holds the DMA reader with ``done_valid_r`` read through the reset. The DMA's layout settings there are those of ``syn/config.mk`` now. The symbol store runs are at the commits named, and none of their cores is the die that ``syn/config.mk`` now draws. The third has the register stages of Macro placement. Cells leave out taps, fillers and other physical-only cells, and the area holds the cells and macros. Wall time is the sum of the flow's steps and peak memory the largest of them.
 
 ==================================== ============================== ============================== ============================== ==============================
 Figure                               ``bnc_dma``                    ``bnc_symbol_store``,          ``bnc_symbol_store``,          ``bnc_symbol_store``,
@@ -620,9 +622,9 @@ The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the d
 Not laid out
 ~~~~~~~~~~~~
 
-This subsection gives the state before this revision, whose runs are under Layout results. ``make pnr`` now lays out every unit whole, and sub-blocks are laid out only when ``PNR_UNITS`` names them.
+No run of this revision has laid out the LDPC engines (``bnc_ldpc_engine`` and ``bnc_ldpc_engine.engine1``), rate recovery, the detector, the channel estimator, the ingress, the back substitution, the QR, the demapper or the scheduler, so none of them has a layout figure. ``make pnr`` lays each of them out whole. By the Gram unit's measures (Runs of this revision) a unit of 117,000 cells or more needs about 20 to 35 GB and 8 to 12 hours in detailed routing, more memory than this machine has.
 
-``bnc_weight_ring`` has 55,102 cells after synthesis with its register stages, past the 40,000 cells that a layout on this machine can take, and has not been laid out since the run above. Nor has ``bnc_channel_ring`` with the present halo and its 20 % core (an earlier run at 45 % with 2 um halos and 208 macros was stopped in macro placement). It keeps its former structure, a read of which reaches all of its 221 macros in one cycle. ``bnc_remapper`` (60,945 cells) and ``bnc_host`` (73,755 cells) are past 60,000 cells, which take about 18 GB in layout, more than the machine has free. The other units (Gram unit, detector, scheduler, ingress, channel estimator, QR, back substitution, LDPC engine, rate recovery, demapper) are too large to lay out whole. For four of them the sub-blocks that hold their tightest synthesized paths were sized, and the LDPC engine's drain and the detector's sequencer have been laid out up to global routing (see Layout results). No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper has been sized or laid out.
+Sub-blocks were laid out in earlier revisions, before ``make pnr`` laid out every unit whole, and their runs under Earlier runs are records of the commits named. The table gives, for four units, the sub-block that holds the unit's tightest synthesized paths and its size. No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper was sized or laid out.
 
 ====================== ========================= ======================================== ==================================
 Unit                   Sub-block                 Cells                                    Layout
@@ -630,12 +632,12 @@ Unit                   Sub-block                 Cells                          
 Back substitution      ``bnc_backsub_post``      229,291 (synthesis step of ``make pnr``) stopped after synthesis
 LDPC engine            ``bnc_ldpc_core``         22,426 flip-flops in the unit's netlist  not run
 LDPC engine            ``bnc_ldpc_drain``        31,419 (synthesis step of ``make pnr``)  see Layout results
-Gram unit              none                      107,270 (the whole unit, Results)        not run
+Gram unit              none                      107,270 (the whole unit, Results)        whole unit, Runs of this revision
 Detector               ``bnc_detect_datapath``   134,774 (generic synthesis)              not run
 Detector               ``bnc_detect_sequencer``  21,728 (synthesized alone, Margin)       see Layout results
 ====================== ========================= ======================================== ==================================
 
-The post stage of the back substitution forms G = W H with 64 multiplies over the halves of W, and the noise gains with 16 more. These are the multiplies that held the unit's failing paths before they were split (see Failing paths). Its run of ``make pnr`` (commit ``89f11bb``, ``PNR_CORES`` 2) was started before it was sized. It spent 30 minutes in synthesis, at 1.2 GB, and gave 229,291 cells (7,649 flip-flops, no macros) and 27,955 um^2. That is almost four times the size that takes about 18 GB in layout, so the run was stopped at the start of floorplanning, and the post stage has no layout figure.
+The post stage of the back substitution forms G = W H with 64 multiplies over the halves of W, and the noise gains with 16 more. These are the multiplies that held the unit's failing paths before they were split (see Failing paths). Its run of ``make pnr`` (commit ``89f11bb``, ``PNR_CORES`` 2) was started before it was sized. It spent 30 minutes in synthesis, at 1.2 GB, and gave 229,291 cells (7,649 flip-flops, no macros) and 27,955 um^2. The run was stopped at the start of floorplanning, and the post stage has no layout figure.
 
 The check-node core holds the LDPC engine's worst path on the netlist (``read_valid_r`` to the syndrome flags ``unsatisfied_r``, +80 ps before buffering) and its own worst path after buffering (``entry_r`` to ``changed_r``, +1066 ps). It holds 22,426 of the engine's 30,689 flip-flops, with the check-node state of 128 lanes and both shifters, and no parameter narrows it, because its lanes are the package's maximum lift. It was therefore not laid out. The drain holds the engine's worst path after buffering, the 16-bit step of the CRC (``u_crc``, ``o_remainder[23]`` to ``o_remainder[13]``, +959 ps), and it is laid out in the core's place. The generic synthesis counted it at 26,323 cells before its run. Its default ``ENGINE`` of 0 builds engine 0's instance, and engine 1's differs only in that constant bit.
 
