@@ -402,7 +402,7 @@ Nothing above is placed or routed, so wire delay and clock skew are timed only b
 Layout
 ------
 
-``make pnr`` runs the OpenROAD flow from synthesis to the final database on every unit of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design is far past 40,000 cells, so it is laid out unit by unit, and every unit is laid out whole: the 18 instances of ``syn/units.txt`` (both LDPC engines, and the channel estimator and the scheduler as whole units), one after another. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another). Where the results folder of ``make synth`` (``SYNTH_WORK``, ``/tmp/bnc_synth``) holds a unit whose ``sources.sha256`` matches the hash of this copy, its netlist and database are copied into the run folder and dated after the sources, so the flow starts at the floorplan. Any other unit is synthesized again by the flow. Any change under ``rtl/`` or ``syn/``, floorplan settings included, therefore needs a new ``make synth`` before ``make pnr`` can reuse its netlists. The script runs the flow's ``finish`` target (or the stage named by ``PNR_TARGET``, such as ``cts``) for each unit in ``PNR_UNITS`` (all of ``syn/units.txt`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A unit whose run fails does not stop the later units, and ``make pnr`` fails when any flow or timing step failed or ``syn/pnr_check.py`` fails. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
+``make pnr`` runs the OpenROAD flow from synthesis to the final database on every unit of ``bnc_top``, outside CI, with the same ``syn/config.mk`` and ``syn/asap7.sdc`` as synthesis. The design has about 4.2 million cells (Results), so it is laid out unit by unit, and every unit is laid out whole: the 18 instances of ``syn/units.txt`` (both LDPC engines, and the channel estimator and the scheduler as whole units), one after another. ``syn/pnr.sh`` copies ``rtl/`` and ``syn/`` to a run folder (``/tmp/bnc_pnr`` unless ``PNR_WORK`` names another). Where the results folder of ``make synth`` (``SYNTH_WORK``, ``/tmp/bnc_synth``) holds a unit whose ``sources.sha256`` matches the hash of this copy, its netlist and database are copied into the run folder and dated after the sources, so the flow starts at the floorplan. Any other unit is synthesized again by the flow. Any change under ``rtl/`` or ``syn/``, floorplan settings included, therefore needs a new ``make synth`` before ``make pnr`` can reuse its netlists. The script runs the flow's ``finish`` target (or the stage named by ``PNR_TARGET``, such as ``cts``) for each unit in ``PNR_UNITS`` (all of ``syn/units.txt`` unless set) on ``PNR_CORES`` cores (2), and then ``syn/sta_layout.tcl`` twice through the flow's ``run`` target: after clock tree synthesis and its hold repair, with placement parasitics, and on the routed design with the parasitics that the flow extracts. A unit whose run fails does not stop the later units, and ``make pnr`` fails when any flow or timing step failed or ``syn/pnr_check.py`` fails. A run that stopped after clock tree synthesis is still timed there. ``syn/pnr_check.py`` reads the two timing logs and the detailed router's log and violation report and fails when a figure is missing or cannot be parsed, when a net with two or more pins has no wire, when the router leaves a violation, or when the setup or hold slack at WC or BC is negative at either stage. It prints the figures of every stage that a unit reached, so a unit that stopped after clock tree synthesis is listed with those figures and fails on the missing routing and final timing.
 It also prints each unit's last flow step that finished, its wall time as the sum of the flow's steps and its peak memory as the largest of them, all read from the flow's step logs, and it fails when a step did not finish, which its log shows by a missing closing time and memory line or by a kill or a non-zero exit.
 
 A sub-block is laid out only when ``PNR_UNITS`` names it. A name in ``PNR_UNITS`` can be any module of ``bnc_top``, which the flow builds with its default parameters, and the sub-block is laid out as a unit of its own from the same ``syn/config.mk`` and ``syn/asap7.sdc``. Its ports therefore get the port budget of a unit (see Constraints), and its paths to the rest of its unit are timed only against that budget. The sub-blocks of Earlier runs were chosen below about 40,000 cells, by their size in an earlier run of the flow's synthesis on the module where one existed and otherwise in a generic Yosys synthesis (``synth -flatten`` and ABC to simple gates), run by hand and not kept as a make target. The back substitution's post stage was started before it was sized (Not laid out).
@@ -464,9 +464,9 @@ Macro placement
 
 The platform starts its standard-cell rows 2 um from every macro (``MACRO_ROWS_HALO_X`` and ``MACRO_ROWS_HALO_Y``). With the former halo of 2 um the macro placer could set neighbouring macros 4 um apart, which leaves no row between them, so no buffer can be placed inside an array of macros. The first run of ``bnc_symbol_store`` (commit ``9f1e8da``, 64 macros of 20 x 167 um in a core 697 um square at 45 %) showed the result. The clock tree left the leaf nets to the macros with slews of 2 to 4 ns, so the clock reached the macros about 5.5 ns after the edge and the flip-flops about 1.3 ns after it. The address nets had slews of up to 2.7 ns, and the unit missed by -3654 ps of setup and -1990 ps of hold at WC after clock tree synthesis. That run also took its port reference from a macro clock pin, which the SDC no longer allows (see Port delays and the clock tree).
 
-The halo is now 5 um, so every channel is 10 um wide and holds 6 um of rows. With 5 um halos the symbol store's macros cover 342,802 um^2, which leaves too little of a 45 % core for the placer, so the symbol store and the soft store had a 35 % core in the runs under Earlier runs, except the symbol store's run at ``470866f`` (below). In the run at commit ``696cf0c`` the macro placer set the macros in four rows with 10 um channels in a core 790 um square. Clock tree synthesis gave the macros a tree of their own with 16 leaf buffers and 5 to 6 buffer levels, balanced against the 140 flip-flops, and on the worst setup path the clock reached the reference flip-flop after 1559 ps and the macro after 1564 ps at WC. The clock tree no longer limits the unit.
+The halo is now 5 um, so the macro placer leaves channels 10 um wide with 6 um of rows. The stores' drawn floorplans set their own channels (Floorplans of the stores). With 5 um halos the symbol store's macros cover 342,802 um^2, which leaves too little of a 45 % core for the placer, so the symbol store and the soft store had a 35 % core in the runs under Earlier runs, except the symbol store's run at ``470866f`` (below). In the run at commit ``696cf0c`` the macro placer set the macros in four rows with 10 um channels in a core 790 um square. Clock tree synthesis gave the macros a tree of their own with 16 leaf buffers and 5 to 6 buffer levels, balanced against the 140 flip-flops, and on the worst setup path the clock reached the reference flip-flop after 1559 ps and the macro after 1564 ps at WC. The clock tree no longer limits the unit.
 
-The data paths still miss. Every input of the symbol store reaches all 64 macros in one cycle (the write data, both addresses and the slot selects), and the read data of every macro reaches the output register in the next. The port budget leaves about 2.45 ns for each of these at WC, across a core that the macros fill. After placement, with ideal clocks, the worst path ran from ``i_rd_sc[8]`` through 32 buffers and the address select of its macro to the macro's address pin in 3.36 ns (-908 ps). Its cells lay along 3,216 um of Manhattan distance in the 790 um core, and the select sat 370 um from the address pin of its macro. The repair after clock tree synthesis ended at -502 ps after 4,200 iterations, and the timing step gives -476 ps at WC on ``i_wr_data[24]`` to one macro's write data.
+In that run the data paths still missed. Every input of the symbol store reached all 64 macros in one cycle (the write data, both addresses and the slot selects), and the read data of every macro reached the output register in the next. The former budget of 100 ps at each port left about 2.45 ns for each of these at WC, across a core that the macros fill. After placement, with ideal clocks, the worst path ran from ``i_rd_sc[8]`` through 32 buffers and the address select of its macro to the macro's address pin in 3.36 ns (-908 ps). Its cells lay along 3,216 um of Manhattan distance in the 790 um core, and the select sat 370 um from the address pin of its macro. The repair after clock tree synthesis ended at -502 ps after 4,200 iterations, and the timing step gives -476 ps at WC on ``i_wr_data[24]`` to one macro's write data.
 
 A second run (commit ``470866f``) shaped the core to the macro array, at 50 % and an aspect ratio of 1.5 (540 x 809 um). It improved the slack after placement to -722 ps. After clock tree synthesis the worst path was the read data instead, from a macro to the output register of ``o_rd_data[25]``, with 2,866 ps of data path and a clock that reached the macro 303 ps after the flip-flop, for -573 ps at WC and -290 ps at BC. The hold repair added 1,114 buffers.
 
@@ -487,7 +487,7 @@ Store                Group                             Macros per group         
 
 Every store's read latency is 4 cycles (request register, macro read, group read data register, output register), where it was 2. A write reaches its macros one cycle after it is taken at the port. Reads and writes pass the same request stage, so they reach the macros in the order and with the spacing in which they were taken at the ports, and every rule of a store's specification that is stated in port cycles holds as before.
 
-The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of 42,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure, in which a read reaches all of its 221 macros in one cycle (see Floorplans of the stores). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages and the floorplans of Floorplans of the stores, both stores meet setup and hold at WC and BC after clock tree synthesis (see Layout results).
+The soft store forms its word address (version x 25,600 + slot x 1600 + k) before the request registers, and bits [15:13] of it select one of a layer's seven groups, so that adder and the wire to the 28 groups share one cycle. The weight ring keeps one group per parity bank, 35 macros in a block at least 377 um square with their halos, because groups of 10 macros would need eight copies of the 1232-bit write data and read data registers, 14,784 flip-flops more than the two copies of each in a unit of about 55,000 cells. Its write data is copied into the bank's request register at the commit, so the pending register is free again after the commit as before. The channel ring keeps its structure, in which a read reaches all of its 221 macros in one cycle (see Floorplans of the stores). Where the paths from the ports to the copies still fail in layout, one register at the ports ahead of the copies takes the wire across the core off them, at the cost of one more cycle on every store latency. With the stages and the drawn floorplans, the symbol store and the soft store meet setup and hold at WC and BC after clock tree synthesis, and the weight ring misses setup at WC (see Layout results).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -517,7 +517,7 @@ The slacks are in ps after clock tree synthesis. No run has figures after routin
 * The soft store meets every figure after clock tree synthesis, with +0.9 ps of setup at WC on the read inputs to the far groups' request registers. Its global routing, run with the setup margin of ``bc5f0fc``, finished in 10 minutes at 5.7 GB with +18.0 ps of setup at WC and +30.1 ps of hold in the flow's own report. It was not detail-routed.
 * The weight ring met every figure after clock tree synthesis with the two banks side by side (``a99cccb``), but its global routing still overflowed in 7,922 routing cells, 97 % of them horizontal, between the banks' read-data selects, and was stopped. With the banks' columns interleaved against that (``2418b73``, held in ``syn/config.mk``) the clock reached the output registers along the bottom edge up to 288 ps after the port reference register by the top edge, and setup misses by -64.7 ps at WC. That floorplan was not globally routed.
 * The channel ring missed setup after clock tree synthesis on 1,813 write-mask pins (-125.8 ps), which the flow had buffered as one chain of 30 and more buffers. The mask tree of ``7199abd`` gave +442 ps on the mask and +143 ps at worst with ideal clocks on a copy of that run's placement, and that run had not finished clock tree synthesis when this revision was submitted.
-* The remapper met every figure after clock tree synthesis with repair margins, where a run of ``1e82c0c`` had +6.5 ps at WC and zero hold slack at BC, and its global routing was stopped. The host, in a 28 % core whose perimeter holds its 7,723 port bits and with its reset-gated outputs placed beside ``i_rst_n``, met every figure after clock tree synthesis and finished global routing. Neither was detail-routed.
+* The remapper met every figure after clock tree synthesis with repair margins, and its global routing was stopped. The host, in a 28 % core whose perimeter holds its 7,723 port bits and with its reset-gated outputs placed beside ``i_rst_n``, met every figure after clock tree synthesis and finished global routing. Neither was detail-routed.
 * The Gram unit (116,257 cells before its hold buffers) met every figure after clock tree synthesis and after global routing (flow's own report: no overflow, +149.1 ps setup at WC, +14.6 ps hold at BC). Its global routing took 1 h 19 min, 64 minutes of it pin access, at 2.8 GB. Its detailed routing was not run, because by the DMA's 7.2 GB for about 24,000 nets and the symbol store's 11 GB in its first iteration it would need about 20 to 35 GB and 8 to 12 hours on one core, more memory than this machine has.
 
 Earlier runs
@@ -525,7 +525,7 @@ Earlier runs
 
 A plain ``make pnr`` of commit ``1e82c0c`` on eight cores laid out ``bnc_dma``, whose sources and layout settings are unchanged since, and passed it: 24,615 cells at 47.4 % after clock tree synthesis, setup +58.6 ps at WC and +132.4 ps at BC, hold +46.5 ps at WC and +0.1 ps at BC, and after routing (24,622 cells) +65.3, +136.9, +47.9 and +1.3 ps, with no unrouted net and no router violation, in 0:56 h with a peak of 7.5 GB in detailed routing. The same run's symbol store missed (-396.2 ps of setup at WC after clock tree synthesis, as in the run of ``fbefdb3`` below).
 
-``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf``, before the DMA's outputs were registered (``5266e4c`` and the commits after it), with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because its reset-gated and logic-formed outputs of that commit lay close to their 400 ps budget. No other unit was laid out from the sources of ``a0608cf`` to ``4ad5eef``. The table below gives the runs of earlier revisions under the former budgets.
+``make pnr`` laid out ``bnc_dma`` from commit ``a0608cf``, before the DMA's outputs were registered (``5266e4c`` and the commits after it), with the present budgets, on two cores beside synthesis, test and load runs: 24,350 cells at 47.5 %, every net routed with no router violation, setup +6.8 ps at WC and +124.0 ps at BC, hold +39.3 ps at WC and +4.1 ps at BC after routing (+12.5, +116.8, +41.7 and +2.0 ps after clock tree synthesis), in 1:27 h with a peak of 7.2 GB in detailed routing. It passes, but its setup margin at WC is far below the +200 ps of synthesis, because its reset-gated and logic-formed outputs of that commit lay close to their 400 ps budget. The symbol store below is the only other unit laid out from these sources, which are the same from ``a0608cf`` to ``fbefdb3``. The table below gives the runs of earlier revisions under the former budgets.
 
 ``make pnr`` laid out ``bnc_symbol_store`` with the present budgets from commit ``fbefdb3``, whose symbol store is this revision's, on two cores beside synthesis and test runs: 29,287 cells with 64 macros at 35.5 % of a 624,772 um^2 core. After clock tree synthesis setup fails by -396.2 ps at WC and -306.2 ps at BC (128 endpoints, -35.3 ns in total at WC), and hold passes (+9.6 and +32.8 ps). The failing paths run from the read-data registers to the output pins, for example 116 ps in the register, 53 ps in a buffer and 623 ps of wire to ``o_rd_data[9]``, because the placer puts the registers among the macros that feed them, far from the pins. Detailed routing was stopped by the out-of-memory handler at 20.1 GB after 46 min. The budgets leave no room for wires of that length inside a unit. The floorplan of Floorplans of the stores therefore places each output register beside its pin. The earlier runs below used the former budgets of 100 ps at every port.
 
@@ -555,13 +555,13 @@ Peak memory                          7.1 GB (detailed routing)      3.4 GB      
 Result                               pass                           miss                           miss                           miss
 ==================================== ============================== ============================== ============================== ==============================
 
-``bnc_dma`` passes ``make pnr`` (``syn/pnr_check.py`` exits with 0): every net is routed, the detailed router ended with no violation after five iterations (6,249, 778, 514, 6 and 0 violations), and setup and hold slack are positive at WC and BC after clock tree synthesis and after routing. The flow's hold repair after clock tree synthesis and the global router's repair found no violation. The figures are for this unit alone, with the port budget standing in for its neighbours.
+``bnc_dma`` passed ``make pnr`` (``syn/pnr_check.py`` exited with 0): every net is routed, the detailed router ended with no violation after five iterations (6,249, 778, 514, 6 and 0 violations), and setup and hold slack are positive at WC and BC after clock tree synthesis and after routing. The flow's hold repair after clock tree synthesis and the global router's repair found no violation. The figures are for this unit alone, with the port budget standing in for its neighbours.
 
 Both symbol store runs were stopped at the start of global routing, once their figures after clock tree synthesis showed the miss, to leave the machine to the other runs. Their timing after clock tree synthesis was taken with ``syn/sta_layout.tcl`` through the flow's ``run`` target, as ``syn/pnr.sh`` does, and ``syn/pnr_check.py`` lists it and fails on the negative slack and on the missing routing. The flow's own hold repair had ended at +0.2 ps (first run) and +0.1 ps (second run), before the detailed placement that follows it, and the timing step finds the small negative hold slack at BC in the table on the placed result.
 
-The run at commit ``b511c04``, the first with the register stages, meets setup after clock tree synthesis with +1051.2 ps at WC (from +1128.8 ps after placement with ideal clocks, where the earlier runs had -908 ps and -722 ps). Its worst setup path runs from ``i_rst_n`` to the load enable of the output register, and no path into or out of a macro is critical any more. Hold misses at BC by 1.0 ps, from the request data register of slot 12 to the data pin of its antenna-0 macro, which sits beside it. The macros' own clock subtree reaches that macro 1523 ps after the edge, and the flow's hold repair made up the difference with 626 buffers, up to 14 on this path, and ended just short of it. A hold margin for the repair in ``syn/config.mk`` has not been tried.
+The run at commit ``b511c04``, the first with the register stages, meets setup after clock tree synthesis with +1051.2 ps at WC (from +1128.8 ps after placement with ideal clocks, where the earlier runs had -908 ps and -722 ps). Its worst setup path runs from ``i_rst_n`` to the load enable of the output register, and no path into or out of a macro is critical any more. Hold misses at BC by 1.0 ps, from the request data register of slot 12 to the data pin of its antenna-0 macro, which sits beside it. The macros' own clock subtree reaches that macro 1523 ps after the edge, and the flow's hold repair made up the difference with 626 buffers, up to 14 on this path, and ended just short of it. That run had no hold margin for the repair, and ``syn/config.mk`` now gives the symbol store one of 20 ps.
 
-The run did not reach the end of routing, because the machine ran out of memory while other builds ran beside it. Global routing was ended by the kernel (signal 9) after 12 minutes at 6.8 GB. It was then continued from the run's clock tree database through the flow's own ``finish`` target, with the same settings, and completed in 16.5 minutes at 6.7 GB with no setup violation and 14 hold endpoints repaired. Detailed routing was then ended the same way in its first iteration, at 11.8 GB. The DMA's detailed routing took 7.1 GB, so the symbol store's router needs more memory than a layout on this machine may take, and it was not started again. ``syn/pnr_check.py`` fails the run on the negative hold slack at BC and on the missing routing and final timing.
+The run did not reach the end of routing, because the machine ran out of memory while other builds ran beside it. Global routing was ended by the kernel (signal 9) after 12 minutes at 6.8 GB. It was then continued from the run's clock tree database through the flow's own ``finish`` target, with the same settings, and completed in 16.5 minutes at 6.7 GB with no setup violation and 14 hold endpoints repaired. Detailed routing was then ended the same way in its first iteration, at 11.8 GB. The DMA's detailed routing took 7.1 GB, so the symbol store's router needed more memory than the machine had free beside the other builds, and it was not started again. ``syn/pnr_check.py`` fails the run on the negative hold slack at BC and on the missing routing and final timing.
 
 ``bnc_soft_store`` was laid out from the same sources (commit ``b511c04``) and stopped at the start of global routing, 30 minutes after it started, to keep the last minutes of the machine for other work. The timing step was then run on its clock tree database as ``syn/pnr.sh`` does.
 
@@ -583,9 +583,9 @@ Peak memory                          5.1 GB
 Result                               miss
 ==================================== ================================
 
-The soft store misses. Its worst setup path runs from a macro of a group to the group's read data register through the group's four-way bank select. The macro placer does not keep a group's four macros together, so the read data of one macro crossed the core with 1281 ps of wire delay before its first buffer (after placement, with ideal clocks). The worst hold path at BC runs from a group's request data register to its macro, which receives the clock from the macros' own subtree, as in the symbol store. A group of one macro, with the bank select behind the group registers as in the symbol store, would remove the first path and needs 100 request register copies instead of 28. It has not been built.
+The soft store missed in that run. Its worst setup path ran from a macro of a group to the group's read data register through the group's four-way bank select. The macro placer does not keep a group's four macros together, so the read data of one macro crossed the core with 1281 ps of wire delay before its first buffer (after placement, with ideal clocks). The worst hold path at BC ran from a group's request data register to its macro, which received the clock from the macros' own subtree, as in the symbol store. A group of one macro, with the bank select behind the group registers as in the symbol store, would remove the first path and needs 100 request register copies instead of 28. It has not been built.
 
-A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of this revision was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
+A run of ``bnc_weight_ring`` (42,038 instances after synthesis, 70 of them macros, core 635 um square at 50 %) from commit ``5d117d8`` with the ``syn/config.mk`` of that commit was stopped after 50 minutes of timing-driven global placement, 66 minutes after it started, because it could not have reached routing in the time left and the DMA's detailed routing needed the cores. It has no timing figures.
 
 The second table gives the runs of sub-blocks (see Not laid out for the choice), each a ``make pnr`` with ``PNR_UNITS`` set to the sub-block and ``PNR_CORES`` 2, under a machine load of about 14 to 17 on eight cores. The sequencer was run with ``PNR_TARGET`` set to ``cts``, and then on to global routing by the flow's ``grt`` target in the same run folder, because its detailed routing could not have finished in the time left, and the post stage's run was stopped by hand after synthesis (see Not laid out). The figures are read by ``syn/pnr_check.py`` in the same way as in the first table, and a sub-block's ports carry the port budget of a unit.
 
@@ -622,7 +622,7 @@ The detector's sweep sequencer has 5,788 port bits, whose pins did not fit the d
 Not laid out
 ~~~~~~~~~~~~
 
-No run of this revision has laid out the LDPC engines (``bnc_ldpc_engine`` and ``bnc_ldpc_engine.engine1``), rate recovery, the detector, the channel estimator, the ingress, the back substitution, the QR, the demapper or the scheduler, so none of them has a layout figure. ``make pnr`` lays each of them out whole. By the Gram unit's measures (Runs of this revision) a unit of 117,000 cells or more needs about 20 to 35 GB and 8 to 12 hours in detailed routing, more memory than this machine has.
+No run of this revision has laid out the LDPC engines (``bnc_ldpc_engine`` and ``bnc_ldpc_engine.engine1``), rate recovery, the detector, the channel estimator, the ingress, the back substitution, the QR, the demapper or the scheduler, so none of them has a layout figure as a whole unit. ``make pnr`` lays each of them out whole. By the Gram unit's measures (Runs of this revision) a unit of 117,000 cells or more needs about 20 to 35 GB and 8 to 12 hours in detailed routing, more memory than this machine has.
 
 Sub-blocks were laid out in earlier revisions, before ``make pnr`` laid out every unit whole, and their runs under Earlier runs are records of the commits named. The table gives, for four units, the sub-block that holds the unit's tightest synthesized paths and its size. No sub-block of the scheduler, the ingress, the channel estimator, the QR, rate recovery or the demapper was sized or laid out.
 
@@ -639,10 +639,10 @@ Detector               ``bnc_detect_sequencer``  21,728 (synthesized alone, Marg
 
 The post stage of the back substitution forms G = W H with 64 multiplies over the halves of W, and the noise gains with 16 more. These are the multiplies that held the unit's failing paths before they were split (see Failing paths). Its run of ``make pnr`` (commit ``89f11bb``, ``PNR_CORES`` 2) was started before it was sized. It spent 30 minutes in synthesis, at 1.2 GB, and gave 229,291 cells (7,649 flip-flops, no macros) and 27,955 um^2. The run was stopped at the start of floorplanning, and the post stage has no layout figure.
 
-The check-node core holds the LDPC engine's worst path on the netlist (``read_valid_r`` to the syndrome flags ``unsatisfied_r``, +80 ps before buffering) and its own worst path after buffering (``entry_r`` to ``changed_r``, +1066 ps). It holds 22,426 of the engine's 30,689 flip-flops, with the check-node state of 128 lanes and both shifters, and no parameter narrows it, because its lanes are the package's maximum lift. It was therefore not laid out. The drain holds the engine's worst path after buffering, the 16-bit step of the CRC (``u_crc``, ``o_remainder[23]`` to ``o_remainder[13]``, +959 ps), and it is laid out in the core's place. The generic synthesis counted it at 26,323 cells before its run. Its default ``ENGINE`` of 0 builds engine 0's instance, and engine 1's differs only in that constant bit.
+The check-node core holds the LDPC engine's worst path on the netlist (``read_valid_r`` to the syndrome flags ``unsatisfied_r``, +80 ps before buffering) and its own worst path after buffering (``entry_r`` to ``changed_r``, +1066 ps). It holds 22,426 of the engine's 30,689 flip-flops, with the check-node state of 128 lanes and both shifters, and no parameter narrows it, because its lanes are the package's maximum lift. It was therefore not laid out. The drain holds the engine's worst path after buffering, the 16-bit step of the CRC (``u_crc``, ``o_remainder[23]`` to ``o_remainder[13]``, +959 ps), and it was laid out in the core's place (``576c05f``). The generic synthesis counted it at 26,323 cells before its run. Its default ``ENGINE`` of 0 builds engine 0's instance, and engine 1's differs only in that constant bit.
 
 The Gram unit is one module with no parameters, whose only sub-blocks are FIFOs and a leading-zero count. Its worst path (``step_r`` through the operand selection and a 16 x 16 multiply to ``product_re_a_r``, +349 ps) lies in its own logic, so no sub-block holds it.
 
-The detector's worst path (``half_r`` to the cancellation products ``cancel_ri_r``, +427 ps) lies in ``bnc_detect_datapath``, which has no parameters and which a generic synthesis counts at 134,774 cells. Its next worst path (+478 ps) lies in the sweep sequencer, from ``state_r`` to its column registers (``column_r``), and ``bnc_detect_sequencer`` is small enough, so it is laid out in the datapath's place.
+The detector's worst path (``half_r`` to the cancellation products ``cancel_ri_r``, +427 ps) lies in ``bnc_detect_datapath``, which has no parameters and which a generic synthesis counts at 134,774 cells. Its next worst path (+478 ps) lies in the sweep sequencer, from ``state_r`` to its column registers (``column_r``), and ``bnc_detect_sequencer`` is small enough, so it was laid out in the datapath's place (``97ec418``).
 
 The figures of the core, the Gram unit and the detector are read from their units' runs in Results. The path slacks there are at the slow corner before placement, and the layout of a sub-block times its ports against the port budget instead of the rest of its unit.
